@@ -1,0 +1,401 @@
+Hakodate-DSM interface specification
+====================================
+
+Hakodate-DSM turns complex baseband into a one-bit bandpass bitstream centered
+on a programmable carrier. Each cycle of ``clk`` carries four output samples
+(lanes 0 to 3, lane 0 earliest), so at 600 MHz the bitstream runs at
+2.4 GS/s. This document is the specification of the TX4 build (``hk_tx4``).
+It decides every disagreement between the RTL, the reference model and the
+tests. Numbers that verification needs are given here once.
+
+Throughout, a *sample* is one output sample (one lane of one cycle), a *block*
+is the four samples of one cycle, and block ``n`` holds samples ``4n`` to
+``4n+3``. Times are sample indices in the 64-bit timebase.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. There is one clock domain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - clock, 600 MHz nominal
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset, synchronized inside the block
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address, bits 1:0 ignored
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write strobes. A write with ``pstrb`` other than ``4'hF`` completes with PSLVERR and changes nothing
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection, accepted and ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data, valid when ``pready`` is high
+   * - ``pready``
+     - out
+     - 1
+     - APB4 ready, low while the block is in reset
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 error, valid when ``pready`` is high
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - AXI4-Stream valid
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - AXI4-Stream ready, low only while the sample memory is full or the block is in reset
+   * - ``s_axis_tdata``
+     - in
+     - 32
+     - I in bits 15:0, Q in bits 31:16, each signed with 15 fraction bits
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - last beat of a burst
+   * - ``s_axis_tuser``
+     - in
+     - 64
+     - burst start time on the first beat of a burst, ignored on other beats
+   * - ``sync_in``
+     - in
+     - 1
+     - timebase alignment pulse, sampled by a plain register
+   * - ``out_lane``
+     - out
+     - 4
+     - bitstream, bit k is lane k, 1 means +1 and 0 means -1. Registered
+   * - ``out_marker``
+     - out
+     - 1
+     - frame marker, high in a cycle whose ``t_out`` is a multiple of ``2^MARKER.LOG2``. Registered
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, the OR of ``IRQ_STATUS & IRQ_ENABLE``. Registered
+
+Clock and reset
+---------------
+
+``rst_n`` is asserted asynchronously and released through a two-flop
+synchronizer. Every register of the block, data path included, is reset. The
+block is *in reset* from the assertion of ``rst_n`` to the second rising edge
+of ``clk`` after ``rst_n`` rises. While in reset ``pready`` and
+``s_axis_tready`` are low, ``out_lane`` carries ``4'b0101`` and ``out_marker``
+and ``irq`` are low. No transfer is accepted.
+
+The first cycle after reset has ``t_out = 0``. An APB access or a stream beat
+presented in that cycle is accepted as in any other cycle. After reset the
+output is muted with the reset value of ``MUTE_PATTERN``, bank 0 is active
+with an all-zero constant set, so the loop acts as a plain quantizer of
+``x + d``, the NCO word, phase and gain are zero, dither is off, the command
+queue and the sample memory are empty, and the next stream beat starts a
+burst.
+
+Timebase and stage times
+------------------------
+
+``t_out`` is the index of the lane-0 sample on ``out_lane`` in the current
+cycle. It advances by 4 every cycle and wraps modulo 2^64. A unit that
+processes a block D cycles ahead of the lane port sees the stage time
+``t_out + 4D``. A unit acts on a command for sample T in the cycle in which
+its stage window ``[t_out + 4D, t_out + 4D + 3]`` contains T, at lane
+``T mod 4``. The depths are fixed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - stage
+     - D
+     - what the stage holds
+   * - lane port register
+     - 0
+     - ``out_lane``
+   * - decision register
+     - 1
+     - quantizer decisions, mute is applied here
+   * - base register
+     - 2
+     - base values and candidate offsets, the quantizer decides
+   * - loop tree
+     - 3
+     - base values of this block are being summed, dither of this block
+   * - dither generator
+     - 4
+     - dither of this block is generated, dither commands apply
+   * - x-term section input
+     - 7
+     - NCO output ``x`` of this block, bank swaps enter the loop
+   * - command stage (NCO input)
+     - 14
+     - interpolator output of this block, retune and gain apply
+   * - ingress release
+     - 32
+     - the sample of slot ``t_out + 128`` leaves the sample memory
+
+The input sample of slot T leaves the ingress in the cycle with
+``t_out + 128 = T``. Slots are multiples of 16, so a release happens every
+fourth cycle.
+
+Latency
+~~~~~~~
+
+``L_TX = 58`` samples. It is the group delay of the interpolator (5 taps at
+300 MS/s, 3 taps at 600 MS/s and 6 taps at 2.4 GS/s, that is 40 + 12 + 6) and
+nothing else, because burst times are already in the output timebase. The
+interpolated response of the input sample of slot T spans output samples T to
+T + 116 and peaks at T + 58. The loop has a unity signal transfer function
+with no delay, so ``x`` of sample t reaches the bitstream at sample t. No
+event (reset, retune, underflow, overload, bank swap, sync) changes L_TX.
+
+Commands
+--------
+
+A command is written through APB (``CMD_TIME_LO``, ``CMD_TIME_HI``,
+``CMD_ARG0``, ``CMD_ARG1``, then ``CMD_PUSH`` with the type). Its effect is
+defined at the lane port: the command for time T changes sample T and every
+later sample, and no earlier one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 38 40
+
+   * - type
+     - code
+     - arguments
+     - effect from sample T on
+   * - retune
+     - 0
+     - ``ARG0`` frequency word FTW, ``ARG1[15:0]`` phase word PW, ``ARG1[16]`` phase reset
+     - the NCO word is FTW. With phase reset, the NCO phase of sample T is ``PW << 16``
+   * - gain
+     - 1
+     - ``ARG0[15:0]`` gain, unsigned with 15 fraction bits
+     - the upconverter gain is the new value
+   * - bank swap
+     - 2
+     - none
+     - the loop restarts at sample T with the prepared bank (see Restart)
+   * - mute
+     - 3
+     - ``ARG0[0]`` 1 mute, 0 unmute
+     - the lanes carry the mute pattern (mute) or the decisions (unmute)
+   * - dither
+     - 4
+     - ``ARG0[0]`` enable, ``ARG0[7:4]`` level 0 to 11
+     - dither of sample T uses the new enable and level
+   * - oscillator start
+     - 5
+     - OSC1 only
+     - refused in TX4
+
+Write-time checks
+~~~~~~~~~~~~~~~~~
+
+The push is checked against ``t_out`` of the cycle in which its APB access
+phase begins. The checks are made in this order and the first that fails
+decides. Only the reasons with a counter count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - order
+     - check
+     - outcome when it fails
+   * - 1
+     - type is 0 to 4, dither level is at most 11
+     - PSLVERR, no counter
+   * - 2
+     - ``T >= t_out + 128`` (minimum lead)
+     - PSLVERR, ``CNT_CMD_LATE``, ``IRQ.CMD_REJECT``
+   * - 3
+     - ``T >=`` the time of the last accepted command of any type
+     - PSLVERR, ``CNT_CMD_ORDER``, ``IRQ.CMD_REJECT``
+   * - 4
+     - ``T >=`` 64 + the time of the last accepted command of the same type
+     - PSLVERR, ``CNT_CMD_SPACING``, ``IRQ.CMD_REJECT``
+   * - 5
+     - the queue holds fewer than 32 commands
+     - PSLVERR, ``CNT_CMD_FULL``, ``IRQ.CMD_REJECT``
+
+Checks 3 and 4 compare with the last *accepted* commands, whether they are
+still queued, staged, in flight or done. The comparisons are unsigned 64-bit.
+An armed sync load forgets the last accepted times, so after a sync checks 3
+and 4 pass for any time. The full check uses the level before any command
+leaves the queue in the same cycle, so a push to a full queue is refused even
+when the head leaves in that cycle. A push that passes every check is
+accepted and the write completes without error. ``pready`` of a push is
+returned at most 3 cycles after the access phase begins.
+
+Execution
+~~~~~~~~~
+
+The queue is a first-in first-out store in time order. Its head moves to the
+staging register of its type when ``T < t_out + 88`` (eight cycles ahead of
+the command stage), one command per cycle. A staged command applies at the
+command stage, in the cycle with ``t_out + 56 <= T <= t_out + 59``. Retune
+and gain act there. Bank swap, mute and dither travel on with the block that
+holds sample T and act at their own stage. A bank swap whose set is not
+prepared (``STATUS.READY`` low) when it reaches the command stage is
+rejected, counted in ``CNT_SWAP_REJECT`` and raises ``IRQ.SWAP_REJECT``, and
+the loop is not restarted. Because commands of one type are at least 64
+samples apart, at most one command of a type is between the command stage and
+the lane port at any time.
+
+Bank swap bookkeeping: a swap is *pending* from its acceptance until it has
+been rejected, flushed, or has passed the base register stage (D = 2). While
+a swap is pending ``STATUS.SWAP_PENDING`` is high. When an accepted swap
+passes D = 2, ``STATUS.ACTIVE`` toggles and ``STATUS.READY`` clears.
+
+Sync
+----
+
+``sync_in`` is sampled by an ordinary register on every rising edge. It is not
+synchronized, because two chips can only agree to the sample if both see the
+pulse on the same edge. The board must route it with ``clk``, and the SDC gives
+it input delays. A *pulse* is a rising edge k at which ``sync_in`` is high
+after being low at edge k-1.
+
+If ``CTRL.SYNC_ARM`` is set at the cycle of the pulse, the pulse is armed:
+``SYNC_ARM`` clears, the value of ``SYNC_LOAD`` at that cycle is captured as
+V, and the cycle that begins at edge k+4 has ``t_out = V``. That is the *load
+cycle*. A pulse while ``SYNC_ARM`` is clear, including one during the four
+cycles before a load, is counted in ``CNT_SYNC_UNARMED`` and ignored. An
+armed load is counted in ``CNT_SYNC_LOAD`` and raises ``IRQ.SYNC_LOAD``.
+
+The load restarts the whole data path. At the start of the load cycle:
+
+* every data-path pipeline register holds zero, the interpolator delay lines
+  are empty and the ingress has released nothing in the new timebase, so
+  ``x(t) = 0`` for every ``t < V + 128``,
+* the NCO phase of sample V is ``NCO_PHASE0``, with the word in effect,
+* the dither generator is reseeded from ``DITHER_SEED``, with origin
+  ``O = V + 16`` (see Dither),
+* the loop restarts at lane 0 of block ``V/4 + 3`` (sample V + 12) with the
+  active bank,
+* samples V to V + 11 carry the mute pattern, whatever the mute setting,
+* the command queue and staging registers are emptied, commands in flight
+  between the command stage and their stage are dropped, and a pending bank
+  swap is cancelled. Each dropped command counts once in ``CNT_CMD_FLUSH``
+  and raises ``IRQ.SYNC_FLUSH``,
+* the last accepted times used by write-time checks 3 and 4 are forgotten,
+* the sample memory is emptied and, if the last burst written is still open,
+  its remaining beats are discarded as they arrive up to its TLAST. Each
+  discarded sample counts once in ``CNT_ING_FLUSH`` and raises
+  ``IRQ.SYNC_FLUSH``.
+
+Settings persist across the load at the values in effect at the lane port
+in the last cycle before the load: NCO word, gain, mute, dither enable and
+level, and the active bank. A command that had applied at its stage but whose
+sample had not reached the lane port is undone, exactly as if it had never
+been queued. After the same armed sync, two instances with the same settings
+and registers, fed the same stream and the same commands, produce identical
+bitstreams whatever each did before the sync.
+
+``SYNC_LOAD_LO`` must have its low four bits zero. A write with a nonzero low
+nibble completes with PSLVERR and changes nothing, because a load value off a
+multiple of 16 would put input slots off their grid.
+
+Ingress
+-------
+
+A burst is a run of beats that ends with TLAST. The first beat after reset,
+after a TLAST, or after the end of a flushed burst is the head of a burst. Its
+``s_axis_tuser`` is the burst start time S. Sample n of the burst (the beat
+n, from 0) owns slot ``S + 16n``.
+
+A burst is dropped whole, counted once in ``CNT_BURST_DROP`` and raises
+``IRQ.BURST_DROP``, when S is not a multiple of 16 or when
+``S >= t_out + 128 + 2^22`` at the cycle the head beat is accepted. Its beats
+are accepted and discarded.
+
+The samples of accepted bursts wait in a 128-entry memory in arrival order.
+Each burst also stores its start time as a header entry, so a burst of n beats
+takes n + 1 entries. ``s_axis_tready`` is low exactly when the memory holds
+128 entries.
+
+In every release cycle (``t_out + 128 = T``, T a multiple of 16) the ingress
+hands exactly one sample to the interpolator, decided as follows:
+
+1. Every sample at the head of the memory whose slot is below T is discarded,
+   across burst boundaries, and counted in ``CNT_LATE``.
+2. If the head sample's slot is T, it is released.
+3. Otherwise zero is released. If the head burst is still open (its TLAST has
+   not been written), its next slot is T and its next beat has not arrived,
+   this is an underflow: it counts once in ``CNT_UNDERFLOW`` and raises
+   ``IRQ.UNDERFLOW``. That beat, when it arrives, is discarded without being
+   counted as late.
+
+The memory's order is the arrival order, so an overlapping later burst waits
+behind the earlier one and loses its overlapped samples as late. Discarding
+never makes a later sample late: the rules above hold for every input the
+port can accept.
+
+.. include:: interface_frontend.rst
+
+Modulator loop
+--------------
+
+.. include:: interface_loop.rst
+
+Output
+------
+
+Lane k of ``out_lane`` carries the decision of the sample, or bit k of
+``MUTE_PATTERN`` when the sample is muted. A sample is muted after reset
+until an unmute command, from a mute command's time until the next unmute
+command's time, and for the twelve samples that start at a sync load. The
+loop keeps running while muted, so an unmute continues the bitstream with no
+transient. The reset pattern ``4'b0101`` alternates +1 and -1, which has
+energy only at half the output rate.
+
+``out_marker`` is high in every cycle whose ``t_out`` is a multiple of
+``2^MARKER.LOG2``. ``LOG2`` takes 2 to 31, other values are refused with
+PSLVERR.
+
+Observation path and OSC1
+-------------------------
+
+The observation path (two channels of NCO, sign mixer, CIC decimator and power
+accumulator) and the OSC1 build are specified in outline in the architecture
+and are not part of this release. Their register addresses are reserved and
+complete with PSLVERR. Two rules are fixed already: an oscillator start whose
+time is not on its slot, ``(T - t_sync) mod N``, is refused at write time and
+counted, and in OSC1 an overload or bank-swap restart clears only the
+loop-filter states and reloads the initial conditions of each running slot
+into its oscillator states, so the programmed tone returns after recovery.
+
+Registers
+---------
+
+.. include:: interface_regs.rst

@@ -1,0 +1,280 @@
+The loop is designed as a single-path delta-sigma modulator at the output rate
+and realized four samples per cycle as a block machine. Every value is
+defined by integer arithmetic on whole words, so a model written from this
+section matches every decision bit without knowing how the adders are wired.
+
+Number formats
+~~~~~~~~~~~~~~
+
+Every loop word is two's complement with 18 fraction bits, so the integer
+``2^18`` stands for 1.0, the size of a decision. Widths:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - word
+     - bits
+     - range
+   * - state ``S``
+     - 26
+     - -128 to 128
+   * - base value, candidate offset
+     - 28
+     - -512 to 512
+   * - derived constant (F, G, R, h)
+     - 24
+     - -32 to 32
+   * - dither value
+     - 20
+     - -2 to 2
+   * - NCO output ``x``
+     - 18, 16 fraction bits
+     - -2 to 2, enters the loop as ``x << 2``
+
+``rsh(a, k)`` is the rounded arithmetic shift ``floor((a + 2^(k-1)) / 2^k)``
+for ``k > 0`` and ``a * 2^(-k)`` for ``k <= 0``.
+
+Single-path loop and bank format
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop filter is a chain of ``M = order / 2`` resonators with local
+feedback (chain of resonators with feedforward, *Time-interleaved variable
+bandpass sigma-delta modulators*, section 3.3.7). Resonator i (1 to M) holds
+``p_i`` and ``q_i``, where ``q_i`` is ``p_i`` one sample earlier. With the
+scaled states (each true state times ``2^-sigma_i``) one sample is
+
+::
+
+    p_1(n+1) = -K_1 p_1(n) - q_1(n) + 2^(-sigma_1) u(n),      u = x - y
+    p_i(n+1) = -K_i p_i(n) - q_i(n) + 2^(sigma_(i-1) - sigma_i) p_(i-1)(n)
+    q_i(n+1) = p_i(n)
+    v(n)     = x(n) + d(n) + sum_i (a_i p_i(n) + b_i q_i(n))
+    y(n)     = +1 if v(n) >= 0, else -1
+
+``K_i = -2 cos(w_i)`` places an NTF zero pair at ``w_i``. This is the
+unity-STF structure (*Signal generation using high-order delta-sigma
+modulation*, section 2.4.2), so STF = 1 and NTF = 1 / (1 + L). The state
+vector is ordered ``(p_1, q_1, p_2, q_2, ...)``, index 0 to 2M-1. In matrix
+form ``s(n+1) = A s(n) + b u(n)`` and ``v(n) = x(n) + d(n) + c' s(n)``.
+
+A bank holds the single-path coefficients. Every coefficient word is a
+three-digit word of 24 bits: three digit fields of 8 bits at bits 7:0, 15:8
+and 23:16. A digit field has bit 7 set when the digit is nonzero, bit 6 set
+when it is negative, bit 5 zero, and bits 4:0 the position p. Its value is
+``(+1 or -1) * 2^(1-p)``, so positions 0 to 31 weigh 2 down to 2^-30. A word's
+value is the sum of its digits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - field
+     - meaning
+   * - order code
+     - 0 to 3 for orders 2, 4, 6, 8 (M = code + 1)
+   * - ``sigma_i``
+     - 4-bit state scale of resonator i, 0 to 15
+   * - ``KC0``, ``KC1``
+     - center coefficient, ``K_c = KC0 + KC1``
+   * - ``D_i``
+     - resonator offset, ``K_i = K_c + D_i``
+   * - ``A_i``, ``B_i``
+     - scaled feedforward coefficients ``a_i``, ``b_i``
+
+Resonators above M are unused. Their states are zero, their constants are zero
+and their overload detectors are masked.
+
+Expansion engine
+~~~~~~~~~~~~~~~~
+
+Preparation derives the constant set of the inactive bank. It runs the
+single-path recursion above on unit impulses in a wide word of 48 bits with 32
+fraction bits. One step of the state vector is, for each resonator i,
+
+::
+
+    p_i' = - sum over the digits of K_c and D_i of (+/- rsh(p_i, p - 1))
+           - q_i + rsh(p_(i-1), sigma_i - sigma_(i-1))
+    q_i' = p_i
+
+where ``rsh(p, p-1)`` multiplies p by the digit weight ``2^(1-p)`` with
+rounding, each digit of ``KC0``, ``KC1`` and ``D_i`` contributing its own
+rounded term, and for resonator 1 the last term is absent. The input impulse
+``u = 1`` enters resonator 1 as ``2^(32 - sigma_1)``. The output ``c' s`` is
+the sum over every digit of every ``A_i`` and ``B_i`` of
+``+/- rsh(p_i or q_i, p - 1)``. The runs are
+
+* for each state index l below 2M: start from ``e_l`` (the integer ``2^32`` in
+  position l), record ``A^t e_l`` and ``c' A^t e_l`` for t = 0 to 15,
+* for the input: start from ``b`` (``2^(32 - sigma_1)`` in position 0), record
+  ``A^t b`` and ``c' A^t b`` for t = 0 to 14.
+
+The derived constants, each rounded from 32 to 18 fraction bits with
+``rsh(w, 14)``, are
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - constant
+     - count
+     - definition
+   * - ``F[i][l]``
+     - 8 x 8
+     - entry i of ``A^8 e_l``
+   * - ``R_k[l]``, k = 0 to 7
+     - 8 x 8
+     - ``c' A^(k+8) e_l``
+   * - ``G_j[i]``, j = 0 to 7
+     - 8 x 8
+     - entry i of ``A^(7-j) b``
+   * - ``h_t``, t = 0 to 14
+     - 15
+     - ``c' A^t b``
+
+Entries for state indices of 2M and above are zero. If any rounded constant
+lies outside the 24-bit range, preparation ends with ``STATUS.PREP_ERROR`` set
+and ``STATUS.READY`` clear.
+
+The engine also derives one overload threshold per bank. With
+``SF = max_i sum_l |F[i][l]|``, ``SG = max_i sum_j |G_j[i]|``,
+``SR = max_k sum_l |R_k[l]|`` and ``SH = sum_t |h_t|``, all in constant LSBs,
+the threshold exponent e is the largest integer from -8 to 5 for which
+
+::
+
+    SF * 2^e + 2 * SG <= 2^24      (a quarter of the state range, in LSBs)
+    SR * 2^e + 2 * SH + 2^20 <= 2^26
+
+and the threshold is ``THR = 2^(18+e)`` LSBs. If no e qualifies, preparation
+ends with ``PREP_ERROR``. Preparation of any bank takes at most 4096 cycles
+from the request to ``STATUS.PREP_BUSY`` falling, and raises
+``IRQ.PREP_DONE``. The all-zero constant set active after reset has ``THR``
+equal to ``2^23`` LSBs and every constant zero.
+
+Block machine
+~~~~~~~~~~~~~
+
+The state is kept only at even blocks (chain points). ``S(m)`` is the state
+at sample 4m for even m, a resolved 26-bit vector. The quantities below are
+sums of exactly defined terms. The tree may add them in any order, and every
+sum fits its word, so no wrapping is visible.
+
+A *product* of a constant c (24 bits) and a state word s is defined by the
+radix-4 signed digits of c, ``c_d = -2 c[2d+1] + c[2d] + c[2d-1]`` for d = 0
+to 11 with ``c[-1] = 0``:
+
+::
+
+    prod(c, s) = sum over d of c_d * rsh(s, 18 - 2d)
+
+An *x partial sum* of a target word from one source block collects the x
+terms of that block that the target includes (see Restart) and is rounded
+once:
+
+::
+
+    xsum = rsh(sum of c * x_i, 16)       (c a constant, x_i with 16 fraction bits)
+
+For even m the machine computes, with all constants from the target's bank:
+
+::
+
+    S(m+2)    = sum_l prod(F[.][l], S_l(m))
+              + one xsum for each of blocks m, m+1 of G_j x(4m+j)
+              - sum_(j=0..7) G_j y(4m+j)
+
+    base_k(m+2) = sum_l prod(R_k[l], S_l(m))
+              + one xsum for each of blocks m, m+1 of h_(k+7-j) x(4m+j)
+              - sum_(j=0..7) h_(k+7-j) y(4m+j)
+              + (x_k << 2) + xsum over block m+2 of h_(k-1-i) x(4m+8+i), i < k
+              + d_k
+
+    base_k(m+3) = sum_l prod(R_(k+4)[l], S_l(m))
+              + one xsum for each of blocks m, m+1, m+2 of h_(k+11-j) x(4m+j)
+              - sum_(j=0..11) h_(k+11-j) y(4m+j)
+              + (x_k << 2) + xsum over block m+3 of h_(k-1-i) x(4m+12+i), i < k
+              + d_k
+
+Here j counts samples from sample 4m, and ``G_j x`` means the vector constant
+``G_j`` times ``x(4m+j)``, each state entry with its own xsum. The quantizer of
+block n (any parity) takes
+
+::
+
+    v_k(n) = base_k(n) - sum_(i<k) h_(k-1-i) y(4n+i)
+    y(4n+k) = +1 if v_k(n) >= 0, else -1
+
+Decisions within a block are resolved by the look-ahead quantizer from 15
+candidate sums. For lane k the candidate offsets are the values of
+``- sum_(i<k) h_(k-1-i) y_i`` for every combination of the earlier decisions,
+so the quantizer compares ``base_k`` plus one offset with zero. A decision of 1
+on ``out_lane`` means +1.
+
+Restart
+~~~~~~~
+
+A restart at sample ρ with bank B makes the loop behave from ρ on as if the
+state had been zero at ρ, using bank B. Samples below ρ finish with the older
+state and bank. For a target word (a base value of sample t, or the chain
+state at sample 4m) let ρ(t) be the latest restart at or below t; for a chain
+state at 4m use the latest restart at or below 4m - 1, and if a restart lies
+exactly at 4m the state is zero. Then:
+
+* every term whose source sample lies below ρ(t) is left out: the whole state
+  product if ``4m < ρ(t)`` for the S used, x terms of samples below ρ(t), and
+  decision terms of samples below ρ(t), including the within-block candidate
+  offsets,
+* every constant is taken from the bank of ρ(t),
+* ``x_k << 2`` and ``d_k`` are always included.
+
+An x partial sum therefore includes only the source samples at or above ρ(t)
+before it is rounded. Four events restart the loop:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - event
+     - restart
+   * - bank swap at T
+     - at T with the prepared bank, which becomes the active bank
+   * - overload flagged in the cycle that decides block n
+     - at lane 0 of block n + 2 (sample 4n + 8) with the bank in effect there
+   * - sync load at V
+     - at sample V + 12 with the active bank
+   * - reset
+     - at sample 12 with the all-zero set
+
+Two restarts can fall in one block. Each makes its own segment, so the one at
+the higher lane decides the later state. At the same sample a bank swap wins
+over an overload: one restart with the new bank.
+
+Overload
+~~~~~~~~
+
+The state ``S(m)`` is resolved in the cycle that decides block m. A state
+entry below 2M with ``S_l > THR`` or ``S_l < -THR`` (THR of the bank that
+computed ``S(m)``) flags an overload in that cycle. A base value is tested in
+the cycle that decides its block: ``base_k >= 2^26`` or ``base_k < -2^26``
+flags an overload. The carry-save halves of a base value are added in full
+before the compare, so the flag depends on the value alone. A flag in the
+cycle that decides block n restarts the loop at lane 0 of block n + 2, counts
+once in ``CNT_OVERLOAD`` and raises ``IRQ.OVERLOAD``. Flags of one cycle make
+one restart and one count. The thresholds guarantee that no state or base
+register wraps. The restarted loop runs from sample 4n + 8, eight samples
+after the start of the flagged block, well inside the 64-sample recovery
+target.
+
+Dither
+~~~~~~
+
+Dither comes from one bit sequence ``b_0, b_1, ...``. The first 31 bits are
+``DITHER_SEED`` bits 0 to 30, and ``b_n = b_(n-31) XOR b_(n-28)`` after that.
+Sample t at or above the origin O uses bits ``8(t-O)`` to ``8(t-O)+7`` as a
+signed 8-bit value r whose bit i is ``b_(8(t-O)+i)`` (bit 7 the sign). Its
+dither is ``d = r << level`` when dither is enabled at t, and 0 otherwise or
+below O. The origin is 16 after reset and V + 16 after a sync load at V. The
+sequence advances whether dither is enabled or not, and a dither command
+changes only the enable and the level.

@@ -1,0 +1,334 @@
+Unit ports
+==========
+
+This page fixes the ports between the units of ``hk_tx4``. Every unit has
+``clk`` and ``rst_n``, the internal reset from ``hk_rst_sync`` (asserted
+asynchronously, released on a clock edge). A signal is named after the unit
+that drives it. Lane k of a lane-packed bus sits in bits ``[W*k+W-1:W*k]``.
+Widths are the names of ``rtl/include/hk_defs.vh``.
+
+A *tap* at depth D carries a command in the cycle in which the block at depth
+D (samples ``t_out + 4D`` to ``t_out + 4D + 3``) holds its sample T, with
+``lane = T mod 4``. Every tap is a one-cycle pulse.
+
+``time_restart`` is high in the last cycle before a load cycle. A register
+that must read zero in the load cycle clears on the edge that ends this
+cycle, so a unit writes ``if (time_restart) q <= 0``.
+
+hk_time
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 12 50
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``sync_in``
+     - in
+     - 1
+     - top-level pin
+   * - ``reg_sync_arm``
+     - in
+     - 1
+     - ``CTRL.SYNC_ARM``
+   * - ``reg_sync_load``
+     - in
+     - TIME_W
+     - ``SYNC_LOAD``
+   * - ``time_out``
+     - out
+     - TIME_W
+     - ``t_out``, registered
+   * - ``time_out_next``
+     - out
+     - TIME_W
+     - the value ``time_out`` takes at the next edge (V after ``time_restart``)
+   * - ``time_cmd``
+     - out
+     - TIME_W
+     - ``t_out + 56``, registered
+   * - ``time_ing``
+     - out
+     - TIME_W
+     - ``t_out + 128``, registered
+   * - ``time_restart``
+     - out
+     - 1
+     - see above
+   * - ``time_arm_clear``
+     - out
+     - 1
+     - pulse in the cycle an armed pulse is taken, clears ``SYNC_ARM``
+   * - ``time_sync_unarmed``
+     - out
+     - 1
+     - pulse per ignored sync pulse
+
+hk_seq
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 12 50
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``time_out``, ``time_cmd``
+     - in
+     - TIME_W
+     - stage times
+   * - ``time_restart``
+     - in
+     - 1
+     - flush
+   * - ``reg_cmd_push``
+     - in
+     - 1
+     - high in the first access cycle of a ``CMD_PUSH`` write, fields held until ``seq_push_done``
+   * - ``reg_cmd_type``
+     - in
+     - CMD_TYPE_W
+     - ``CMD_PUSH[2:0]``
+   * - ``reg_cmd_time``
+     - in
+     - TIME_W
+     - ``CMD_TIME``
+   * - ``reg_cmd_arg0``, ``reg_cmd_arg1``
+     - in
+     - 32
+     - ``CMD_ARG0``, ``CMD_ARG1``
+   * - ``reg_ready``
+     - in
+     - 1
+     - ``STATUS.READY``
+   * - ``seq_push_done``
+     - out
+     - 1
+     - pulse, at most 2 cycles after ``reg_cmd_push``
+   * - ``seq_push_error``
+     - out
+     - 1
+     - with ``seq_push_done``, the push was refused
+   * - ``seq_rej_late``, ``seq_rej_order``, ``seq_rej_spacing``, ``seq_rej_full``
+     - out
+     - 1
+     - with ``seq_push_done``, the counted reason
+   * - ``seq_level``
+     - out
+     - QLEVEL_W
+     - commands in the queue
+   * - ``seq_swap_pending``
+     - out
+     - 1
+     - ``STATUS.SWAP_PENDING``
+   * - ``seq_swap_reject``
+     - out
+     - 1
+     - pulse, a swap rejected at its time
+   * - ``seq_swap_done``
+     - out
+     - 1
+     - pulse, an accepted swap passes D = 2
+   * - ``seq_flush_inc``
+     - out
+     - QLEVEL_W
+     - commands dropped by this load, in the ``time_restart`` cycle
+   * - ``seq_rt_valid``, ``seq_rt_lane``, ``seq_rt_ftw``, ``seq_rt_pword``, ``seq_rt_preset``
+     - out
+     - 1, 2, 32, 16, 1
+     - retune tap at D = 14
+   * - ``seq_gain_valid``, ``seq_gain_lane``, ``seq_gain_value``
+     - out
+     - 1, 2, 16
+     - gain tap at D = 14
+   * - ``seq_swap_valid``, ``seq_swap_lane``
+     - out
+     - 1, 2
+     - accepted bank swap tap at D = 7
+   * - ``seq_dith_valid``, ``seq_dith_lane``, ``seq_dith_enable``, ``seq_dith_level``
+     - out
+     - 1, 2, 1, 4
+     - dither tap at D = 4
+   * - ``seq_mute_valid``, ``seq_mute_lane``, ``seq_mute_on``
+     - out
+     - 1, 2, 1
+     - mute tap at D = 1
+
+hk_reg
+------
+
+APB4 slave ports as at the top level. Outputs: ``reg_sync_arm``,
+``reg_sync_load``, ``reg_nco_phase0`` (32), ``reg_dither_seed`` (31),
+``reg_mute_pattern`` (4), ``reg_marker_log2`` (5), the push interface above,
+``reg_ready``, ``reg_prep_start`` (pulse), ``reg_prep_set`` (index of the
+inactive set), ``reg_prep_cfg`` (32), ``reg_prep_kc`` (2 x CSD_W),
+``reg_prep_d``, ``reg_prep_a``, ``reg_prep_b`` (4 x CSD_W each, resonator 1
+in the low bits) holding the inactive bank, and ``irq``. Inputs: every event
+named on this page (``time_*``, ``seq_*``, ``ing_*``, ``lf_prep_*``,
+``stab_overload``, ``out_muted``) and ``time_out``.
+
+hk_ing
+------
+
+Inputs: the ``s_axis_*`` ports, ``time_ing``, ``time_restart``. Outputs:
+``s_axis_tready``, ``ing_stb`` (high in every cycle with
+``time_ing mod 16 = 0``), ``ing_i``, ``ing_q`` (IQ_W each, the sample of slot
+``time_ing`` in that cycle, zero otherwise), ``ing_late_inc`` and
+``ing_flush_inc`` (EV_INC_W, samples this cycle), ``ing_underflow`` and
+``ing_drop`` (pulses). The sample memory is one ``hk_ram_1r1w`` of 128 x 64.
+
+hk_int
+------
+
+Inputs: ``ing_stb``, ``ing_i``, ``ing_q``, ``time_restart``. Outputs:
+``int_i``, ``int_q`` (4 x INT_W), the interpolated block at D = 14.
+
+hk_nco
+------
+
+Inputs: ``int_i``, ``int_q``, the retune and gain taps, ``reg_nco_phase0``,
+``time_restart``. Output: ``nco_x`` (4 x X_W), the block at D = 7.
+
+hk_lf
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 12 50
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``nco_x``
+     - in
+     - 4 x X_W
+     - block at D = 7
+   * - ``time_phase``
+     - in
+     - 1
+     - ``time_out[2]``, parity of the block at the lane port
+   * - ``time_restart``
+     - in
+     - 1
+     - flush and restart
+   * - ``seq_swap_valid``, ``seq_swap_lane``
+     - in
+     - 1, 2
+     - swap tap at D = 7
+   * - ``reg_prep_*``
+     - in
+     -
+     - preparation request and the inactive bank
+   * - ``qz_y``
+     - in
+     - 4
+     - decisions of the block at D = 2, combinational, for the last compressor level
+   * - ``qz_dither``
+     - in
+     - 4 x DITH_W
+     - dither of the block at D = 3
+   * - ``stab_restart``
+     - in
+     - 1
+     - restart at lane 0 of the block at D = 3
+   * - ``lf_base_sum``, ``lf_base_carry``
+     - out
+     - 4 x B_W each
+     - carry-save base values of the block at D = 2, registered
+   * - ``lf_offset``
+     - out
+     - 14 x B_W
+     - candidate offsets of the block at D = 2, registered. Lane k's offsets sit at index ``2^k - 2 + c``, c the bits ``{y_(k-1) ... y_0}`` of the earlier decisions (1 means +1)
+   * - ``lf_state``
+     - out
+     - 8 x S_W
+     - chain state as it is resolved (stage A), the input of the resolved state register
+   * - ``lf_state_valid``
+     - out
+     - 1
+     - ``lf_state`` holds ``S(m)``, m the block at D = 2 (an even block)
+   * - ``lf_state_thr``
+     - out
+     - S_W
+     - THR of the bank that computed ``lf_state``
+   * - ``lf_state_mask``
+     - out
+     - 8
+     - states in use
+   * - ``lf_prep_busy``, ``lf_prep_done``, ``lf_prep_error``
+     - out
+     - 1
+     - preparation status, ``done`` a pulse with ``error`` valid
+
+Inside ``hk_lf`` the constant sets and the expansion engine sit in
+``hk_lf_cset``. Its inputs are ``reg_prep_*``, its outputs
+``lf_prep_busy``, ``lf_prep_done``, ``lf_prep_error`` and the two sets, each
+bus holding set 1 above set 0:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - port
+     - width
+     - word index of set s
+   * - ``cset_f``
+     - 2 x 64 x K_W
+     - ``F[i][l]`` at ``64s + 8i + l``
+   * - ``cset_r``
+     - 2 x 64 x K_W
+     - ``R_k[l]`` at ``64s + 8k + l``
+   * - ``cset_g``
+     - 2 x 64 x K_W
+     - ``G_j[i]`` at ``64s + 8j + i``
+   * - ``cset_h``
+     - 2 x 15 x K_W
+     - ``h_t`` at ``15s + t``
+   * - ``cset_thr``
+     - 2 x S_W
+     - THR in LSBs
+   * - ``cset_mask``
+     - 2 x 8
+     - bit l set for each state index below 2M
+
+After reset both sets are all zero with ``THR = 2^23`` and mask zero.
+Preparation writes only the set named by ``reg_prep_set``.
+
+hk_stab
+-------
+
+Inputs: ``lf_state``, ``lf_state_valid``, ``lf_state_thr``,
+``lf_state_mask``, ``lf_base_sum``, ``lf_base_carry``, ``time_restart``.
+Outputs: ``stab_restart`` (registered, high in the cycle after a flag, which
+is the cycle that computes the base of block n + 2) and ``stab_overload``
+(pulse per restart, for the counter).
+
+hk_qz
+-----
+
+Inputs: ``lf_base_sum``, ``lf_base_carry``, ``lf_offset``, the dither tap,
+``reg_dither_seed``, ``time_restart``. Outputs: ``qz_y`` (combinational
+decisions of the block at D = 2), ``qz_dec`` (registered decisions, block at
+D = 1) and ``qz_dither`` (registered dither, block at D = 3).
+
+hk_out
+------
+
+Inputs: ``qz_dec``, the mute tap, ``reg_mute_pattern``, ``reg_marker_log2``,
+``time_out_next``, ``time_restart``. Outputs: ``out_lane``, ``out_marker`` (the
+top-level pins, registered) and ``out_muted``.
+
+Wrappers
+--------
+
+``hk_rst_sync`` (``rst_n_in``, ``rst_n_out``): two-flop reset synchronizer.
+``hk_ram_1r1w`` (parameters ``DEPTH``, ``ADDR_W``, ``WIDTH``; ports
+``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``, ``rd_data`` with
+one cycle of read latency): behavioral array in simulation, the ASAP7
+``fakeregfile_128x64`` macro when ``HK_ASAP7`` is defined.
