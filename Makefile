@@ -19,7 +19,7 @@ TESTS :=
 include $(sort $(wildcard dv/unit/*/tests.mk))
 include $(wildcard dv/tb/tests.mk)
 
-.PHONY: all lint elab test list-tests clean mutants synth pnr
+.PHONY: all lint elab test list-tests clean mutants mutants-ci synth timing-loop
 
 all: lint test elab
 
@@ -31,7 +31,10 @@ $(BUILD)/tests/$(1)/V$$($(1)_TOP): $$($(1)_SRC) $$(wildcard $(RTL_INC)/*.vh)
 	  --Mdir $(BUILD)/tests/$(1)/obj -o ../V$$($(1)_TOP) $$($(1)_SRC) \
 	  > $(BUILD)/tests/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/tests/$(1)/build.log; exit 1)
 
-.PHONY: run-$(1)
+.PHONY: run-$(1) print-top-$(1)
+print-top-$(1):
+	@echo $$($(1)_TOP)
+
 run-$(1): $(BUILD)/tests/$(1)/V$$($(1)_TOP)
 	@cd $(BUILD)/tests/$(1) && $$(if $$($(1)_PRE),$$($(1)_PRE) > pre.log 2>&1 &&) \
 	  ./V$$($(1)_TOP) $(SIM_PLUS) $$($(1)_ARGS) > run.log 2>&1; rc=$$$$?; \
@@ -52,7 +55,21 @@ elab:
 	$(PYTHON) dv/scripts/elab.py --filelist $(TX4_F) --top $(TX4_TOP) --include $(RTL_INC) --build $(BUILD)/elab
 
 mutants:
-	$(PYTHON) dv/scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants
+	$(PYTHON) dv/scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs 4
+
+# Mutants of the units whose own tests pass
+mutants-ci:
+	$(PYTHON) dv/scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs 4 \
+	  --units $(shell grep -v '^#' dv/mutants_ci.txt)
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and timing at the ASAP7 slow corner (outside CI)
+LOOP_SRC := syn/hk_loop_slice.v $(sort $(wildcard rtl/hk_lf*.v rtl/hk_qz*.v)) rtl/hk_stab.v
+
+synth:
+	syn/run_flow.sh hk_tx4 synth $(abspath $(shell grep -v '^#' $(TX4_F)))
+
+timing-loop:
+	syn/run_flow.sh hk_loop_slice synth $(abspath $(LOOP_SRC))
