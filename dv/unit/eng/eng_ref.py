@@ -1,0 +1,248 @@
+#!/usr/bin/env python3
+"""Reference expansion engine and vector writer for the hk_lf_cset tests."""
+import argparse
+import random
+
+K_W = 24
+WIDE_W = 48
+FRAC = 32
+CONST_SHIFT = 14
+STATES = 8
+HTAPS = 15
+THR_RESET = 1 << 23
+E_MIN, E_MAX = -8, 5
+
+
+def rsh(value, shift):
+    if shift > 0:
+        return (value + (1 << (shift - 1))) >> shift
+    return value << (-shift)
+
+
+def fits(value, width):
+    return -(1 << (width - 1)) <= value < (1 << (width - 1))
+
+
+def digits(word):
+    """Nonzero digits of a three-digit word as (sign, position)."""
+    result = []
+    for index in range(3):
+        field = (word >> (8 * index)) & 0xFF
+        if field & 0x80:
+            result.append((-1 if field & 0x40 else 1, field & 0x1F))
+    return result
+
+
+class Bank:
+    def __init__(self, cfg, kc, d, a, b):
+        self.cfg = cfg
+        self.kc = list(kc)
+        self.d = list(d)
+        self.a = list(a)
+        self.b = list(b)
+        self.m = (cfg & 3) + 1
+        self.sigma = [(cfg >> (8 + 4 * i)) & 0xF for i in range(4)]
+
+
+def step(bank, state):
+    new = [0] * (2 * bank.m)
+    for i in range(bank.m):
+        p, q = state[2 * i], state[2 * i + 1]
+        total = -q
+        for word in (bank.kc[0], bank.kc[1], bank.d[i]):
+            for sign, pos in digits(word):
+                total -= sign * rsh(p, pos - 1)
+        if i > 0:
+            total += rsh(state[2 * i - 2], bank.sigma[i] - bank.sigma[i - 1])
+        new[2 * i] = total
+        new[2 * i + 1] = p
+    return new
+
+
+def output(bank, state):
+    total = 0
+    for i in range(bank.m):
+        for sign, pos in digits(bank.a[i]):
+            total += sign * rsh(state[2 * i], pos - 1)
+        for sign, pos in digits(bank.b[i]):
+            total += sign * rsh(state[2 * i + 1], pos - 1)
+    return total
+
+
+def run(bank, start, steps):
+    """States and outputs for t = 0 .. steps-1, and whether every state fits 48 bits."""
+    states, outs = [], []
+    state = list(start)
+    ok = True
+    for _ in range(steps):
+        ok = ok and all(fits(v, WIDE_W) for v in state)
+        states.append(state)
+        outs.append(output(bank, state))
+        state = step(bank, state)
+    return states, outs, ok
+
+
+def prepare(bank):
+    n = 2 * bank.m
+    f = [[0] * STATES for _ in range(STATES)]
+    r = [[0] * STATES for _ in range(STATES)]
+    g = [[0] * STATES for _ in range(STATES)]
+    h = [0] * HTAPS
+    error = False
+
+    def const(value):
+        nonlocal error
+        word = rsh(value, CONST_SHIFT)
+        if not fits(word, K_W):
+            error = True
+        return word
+
+    for l in range(n):
+        start = [0] * n
+        start[l] = 1 << FRAC
+        states, outs, ok = run(bank, start, 16)
+        error |= not ok
+        for i in range(n):
+            f[i][l] = const(states[8][i])
+        for k in range(8):
+            r[k][l] = const(outs[k + 8])
+
+    start = [0] * n
+    start[0] = 1 << (FRAC - bank.sigma[0])
+    states, outs, ok = run(bank, start, 15)
+    error |= not ok
+    for j in range(8):
+        for i in range(n):
+            g[j][i] = const(states[7 - j][i])
+    for t in range(HTAPS):
+        h[t] = const(outs[t])
+
+    sf = max(sum(abs(v) for v in row) for row in f)
+    sg = max(sum(abs(g[j][i]) for j in range(8)) for i in range(STATES))
+    sr = max(sum(abs(v) for v in row) for row in r)
+    sh = sum(abs(v) for v in h)
+    best = None
+    for e in range(E_MIN, E_MAX + 1):
+        # both sides times 2^8 to stay in integers
+        if (sf << (e + 8)) + (sg << 9) <= 1 << 32 and \
+                (sr << (e + 8)) + (sh << 9) + (1 << 28) <= 1 << 34:
+            best = e
+    if best is None:
+        error = True
+    return {
+        "f": f, "r": r, "g": g, "h": h,
+        "thr": 1 << (18 + best) if best is not None else None,
+        "mask": (1 << n) - 1,
+        "error": error,
+        "sums": (sf, sg, sr, sh),
+    }
+
+
+# Random banks
+
+def random_digit(rng, lo, hi):
+    if rng.random() < 0.25:
+        # zero digit, with junk in the low bits that must be ignored
+        return rng.randrange(0, 0x80) & rng.choice([0x00, 0x5F, 0x7F])
+    return 0x80 | (0x40 if rng.random() < 0.5 else 0) | rng.randint(lo, hi)
+
+
+def random_word(rng, lo, hi):
+    return sum(random_digit(rng, lo, hi) << (8 * i) for i in range(3))
+
+
+def random_bank(rng, code, wild=False, loud=False):
+    base = rng.randint(0, 6)
+    sigma = [min(15, max(0, base + (rng.randint(0, 15) if wild else rng.randint(-1, 2)) * i))
+             for i in range(4)]
+    cfg = code | sum(s << (8 + 4 * i) for i, s in enumerate(sigma))
+    cfg |= rng.choice([0, 0xFF000000, 0x000000F0]) if wild else 0
+    kc = [random_word(rng, 1, 4 if wild else 3), random_word(rng, 3, 12)]
+    d = [random_word(rng, 5, 16) for _ in range(4)]
+    low = 0 if loud else (1 if wild else 3)
+    a = [random_word(rng, low, 14) for _ in range(4)]
+    b = [random_word(rng, low, 14) for _ in range(4)]
+    return Bank(cfg, kc, d, a, b)
+
+
+def binding(res):
+    """Which conditions fail one step above the chosen e: F, R, and m for the 2^20 margin."""
+    sf, sg, sr, sh = res["sums"]
+    e = res["thr"].bit_length() - 19
+    if e == E_MAX:
+        return ""
+    s = e + 9
+    tags = "" if (sf << s) + (sg << 9) <= 1 << 32 else "F"
+    if (sr << s) + (sh << 9) + (1 << 28) > 1 << 34:
+        tags += "R" if (sr << s) + (sh << 9) > 1 << 34 else "m"
+    return tags
+
+
+def pick_bank(rng, code, want):
+    """Draw banks until one gives the wanted outcome: ok, rbind, margin, range or threshold."""
+    for attempt in range(200000):
+        loud = want in ("rbind", "margin")
+        bank = random_bank(rng, code, wild=(want in ("range", "threshold") and attempt % 2 == 1),
+                           loud=loud)
+        res = prepare(bank)
+        if want == "ok" and not res["error"]:
+            return bank, res
+        if want == "rbind" and not res["error"] and binding(res) == "R":
+            return bank, res
+        if want == "margin" and not res["error"] and binding(res) == "m":
+            return bank, res
+        if want == "range" and res["error"] and res["thr"] is not None:
+            return bank, res
+        if want == "threshold" and res["thr"] is None:
+            constants_in_range = all(
+                fits(v, K_W) for rows in (res["f"], res["r"], res["g"]) for row in rows for v in row
+            ) and all(fits(v, K_W) for v in res["h"])
+            if constants_in_range:
+                return bank, res
+    raise RuntimeError(f"no bank found for {want} at order code {code}")
+
+
+def word_list(res):
+    words = []
+    for i in range(STATES):
+        words += res["f"][i]
+    for k in range(STATES):
+        words += res["r"][k]
+    for j in range(STATES):
+        words += res["g"][j]
+    words += res["h"]
+    return [w & ((1 << K_W) - 1) for w in words]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", default="vectors.hex")
+    parser.add_argument("--per-order", type=int, default=2)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+
+    cases = []
+    for code in range(4):
+        for _ in range(args.per_order):
+            cases.append(("ok",) + pick_bank(rng, code, "ok"))
+    cases.append(("rbind",) + pick_bank(rng, rng.randint(1, 3), "rbind"))
+    cases.append(("margin",) + pick_bank(rng, rng.randint(1, 3), "margin"))
+    cases.append(("range",) + pick_bank(rng, rng.randint(1, 3), "range"))
+    cases.append(("threshold",) + pick_bank(rng, rng.randint(0, 3), "threshold"))
+    cases.append(("ok",) + pick_bank(rng, 3, "ok"))
+
+    with open(args.out, "w") as out:
+        out.write(f"{len(cases)}\n")
+        for number, (kind, bank, res) in enumerate(cases):
+            target = (number + args.seed) % 2
+            fields = [bank.cfg] + bank.kc + bank.d + bank.a + bank.b
+            out.write(f"{target:x} {int(res['error']):x} {(res['thr'] or 0):x} {res['mask']:x}\n")
+            out.write(" ".join(f"{v:x}" for v in fields) + "\n")
+            out.write(" ".join(f"{v:x}" for v in word_list(res)) + "\n")
+            print(f"case {number}: {kind} {binding(res) if res['thr'] else ''} order {2 * bank.m} set {target} "
+                  f"error {int(res['error'])} thr {res['thr']} sums {res['sums']}")
+
+
+if __name__ == "__main__":
+    main()

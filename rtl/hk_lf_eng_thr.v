@@ -1,0 +1,227 @@
+// Row sums of absolute constant values and the threshold search.
+// Every word on the engine write port adds its absolute value to the row sum it
+// belongs to. After the last word we take the row maxima, then test s = e + 8
+// from 0 to 13 with both sides scaled by 2^8 and keep the largest s that passes.
+module hk_lf_eng_thr (
+    clk,
+    rst_n,
+    thr_clear,
+    thr_start,
+    eng_wr_en,
+    eng_wr_family,
+    eng_wr_index,
+    eng_wr_data,
+    thr_done,
+    thr_found,
+    eng_thr
+);
+
+  // Shared constants, most of them unused in this module
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hk_defs.vh"
+  `include "hk_eng_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ROW_W = 3;
+  localparam [ROW_W-1:0] ROW_LAST = 3'd7;
+  localparam [HK_ENG_S_W-1:0] SEARCH_END = HK_ENG_S_MAX + 4'd1;
+
+  localparam [1:0] THR_IDLE = 2'd0;
+  localparam [1:0] THR_MAX = 2'd1;
+  localparam [1:0] THR_SEARCH = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire thr_clear;
+  input wire thr_start;
+  input wire eng_wr_en;
+  input wire [HK_ENG_FAM_W-1:0] eng_wr_family;
+  input wire [HK_ENG_INDEX_W-1:0] eng_wr_index;
+  input wire [HK_K_W-1:0] eng_wr_data;
+  output reg thr_done;
+  output reg thr_found;
+  output wire [HK_S_W-1:0] eng_thr;
+
+  reg [1:0] thr_state;
+  reg [ROW_W-1:0] max_row;
+  reg [HK_ENG_S_W-1:0] search_count;
+
+  // Absolute values, one register stage after the write port
+  wire word_sign;
+  wire [HK_ENG_ABS_W-1:0] abs_term;
+  wire [ROW_W-1:0] row_high;
+  wire [ROW_W-1:0] row_low;
+  wire [HK_STATES-1:0] row_high_hot;
+  wire [HK_STATES-1:0] row_low_hot;
+
+  assign word_sign = eng_wr_data[HK_K_W-1];
+  assign abs_term = {{(HK_ENG_ABS_W - HK_K_W) {1'b0}}, eng_wr_data ^ {HK_K_W{word_sign}}} +
+      {{(HK_ENG_ABS_W - 1) {1'b0}}, word_sign};
+  assign row_high = eng_wr_index[2*ROW_W-1:ROW_W];
+  assign row_low = eng_wr_index[ROW_W-1:0];
+  assign row_high_hot = {{(HK_STATES - 1) {1'b0}}, 1'b1} << row_high;
+  assign row_low_hot = {{(HK_STATES - 1) {1'b0}}, 1'b1} << row_low;
+
+  reg [HK_ENG_ABS_W-1:0] abs_s7;
+  reg [HK_STATES-1:0] add_f_s7;
+  reg [HK_STATES-1:0] add_r_s7;
+  reg [HK_STATES-1:0] add_g_s7;
+  reg add_h_s7;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abs_s7   <= {HK_ENG_ABS_W{1'b0}};
+      add_f_s7 <= {HK_STATES{1'b0}};
+      add_r_s7 <= {HK_STATES{1'b0}};
+      add_g_s7 <= {HK_STATES{1'b0}};
+      add_h_s7 <= 1'b0;
+    end else begin
+      abs_s7   <= abs_term;
+      add_f_s7 <= row_high_hot & {HK_STATES{eng_wr_en && eng_wr_family == HK_ENG_FAM_F}};
+      add_r_s7 <= row_high_hot & {HK_STATES{eng_wr_en && eng_wr_family == HK_ENG_FAM_R}};
+      add_g_s7 <= row_low_hot & {HK_STATES{eng_wr_en && eng_wr_family == HK_ENG_FAM_G}};
+      add_h_s7 <= eng_wr_en && eng_wr_family == HK_ENG_FAM_H;
+    end
+  end
+
+  reg [HK_STATES*HK_ENG_ABS_W-1:0] acc_f;
+  reg [HK_STATES*HK_ENG_ABS_W-1:0] acc_r;
+  reg [HK_STATES*HK_ENG_ABS_W-1:0] acc_g;
+  reg [HK_ENG_ABS_W-1:0] acc_h;
+
+  integer row;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_f <= {(HK_STATES * HK_ENG_ABS_W) {1'b0}};
+      acc_r <= {(HK_STATES * HK_ENG_ABS_W) {1'b0}};
+      acc_g <= {(HK_STATES * HK_ENG_ABS_W) {1'b0}};
+      acc_h <= {HK_ENG_ABS_W{1'b0}};
+    end else if (thr_clear) begin
+      acc_f <= {(HK_STATES * HK_ENG_ABS_W) {1'b0}};
+      acc_r <= {(HK_STATES * HK_ENG_ABS_W) {1'b0}};
+      acc_g <= {(HK_STATES * HK_ENG_ABS_W) {1'b0}};
+      acc_h <= {HK_ENG_ABS_W{1'b0}};
+    end else begin
+      for (row = 0; row < HK_STATES; row = row + 1) begin
+        if (add_f_s7[row]) begin
+          acc_f[row*HK_ENG_ABS_W+:HK_ENG_ABS_W] <= acc_f[row*HK_ENG_ABS_W+:HK_ENG_ABS_W] + abs_s7;
+        end
+        if (add_r_s7[row]) begin
+          acc_r[row*HK_ENG_ABS_W+:HK_ENG_ABS_W] <= acc_r[row*HK_ENG_ABS_W+:HK_ENG_ABS_W] + abs_s7;
+        end
+        if (add_g_s7[row]) begin
+          acc_g[row*HK_ENG_ABS_W+:HK_ENG_ABS_W] <= acc_g[row*HK_ENG_ABS_W+:HK_ENG_ABS_W] + abs_s7;
+        end
+      end
+      if (add_h_s7) begin
+        acc_h <= acc_h + abs_s7;
+      end
+    end
+  end
+
+  // Threshold search on s = e + 8, both sides scaled by 2^8
+  reg [HK_ENG_ABS_W-1:0] max_f;
+  reg [HK_ENG_ABS_W-1:0] max_r;
+  reg [HK_ENG_ABS_W-1:0] max_g;
+  reg signed [HK_ENG_CMP_W-1:0] limit_f;
+  reg signed [HK_ENG_CMP_W-1:0] limit_r;
+  reg signed [HK_ENG_CMP_W-1:0] scaled_f;
+  reg signed [HK_ENG_CMP_W-1:0] scaled_r;
+  reg [HK_ENG_S_W-1:0] best_s;
+
+  wire [HK_ENG_ABS_W-1:0] row_f;
+  wire [HK_ENG_ABS_W-1:0] row_r;
+  wire [HK_ENG_ABS_W-1:0] row_g;
+  wire [HK_ENG_S_W-1:0] search_s;
+  wire search_pass;
+
+  localparam signed [HK_ENG_CMP_W-1:0] ONE = 1;
+  localparam integer PAD_W = HK_ENG_CMP_W - HK_ENG_ABS_W;
+
+  assign row_f = acc_f[max_row*HK_ENG_ABS_W+:HK_ENG_ABS_W];
+  assign row_r = acc_r[max_row*HK_ENG_ABS_W+:HK_ENG_ABS_W];
+  assign row_g = acc_g[max_row*HK_ENG_ABS_W+:HK_ENG_ABS_W];
+  assign search_s = search_count - 1'b1;
+  assign search_pass = scaled_f <= limit_f && scaled_r <= limit_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      max_f <= {HK_ENG_ABS_W{1'b0}};
+      max_r <= {HK_ENG_ABS_W{1'b0}};
+      max_g <= {HK_ENG_ABS_W{1'b0}};
+      limit_f <= {HK_ENG_CMP_W{1'b0}};
+      limit_r <= {HK_ENG_CMP_W{1'b0}};
+      scaled_f <= {HK_ENG_CMP_W{1'b0}};
+      scaled_r <= {HK_ENG_CMP_W{1'b0}};
+      best_s <= {HK_ENG_S_W{1'b0}};
+      thr_found <= 1'b0;
+    end else if (thr_clear) begin
+      max_f <= {HK_ENG_ABS_W{1'b0}};
+      max_r <= {HK_ENG_ABS_W{1'b0}};
+      max_g <= {HK_ENG_ABS_W{1'b0}};
+      best_s <= {HK_ENG_S_W{1'b0}};
+      thr_found <= 1'b0;
+    end else if (thr_state == THR_MAX) begin
+      if (row_f > max_f) max_f <= row_f;
+      if (row_r > max_r) max_r <= row_r;
+      if (row_g > max_g) max_g <= row_g;
+    end else if (thr_state == THR_SEARCH) begin
+      if (search_count == {HK_ENG_S_W{1'b0}}) begin
+        limit_f <= (ONE <<< HK_ENG_LIMIT_F) - ($signed(
+            {{PAD_W{1'b0}}, max_g}
+        ) <<< HK_ENG_SUM_SHIFT);
+        limit_r <= (ONE <<< HK_ENG_LIMIT_R) - (ONE <<< HK_ENG_MARGIN_R) - ($signed(
+            {{PAD_W{1'b0}}, acc_h}
+        ) <<< HK_ENG_SUM_SHIFT);
+        scaled_f <= $signed({{PAD_W{1'b0}}, max_f});
+        scaled_r <= $signed({{PAD_W{1'b0}}, max_r});
+      end else begin
+        if (search_pass) begin
+          best_s <= search_s;
+          thr_found <= 1'b1;
+        end
+        scaled_f <= scaled_f <<< 1;
+        scaled_r <= scaled_r <<< 1;
+      end
+    end
+  end
+
+  assign eng_thr = {{(HK_S_W - 1) {1'b0}}, 1'b1} << ({1'b0, best_s} + {1'b0, HK_ENG_THR_LSB});
+
+  // Sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      thr_state <= THR_IDLE;
+      max_row <= {ROW_W{1'b0}};
+      search_count <= {HK_ENG_S_W{1'b0}};
+      thr_done <= 1'b0;
+    end else begin
+      thr_done <= 1'b0;
+      case (thr_state)
+        THR_IDLE: begin
+          if (thr_start) begin
+            thr_state <= THR_MAX;
+            max_row   <= {ROW_W{1'b0}};
+          end
+        end
+
+        THR_MAX: begin
+          max_row <= max_row + 1'b1;
+          if (max_row == ROW_LAST) begin
+            thr_state <= THR_SEARCH;
+            search_count <= {HK_ENG_S_W{1'b0}};
+          end
+        end
+
+        default: begin
+          search_count <= search_count + 1'b1;
+          if (search_count == SEARCH_END) begin
+            thr_state <= THR_IDLE;
+            thr_done  <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,69 @@
+// Expansion engine constants
+
+// Wide word and internal sum
+localparam integer HK_ENG_W = 48;
+localparam integer HK_ENG_FRAC = 32;
+localparam integer HK_ENG_ACC_W = 64;
+localparam integer HK_ENG_HALF_W = 32;
+localparam integer HK_ENG_SHIFT_W = 6;
+localparam integer HK_ENG_CORR_W = 4;
+
+// Digit field of a three-digit coefficient word
+localparam integer HK_ENG_DIGITS = 3;
+localparam integer HK_ENG_DIGIT_W = 8;
+localparam integer HK_ENG_DIGIT_NZ = 7;
+localparam integer HK_ENG_DIGIT_NEG = 6;
+localparam integer HK_ENG_DIGIT_POS_W = 5;
+
+// Bank configuration word
+localparam integer HK_ENG_CFG_ORDER_W = 2;
+localparam integer HK_ENG_CFG_SIGMA_LSB = 8;
+
+// Pass datapath: term slots, pipeline latency from decision to result
+localparam integer HK_ENG_SLOTS = 12;
+localparam [3:0] HK_ENG_LAT = 4'd7;
+
+// Pass kinds carried in the tag. A conversion kind has its top bit set and the
+// constant family in its low bits, which the write port passes on as is.
+localparam integer HK_ENG_KIND_W = 3;
+localparam integer HK_ENG_INDEX_W = 6;
+localparam integer HK_ENG_TAG_W = HK_ENG_KIND_W + HK_ENG_INDEX_W;
+localparam [HK_ENG_KIND_W-1:0] HK_ENG_KIND_NONE = 3'd0;
+localparam [HK_ENG_KIND_W-1:0] HK_ENG_KIND_STATE = 3'd1;
+localparam [HK_ENG_KIND_W-1:0] HK_ENG_KIND_OUT_LOW = 3'd2;
+localparam [HK_ENG_KIND_W-1:0] HK_ENG_KIND_OUT_HIGH = 3'd3;
+localparam [HK_ENG_KIND_W-1:0] HK_ENG_KIND_CONV_F = 3'd4;
+localparam [HK_ENG_KIND_W-1:0] HK_ENG_KIND_CONV_R = 3'd5;
+localparam [HK_ENG_KIND_W-1:0] HK_ENG_KIND_CONV_G = 3'd6;
+localparam [HK_ENG_KIND_W-1:0] HK_ENG_KIND_CONV_H = 3'd7;
+
+// Constant families on the write port
+localparam integer HK_ENG_FAM_W = 2;
+localparam [HK_ENG_FAM_W-1:0] HK_ENG_FAM_F = 2'd0;
+localparam [HK_ENG_FAM_W-1:0] HK_ENG_FAM_R = 2'd1;
+localparam [HK_ENG_FAM_W-1:0] HK_ENG_FAM_G = 2'd2;
+localparam [HK_ENG_FAM_W-1:0] HK_ENG_FAM_H = 2'd3;
+
+// Run schedule
+localparam integer HK_ENG_PHASE_W = 4;
+localparam integer HK_ENG_STEP_W = 4;
+localparam integer HK_ENG_RUN_W = 4;
+localparam [HK_ENG_PHASE_W-1:0] HK_ENG_PHASE_LAST = 4'd14;
+localparam [HK_ENG_STEP_W-1:0] HK_ENG_STATE_STEP_LAST = 4'd15;
+localparam [HK_ENG_STEP_W-1:0] HK_ENG_INPUT_STEP_LAST = 4'd14;
+localparam [HK_ENG_STEP_W-1:0] HK_ENG_F_STEP = 4'd8;
+localparam [HK_ENG_SHIFT_W-1:0] HK_ENG_CONST_SHIFT = 6'd14;
+
+// Threshold search, with s = e + 8 running 0 to 13 and THR = 2^(s + 10)
+localparam integer HK_ENG_ABS_W = 28;
+localparam integer HK_ENG_CMP_W = 44;
+localparam integer HK_ENG_S_W = 4;
+localparam [HK_ENG_S_W-1:0] HK_ENG_S_MAX = 4'd13;
+localparam [HK_ENG_S_W-1:0] HK_ENG_THR_LSB = 4'd10;
+localparam integer HK_ENG_SUM_SHIFT = 9;
+localparam integer HK_ENG_LIMIT_F = 32;
+localparam integer HK_ENG_LIMIT_R = 34;
+localparam integer HK_ENG_MARGIN_R = 28;
+
+// Reset set
+localparam [HK_S_W-1:0] HK_ENG_THR_RESET = 26'h0800000;
