@@ -1,0 +1,2 @@
+// Attach the register checker
+bind hk_reg hk_reg_sva u_sva (.*);

@@ -1,0 +1,184 @@
+// Bound assertions for hk_reg
+module hk_reg_sva (
+    clk,
+    rst_n,
+    paddr,
+    psel,
+    penable,
+    pwrite,
+    pwdata,
+    pstrb,
+    prdata,
+    pready,
+    pslverr,
+    seq_push_done,
+    reg_cmd_push,
+    reg_cmd_type,
+    reg_cmd_time,
+    reg_cmd_arg0,
+    reg_cmd_arg1,
+    reg_prep_start,
+    seq_swap_done,
+    active_q,
+    irq_status_q,
+    irq_enable_q,
+    irq_set,
+    irq_clear,
+    irq,
+    cnt_clear,
+    cnt_value
+);
+
+  `include "hk_defs.vh"
+  `include "hk_reg_map.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [HK_ADDR_W-1:0] paddr;
+  input logic psel;
+  input logic penable;
+  input logic pwrite;
+  input logic [HK_DATA_W-1:0] pwdata;
+  input logic [3:0] pstrb;
+  input logic [HK_DATA_W-1:0] prdata;
+  input logic pready;
+  input logic pslverr;
+  input logic seq_push_done;
+  input logic reg_cmd_push;
+  input logic [HK_CMD_TYPE_W-1:0] reg_cmd_type;
+  input logic [HK_TIME_W-1:0] reg_cmd_time;
+  input logic [HK_DATA_W-1:0] reg_cmd_arg0;
+  input logic [HK_DATA_W-1:0] reg_cmd_arg1;
+  input logic reg_prep_start;
+  input logic seq_swap_done;
+  input logic active_q;
+  input logic [HK_IRQ_NUM-1:0] irq_status_q;
+  input logic [HK_IRQ_NUM-1:0] irq_enable_q;
+  input logic [HK_IRQ_NUM-1:0] irq_set;
+  input logic [HK_IRQ_NUM-1:0] irq_clear;
+  input logic irq;
+  input logic cnt_clear;
+  input logic [HK_CNT_NUM*HK_CNT_W-1:0] cnt_value;
+
+  wire access = psel & penable;
+  wire push_write = access & pwrite & (pstrb == 4'hF) &&
+      ({paddr[HK_ADDR_W-1:2], 2'b00} == HK_REG_CMD_PUSH);
+
+  // Previous-cycle copies, kept explicit instead of $past in the consequent
+  logic active_prev;
+  logic swap_done_prev;
+  logic [HK_IRQ_NUM-1:0] irq_status_prev;
+  logic [HK_IRQ_NUM-1:0] irq_enable_prev;
+  logic [HK_IRQ_NUM-1:0] irq_set_prev;
+  logic [HK_IRQ_NUM-1:0] irq_clear_prev;
+  logic rst_prev;
+  logic access_prev;
+  logic hold_prev;
+  logic [HK_ADDR_W-1:0] paddr_prev;
+  logic pwrite_prev;
+  logic [HK_DATA_W-1:0] pwdata_prev;
+  logic [3:0] pstrb_prev;
+  logic [HK_CMD_TYPE_W+HK_TIME_W+2*HK_DATA_W-1:0] push_fields;
+  logic [HK_CMD_TYPE_W+HK_TIME_W+2*HK_DATA_W-1:0] push_fields_prev;
+
+  assign push_fields = {reg_cmd_type, reg_cmd_time, reg_cmd_arg0, reg_cmd_arg1};
+
+  always @(posedge clk) begin
+    active_prev <= active_q;
+    swap_done_prev <= seq_swap_done;
+    irq_status_prev <= irq_status_q;
+    irq_enable_prev <= irq_enable_q;
+    irq_set_prev <= irq_set;
+    irq_clear_prev <= irq_clear;
+    rst_prev <= rst_n;
+    access_prev <= access;
+    hold_prev <= psel & (!penable | !pready);
+    paddr_prev <= paddr;
+    pwrite_prev <= pwrite;
+    pwdata_prev <= pwdata;
+    pstrb_prev <= pstrb;
+    push_fields_prev <= push_fields;
+  end
+
+  // Reset behaviour
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+  a_irq_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !irq);
+
+  // Master sequencing, checked because the block relies on it
+  a_enable_with_sel :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel & !penable |=> psel & penable);
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev & hold_prev |-> psel & paddr == paddr_prev & pwrite == pwrite_prev
+          & pwdata == pwdata_prev & pstrb == pstrb_prev);
+
+  // Slave response
+  a_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready & access);
+  a_zero_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) access & !push_write |-> pready);
+  a_rdata_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !(access & !pwrite) |-> prdata == '0);
+
+  // Command push
+  a_push_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_cmd_push |-> push_write);
+  a_push_single :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_cmd_push |=> !reg_cmd_push);
+  a_push_raised :
+  assert property (@(posedge clk) disable iff (!rst_n) push_write & !access_prev |-> reg_cmd_push);
+  a_push_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev & access_prev & push_write & !pready |-> push_fields == push_fields_prev);
+  a_push_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) push_write |-> pready == seq_push_done);
+
+  // Preparation and banks
+  a_prep_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_prep_start |=> !reg_prep_start);
+  a_active_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev |-> active_q == (active_prev ^ swap_done_prev));
+
+  // Interrupts
+  a_irq_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev |-> irq == |(irq_status_prev & irq_enable_prev));
+  a_irq_set_wins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev |-> (irq_status_q & irq_set_prev) == irq_set_prev);
+  a_irq_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev |-> (irq_status_q & irq_status_prev & ~irq_clear_prev) ==
+          (irq_status_prev & ~irq_clear_prev));
+  a_irq_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev |-> (irq_status_q & irq_clear_prev & ~irq_set_prev) == '0);
+
+  // Counters only rise, apart from a clear
+  genvar index;
+  generate
+    for (index = 0; index < HK_CNT_NUM; index = index + 1) begin : g_cnt
+      wire [HK_CNT_W-1:0] count = cnt_value[index*HK_CNT_W+:HK_CNT_W];
+
+      logic [HK_CNT_W-1:0] count_prev;
+      logic clear_prev;
+
+      always @(posedge clk) begin
+        count_prev <= count;
+        clear_prev <= cnt_clear;
+      end
+
+      a_cnt_rise :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rst_prev & !clear_prev |-> count >= count_prev);
+      a_cnt_clear :
+      assert property (@(posedge clk) disable iff (!rst_n) cnt_clear |=> count == '0);
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,1110 @@
+// Unit testbench for hk_reg
+module tb_hk_reg;
+
+  `include "hk_defs.vh"
+  `include "hk_reg_map.vh"
+
+  localparam int MAX_CYCLES = 200_000;
+  localparam int PERIOD = 10;
+
+  // Clock, reset and time
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #(PERIOD / 2) clk = ~clk;
+
+  logic [63:0] time_out;
+  logic [63:0] time_jump_value;
+  logic time_jump = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) time_out <= '0;
+    else if (time_jump) time_out <= time_jump_value;
+    else time_out <= time_out + 64'd4;
+  end
+
+  // APB and unit events
+  logic [11:0] paddr = '0;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+
+  logic time_restart;
+  logic time_arm_clear;
+  logic time_sync_unarmed;
+  logic seq_push_done;
+  logic seq_push_error;
+  logic seq_rej_late;
+  logic seq_rej_order;
+  logic seq_rej_spacing;
+  logic seq_rej_full;
+  logic [5:0] seq_level;
+  logic seq_swap_pending;
+  logic seq_swap_reject;
+  logic seq_swap_done;
+  logic [5:0] seq_flush_inc;
+  logic [7:0] ing_late_inc;
+  logic [7:0] ing_flush_inc;
+  logic ing_underflow;
+  logic ing_drop;
+  logic lf_prep_busy;
+  logic lf_prep_done;
+  logic lf_prep_error;
+  logic stab_overload;
+  logic out_muted;
+
+  wire reg_sync_arm;
+  wire [63:0] reg_sync_load;
+  wire [31:0] reg_nco_phase0;
+  wire [30:0] reg_dither_seed;
+  wire [3:0] reg_mute_pattern;
+  wire [4:0] reg_marker_log2;
+  wire reg_cmd_push;
+  wire [2:0] reg_cmd_type;
+  wire [63:0] reg_cmd_time;
+  wire [31:0] reg_cmd_arg0;
+  wire [31:0] reg_cmd_arg1;
+  wire reg_ready;
+  wire reg_prep_start;
+  wire reg_prep_set;
+  wire [31:0] reg_prep_cfg;
+  wire [47:0] reg_prep_kc;
+  wire [95:0] reg_prep_d;
+  wire [95:0] reg_prep_a;
+  wire [95:0] reg_prep_b;
+  wire irq;
+
+  hk_reg dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .paddr            (paddr),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .time_out         (time_out),
+      .time_restart     (time_restart),
+      .time_arm_clear   (time_arm_clear),
+      .time_sync_unarmed(time_sync_unarmed),
+      .seq_push_done    (seq_push_done),
+      .seq_push_error   (seq_push_error),
+      .seq_rej_late     (seq_rej_late),
+      .seq_rej_order    (seq_rej_order),
+      .seq_rej_spacing  (seq_rej_spacing),
+      .seq_rej_full     (seq_rej_full),
+      .seq_level        (seq_level),
+      .seq_swap_pending (seq_swap_pending),
+      .seq_swap_reject  (seq_swap_reject),
+      .seq_swap_done    (seq_swap_done),
+      .seq_flush_inc    (seq_flush_inc),
+      .ing_late_inc     (ing_late_inc),
+      .ing_flush_inc    (ing_flush_inc),
+      .ing_underflow    (ing_underflow),
+      .ing_drop         (ing_drop),
+      .lf_prep_busy     (lf_prep_busy),
+      .lf_prep_done     (lf_prep_done),
+      .lf_prep_error    (lf_prep_error),
+      .stab_overload    (stab_overload),
+      .out_muted        (out_muted),
+      .reg_sync_arm     (reg_sync_arm),
+      .reg_sync_load    (reg_sync_load),
+      .reg_nco_phase0   (reg_nco_phase0),
+      .reg_dither_seed  (reg_dither_seed),
+      .reg_mute_pattern (reg_mute_pattern),
+      .reg_marker_log2  (reg_marker_log2),
+      .reg_cmd_push     (reg_cmd_push),
+      .reg_cmd_type     (reg_cmd_type),
+      .reg_cmd_time     (reg_cmd_time),
+      .reg_cmd_arg0     (reg_cmd_arg0),
+      .reg_cmd_arg1     (reg_cmd_arg1),
+      .reg_ready        (reg_ready),
+      .reg_prep_start   (reg_prep_start),
+      .reg_prep_set     (reg_prep_set),
+      .reg_prep_cfg     (reg_prep_cfg),
+      .reg_prep_kc      (reg_prep_kc),
+      .reg_prep_d       (reg_prep_d),
+      .reg_prep_a       (reg_prep_a),
+      .reg_prep_b       (reg_prep_b),
+      .irq              (irq)
+  );
+
+  // Failure reporting
+  int checks = 0;
+  string test_name;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
+    $fatal(1, reason);
+  endtask
+
+  int cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CYCLES) fail("watchdog");
+  end
+
+  // Stimulus knobs
+  int ev_rate = 0;  // random event chance per cycle in 1/1000
+  bit lf_auto = 1'b1;
+  int lf_error_rate = 0;  // percent
+  bit swap_auto = 1'b0;
+  int push_error_rate = 50;  // percent
+
+  // Scoreboard model, written from the register map
+  bit m_sync_arm;
+  bit [31:0] m_sync_lo, m_sync_hi, m_phase0, m_cmd_tlo, m_cmd_thi, m_arg0, m_arg1, m_time_hi;
+  bit [30:0] m_seed;
+  bit [ 3:0] m_pattern;
+  bit [ 4:0] m_marker;
+  bit [9:0] m_irq_status, m_irq_enable;
+  bit m_irq;
+  bit m_active, m_ready, m_prep_error, m_prep_flag;
+  bit [31:0] m_cnt [13];
+  bit [31:0] m_bank[ 2] [15];
+
+  function automatic bit m_prep_busy();
+    return m_prep_flag | lf_prep_busy;
+  endfunction
+
+  task automatic model_reset();
+    m_sync_arm = 0;
+    m_sync_lo = 0;
+    m_sync_hi = 0;
+    m_phase0 = 0;
+    m_cmd_tlo = 0;
+    m_cmd_thi = 0;
+    m_arg0 = 0;
+    m_arg1 = 0;
+    m_time_hi = 0;
+    m_seed = 31'd1;
+    m_pattern = 4'h5;
+    m_marker = 5'd8;
+    m_irq_status = 0;
+    m_irq_enable = 0;
+    m_irq = 0;
+    m_active = 0;
+    m_ready = 0;
+    m_prep_error = 0;
+    m_prep_flag = 0;
+    foreach (m_cnt[i]) m_cnt[i] = 0;
+    foreach (m_bank[b, i]) m_bank[b][i] = 0;
+  endtask
+
+  // Register lookup: read value, error and whether a write is stored
+  typedef enum {
+    K_NONE,
+    K_RO,
+    K_RW,
+    K_WO,
+    K_BANK,
+    K_CNT
+  } kind_t;
+
+  function automatic kind_t reg_kind(input bit [11:0] a);
+    bit [11:0] w = {a[11:2], 2'b00};
+    case (w)
+      12'h000, 12'h004, 12'h00C, 12'h018, 12'h01C: return K_RO;
+      12'h008, 12'h010, 12'h014, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h034: return K_RW;
+      12'h040, 12'h044, 12'h048, 12'h04C: return K_RW;
+      12'h050: return K_WO;
+      default: ;
+    endcase
+    if (w >= 12'h080 && w <= 12'h0B0) return K_CNT;
+    if (w >= 12'h100 && w <= 12'h138) return K_BANK;
+    if (w >= 12'h140 && w <= 12'h178) return K_BANK;
+    return K_NONE;
+  endfunction
+
+  function automatic bit [31:0] model_read(input bit [11:0] a);
+    bit [11:0] w = {a[11:2], 2'b00};
+    case (w)
+      12'h000: return 32'h484B4453;
+      12'h004: return 32'h00010004;
+      12'h008: return {31'd0, m_sync_arm};
+      12'h00C:
+      return {
+        18'd0,
+        seq_level,
+        2'd0,
+        out_muted,
+        seq_swap_pending,
+        m_prep_error,
+        m_ready,
+        m_prep_busy(),
+        m_active
+      };
+      12'h010: return {22'd0, m_irq_status};
+      12'h014: return {22'd0, m_irq_enable};
+      12'h018: return time_out[31:0];
+      12'h01C: return m_time_hi;
+      12'h020: return m_sync_lo;
+      12'h024: return m_sync_hi;
+      12'h028: return m_phase0;
+      12'h02C: return {1'b0, m_seed};
+      12'h030: return {28'd0, m_pattern};
+      12'h034: return {27'd0, m_marker};
+      12'h040: return m_cmd_tlo;
+      12'h044: return m_cmd_thi;
+      12'h048: return m_arg0;
+      12'h04C: return m_arg1;
+      default: ;
+    endcase
+    if (reg_kind(a) == K_CNT) return m_cnt[(w-12'h080)>>2];
+    if (reg_kind(a) == K_BANK) return m_bank[w[6]][w[5:2]];
+    return 32'd0;
+  endfunction
+
+  // Refused writes per register
+  function automatic bit model_refused(input bit [11:0] a, input bit [31:0] d);
+    bit [11:0] w = {a[11:2], 2'b00};
+    if (w == 12'h008) return d[1] && (m_prep_busy() || seq_swap_pending);
+    if (w == 12'h020) return d[3:0] != 0;
+    if (w == 12'h02C) return d[30:0] == 0;
+    if (w == 12'h034) return d[4:0] < 2;
+    if (reg_kind(a) == K_BANK) return (w[6] == m_active) || m_prep_busy() || seq_swap_pending;
+    return 0;
+  endfunction
+
+  function automatic bit model_error(input bit wr, input bit [11:0] a, input bit [31:0] d,
+                                     input bit [3:0] s);
+    kind_t k = reg_kind(a);
+    if (k == K_NONE) return 1;
+    if (!wr) return 0;
+    if (s != 4'hF) return 1;
+    if (k == K_RO || k == K_CNT) return 1;
+    return model_refused(a, d);
+  endfunction
+
+  // Test-side view of completed accesses
+  bit [31:0] last_rdata;
+  bit last_error;
+  int push_cycles;
+  int push_delay_plan = 1;
+  int push_delay = 0;
+  bit push_error_plan;
+  int push_reason_plan;
+  int pushes_seen = 0;
+  int prep_req = -1;
+
+  function automatic bit [31:0] sat_add(input bit [31:0] c, input int inc);
+    longint s = longint'(c) + inc;
+    return (s > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : s[31:0];
+  endfunction
+
+  // Compare and advance the model at every edge
+  always @(posedge clk) begin
+    bit acc, wr, err, accepted;
+    bit [11:0] w;
+    bit [31:0] exp_rd;
+    bit [9:0] set, clr;
+    int inc[13];
+    bit clear_cnt, prep_go;
+
+    if (!rst_n) begin
+      model_reset();
+      if (pready !== 1'b0) fail("pready high in reset");
+      if (irq !== 1'b0) fail("irq high in reset");
+      push_cycles = 0;
+      prep_req = -1;
+    end else begin
+      // Outputs against the model
+      if (reg_sync_arm !== m_sync_arm) fail("reg_sync_arm");
+      if (reg_sync_load !== {m_sync_hi, m_sync_lo}) fail("reg_sync_load");
+      if (reg_nco_phase0 !== m_phase0) fail("reg_nco_phase0");
+      if (reg_dither_seed !== m_seed) fail("reg_dither_seed");
+      if (reg_mute_pattern !== m_pattern) fail("reg_mute_pattern");
+      if (reg_marker_log2 !== m_marker) fail("reg_marker_log2");
+      if (reg_ready !== m_ready) fail("reg_ready");
+      if (reg_prep_set !== !m_active) fail("reg_prep_set");
+      if (irq !== m_irq) fail("irq");
+      if (reg_prep_cfg !== m_bank[!m_active][0]) fail("reg_prep_cfg");
+      if (reg_prep_kc !== {m_bank[!m_active][2][23:0], m_bank[!m_active][1][23:0]})
+        fail("reg_prep_kc");
+      for (int r = 0; r < 4; r++) begin
+        if (reg_prep_d[24*r+:24] !== m_bank[!m_active][3+r][23:0]) fail("reg_prep_d");
+        if (reg_prep_a[24*r+:24] !== m_bank[!m_active][7+r][23:0]) fail("reg_prep_a");
+        if (reg_prep_b[24*r+:24] !== m_bank[!m_active][11+r][23:0]) fail("reg_prep_b");
+      end
+      checks++;
+
+      // APB access
+      acc = psel && penable;
+      wr = pwrite;
+      w = {paddr[11:2], 2'b00};
+      accepted = 0;
+      if (acc && wr && w == 12'h050 && pstrb == 4'hF) begin
+        // Push: raised in the first access cycle only, done decides the end
+        if (reg_cmd_push !== (push_cycles == 0)) fail("reg_cmd_push timing");
+        if (reg_cmd_push) begin
+          if (reg_cmd_type !== pwdata[2:0]) fail("reg_cmd_type");
+          if (reg_cmd_time !== {m_cmd_thi, m_cmd_tlo}) fail("reg_cmd_time");
+          if (reg_cmd_arg0 !== m_arg0 || reg_cmd_arg1 !== m_arg1) fail("reg_cmd_arg");
+          push_delay = push_delay_plan;
+          pushes_seen++;
+        end
+        if (pready !== seq_push_done) fail("push pready");
+        if (pready) begin
+          if (pslverr !== seq_push_error) fail("push pslverr");
+          if (push_cycles > 2) fail("push took more than 3 cycles");
+          last_error  = pslverr;
+          last_rdata  = prdata;
+          push_cycles = 0;
+        end else begin
+          push_cycles++;
+        end
+      end else begin
+        if (reg_cmd_push !== 1'b0) fail("reg_cmd_push outside a push");
+        push_cycles = 0;
+        if (acc) begin
+          if (pready !== 1'b1) fail("wait state on a plain access");
+          err = model_error(wr, paddr, pwdata, pstrb);
+          exp_rd = wr ? 32'd0 : model_read(paddr);
+          if (pslverr !== err) fail($sformatf("pslverr %0b at %h write %0b", pslverr, paddr, wr));
+          if (prdata !== exp_rd)
+            fail($sformatf("prdata %h, expected %h at %h", prdata, exp_rd, paddr));
+          last_error = pslverr;
+          last_rdata = prdata;
+          accepted   = wr && !err;
+        end else if (pslverr !== 1'b0) begin
+          fail("pslverr outside an access");
+        end
+      end
+
+      // Events of this cycle
+      set = 0;
+      set[0] = seq_rej_late | seq_rej_order | seq_rej_spacing | seq_rej_full;
+      set[1] = seq_swap_reject;
+      set[2] = time_restart;
+      set[3] = time_sync_unarmed;
+      set[4] = (seq_flush_inc != 0) || (ing_flush_inc != 0);
+      set[5] = ing_drop;
+      set[6] = ing_late_inc != 0;
+      set[7] = ing_underflow;
+      set[8] = stab_overload;
+      set[9] = lf_prep_done;
+      inc = '{
+          seq_rej_late,
+          seq_rej_order,
+          seq_rej_spacing,
+          seq_rej_full,
+          seq_swap_reject,
+          seq_flush_inc,
+          ing_flush_inc,
+          ing_drop,
+          ing_late_inc,
+          ing_underflow,
+          stab_overload,
+          time_sync_unarmed,
+          time_restart
+      };
+      clr = 0;
+      clear_cnt = 0;
+      prep_go = 0;
+
+      // Register updates
+      m_irq = |(m_irq_status & m_irq_enable);
+      if (acc && !wr && w == 12'h018) m_time_hi = time_out[63:32];
+      if (time_arm_clear) m_sync_arm = 0;
+      if (accepted) begin
+        case (w)
+          12'h008: begin
+            m_sync_arm = pwdata[0];
+            prep_go = pwdata[1];
+            clear_cnt = pwdata[2];
+          end
+          12'h010: clr = pwdata[9:0];
+          12'h014: m_irq_enable = pwdata[9:0];
+          12'h020: m_sync_lo = pwdata;
+          12'h024: m_sync_hi = pwdata;
+          12'h028: m_phase0 = pwdata;
+          12'h02C: m_seed = pwdata[30:0];
+          12'h030: m_pattern = pwdata[3:0];
+          12'h034: m_marker = pwdata[4:0];
+          12'h040: m_cmd_tlo = pwdata;
+          12'h044: m_cmd_thi = pwdata;
+          12'h048: m_arg0 = pwdata;
+          12'h04C: m_arg1 = pwdata;
+          default: ;
+        endcase
+        if (reg_kind(paddr) == K_BANK)
+          m_bank[w[6]][w[5:2]] = pwdata & ((w[5:2] == 0) ? 32'h00FFFF03 : 32'h00FFFFFF);
+      end
+      m_irq_status = (m_irq_status & ~clr) | set;
+      for (int c = 0; c < 13; c++) m_cnt[c] = clear_cnt ? 32'd0 : sat_add(m_cnt[c], inc[c]);
+
+      // Bank bookkeeping
+      if (prep_go) begin
+        if (reg_prep_start !== 1'b0) fail("reg_prep_start early");
+        prep_req = 0;
+      end else begin
+        if (reg_prep_start !== (prep_req == 0)) fail("reg_prep_start");
+        if (prep_req >= 0) prep_req--;
+      end
+      if (seq_swap_done || (accepted && reg_kind(paddr) == K_BANK) || prep_go) m_ready = 0;
+      else if (lf_prep_done && !lf_prep_error) m_ready = 1;
+      if (prep_go) m_prep_error = 0;
+      else if (lf_prep_done) m_prep_error = lf_prep_error;
+      if (prep_go) m_prep_flag = 1;
+      else if (lf_prep_busy || lf_prep_done) m_prep_flag = 0;
+      if (seq_swap_done) m_active = !m_active;
+    end
+  end
+
+  // Unit models: push completion, preparation engine, random events
+  int lf_wait = -1;
+  int lf_left = 0;
+  int swap_left = 0;
+
+  always @(posedge clk) begin
+    #1;
+    time_restart = 0;
+    time_arm_clear = 0;
+    time_sync_unarmed = 0;
+    seq_push_done = 0;
+    seq_push_error = 0;
+    seq_rej_late = 0;
+    seq_rej_order = 0;
+    seq_rej_spacing = 0;
+    seq_rej_full = 0;
+    seq_swap_reject = 0;
+    seq_swap_done = 0;
+    seq_flush_inc = 0;
+    ing_late_inc = 0;
+    ing_flush_inc = 0;
+    ing_underflow = 0;
+    ing_drop = 0;
+    stab_overload = 0;
+    time_jump = 0;
+    if (lf_auto) lf_prep_done = 0;
+
+    if (!rst_n) begin
+      lf_wait = -1;
+      lf_left = 0;
+      lf_prep_busy = 0;
+      lf_prep_error = 0;
+      push_delay = 0;
+      swap_left = 0;
+      if (swap_auto) seq_swap_pending = 0;
+    end else begin
+      // Push outcome after one or two cycles
+      if (push_delay == 1) begin
+        seq_push_done  = 1;
+        seq_push_error = push_error_plan;
+        if (push_error_plan) begin
+          case (push_reason_plan)
+            1: seq_rej_late = 1;
+            2: seq_rej_order = 1;
+            3: seq_rej_spacing = 1;
+            4: seq_rej_full = 1;
+            default: ;
+          endcase
+        end
+        push_delay = 0;
+      end else if (push_delay > 1) begin
+        push_delay--;
+      end
+
+      // Preparation engine
+      if (lf_auto) begin
+        if (reg_prep_start) lf_wait = $urandom_range(0, 2);
+        if (lf_left > 0) begin
+          lf_left--;
+          if (lf_left == 0) begin
+            lf_prep_busy  = 0;
+            lf_prep_done  = 1;
+            lf_prep_error = ($urandom_range(0, 99) < lf_error_rate);
+          end
+        end else if (lf_wait == 0) begin
+          lf_prep_busy = 1;
+          lf_left = $urandom_range(1, 12);
+          lf_wait = -1;
+        end else if (lf_wait > 0) begin
+          lf_wait--;
+        end
+      end
+
+      // Swap bookkeeping of hk_seq
+      if (swap_auto) begin
+        if (swap_left > 0) begin
+          swap_left--;
+          if (swap_left == 0) begin
+            seq_swap_pending = 0;
+            if ($urandom_range(0, 1)) seq_swap_done = 1;
+            else seq_swap_reject = 1;
+          end
+        end else if ($urandom_range(0, 999) < 5) begin
+          seq_swap_pending = 1;
+          swap_left = $urandom_range(2, 40);
+        end
+      end
+
+      // Random events
+      if (ev_rate > 0) begin
+        if ($urandom_range(0, 999) < ev_rate) time_restart = 1;
+        if ($urandom_range(0, 999) < ev_rate) time_arm_clear = 1;
+        if ($urandom_range(0, 999) < ev_rate) time_sync_unarmed = 1;
+        if (!swap_auto && $urandom_range(0, 999) < ev_rate) seq_swap_reject = 1;
+        if ($urandom_range(0, 999) < ev_rate) seq_flush_inc = $urandom_range(1, 32);
+        if ($urandom_range(0, 999) < ev_rate) ing_late_inc = $urandom_range(1, 255);
+        if ($urandom_range(0, 999) < ev_rate) ing_flush_inc = $urandom_range(1, 255);
+        if ($urandom_range(0, 999) < ev_rate) ing_underflow = 1;
+        if ($urandom_range(0, 999) < ev_rate) ing_drop = 1;
+        if ($urandom_range(0, 999) < ev_rate) stab_overload = 1;
+        if ($urandom_range(0, 999) < ev_rate) out_muted = !out_muted;
+        if ($urandom_range(0, 999) < ev_rate) seq_level = $urandom_range(0, 32);
+      end
+    end
+  end
+
+  // APB master
+  task automatic apb(input bit wr, input bit [11:0] a, input bit [31:0] d,
+                     input bit [3:0] s = 4'hF);
+    @(negedge clk);
+    psel = 1;
+    penable = 0;
+    pwrite = wr;
+    paddr = a;
+    pwdata = d;
+    pstrb = wr ? s : 4'h0;
+    pprot = 3'($urandom);
+    @(negedge clk);
+    penable = 1;
+    do @(posedge clk); while (!pready);
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+    pwdata = $urandom;
+    paddr = 12'($urandom);
+    pwrite = $urandom;
+  endtask
+
+  task automatic wr(input bit [11:0] a, input bit [31:0] d, input bit expect_err = 0);
+    apb(1, a, d);
+    if (last_error !== expect_err)
+      fail($sformatf("write %h to %h, error %0b expected %0b", d, a, last_error, expect_err));
+  endtask
+
+  task automatic rd(input bit [11:0] a, output bit [31:0] d);
+    apb(0, a, 0);
+    d = last_rdata;
+  endtask
+
+  task automatic rd_expect(input bit [11:0] a, input bit [31:0] exp);
+    bit [31:0] d;
+    rd(a, d);
+    if (d !== exp) fail($sformatf("read %h: %h, expected %h", a, d, exp));
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic do_reset();
+    rst_n = 0;
+    wait_cycles(3);
+    @(posedge clk);
+    #1 rst_n = 1;
+  endtask
+
+  // Event pulse for the next cycle, placed after the unit models
+  task automatic pulse(ref logic sig);
+    @(posedge clk);
+    #2 sig = 1;
+  endtask
+
+  // Directed cases
+  bit [11:0] rw_regs[] = '{
+      12'h008,
+      12'h014,
+      12'h020,
+      12'h024,
+      12'h028,
+      12'h02C,
+      12'h030,
+      12'h034,
+      12'h040,
+      12'h044,
+      12'h048,
+      12'h04C
+  };
+
+  task automatic test_access();
+    bit [31:0] d;
+    // Reset values of the whole map
+    for (int a = 0; a < 12'h180; a += 4) apb(0, a[11:0], 0);
+    rd_expect(12'h000, 32'h484B4453);
+    rd_expect(12'h004, 32'h00010004);
+    rd_expect(12'h02C, 32'h1);
+    rd_expect(12'h030, 32'h5);
+    rd_expect(12'h034, 32'h8);
+    rd_expect(12'h050, 32'h0);
+
+    // Read back of every RW register
+    foreach (rw_regs[i]) begin
+      repeat (4) begin
+        d = $urandom;
+        if (rw_regs[i] == 12'h008) d[1] = 0;
+        apb(1, rw_regs[i], d);
+        apb(0, rw_regs[i], 0);
+      end
+    end
+
+    // Read-only, strobes and unmapped ranges
+    foreach (rw_regs[i]) apb(1, rw_regs[i], $urandom, 4'($urandom_range(0, 14)));
+    for (int a = 12'h000; a <= 12'h01C; a += 4) apb(1, a[11:0], $urandom);
+    for (int a = 12'h080; a <= 12'h0B0; a += 4) apb(1, a[11:0], $urandom);
+    for (int a = 12'h038; a < 12'h040; a += 4) apb($urandom, a[11:0], $urandom);
+    for (int a = 12'h054; a < 12'h080; a += 4) apb($urandom, a[11:0], $urandom);
+    for (int a = 12'h0B4; a < 12'h100; a += 4) apb($urandom, a[11:0], $urandom);
+    apb(0, 12'h13C, 0);
+    apb(1, 12'h13C, 1);
+    apb(0, 12'h17C, 0);
+    apb(1, 12'h17C, 1);
+    for (int a = 12'h180; a < 12'h200; a += 4) apb($urandom, a[11:0], $urandom);
+    for (int a = 12'h200; a <= 12'h2FC; a += 4) begin
+      apb(0, a[11:0], 0);
+      if (!last_error) fail("observation range read");
+      apb(1, a[11:0], 0);
+    end
+    for (int a = 12'h300; a <= 12'h3FC; a += 4) begin
+      apb(0, a[11:0], 0);
+      if (!last_error) fail("oscillator range read");
+      apb(1, a[11:0], 0);
+    end
+    for (int a = 12'h400; a <= 12'hFFC; a += 4)
+      if ($urandom_range(0, 7) == 0) apb($urandom, a[11:0], 0);
+
+    // Byte offsets are ignored
+    wr(12'h049, 32'h1234_5678);
+    rd_expect(12'h04B, 32'h1234_5678);
+
+    // TIME_LO and TIME_HI
+    @(negedge clk);
+    time_jump_value = 64'hDEAD_BEEF_0000_0100;
+    time_jump = 1;
+    @(posedge clk);
+    #2 time_jump = 0;
+    rd(12'h018, d);
+    rd_expect(12'h01C, 32'hDEAD_BEEF);
+    wait_cycles(3);
+    rd(12'h01C, d);
+    if (d !== 32'hDEAD_BEEF) fail("TIME_HI changed without a TIME_LO read");
+  endtask
+
+  task automatic test_refused();
+    rd_expect(12'h020, 32'h0);
+    for (int n = 1; n < 16; n++) wr(12'h020, 32'hABCD_0000 | n, 1);
+    wr(12'h020, 32'hABCD_0010);
+    rd_expect(12'h020, 32'hABCD_0010);
+    wr(12'h02C, 32'h0, 1);
+    wr(12'h02C, 32'h8000_0000, 1);
+    wr(12'h02C, 32'h8000_0003);
+    rd_expect(12'h02C, 32'h3);
+    wr(12'h034, 32'h0, 1);
+    wr(12'h034, 32'h1, 1);
+    wr(12'h034, 32'h20, 1);
+    wr(12'h034, 32'h2);
+    wr(12'h034, 32'h1F);
+    rd_expect(12'h034, 32'h1F);
+
+    // Bank 0 is active, bank 1 is inactive
+    wr(12'h100, 32'h1, 1);
+    wr(12'h138, 32'h1, 1);
+    wr(12'h140, 32'hFFFF_FFFF);
+    rd_expect(12'h140, 32'h00FF_FF03);
+    wr(12'h178, 32'hFFFF_FFFF);
+    rd_expect(12'h178, 32'h00FF_FFFF);
+
+    // PREPARE while busy, then bank writes while busy
+    lf_auto = 0;
+    wr(12'h008, 32'h2);
+    wr(12'h008, 32'h2, 1);
+    wr(12'h144, 32'h5, 1);
+    @(negedge clk) lf_prep_busy = 1;
+    wr(12'h008, 32'h3, 1);
+    wr(12'h150, 32'h5, 1);
+    rd_expect(12'h008, 32'h0);
+    @(negedge clk) begin
+      lf_prep_busy = 0;
+      lf_prep_done = 1;
+    end
+    @(negedge clk) lf_prep_done = 0;
+    rd_expect(12'h00C, {18'd0, seq_level, 2'd0, out_muted, 5'b00100});
+
+    // PREPARE and bank writes while a swap is pending
+    @(negedge clk) seq_swap_pending = 1;
+    wr(12'h008, 32'h2, 1);
+    wr(12'h148, 32'h7, 1);
+    wr(12'h008, 32'h1);
+    rd_expect(12'h008, 32'h1);
+    @(negedge clk) seq_swap_pending = 0;
+    wr(12'h148, 32'h7);
+    lf_auto = 1;
+  endtask
+
+  task automatic test_irq();
+    bit [31:0] d;
+    wr(12'h014, 32'h3FF);
+    // Raise every source once
+    fork
+      pulse(seq_rej_order);
+      pulse(seq_swap_reject);
+      pulse(time_restart);
+      pulse(time_sync_unarmed);
+      pulse(ing_drop);
+      pulse(ing_underflow);
+      pulse(stab_overload);
+    join
+    @(posedge clk) #2 seq_flush_inc = 6'd3;
+    @(posedge clk) #2 ing_late_inc = 8'd9;
+    @(posedge clk) #2 lf_auto = 0;
+    @(posedge clk) #2 lf_prep_done = 1;
+    @(posedge clk) #2 lf_prep_done = 0;
+    lf_auto = 1;
+    wait_cycles(2);
+    if (irq !== 1'b1) fail("irq low with every source set");
+    rd_expect(12'h010, 32'h3FF);
+
+    // Clear one at a time, irq falls one cycle after the last bit
+    for (int b = 0; b < 10; b++) wr(12'h010, 32'h1 << b);
+    rd_expect(12'h010, 32'h0);
+    if (irq !== 1'b0) fail("irq stays high");
+
+    // Set and clear in one cycle, the set wins
+    @(negedge clk);
+    psel = 1;
+    penable = 0;
+    pwrite = 1;
+    paddr = 12'h010;
+    pwdata = 32'h3FF;
+    pstrb = 4'hF;
+    @(negedge clk) begin
+      penable = 1;
+      ing_drop = 1;
+      stab_overload = 1;
+    end
+    @(negedge clk) begin
+      psel = 0;
+      penable = 0;
+    end
+    rd_expect(12'h010, 32'h120);
+
+    // Enable mask
+    wr(12'h014, 32'h0);
+    wait_cycles(2);
+    if (irq !== 1'b0) fail("irq with mask clear");
+    wr(12'h014, 32'h20);
+    wait_cycles(2);
+    if (irq !== 1'b1) fail("irq with mask set");
+    wr(12'h010, 32'hFFFF_FFFF);
+    wait_cycles(2);
+    if (irq !== 1'b0) fail("irq after clear");
+
+    // Random event load against the model
+    ev_rate = 200;
+    repeat (300) begin
+      d = $urandom;
+      case ($urandom_range(
+          0, 3
+      ))
+        0: apb(1, 12'h010, d);
+        1: apb(1, 12'h014, d);
+        default: apb(0, 12'h010, 0);
+      endcase
+    end
+    ev_rate = 0;
+  endtask
+
+  task automatic test_counters();
+    bit [31:0] d;
+    // Clear beats a same-cycle event
+    ev_rate = 300;
+    repeat (200) begin
+      apb(0, 12'h080 + 4 * $urandom_range(0, 12), 0);
+      if ($urandom_range(0, 9) == 0) apb(1, 12'h008, 32'h4);
+    end
+    ev_rate = 0;
+
+    // Multi-count inputs at their largest step run into saturation
+    @(negedge clk);
+    m_cnt[HK_CNT_CMD_FLUSH] = 32'hFFFF_F000;
+    m_cnt[HK_CNT_ING_FLUSH] = 32'hFFFF_0000;
+    m_cnt[HK_CNT_LATE] = 32'hFFFF_0000;
+    dut.u_cnt.g_cnt[5].count_q = 32'hFFFF_F000;
+    dut.u_cnt.g_cnt[6].count_q = 32'hFFFF_0000;
+    dut.u_cnt.g_cnt[8].count_q = 32'hFFFF_0000;
+    force ing_late_inc = 8'hFF;
+    force ing_flush_inc = 8'hFF;
+    force seq_flush_inc = 6'h3F;
+    wait_cycles(200);
+    rd(12'h0A0, d);
+    if (d == 32'hFFFF_FFFF) fail("CNT_LATE saturated early");
+    wait_cycles(100);
+    release ing_late_inc;
+    release ing_flush_inc;
+    release seq_flush_inc;
+    rd_expect(12'h0A0, 32'hFFFF_FFFF);
+    rd_expect(12'h098, 32'hFFFF_FFFF);
+    rd_expect(12'h094, 32'hFFFF_FFFF);
+
+    // Preload the single-step counters near the top, the three saturated
+    // counters are left alone
+    @(negedge clk);
+    for (int c = 0; c < 13; c++) begin
+      if (c != HK_CNT_CMD_FLUSH && c != HK_CNT_ING_FLUSH && c != HK_CNT_LATE)
+        m_cnt[c] = 32'hFFFF_FFF0 + c;
+    end
+    dut.u_cnt.g_cnt[0].count_q = 32'hFFFF_FFF0;
+    dut.u_cnt.g_cnt[1].count_q = 32'hFFFF_FFF1;
+    dut.u_cnt.g_cnt[2].count_q = 32'hFFFF_FFF2;
+    dut.u_cnt.g_cnt[3].count_q = 32'hFFFF_FFF3;
+    dut.u_cnt.g_cnt[4].count_q = 32'hFFFF_FFF4;
+    dut.u_cnt.g_cnt[7].count_q = 32'hFFFF_FFF7;
+    dut.u_cnt.g_cnt[9].count_q = 32'hFFFF_FFF9;
+    dut.u_cnt.g_cnt[10].count_q = 32'hFFFF_FFFA;
+    dut.u_cnt.g_cnt[11].count_q = 32'hFFFF_FFFB;
+    dut.u_cnt.g_cnt[12].count_q = 32'hFFFF_FFFC;
+    ev_rate = 500;
+    for (int n = 0; n < 400; n++) begin
+      if (n % 2 == 0) push(3'($urandom), 1, 1, 1 + n % 8 / 2);
+      else apb(0, 12'h080 + 4 * $urandom_range(0, 12), 0);
+    end
+    ev_rate = 0;
+    for (int c = 0; c < 13; c++) rd_expect(12'h080 + 4 * c, 32'hFFFF_FFFF);
+    wr(12'h008, 32'h4);
+    for (int c = 0; c < 13; c++) rd_expect(12'h080 + 4 * c, 32'h0);
+    rd(12'h008, d);
+  endtask
+
+  task automatic prep_and_wait();
+    bit [31:0] d;
+    wr(12'h008, 32'h2);
+    do rd(12'h00C, d); while (d[1]);
+  endtask
+
+  task automatic swap_now();
+    @(negedge clk) seq_swap_pending = 1;
+    wait_cycles($urandom_range(1, 5));
+    @(negedge clk) begin
+      seq_swap_done = 1;
+      seq_swap_pending = 0;
+    end
+    @(negedge clk) seq_swap_done = 0;
+  endtask
+
+  task automatic test_bank();
+    bit [31:0] d;
+    bit [11:0] base;
+    for (int round = 0; round < 6; round++) begin
+      rd(12'h00C, d);
+      if (d[0] !== round[0]) fail("ACTIVE");
+      base = d[0] ? 12'h100 : 12'h140;
+
+      // Write the inactive bank, the active one is locked
+      for (int i = 0; i < 15; i++) wr(base + 4 * i, $urandom);
+      for (int i = 0; i < 15; i++) wr((base ^ 12'h040) + 4 * i, $urandom, 1);
+      rd(12'h00C, d);
+      if (d[2]) fail("READY after a bank write");
+
+      // Prepare, sometimes with an error, then a write clears READY again
+      lf_error_rate = (round == 2) ? 100 : 0;
+      prep_and_wait();
+      rd(12'h00C, d);
+      if (d[2] === (round == 2) || d[3] !== (round == 2)) fail("READY or PREP_ERROR after prep");
+      if (round == 3) begin
+        wr(base, 32'h3);
+        rd(12'h00C, d);
+        if (d[2]) fail("READY after a write to a prepared bank");
+        prep_and_wait();
+      end
+      lf_error_rate = 0;
+      if (round == 2) prep_and_wait();
+
+      // Swap makes the prepared bank active
+      swap_now();
+      rd(12'h00C, d);
+      if (d[2] || d[0] === round[0]) fail("swap bookkeeping");
+    end
+
+    // Random traffic with swaps and preparations
+    swap_auto = 1;
+    lf_error_rate = 20;
+    ev_rate = 20;
+    repeat (1500) begin
+      case ($urandom_range(
+          0, 5
+      ))
+        0: apb(1, 12'h008, {29'd0, 1'b1, 1'b0, 1'($urandom)});
+        1: apb(1, 12'h100 + 4 * $urandom_range(0, 31), $urandom);
+        2: apb(0, 12'h100 + 4 * $urandom_range(0, 31), 0);
+        default: apb(0, 12'h00C, 0);
+      endcase
+    end
+    swap_auto = 0;
+    ev_rate = 0;
+    lf_error_rate = 0;
+    wait_cycles(50);
+  endtask
+
+  task automatic push(input bit [2:0] t, input int delay, input bit err, input int reason);
+    push_delay_plan  = delay;
+    push_error_plan  = err;
+    push_reason_plan = reason;
+    apb(1, 12'h050, {29'($urandom), t});
+    if (last_error !== err) fail("push outcome");
+  endtask
+
+  task automatic test_push();
+    int seen;
+    wr(12'h040, 32'h0000_1000);
+    wr(12'h044, 32'h0000_0002);
+    wr(12'h048, 32'hA5A5_0001);
+    wr(12'h04C, 32'h0001_1234);
+    seen = pushes_seen;
+    push(3'd0, 1, 0, 0);
+    push(3'd1, 2, 0, 0);
+    push(3'd5, 1, 1, 0);
+    push(3'd2, 2, 1, 1);
+    push(3'd3, 1, 1, 2);
+    push(3'd4, 2, 1, 3);
+    push(3'd4, 1, 1, 4);
+    if (pushes_seen != seen + 7) fail("push count");
+
+    // Strobe error never reaches hk_seq
+    apb(1, 12'h050, 32'h1, 4'h7);
+    if (!last_error || pushes_seen != seen + 7) fail("push with partial strobes");
+    apb(0, 12'h050, 0);
+    if (last_error || last_rdata != 0) fail("CMD_PUSH read");
+
+    // Random pushes between field writes
+    repeat (400) begin
+      case ($urandom_range(
+          0, 4
+      ))
+        0: wr(12'h040 + 4 * $urandom_range(0, 3), $urandom);
+        default:
+        push(3'($urandom), $urandom_range(1, 2), ($urandom_range(0, 99) < push_error_rate),
+             $urandom_range(0, 4));
+      endcase
+    end
+    rd_expect(12'h080, m_cnt[0]);
+  endtask
+
+  task automatic test_reset();
+    bit [31:0] d;
+    // Access phase in the first cycle after reset
+    rst_n = 0;
+    wait_cycles(3);
+    @(negedge clk) begin
+      psel = 1;
+      penable = 0;
+      pwrite = 0;
+      paddr = 12'h000;
+    end
+    @(posedge clk) #1 rst_n = 1;
+    @(negedge clk) penable = 1;
+    @(posedge clk);
+    if (!pready || pslverr || prdata !== 32'h484B4453) fail("access in the first cycle");
+    @(negedge clk) begin
+      psel = 0;
+      penable = 0;
+    end
+
+    // Setup phase in the first cycle after reset
+    rst_n = 0;
+    wait_cycles(2);
+    @(posedge clk) #1 rst_n = 1;
+    wr(12'h030, 32'hA);
+    rd_expect(12'h030, 32'hA);
+
+    // Reset in the middle of a write access, then a clean access
+    for (int round = 0; round < 4; round++) begin
+      @(negedge clk) begin
+        psel = 1;
+        penable = 0;
+        pwrite = 1;
+        paddr = (round < 2) ? 12'h048 : 12'h050;
+        pwdata = 32'h7777_0003;
+        pstrb = 4'hF;
+        push_delay_plan = 2;
+        push_error_plan = 0;
+      end
+      @(negedge clk) penable = 1;
+      if (round[0]) @(posedge clk);
+      #2 rst_n = 0;
+      #1 if (pready !== 1'b0) fail("pready while in reset");
+      @(negedge clk) begin
+        psel = 0;
+        penable = 0;
+      end
+      wait_cycles($urandom_range(1, 4));
+      @(posedge clk) #1 rst_n = 1;
+      rd_expect(12'h048, 32'h0);
+      rd_expect(12'h030, 32'h5);
+      wr(12'h048, 32'h1);
+      push(3'd1, 1, 0, 0);
+    end
+  endtask
+
+  task automatic test_random();
+    bit [11:0] a;
+    swap_auto = 1;
+    lf_error_rate = 10;
+    ev_rate = 50;
+    repeat (6000) begin
+      a = 12'($urandom_range(0, 12'h1FF) & 12'hFFC);
+      case ($urandom_range(
+          0, 9
+      ))
+        0: apb(1, 12'h008, $urandom & 32'h7);
+        1: apb(1, 12'h010, $urandom);
+        2: push(3'($urandom), $urandom_range(1, 2), $urandom, $urandom_range(0, 4));
+        3, 4: apb(1, a, $urandom, ($urandom_range(0, 9) == 0) ? 4'($urandom) : 4'hF);
+        default: apb(0, a, 0);
+      endcase
+      if ($urandom_range(0, 999) == 0) do_reset();
+    end
+  endtask
+
+  // Test selection
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "access";
+    seq_level = 0;
+    seq_swap_pending = 0;
+    out_muted = 1;
+    lf_prep_busy = 0;
+    lf_prep_done = 0;
+    lf_prep_error = 0;
+    // Start high so the first assertion is a real falling edge
+    #1 do_reset();
+    case (test_name)
+      "access": test_access();
+      "refused": test_refused();
+      "irq": test_irq();
+      "counters": test_counters();
+      "bank": test_bank();
+      "push": test_push();
+      "reset": test_reset();
+      "random": test_random();
+      default: fail({"unknown test ", test_name});
+    endcase
+    wait_cycles(5);
+    $display("%0d model checks", checks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

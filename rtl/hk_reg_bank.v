@@ -1,0 +1,104 @@
+// Two coefficient banks with the inactive bank presented to preparation
+module hk_reg_bank (
+    clk,
+    rst_n,
+    bank_wr_en,
+    bank_wr_sel,
+    bank_wr_index,
+    bank_wr_data,
+    bank_rd_sel,
+    bank_rd_index,
+    bank_rd_data,
+    bank_prep_sel,
+    reg_prep_cfg,
+    reg_prep_kc,
+    reg_prep_d,
+    reg_prep_a,
+    reg_prep_b
+);
+
+  // Shared tables, most entries are for other units
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hk_defs.vh"
+  `include "hk_reg_map.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer INDEX_W = 4;
+
+  input wire clk;
+  input wire rst_n;
+  input wire bank_wr_en;
+  input wire bank_wr_sel;
+  input wire [INDEX_W-1:0] bank_wr_index;
+  input wire [HK_DATA_W-1:0] bank_wr_data;
+  input wire bank_rd_sel;
+  input wire [INDEX_W-1:0] bank_rd_index;
+  output reg [HK_DATA_W-1:0] bank_rd_data;
+  input wire bank_prep_sel;
+  output wire [HK_DATA_W-1:0] reg_prep_cfg;
+  output wire [2*HK_CSD_W-1:0] reg_prep_kc;
+  output wire [HK_RES*HK_CSD_W-1:0] reg_prep_d;
+  output wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
+  output wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
+
+  // Word storage, bank b word i at flat index 15b + i
+  wire [2*HK_BANK_REGS*HK_DATA_W-1:0] bank_words;
+
+  genvar bank;
+  genvar index;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      for (index = 0; index < HK_BANK_REGS; index = index + 1) begin : g_word
+        localparam [HK_DATA_W-1:0] MASK = (index == HK_BANK_CFG) ?
+            HK_BANK_CFG_MASK : {{(HK_DATA_W - HK_CSD_W) {1'b0}}, {HK_CSD_W{1'b1}}};
+        reg [HK_DATA_W-1:0] word_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            word_q <= {HK_DATA_W{1'b0}};
+          end else if (bank_wr_en && bank_wr_sel == bank && bank_wr_index == index) begin
+            word_q <= bank_wr_data & MASK;
+          end
+        end
+
+        assign bank_words[(bank*HK_BANK_REGS+index)*HK_DATA_W+:HK_DATA_W] = word_q;
+      end
+    end
+  endgenerate
+
+  // Read port
+  integer word;
+  always @(*) begin
+    bank_rd_data = {HK_DATA_W{1'b0}};
+    for (word = 0; word < HK_BANK_REGS; word = word + 1) begin
+      if ({28'd0, bank_rd_index} == word) begin
+        bank_rd_data = bank_words[(bank_rd_sel*HK_BANK_REGS+word)*HK_DATA_W+:HK_DATA_W];
+      end
+    end
+  end
+
+  // Inactive bank to preparation
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Coefficient words keep only their low CSD_W bits
+  wire [HK_BANK_REGS*HK_DATA_W-1:0] prep_words;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign prep_words = bank_prep_sel ?
+      bank_words[HK_BANK_REGS*HK_DATA_W+:HK_BANK_REGS*HK_DATA_W] :
+      bank_words[0+:HK_BANK_REGS*HK_DATA_W];
+
+  assign reg_prep_cfg = prep_words[HK_BANK_CFG*HK_DATA_W+:HK_DATA_W];
+
+  genvar res;
+  generate
+    for (res = 0; res < 2; res = res + 1) begin : g_kc
+      assign reg_prep_kc[res*HK_CSD_W+:HK_CSD_W] =
+          prep_words[(HK_BANK_KC0+res)*HK_DATA_W+:HK_CSD_W];
+    end
+    for (res = 0; res < HK_RES; res = res + 1) begin : g_res
+      assign reg_prep_d[res*HK_CSD_W+:HK_CSD_W] = prep_words[(HK_BANK_D0+res)*HK_DATA_W+:HK_CSD_W];
+      assign reg_prep_a[res*HK_CSD_W+:HK_CSD_W] = prep_words[(HK_BANK_A0+res)*HK_DATA_W+:HK_CSD_W];
+      assign reg_prep_b[res*HK_CSD_W+:HK_CSD_W] = prep_words[(HK_BANK_B0+res)*HK_DATA_W+:HK_CSD_W];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,103 @@
+// Register map of the TX4 build, byte addresses and field positions
+
+// Address decode
+localparam integer HK_ADDR_W = 12;
+localparam integer HK_DATA_W = 32;
+
+// Control and status
+localparam [HK_ADDR_W-1:0] HK_REG_ID = 12'h000;
+localparam [HK_ADDR_W-1:0] HK_REG_BUILD = 12'h004;
+localparam [HK_ADDR_W-1:0] HK_REG_CTRL = 12'h008;
+localparam [HK_ADDR_W-1:0] HK_REG_STATUS = 12'h00C;
+localparam [HK_ADDR_W-1:0] HK_REG_IRQ_STATUS = 12'h010;
+localparam [HK_ADDR_W-1:0] HK_REG_IRQ_ENABLE = 12'h014;
+localparam [HK_ADDR_W-1:0] HK_REG_TIME_LO = 12'h018;
+localparam [HK_ADDR_W-1:0] HK_REG_TIME_HI = 12'h01C;
+localparam [HK_ADDR_W-1:0] HK_REG_SYNC_LOAD_LO = 12'h020;
+localparam [HK_ADDR_W-1:0] HK_REG_SYNC_LOAD_HI = 12'h024;
+localparam [HK_ADDR_W-1:0] HK_REG_NCO_PHASE0 = 12'h028;
+localparam [HK_ADDR_W-1:0] HK_REG_DITHER_SEED = 12'h02C;
+localparam [HK_ADDR_W-1:0] HK_REG_MUTE_PATTERN = 12'h030;
+localparam [HK_ADDR_W-1:0] HK_REG_MARKER = 12'h034;
+
+// Command build and push
+localparam [HK_ADDR_W-1:0] HK_REG_CMD_TIME_LO = 12'h040;
+localparam [HK_ADDR_W-1:0] HK_REG_CMD_TIME_HI = 12'h044;
+localparam [HK_ADDR_W-1:0] HK_REG_CMD_ARG0 = 12'h048;
+localparam [HK_ADDR_W-1:0] HK_REG_CMD_ARG1 = 12'h04C;
+localparam [HK_ADDR_W-1:0] HK_REG_CMD_PUSH = 12'h050;
+
+// Event counters
+localparam [HK_ADDR_W-1:0] HK_REG_CNT_BASE = 12'h080;
+localparam integer HK_CNT_NUM = 13;
+localparam integer HK_CNT_CMD_LATE = 0;
+localparam integer HK_CNT_CMD_ORDER = 1;
+localparam integer HK_CNT_CMD_SPACING = 2;
+localparam integer HK_CNT_CMD_FULL = 3;
+localparam integer HK_CNT_SWAP_REJECT = 4;
+localparam integer HK_CNT_CMD_FLUSH = 5;
+localparam integer HK_CNT_ING_FLUSH = 6;
+localparam integer HK_CNT_BURST_DROP = 7;
+localparam integer HK_CNT_LATE = 8;
+localparam integer HK_CNT_UNDERFLOW = 9;
+localparam integer HK_CNT_OVERLOAD = 10;
+localparam integer HK_CNT_SYNC_UNARMED = 11;
+localparam integer HK_CNT_SYNC_LOAD = 12;
+
+// Coefficient banks, bank 1 sits one stride above bank 0
+localparam [HK_ADDR_W-1:0] HK_REG_BANK0 = 12'h100;
+localparam [HK_ADDR_W-1:0] HK_REG_BANK1 = 12'h140;
+localparam integer HK_BANK_STRIDE = 'h40;
+localparam integer HK_BANK_REGS = 15;
+localparam integer HK_BANK_CFG = 0;
+localparam integer HK_BANK_KC0 = 1;
+localparam integer HK_BANK_KC1 = 2;
+localparam integer HK_BANK_D0 = 3;
+localparam integer HK_BANK_A0 = 7;
+localparam integer HK_BANK_B0 = 11;
+
+// Reserved ranges
+localparam [HK_ADDR_W-1:0] HK_REG_OBS_BASE = 12'h200;
+localparam [HK_ADDR_W-1:0] HK_REG_OSC_BASE = 12'h300;
+
+// Constant and reset values
+localparam [HK_DATA_W-1:0] HK_ID_VALUE = 32'h484B_4453;
+localparam [HK_DATA_W-1:0] HK_BUILD_VALUE = 32'h0001_0004;
+localparam [HK_DATA_W-1:0] HK_DITHER_SEED_RESET = 32'h0000_0001;
+localparam [HK_DATA_W-1:0] HK_MUTE_PATTERN_RESET = 32'h0000_0005;
+localparam [HK_DATA_W-1:0] HK_MARKER_RESET = 32'h0000_0008;
+localparam integer HK_MARKER_MIN = 2;
+
+// CTRL fields
+localparam integer HK_CTRL_SYNC_ARM = 0;
+localparam integer HK_CTRL_PREPARE = 1;
+localparam integer HK_CTRL_CLEAR_COUNTERS = 2;
+
+// STATUS fields
+localparam integer HK_STATUS_ACTIVE = 0;
+localparam integer HK_STATUS_PREP_BUSY = 1;
+localparam integer HK_STATUS_READY = 2;
+localparam integer HK_STATUS_PREP_ERROR = 3;
+localparam integer HK_STATUS_SWAP_PENDING = 4;
+localparam integer HK_STATUS_MUTED = 5;
+localparam integer HK_STATUS_LEVEL_LSB = 8;
+
+// IRQ bits
+localparam integer HK_IRQ_NUM = 10;
+localparam integer HK_IRQ_CMD_REJECT = 0;
+localparam integer HK_IRQ_SWAP_REJECT = 1;
+localparam integer HK_IRQ_SYNC_LOAD = 2;
+localparam integer HK_IRQ_SYNC_UNARMED = 3;
+localparam integer HK_IRQ_SYNC_FLUSH = 4;
+localparam integer HK_IRQ_BURST_DROP = 5;
+localparam integer HK_IRQ_LATE = 6;
+localparam integer HK_IRQ_UNDERFLOW = 7;
+localparam integer HK_IRQ_OVERLOAD = 8;
+localparam integer HK_IRQ_PREP_DONE = 9;
+
+// Field widths and masks
+localparam integer HK_SYNC_LOAD_ALIGN = 4;
+localparam integer HK_SEED_W = 31;
+localparam integer HK_PATTERN_W = 4;
+localparam integer HK_MARKER_W = 5;
+localparam [HK_DATA_W-1:0] HK_BANK_CFG_MASK = 32'h00FF_FF03;

@@ -1,0 +1,180 @@
+/* Hakodate-DSM TX4 register map */
+#ifndef HK_REGS_H
+#define HK_REGS_H
+
+#include <stdint.h>
+
+/* Control and status */
+#define HK_ID                 0x000u
+#define HK_BUILD              0x004u
+#define HK_CTRL               0x008u
+#define HK_STATUS             0x00Cu
+#define HK_IRQ_STATUS         0x010u
+#define HK_IRQ_ENABLE         0x014u
+#define HK_TIME_LO            0x018u
+#define HK_TIME_HI            0x01Cu
+#define HK_SYNC_LOAD_LO       0x020u
+#define HK_SYNC_LOAD_HI       0x024u
+#define HK_NCO_PHASE0         0x028u
+#define HK_DITHER_SEED        0x02Cu
+#define HK_MUTE_PATTERN       0x030u
+#define HK_MARKER             0x034u
+
+/* Command build and push */
+#define HK_CMD_TIME_LO        0x040u
+#define HK_CMD_TIME_HI        0x044u
+#define HK_CMD_ARG0           0x048u
+#define HK_CMD_ARG1           0x04Cu
+#define HK_CMD_PUSH           0x050u
+
+/* Event counters */
+#define HK_CNT_CMD_LATE       0x080u
+#define HK_CNT_CMD_ORDER      0x084u
+#define HK_CNT_CMD_SPACING    0x088u
+#define HK_CNT_CMD_FULL       0x08Cu
+#define HK_CNT_SWAP_REJECT    0x090u
+#define HK_CNT_CMD_FLUSH      0x094u
+#define HK_CNT_ING_FLUSH      0x098u
+#define HK_CNT_BURST_DROP     0x09Cu
+#define HK_CNT_LATE           0x0A0u
+#define HK_CNT_UNDERFLOW      0x0A4u
+#define HK_CNT_OVERLOAD       0x0A8u
+#define HK_CNT_SYNC_UNARMED   0x0ACu
+#define HK_CNT_SYNC_LOAD      0x0B0u
+
+/* Coefficient banks, b is 0 or 1 and i is 0 to 3 */
+#define HK_BANK_BASE(b)       (0x100u + 0x40u * (uint32_t)(b))
+#define HK_BANK_CFG(b)        (HK_BANK_BASE(b) + 0x00u)
+#define HK_BANK_KC0(b)        (HK_BANK_BASE(b) + 0x04u)
+#define HK_BANK_KC1(b)        (HK_BANK_BASE(b) + 0x08u)
+#define HK_BANK_D(b, i)       (HK_BANK_BASE(b) + 0x0Cu + 4u * (uint32_t)(i))
+#define HK_BANK_A(b, i)       (HK_BANK_BASE(b) + 0x1Cu + 4u * (uint32_t)(i))
+#define HK_BANK_B(b, i)       (HK_BANK_BASE(b) + 0x2Cu + 4u * (uint32_t)(i))
+
+/* Reserved ranges, every access completes with PSLVERR */
+#define HK_OBS_BASE           0x200u
+#define HK_OBS_LAST           0x2FCu
+#define HK_OSC_BASE           0x300u
+#define HK_OSC_LAST           0x3FCu
+
+/* Constant and reset values */
+#define HK_ID_VALUE           0x484B4453u
+#define HK_BUILD_VALUE        0x00010004u
+#define HK_DITHER_SEED_RESET  0x00000001u
+#define HK_MUTE_PATTERN_RESET 0x00000005u
+#define HK_MARKER_RESET       0x00000008u
+
+/* BUILD fields */
+#define HK_BUILD_LANES_SHIFT   0u
+#define HK_BUILD_LANES_MASK    0x000000FFu
+#define HK_BUILD_TYPE_SHIFT    8u
+#define HK_BUILD_TYPE_MASK     0x0000FF00u
+#define HK_BUILD_VERSION_SHIFT 16u
+#define HK_BUILD_VERSION_MASK  0xFFFF0000u
+#define HK_BUILD_TYPE_TX4      0u
+#define HK_BUILD_TYPE_OSC1     1u
+
+/* CTRL fields */
+#define HK_CTRL_SYNC_ARM       (1u << 0)
+#define HK_CTRL_PREPARE        (1u << 1)
+#define HK_CTRL_CLEAR_COUNTERS (1u << 2)
+
+/* STATUS fields */
+#define HK_STATUS_ACTIVE             (1u << 0)
+#define HK_STATUS_PREP_BUSY          (1u << 1)
+#define HK_STATUS_READY              (1u << 2)
+#define HK_STATUS_PREP_ERROR         (1u << 3)
+#define HK_STATUS_SWAP_PENDING       (1u << 4)
+#define HK_STATUS_MUTED              (1u << 5)
+#define HK_STATUS_QUEUE_LEVEL_SHIFT  8u
+#define HK_STATUS_QUEUE_LEVEL_MASK   0x00003F00u
+#define HK_STATUS_QUEUE_LEVEL(v) \
+  (((uint32_t)(v) & HK_STATUS_QUEUE_LEVEL_MASK) >> HK_STATUS_QUEUE_LEVEL_SHIFT)
+
+/* IRQ_STATUS and IRQ_ENABLE bits */
+#define HK_IRQ_CMD_REJECT   (1u << 0)
+#define HK_IRQ_SWAP_REJECT  (1u << 1)
+#define HK_IRQ_SYNC_LOAD    (1u << 2)
+#define HK_IRQ_SYNC_UNARMED (1u << 3)
+#define HK_IRQ_SYNC_FLUSH   (1u << 4)
+#define HK_IRQ_BURST_DROP   (1u << 5)
+#define HK_IRQ_LATE         (1u << 6)
+#define HK_IRQ_UNDERFLOW    (1u << 7)
+#define HK_IRQ_OVERLOAD     (1u << 8)
+#define HK_IRQ_PREP_DONE    (1u << 9)
+#define HK_IRQ_ALL          0x000003FFu
+
+/* Setting fields */
+#define HK_SYNC_LOAD_LO_ALIGN_MASK 0x0000000Fu
+#define HK_DITHER_SEED_MASK        0x7FFFFFFFu
+#define HK_MUTE_PATTERN_MASK       0x0000000Fu
+#define HK_MARKER_LOG2_MASK        0x0000001Fu
+#define HK_MARKER_LOG2_MIN         2u
+#define HK_MARKER_LOG2_MAX         31u
+
+/* CMD_PUSH types and arguments */
+#define HK_CMD_TYPE_MASK      0x00000007u
+#define HK_CMD_RETUNE         0u
+#define HK_CMD_GAIN           1u
+#define HK_CMD_SWAP           2u
+#define HK_CMD_MUTE           3u
+#define HK_CMD_DITHER         4u
+#define HK_CMD_OSC            5u
+
+#define HK_RETUNE_PWORD_SHIFT   0u
+#define HK_RETUNE_PWORD_MASK    0x0000FFFFu
+#define HK_RETUNE_PRESET        (1u << 16)
+#define HK_GAIN_MASK            0x0000FFFFu
+#define HK_MUTE_ON              (1u << 0)
+#define HK_DITHER_ENABLE        (1u << 0)
+#define HK_DITHER_LEVEL_SHIFT   4u
+#define HK_DITHER_LEVEL_MASK    0x000000F0u
+#define HK_DITHER_LEVEL_MAX     11u
+
+/* Bank word fields */
+#define HK_CSD_MASK             0x00FFFFFFu
+#define HK_CFG_ORDER_SHIFT      0u
+#define HK_CFG_ORDER_MASK       0x00000003u
+#define HK_CFG_SIGMA_SHIFT(i)   (8u + 4u * (uint32_t)(i))
+#define HK_CFG_SIGMA_MASK(i)    (0xFu << HK_CFG_SIGMA_SHIFT(i))
+
+/* Argument words, i is the resonator 0 to 3 for sigma_(i+1) */
+#define HK_RETUNE_ARG1(pword, preset) \
+  (((uint32_t)(pword) & HK_RETUNE_PWORD_MASK) | ((preset) ? HK_RETUNE_PRESET : 0u))
+#define HK_DITHER_ARG0(enable, level) \
+  (((enable) ? HK_DITHER_ENABLE : 0u) | \
+   (((uint32_t)(level) << HK_DITHER_LEVEL_SHIFT) & HK_DITHER_LEVEL_MASK))
+#define HK_CFG_WORD(order, s1, s2, s3, s4) \
+  ((((uint32_t)(order) << HK_CFG_ORDER_SHIFT) & HK_CFG_ORDER_MASK) | \
+   (((uint32_t)(s1) << HK_CFG_SIGMA_SHIFT(0)) & HK_CFG_SIGMA_MASK(0)) | \
+   (((uint32_t)(s2) << HK_CFG_SIGMA_SHIFT(1)) & HK_CFG_SIGMA_MASK(1)) | \
+   (((uint32_t)(s3) << HK_CFG_SIGMA_SHIFT(2)) & HK_CFG_SIGMA_MASK(2)) | \
+   (((uint32_t)(s4) << HK_CFG_SIGMA_SHIFT(3)) & HK_CFG_SIGMA_MASK(3)))
+
+/* Three-digit coefficient words: digit fields of 8 bits at bits 7:0, 15:8
+ * and 23:16, each worth (+1 or -1) * 2^(1-p) for position p 0 to 31 */
+#define HK_DIGIT_NONZERO        0x80u
+#define HK_DIGIT_NEGATIVE       0x40u
+#define HK_DIGIT_POS_MASK       0x1Fu
+#define HK_DIGIT_FIELD_MASK     0xFFu
+#define HK_DIGITS_PER_WORD      3u
+#define HK_DIGIT_SHIFT(k)       (8u * (uint32_t)(k))
+#define HK_DIGIT_POS(p)         (HK_DIGIT_NONZERO | ((uint32_t)(p) & HK_DIGIT_POS_MASK))
+#define HK_DIGIT_NEG(p)         (HK_DIGIT_POS(p) | HK_DIGIT_NEGATIVE)
+#define HK_DIGIT_ZERO           0x00u
+#define HK_WORD3(d0, d1, d2) \
+  ((((uint32_t)(d0) & HK_DIGIT_FIELD_MASK) << HK_DIGIT_SHIFT(0)) | \
+   (((uint32_t)(d1) & HK_DIGIT_FIELD_MASK) << HK_DIGIT_SHIFT(1)) | \
+   (((uint32_t)(d2) & HK_DIGIT_FIELD_MASK) << HK_DIGIT_SHIFT(2)))
+#define HK_WORD3_DIGIT(w, k) \
+  (((uint32_t)(w) >> HK_DIGIT_SHIFT(k)) & HK_DIGIT_FIELD_MASK)
+#define HK_DIGIT_IS_NONZERO(d)  (((uint32_t)(d) & HK_DIGIT_NONZERO) != 0u)
+#define HK_DIGIT_IS_NEGATIVE(d) (((uint32_t)(d) & HK_DIGIT_NEGATIVE) != 0u)
+#define HK_DIGIT_POSITION(d)    ((uint32_t)(d) & HK_DIGIT_POS_MASK)
+
+/* 64-bit time split */
+#define HK_TIME_LO_WORD(t) ((uint32_t)((uint64_t)(t) & 0xFFFFFFFFu))
+#define HK_TIME_HI_WORD(t) ((uint32_t)((uint64_t)(t) >> 32))
+#define HK_TIME_JOIN(hi, lo) (((uint64_t)(uint32_t)(hi) << 32) | (uint32_t)(lo))
+
+#endif /* HK_REGS_H */
