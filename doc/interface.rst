@@ -312,7 +312,8 @@ The load restarts the whole data path. At the start of the load cycle:
 * the sample memory is emptied and, if the last burst written is still open,
   its remaining beats are discarded as they arrive up to its TLAST. Each
   discarded sample counts once in ``CNT_ING_FLUSH`` and raises
-  ``IRQ.SYNC_FLUSH``.
+  ``IRQ.SYNC_FLUSH``, except the beats of a burst that was being dropped for
+  its start time, which stay counted as one dropped burst.
 
 Settings persist across the load at the values in effect at the lane port
 in the last cycle before the load: NCO word, gain, mute, dither enable and
@@ -342,7 +343,13 @@ are accepted and discarded.
 The samples of accepted bursts wait in a 128-entry memory in arrival order.
 Each burst also stores its start time as a header entry, so a burst of n beats
 takes n + 1 entries. ``s_axis_tready`` is low exactly when the memory holds
-128 entries.
+128 entries, or holds 127 and the next beat is the head of a burst (which
+needs two entries).
+
+A beat takes part in releases from the fifth cycle after the cycle in which
+it is accepted. A beat accepted in cycle c has therefore *arrived* for a
+release in cycle r when ``c <= r - 5``, and a beat accepted later is treated
+as not yet written.
 
 In every release cycle (``t_out + 128 = T``, T a multiple of 16) the ingress
 hands exactly one sample to the interpolator, decided as follows:
@@ -354,7 +361,9 @@ hands exactly one sample to the interpolator, decided as follows:
    not been written), its next slot is T and its next beat has not arrived,
    this is an underflow: it counts once in ``CNT_UNDERFLOW`` and raises
    ``IRQ.UNDERFLOW``. That beat, when it arrives, is discarded without being
-   counted as late.
+   counted as late. If the head burst is open and its next slot is already
+   below T, zero is released without an underflow, and that beat is counted as
+   late when it arrives.
 
 The memory's order is the arrival order, so an overlapping later burst waits
 behind the earlier one and loses its overlapped samples as late. Discarding
