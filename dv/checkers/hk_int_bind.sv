@@ -1,0 +1,1 @@
+bind hk_int hk_int_sva u_sva (.*);

@@ -1,0 +1,1 @@
+bind hk_nco hk_nco_sva u_sva (.*);

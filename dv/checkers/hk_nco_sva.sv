@@ -1,0 +1,44 @@
+// NCO checks
+module hk_nco_sva (
+    clk,
+    rst_n,
+    seq_rt_valid,
+    seq_gain_valid,
+    time_restart,
+    word_pending_valid,
+    gain_pending_valid,
+    nco_x
+);
+  `include "hk_defs.vh"
+  `include "hk_fe_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic seq_rt_valid;
+  input logic seq_gain_valid;
+  input logic time_restart;
+  input logic word_pending_valid;
+  input logic gain_pending_valid;
+  input logic [HK_LANES*HK_X_W-1:0] nco_x;
+
+  // Commands of one type are at least 16 cycles apart, so one copy is enough
+  a_one_retune_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_rt_valid && !time_restart |=> !seq_rt_valid [* 15]);
+  a_one_gain_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_gain_valid && !time_restart |=> !seq_gain_valid [* 15]);
+
+  // The lane-port copy is committed before the next command can arrive
+  a_retune_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_rt_valid ##1 !time_restart [* HK_NCO_PORT_DELAY] |-> !word_pending_valid);
+  a_gain_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_gain_valid ##1 !time_restart [* HK_NCO_PORT_DELAY] |-> !gain_pending_valid);
+
+  // A load clears the whole pipeline
+  a_restart_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) time_restart |=> (nco_x == '0) [* 7]);
+
+endmodule
