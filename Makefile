@@ -16,6 +16,8 @@ VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 SIM_PLUS   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 TESTS :=
+PY_TESTS := py:dv/unit/eng/test_eng_ref.py py:dv/model/tests/test_coef.py \
+            py:dv/model/tests/test_loop.py py:dv/model/tests/test_top_model.py
 include $(sort $(wildcard dv/unit/*/tests.mk))
 include $(wildcard dv/tb/tests.mk)
 
@@ -23,21 +25,37 @@ include $(wildcard dv/tb/tests.mk)
 
 all: lint test elab
 
-# One Verilator build per test: $(1) test name
-define TEST_RULES
-$(BUILD)/tests/$(1)/V$$($(1)_TOP): $$($(1)_SRC) $$(wildcard $(RTL_INC)/*.vh)
-	@mkdir -p $(BUILD)/tests/$(1)
-	$(VERILATOR) $(VFLAGS_SIM) $$($(1)_VFLAGS) --top-module $$($(1)_TOP) \
-	  --Mdir $(BUILD)/tests/$(1)/obj -o ../V$$($(1)_TOP) $$($(1)_SRC) \
-	  > $(BUILD)/tests/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/tests/$(1)/build.log; exit 1)
+# Tests that share a top, sources and flags share one Verilator image. Parallel
+# runs of such tests serialize the build on a lock and reuse the image.
+define TEST_KEY
+$(1)_IMAGE := $$($(1)_TOP)-$$(shell printf '%s' '$$($(1)_SRC) $$($(1)_VFLAGS)' | md5sum | cut -c1-12)
+IMAGES += $$($(1)_IMAGE)
+$$($(1)_IMAGE)_TEST ?= $(1)
+endef
+$(foreach t,$(TESTS),$(eval $(call TEST_KEY,$(t))))
 
-.PHONY: run-$(1) print-top-$(1)
+define IMAGE_RULES
+$(BUILD)/images/$(1)/V$$($$($(1)_TEST)_TOP): $$($$($(1)_TEST)_SRC) $$(wildcard $(RTL_INC)/*.vh)
+	@mkdir -p $(BUILD)/images/$(1)
+	@flock $(BUILD)/images/$(1).lock sh -c '\
+	  if [ -x $$@ ] && [ -z "$$$$(find $$^ -newer $$@ | head -1)" ]; then exit 0; fi; \
+	  $(VERILATOR) $(VFLAGS_SIM) $$($$($(1)_TEST)_VFLAGS) --top-module $$($$($(1)_TEST)_TOP) \
+	    --Mdir $(BUILD)/images/$(1)/obj -o ../V$$($$($(1)_TEST)_TOP) $$($$($(1)_TEST)_SRC) \
+	    > $(BUILD)/images/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/images/$(1)/build.log; exit 1; }'
+endef
+$(foreach i,$(sort $(IMAGES)),$(eval $(call IMAGE_RULES,$(i))))
+
+define TEST_RULES
+.PHONY: run-$(1) build-$(1) print-top-$(1)
 print-top-$(1):
 	@echo $$($(1)_TOP)
 
-run-$(1): $(BUILD)/tests/$(1)/V$$($(1)_TOP)
+build-$(1): $(BUILD)/images/$$($(1)_IMAGE)/V$$($(1)_TOP)
+
+run-$(1): $(BUILD)/images/$$($(1)_IMAGE)/V$$($(1)_TOP)
+	@mkdir -p $(BUILD)/tests/$(1)
 	@cd $(BUILD)/tests/$(1) && $$(if $$($(1)_PRE),$$($(1)_PRE) > pre.log 2>&1 &&) \
-	  ./V$$($(1)_TOP) $(SIM_PLUS) $$($(1)_ARGS) > run.log 2>&1; rc=$$$$?; \
+	  $(abspath $(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP) $(SIM_PLUS) $$($(1)_ARGS) > run.log 2>&1; rc=$$$$?; \
 	  tail -5 run.log; grep -q "TEST PASSED" run.log && [ $$$$rc -eq 0 ]
 endef
 $(foreach t,$(TESTS),$(eval $(call TEST_RULES,$(t))))

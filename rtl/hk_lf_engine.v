@@ -100,9 +100,9 @@ module hk_lf_engine (
 
   function [HK_SIGMA_W-1:0] sigma_of;
     input [31:0] cfg;
-    input [1:0] res;
+    input [1:0] resonator;
     begin
-      sigma_of = cfg[HK_ENG_CFG_SIGMA_LSB+res*HK_SIGMA_W+:HK_SIGMA_W];
+      sigma_of = cfg[HK_ENG_CFG_SIGMA_LSB+resonator*HK_SIGMA_W+:HK_SIGMA_W];
     end
   endfunction
 

@@ -133,7 +133,7 @@ def run_one(row, build):
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     build_cmd = ["make", "-s", "--no-print-directory", f"BUILD={work}/build",
-                 f"{work}/build/tests/{row['test']}/V{test_top(work, row['test'])}"]
+                 f"build-{row['test']}"]
     proc = subprocess.run(build_cmd, cwd=work, capture_output=True, text=True)
     if proc.returncode != 0:
         return row, "no-build", proc.stdout[-400:] + proc.stderr[-400:]
@@ -142,12 +142,6 @@ def run_one(row, build):
                           timeout=1200)
     status = "killed" if proc.returncode != 0 else "survived"
     return row, status, proc.stdout[-400:]
-
-
-def test_top(work, test):
-    proc = subprocess.run(["make", "-s", "--no-print-directory", f"print-top-{test}"], cwd=work,
-                          capture_output=True, text=True, check=True)
-    return proc.stdout.strip()
 
 
 def run(args):

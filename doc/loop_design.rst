@@ -1,0 +1,310 @@
+Loop coefficient design
+=======================
+
+A bank is designed from a digital band-stop filter. We take the band-stop
+design of SciPy (``butter``, ``cheby1``, ``cheby2`` or ``ellip`` with
+``btype='bandstop'``) of half the modulator order, with band edges at the
+carrier plus and minus half the bandwidth, and use it as the noise transfer
+function after scaling it to ``NTF(inf) = 1``. The scaling only sets the gain
+to one in the zero-pole-gain form, so the zeros and poles are exactly those of
+SciPy. The design code is ``dv/model/hkmodel/coef.py``.
+
+Design steps
+------------
+
+The NTF zeros come in conjugate pairs on the unit circle. Each pair at ``w_i``
+gives one resonator with ``K_i = -2 cos(w_i)``. The resonator chain then fixes
+the denominator ``D(z)`` of ``L``, and the numerator ``N(z)`` is a linear
+combination of the transfer functions from ``u`` to each state. Because
+``NTF = D / (D + N)``, we match the coefficients of ``D + N`` to the SciPy
+denominator, which gives 2M linear equations for the 2M feedforward
+coefficients ``alpha_i`` and ``beta_i``.
+
+The state scales come from the floating-point loop. We run it with a tone of
+amplitude 0.5 at the carrier (halving the amplitude if the loop diverges) and
+pick for each resonator the smallest ``sigma_i`` that keeps the observed state
+maximum below 1 after scaling. The scaled feedforward words ``a_i = alpha_i
+2^sigma_i`` and ``b_i = beta_i 2^sigma_i`` must stay inside the word range of
+3.5, so a large ``alpha_i`` caps ``sigma_i`` and the scaled state of that
+resonator can then exceed 1.
+
+Quantization to three-digit words is done in this order:
+
+1. ``K_c`` is the mean of the ``K_i``, rounded to a six-digit value as
+   ``KC0`` (nearest word) plus ``KC1`` (nearest word to the remainder).
+2. Each ``D_i`` is the nearest word to ``K_i - K_c``. Rounding to the nearest
+   word is also the best choice for the zero frequency, because each zero
+   depends on its own ``K_i`` only.
+3. ``alpha_i`` and ``beta_i`` are solved again for the realized ``K_i``, so the
+   poles would be exact with unquantized feedforward words.
+4. For each ``a_i`` and ``b_i`` we take the word just below and just above the
+   wanted value and try every combination (at most 256 for order 8). The
+   combination with the smallest maximum deviation of ``|NTF|`` from the design,
+   over 4096 frequencies, is kept.
+
+The result is a register image (``CFG``, ``KC0``, ``KC1``, ``D0`` to ``D3``,
+``A0`` to ``A3``, ``B0`` to ``B3``) and the realized coefficients, realized
+zero frequencies and the NTF deviation. The threshold and the error flag come
+from the bit-exact expansion engine in ``dv/model/hkmodel/loop.py``.
+
+Example
+~~~~~~~
+
+The elliptic bank at 0.1 with bandwidth 0.01 and order 6 has its zeros at
+0.09949, 0.09989 and 0.10030 of the output rate (SciPy 0.09949, 0.09989 and
+0.10030, largest difference 9e-7). The observed state maxima 4.6, 82 and 5007
+give ``sigma = (3, 7, 13)``, so ``CFG = 0x000D7302``. The maximum NTF magnitude
+deviation is 0.035 and the threshold is ``2^22`` LSBs (16.0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+     - digits
+   * - ``KC0``
+     - ``0xC4C2C1``
+     - -1, -1/2, -1/8
+   * - ``KC1``
+     - ``0x8D8A89``
+     - 2^-8, 2^-9, 2^-12
+   * - ``D0``
+     - ``0x908BC9``
+     - -2^-8, 2^-10, 2^-15
+   * - ``A0``, ``B0``
+     - ``0xCBC981``, ``0xC6C4C1``
+     - 1, -2^-8, -2^-10 and -1, -1/8, -1/32
+
+Floating-point loop and SNR
+---------------------------
+
+``dv/model/hkmodel/floatloop.py`` runs the single-path equations with the
+quantized coefficients in double precision. The inner loop is a small C file
+compiled with ``gcc -O2`` into ``build/loop`` and loaded with ``ctypes``. The
+overload rule is the same as in the hardware: the scaled states are tested at
+every eighth sample against the bank threshold, and a state beyond it restarts
+the loop with zero state eight samples later.
+
+The in-band SNR uses a Hann window over 65536 samples and a tone on an odd FFT
+bin next to the carrier. The signal is the power in the tone bin and three bins
+either side. The noise is the power of the other bins between the carrier
+minus and plus half the bandwidth, scaled up for the bins taken by the signal.
+
+The linear prediction treats the quantizer as ``y = kappa v + e``. We take the
+least-squares gain ``kappa = E|v| / E[v^2]`` from the same run and assume
+``e`` white with the remaining power ``1 - kappa E|v|``. The predicted
+in-band noise is that power integrated over the band through
+``D / (D + kappa N)``. Note that ``kappa`` depends on the input amplitude, so
+the prediction is made at the amplitude 10 dB below the peak-SNR amplitude.
+
+Results of the twelve points
+----------------------------
+
+The table was measured with ``make loop-snr``, which runs
+``dv/model/snr_points.py`` (about 5 s) and writes ``build/loop/snr_points.rst``.
+The input sweeps from -40 to +2 dBFS in 2 dB steps, where 0 dBFS is a tone of
+amplitude 1. A level is stable when the run has no overload restart. The
+stable range starts at -40 dBFS in every stable case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - order
+     - stable to (dBFS)
+     - peak at (dBFS)
+     - peak SNR (dB)
+     - SNR 10 dB below (dB)
+     - predicted - measured (dB)
+   * - Butterworth, 0.3, 0.02
+     - 4
+     - 0
+     - 0
+     - 39.1
+     - 34.4
+     - +0.8
+   * - Butterworth, 0.3, 0.02
+     - 6
+     - 0
+     - -4
+     - 38.1
+     - 28.6
+     - -1.1
+   * - Butterworth, 0.3, 0.02
+     - 8
+     - 0
+     - -2
+     - 35.9
+     - 29.6
+     - +0.0
+   * - Chebyshev 0.5 dB, 0.4, 0.01
+     - 4
+     - 0
+     - 0
+     - 48.4
+     - 44.3
+     - +2.5
+   * - Chebyshev 0.5 dB, 0.4, 0.01
+     - 6
+     - 0
+     - 0
+     - 46.6
+     - 42.1
+     - +2.3
+   * - Chebyshev 0.5 dB, 0.4, 0.01
+     - 8
+     - -2
+     - -4
+     - 44.2
+     - 35.8
+     - -0.5
+   * - inverse Chebyshev 80 dB, 0.4, 0.01
+     - 4
+     - unstable
+     - \-
+     - \-
+     - \-
+     - \-
+   * - inverse Chebyshev 80 dB, 0.4, 0.01
+     - 6
+     - unstable
+     - \-
+     - \-
+     - \-
+     - \-
+   * - inverse Chebyshev 80 dB, 0.4, 0.01
+     - 8
+     - -12
+     - -12
+     - 89.2
+     - 81.6
+     - +1.8
+   * - elliptic 1 dB and 80 dB, 0.1, 0.01
+     - 4
+     - 0
+     - 0
+     - 49.6
+     - 45.7
+     - +2.7
+   * - elliptic 1 dB and 80 dB, 0.1, 0.01
+     - 6
+     - 0
+     - -4
+     - 46.5
+     - 37.5
+     - -0.7
+   * - elliptic 1 dB and 80 dB, 0.1, 0.01
+     - 8
+     - 0
+     - -4
+     - 44.7
+     - 35.6
+     - -1.0
+
+Seven of the ten measured points are predicted within 2 dB at 10 dB below the
+peak. The Chebyshev points of order 4 and 6 and the elliptic point of order 4
+are predicted 2.3 to 2.7 dB high.
+
+Stability findings
+------------------
+
+The band edges of these designs are the ripple or -3 dB points of the
+band-stop filter, so the NTF is only a fraction of a dB down at the edges of
+the band. The in-band noise is dominated by the band edges, which is why the
+Butterworth, Chebyshev and elliptic points stay between 36 and 50 dB and lose
+SNR as the order grows. The same designs have an out-of-band NTF gain close
+to 1, so they remain stable up to full scale.
+
+The inverse Chebyshev points behave differently at each order, because the
+out-of-band gain of the NTF scaled to ``NTF(inf) = 1`` falls with the order
+(9.1 at order 4, 2.3 at order 6 and 1.6 at order 8).
+
+* At order 6 the loop diverges even without a threshold, at every amplitude
+  down to -40 dBFS. This is a true instability.
+* At order 4 the unscaled loop stays bounded (state maxima near 40), but
+  ``alpha_1 = -2.3`` caps ``sigma`` at (0, 2). The threshold exponent is then 0
+  (THR = 1.0) while the scaled states reach about 10, so every run ends in
+  repeated overload restarts. The bank cannot be represented in the word format
+  without overload, and we report it unstable.
+* At order 8 the loop is stable up to -12 dBFS and reaches 89 dB, because its
+  80 dB stopband covers the whole band.
+
+Points unstable at every amplitude are reported as such and their targets
+stay. *Time-interleaved variable bandpass sigma-delta modulators*, Table 8,
+reports the inverse Chebyshev point at 0.4 unstable at order 6 and 8 for two
+and four paths. We agree at order 6. Our single-path order-8 bank is stable in
+a reduced range, and order 4 fails on the format rather than on the loop.
+
+Note that the realized inverse Chebyshev NTF of order 4 deviates from the
+design by 0.88 in magnitude (near its peak of 9). Its poles are very sensitive
+to the feedforward words, and three-digit words cannot place them closer.
+
+Two more limits showed up while generating test banks. An elliptic bank of
+order 8 at 0.02 ends preparation with ``PREP_ERROR``, because its resonators
+near DC make some derived constants leave the 24-bit range. Banks near the
+band edges (0.02 and 0.48) overload at much lower input levels than banks in
+the middle of the band.
+
+Bit-exact model and unit tests
+------------------------------
+
+``dv/model/hkmodel/loop.py`` implements the expansion engine and the block
+machine of the specification on whole integers, and is shared with the
+top-level model. ``dv/unit/loop`` holds the unit testbench of ``hk_lf``,
+``hk_qz`` and ``hk_stab``. For every test the model writes the stimulus and
+the expected values of each cycle before the simulation starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - plans
+     - what it covers
+   * - ``loop_basic``
+     - zero, prep, dither, load, load_edge, load_swap_edge
+     - reset restart at sample 12 and the all-zero set, two banks that end
+       preparation with an error, dither commands at every lane with levels
+       0 to 11, sync loads mid-run keeping the active bank and dither
+       setting, and dither commands and bank swaps in the last cycles before
+       a load, which the load undoes
+   * - ``loop_swap_lanes``
+     - swap_lanes
+     - bank swaps at lanes 0, 1, 2 and 3, each to a different bank
+   * - ``loop_random_1``
+     - random_banks twice
+     - eight random banks (orders 2 to 8), swaps at random lanes, input
+       levels 0.05 to 0.6, random dither
+   * - ``loop_random_2``
+     - random_banks, edge_banks
+     - four random banks, then the banks at 0.02 and 0.48
+   * - ``loop_overload``
+     - overload, overload_swap
+     - an input ramp to 2.2 with repeated overload restarts, then swaps placed
+       on overload restarts at lane 0 (one restart with the new bank) and at
+       lanes 1 to 3 (two restarts in one block)
+
+Each plan starts from a reset, and Verilator randomizes the initial state of
+the first one. The bank images are in ``dv/tests/cases/loop_banks_*.txt``
+and are written by ``dv/unit/loop/make_banks.py``. A swap always comes 4200
+cycles after its preparation started, because the specification allows
+preparation to take 4096 cycles.
+
+Note that ``DITHER_SEED`` reads 1 after reset, so the dither sequence after a
+reset always starts from seed 1. The testbench drives a random seed from the
+first cycle on, and the hardware must pick it up only at a sync load.
+
+The generated C++ of ``hk_lf`` is large. With the default ``-Os`` a build
+takes over ten minutes, so the tests compile at ``-O1`` in eight files (about
+two minutes, 5 s of simulation per test).
+
+Every cycle the testbench compares ``qz_dec`` with the model, the base values
+of the block at D = 2 (sum plus carry), ``lf_state`` when
+``lf_state_valid`` is high, ``qz_dither``, ``stab_restart`` and the number of
+``stab_overload`` pulses (one per restart, in the flag cycle or the next).
+
+The pytest files ``dv/model/tests/test_coef.py`` and
+``dv/model/tests/test_loop.py`` check the realized zeros of the inverse
+Chebyshev and elliptic banks against SciPy within 0.0005 of the output rate,
+compare the bit-exact and the float loop (SNR within 1 dB at -20 dBFS), and
+check the engine against matrix powers and the restart rules by running the
+model twice with different histories.

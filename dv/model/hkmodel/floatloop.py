@@ -1,0 +1,174 @@
+"""Floating-point single-path loop, in-band SNR and the linear noise prediction."""
+
+import ctypes
+import hashlib
+import pathlib
+import subprocess
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import coef, loop
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+BUILD = ROOT / "build" / "loop"
+
+C_SOURCE = r"""
+#include <math.h>
+
+int hk_float_loop(int m, const double *k, const double *a, const double *b,
+                  const double *gain, double thr, double blow,
+                  const double *x, const double *d, int n,
+                  double *y, double *v, double *smax)
+{
+    double p[4] = {0}, q[4] = {0}, np_[4];
+    int restarts = 0;
+    long restart_at = -1;
+
+    for (int i = 0; i < 2 * m; i++)
+        smax[i] = 0.0;
+
+    for (long t = 0; t < n; t++) {
+        if (t == restart_at) {
+            for (int i = 0; i < m; i++)
+                p[i] = q[i] = 0.0;
+            restart_at = -1;
+        }
+        if (t % 8 == 0 && restart_at < 0) {
+            for (int i = 0; i < m; i++) {
+                if (fabs(p[i]) > thr || fabs(q[i]) > thr) {
+                    restart_at = t + 8;
+                    restarts++;
+                    break;
+                }
+            }
+        }
+
+        double acc = x[t] + d[t];
+        for (int i = 0; i < m; i++)
+            acc += a[i] * p[i] + b[i] * q[i];
+        double out = acc >= 0.0 ? 1.0 : -1.0;
+        y[t] = out;
+        v[t] = acc;
+
+        double u = x[t] - out;
+        for (int i = 0; i < m; i++) {
+            double in = i == 0 ? gain[0] * u : gain[i] * p[i - 1];
+            np_[i] = -k[i] * p[i] - q[i] + in;
+        }
+        for (int i = 0; i < m; i++) {
+            q[i] = p[i];
+            p[i] = np_[i];
+            if (fabs(p[i]) > smax[2 * i])
+                smax[2 * i] = fabs(p[i]);
+            if (fabs(q[i]) > smax[2 * i + 1])
+                smax[2 * i + 1] = fabs(q[i]);
+            if (!(fabs(p[i]) < blow))
+                return -1;
+        }
+    }
+    return restarts;
+}
+"""
+
+_LIB = None
+
+
+def library():
+    global _LIB
+    if _LIB is None:
+        BUILD.mkdir(parents=True, exist_ok=True)
+        tag = hashlib.sha1(C_SOURCE.encode()).hexdigest()[:10]
+        source = BUILD / f"floatloop_{tag}.c"
+        shared = BUILD / f"floatloop_{tag}.so"
+        if not shared.exists():
+            source.write_text(C_SOURCE)
+            subprocess.run(["gcc", "-O2", "-shared", "-fPIC", "-o", str(shared),
+                            str(source), "-lm"], check=True)
+        lib = ctypes.CDLL(str(shared))
+        pointer = ctypes.POINTER(ctypes.c_double)
+        lib.hk_float_loop.argtypes = [ctypes.c_int, pointer, pointer, pointer, pointer,
+                                      ctypes.c_double, ctypes.c_double, pointer, pointer,
+                                      ctypes.c_int, pointer, pointer, pointer]
+        lib.hk_float_loop.restype = ctypes.c_int
+        _LIB = lib
+    return _LIB
+
+
+def _ptr(array):
+    return array.ctypes.data_as(ctypes.POINTER(ctypes.c_double))
+
+
+@dataclass
+class Run:
+    y: np.ndarray
+    v: np.ndarray
+    state_max: np.ndarray
+    restarts: int
+    blown: bool
+
+
+def run_real(k, a, b, sigma, x, thr=np.inf, dither=None, blow=1e6):
+    m = len(k)
+    x = np.ascontiguousarray(x, dtype=float)
+    n = len(x)
+    d = np.zeros(n) if dither is None else np.ascontiguousarray(dither, dtype=float)
+    gain = np.array([2.0 ** -sigma[0]] + [2.0 ** (sigma[i - 1] - sigma[i]) for i in range(1, m)])
+    arrays = [np.ascontiguousarray(v, dtype=float) for v in (k, a, b)]
+    y = np.zeros(n)
+    v = np.zeros(n)
+    smax = np.zeros(2 * m)
+    result = library().hk_float_loop(m, *(_ptr(v_) for v_ in arrays), _ptr(gain),
+                                     float(thr), float(blow), _ptr(x), _ptr(d), n,
+                                     _ptr(y), _ptr(v), _ptr(smax))
+    return Run(y=y, v=v, state_max=smax, restarts=max(result, 0), blown=result < 0)
+
+
+def run_bank(image, x, dither=None):
+    """Float loop with the quantized coefficients and the threshold of a bank."""
+    bank = loop.decode_bank(image)
+    k, a, b, sigma = loop.bank_values(bank)
+    cset = loop.prepare(image)
+    return run_real(k, a, b, sigma, x, thr=cset.thr / 2.0 ** loop.FRAC, dither=dither)
+
+
+# Spectrum
+
+SIGNAL_BINS = 3
+
+
+def band_power(y, center, bandwidth, tone_bin):
+    """Signal and in-band noise power from a Hann-windowed FFT."""
+    n = len(y)
+    window = np.hanning(n)
+    spectrum = np.abs(np.fft.rfft(y * window)) ** 2
+    scale = 2.0 / (n * np.sum(window ** 2))
+    low = int(np.ceil((center - bandwidth / 2) * n))
+    high = int(np.floor((center + bandwidth / 2) * n))
+    band = np.arange(low, high + 1)
+    is_signal = np.abs(band - tone_bin) <= SIGNAL_BINS
+    signal_power = scale * spectrum[band[is_signal]].sum()
+    noise_bins = band[~is_signal]
+    noise_power = scale * spectrum[noise_bins].sum() * len(band) / len(noise_bins)
+    return signal_power, noise_power
+
+
+def snr_db(y, center, bandwidth, tone_bin):
+    signal_power, noise_power = band_power(y, center, bandwidth, tone_bin)
+    return 10 * np.log10(signal_power / noise_power)
+
+
+def predicted_noise(realized, run, center, bandwidth, points=2001):
+    """In-band noise of the linear model with the quantizer's effective gain.
+
+    We model the one-bit quantizer as y = kappa v + e with kappa the
+    least-squares gain E|v| / E[v^2] of the run and e white with the power
+    left over, 1 - kappa E|v|. The noise then sees D / (D + kappa N).
+    """
+    v = run.v
+    kappa = np.mean(np.abs(v)) / np.mean(v ** 2)
+    error_power = max(1.0 - kappa * np.mean(np.abs(v)), 0.0)
+    freqs = np.linspace(center - bandwidth / 2, center + bandwidth / 2, points)
+    c_vec = np.concatenate([[a, b] for a, b in zip(realized.a, realized.b)])
+    ntf = coef.ntf_response(realized.k, c_vec, realized.sigma, freqs, gain=kappa)
+    return error_power * 2 * np.trapezoid(np.abs(ntf) ** 2, freqs), kappa

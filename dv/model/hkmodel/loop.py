@@ -1,0 +1,538 @@
+"""Bit-exact model of the modulator loop (hk_lf, hk_qz, hk_stab).
+
+Usage::
+
+    from hkmodel.loop import LoopModel, prepare, decode_bank
+
+    model = LoopModel(seed=1)          # reset: t_out = 0, zero set active
+    status = model.prepare(image)      # image: dict register -> value
+    y4 = model.run_block(x4, swap_lane=2, dither=(1, True, 6))
+
+``run_block`` decides the next block (samples 4n to 4n+3) from its four NCO
+words ``x4`` (signed integers with 16 fraction bits) and returns the four
+decisions as +1 or -1. Optional events of the block are a bank swap at
+``swap_lane`` (the prepared set becomes active) and a dither command
+``(lane, enable, level)``. ``model.load(V)`` models a sync load, after which
+the next block is ``V / 4``. After every block ``model.last`` holds the debug
+view: block index, base values, candidate offsets, the chain state resolved
+in that block (even blocks), the overload flags and the restarts applied.
+
+``prepare(image)`` runs the expansion engine alone and returns a ``ConstSet``
+(derived constants, threshold, mask and the error flag).
+"""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+FRAC = 18
+S_W = 26
+B_W = 28
+K_W = 24
+CSD_W = 24
+WIDE_FRAC = 32
+MAX_RES = 4
+STATES = 8
+HTAPS = 15
+RESET_THR = 1 << 23
+BASE_LIMIT = 1 << 26
+
+BANK_FIELDS = (["CFG", "KC0", "KC1"] + [f"D{i}" for i in range(4)]
+               + [f"A{i}" for i in range(4)] + [f"B{i}" for i in range(4)])
+BANK_OFFSET = {name: 4 * i for i, name in enumerate(BANK_FIELDS)}
+
+
+def rsh(a, k):
+    if k <= 0:
+        return a << -k
+    return (a + (1 << (k - 1))) >> k
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def fits(value, width):
+    return -(1 << (width - 1)) <= value < (1 << (width - 1))
+
+
+# Three-digit words
+
+def decode_word(word):
+    """List of (sign, position) for the nonzero digits of a 24-bit word."""
+    digits = []
+    for slot in range(3):
+        field_value = (word >> (8 * slot)) & 0xFF
+        if field_value & 0x80:
+            digits.append((-1 if field_value & 0x40 else 1, field_value & 0x1F))
+    return digits
+
+
+def encode_word(digits):
+    word = 0
+    for slot, (sign, position) in enumerate(digits):
+        word |= (0x80 | (0x40 if sign < 0 else 0) | position) << (8 * slot)
+    return word
+
+
+def word_value(word):
+    return sum(sign * 2.0 ** (1 - position) for sign, position in decode_word(word))
+
+
+# Bank images
+
+@dataclass
+class Bank:
+    order: int
+    sigma: list
+    kc: list
+    d: list
+    a: list
+    b: list
+
+    @property
+    def resonators(self):
+        return self.order // 2
+
+
+def bank_fields(image):
+    """Accept names with or without a BANKn_ prefix."""
+    fields = {}
+    for name, value in image.items():
+        key = name.split("_", 1)[1] if name.startswith("BANK") else name
+        fields[key] = value
+    return fields
+
+
+def decode_bank(image):
+    fields = bank_fields(image)
+    cfg = fields.get("CFG", 0)
+    sigma = [(cfg >> (8 + 4 * i)) & 0xF for i in range(MAX_RES)]
+    return Bank(order=2 * ((cfg & 3) + 1), sigma=sigma,
+                kc=[fields.get("KC0", 0), fields.get("KC1", 0)],
+                d=[fields.get(f"D{i}", 0) for i in range(MAX_RES)],
+                a=[fields.get(f"A{i}", 0) for i in range(MAX_RES)],
+                b=[fields.get(f"B{i}", 0) for i in range(MAX_RES)])
+
+
+def bank_values(bank):
+    """Real coefficients of a bank: K_i, a_i, b_i and sigma_i for i < M."""
+    m = bank.resonators
+    kc = word_value(bank.kc[0]) + word_value(bank.kc[1])
+    k = [kc + word_value(bank.d[i]) for i in range(m)]
+    a = [word_value(bank.a[i]) for i in range(m)]
+    b = [word_value(bank.b[i]) for i in range(m)]
+    return k, a, b, bank.sigma[:m]
+
+
+# Expansion engine
+
+@dataclass
+class ConstSet:
+    f: np.ndarray = field(default_factory=lambda: np.zeros((8, 8), dtype=np.int64))
+    r: np.ndarray = field(default_factory=lambda: np.zeros((8, 8), dtype=np.int64))
+    g: np.ndarray = field(default_factory=lambda: np.zeros((8, 8), dtype=np.int64))
+    h: np.ndarray = field(default_factory=lambda: np.zeros(15, dtype=np.int64))
+    thr: int = RESET_THR
+    mask: int = 0
+    error: bool = False
+    exponent: int = None
+
+
+def _engine_step(state, bank):
+    m = bank.resonators
+    k_digits = decode_word(bank.kc[0]) + decode_word(bank.kc[1])
+    new = [0] * STATES
+    for i in range(m):
+        p, q = state[2 * i], state[2 * i + 1]
+        acc = -q
+        for sign, position in k_digits + decode_word(bank.d[i]):
+            acc -= sign * rsh(p, position - 1)
+        if i > 0:
+            acc += rsh(state[2 * i - 2], bank.sigma[i] - bank.sigma[i - 1])
+        new[2 * i] = acc
+        new[2 * i + 1] = p
+    return new
+
+
+def _engine_output(state, bank):
+    acc = 0
+    for i in range(bank.resonators):
+        for sign, position in decode_word(bank.a[i]):
+            acc += sign * rsh(state[2 * i], position - 1)
+        for sign, position in decode_word(bank.b[i]):
+            acc += sign * rsh(state[2 * i + 1], position - 1)
+    return acc
+
+
+def _threshold_exponent(sf, sg, sr, sh):
+    for e in range(5, -9, -1):
+        # scale by 2^8 so negative exponents stay integer
+        if (sf << (e + 8)) + (2 * sg << 8) > (1 << 32):
+            continue
+        if (sr << (e + 8)) + ((2 * sh + (1 << 20)) << 8) > (1 << 34):
+            continue
+        return e
+    return None
+
+
+def prepare(image):
+    bank = decode_bank(image)
+    m = bank.resonators
+    n_states = 2 * m
+    out = ConstSet(mask=(1 << n_states) - 1)
+    one = 1 << WIDE_FRAC
+    in_range = True
+
+    def narrow(w):
+        nonlocal in_range
+        value = rsh(w, WIDE_FRAC - FRAC)
+        if not fits(value, K_W):
+            in_range = False
+        return value
+
+    for l in range(n_states):
+        state = [0] * STATES
+        state[l] = one
+        for t in range(16):
+            if t == 8:
+                for i in range(n_states):
+                    out.f[i][l] = narrow(state[i])
+            if t >= 8:
+                out.r[t - 8][l] = narrow(_engine_output(state, bank))
+            state = _engine_step(state, bank)
+
+    state = [0] * STATES
+    state[0] = rsh(one, bank.sigma[0])
+    for t in range(15):
+        if t < 8:
+            for i in range(n_states):
+                out.g[7 - t][i] = narrow(state[i])
+        out.h[t] = narrow(_engine_output(state, bank))
+        state = _engine_step(state, bank)
+
+    sf = int(np.abs(out.f).sum(axis=1).max())
+    sg = int(np.abs(out.g).sum(axis=0).max())
+    sr = int(np.abs(out.r).sum(axis=1).max())
+    sh = int(np.abs(out.h).sum())
+    exponent = _threshold_exponent(sf, sg, sr, sh)
+    out.exponent = exponent
+    if not in_range or exponent is None:
+        out.error = True
+        return out
+    out.thr = 1 << (FRAC + exponent)
+    return out
+
+
+# Products and partial sums
+
+def radix4_digits(c):
+    """Signed radix-4 digits c_d, d = 0 to 11, of a 24-bit constant."""
+    c &= (1 << K_W) - 1
+    bits = [(c >> i) & 1 for i in range(K_W)]
+    digits = []
+    for d in range(K_W // 2):
+        low = bits[2 * d - 1] if d > 0 else 0
+        digits.append(-2 * bits[2 * d + 1] + bits[2 * d] + low)
+    return digits
+
+
+def digit_table(constants):
+    flat = np.asarray(constants, dtype=np.int64).ravel()
+    table = np.array([radix4_digits(int(c)) for c in flat], dtype=np.int64)
+    return table.reshape(np.shape(constants) + (K_W // 2,))
+
+
+def shifted_state(state):
+    """rsh(s, 18 - 2d) for d = 0 to 11, shape (8, 12)."""
+    s = np.asarray(state, dtype=np.int64)
+    cols = []
+    for d in range(K_W // 2):
+        k = FRAC - 2 * d
+        cols.append(s << -k if k <= 0 else (s + (1 << (k - 1))) >> k)
+    return np.stack(cols, axis=1)
+
+
+def xsum(terms):
+    return rsh(sum(terms), 16)
+
+
+# Dither
+
+class DitherSource:
+    """Bit sequence of the dither generator, read one sample at a time."""
+
+    def __init__(self, seed, origin=16):
+        self.window = [(seed >> i) & 1 for i in range(31)]
+        self.count = 0
+        self.origin = origin
+
+    def _next_bit(self):
+        if self.count < 31:
+            bit = self.window[self.count]
+        else:
+            bit = self.window[0] ^ self.window[3]
+            self.window = self.window[1:] + [bit]
+        self.count += 1
+        return bit
+
+    def value(self, t):
+        """Signed 8-bit value of sample t, called for consecutive samples."""
+        if t < self.origin:
+            return 0
+        r = 0
+        for i in range(8):
+            r |= self._next_bit() << i
+        return r - 256 if r & 0x80 else r
+
+
+# Block machine
+
+class _Prepared:
+    """A constant set with the digit tables the block machine uses."""
+
+    def __init__(self, cset):
+        self.cset = cset
+        self.fd = digit_table(cset.f)
+        self.rd = digit_table(cset.r)
+        self.mask = cset.mask
+        self.thr = cset.thr
+        self.g = [int(v) for v in cset.g.ravel()]
+        self.h = [int(v) for v in cset.h]
+
+
+@dataclass
+class BlockView:
+    block: int = 0
+    base: list = field(default_factory=list)
+    offsets: list = field(default_factory=list)
+    state: list = None
+    state_flag: bool = False
+    base_flag: bool = False
+    restarts: list = field(default_factory=list)
+    dither: list = field(default_factory=list)
+    bank: int = 0
+    valid: bool = True
+
+
+class LoopModel:
+    def __init__(self, seed=1):
+        self.seed = seed
+        self.reset()
+
+    # Timeline control
+
+    def reset(self):
+        self.sets = [_Prepared(ConstSet()), _Prepared(ConstSet())]
+        self.active = 0
+        self.dither_enable = False
+        self.dither_level = 0
+        self.overload_count = 0
+        self._start(0, self.seed)
+
+    def load(self, v):
+        if v % 16:
+            raise ValueError("load value must be a multiple of 16")
+        self._start(v, self.seed)
+
+    def _start(self, t0, seed):
+        self.block = t0 // 4
+        self.x = {}
+        self.y = {}
+        self.states = {}
+        self.restarts = {}
+        self.dither_source = DitherSource(seed, t0 + 16)
+        self.first_sample = t0 + 12
+        self.pending_overloads = set()
+        for b in range(self.block, self.block + 3):
+            for k in range(4):
+                self.x[4 * b + k] = 0
+        self._add_restart(t0 + 12, self.active)
+        self.last = BlockView()
+
+    def prepare(self, image, set_index=None):
+        cset = prepare(image)
+        index = 1 - self.active if set_index is None else set_index
+        self.sets[index] = _Prepared(cset)
+        return cset
+
+    def _add_restart(self, t, set_index):
+        self.restarts[t] = set_index
+
+    # Restart lookup
+
+    def _rho(self, t):
+        """Latest restart at or below t, with its set index."""
+        best = None
+        for r in self.restarts:
+            if r <= t and (best is None or r > best):
+                best = r
+        if best is None:
+            return None, self.active
+        return best, self.restarts[best]
+
+    # One block
+
+    def run_block(self, x4, swap_lane=None, dither=None):
+        n = self.block
+        t0 = 4 * n
+        view = BlockView(block=n)
+
+        for k in range(4):
+            self.x[t0 + k] = int(x4[k])
+
+        # Restarts of this block
+        if n in self.pending_overloads:
+            if t0 not in self.restarts:
+                _, set_index = self._rho(t0)
+                self._add_restart(t0, set_index)
+            view.restarts.append((0, "overload"))
+        if swap_lane is not None:
+            self.active = 1 - self.active
+            self._add_restart(t0 + swap_lane, self.active)
+            view.restarts.append((swap_lane, "swap"))
+        if t0 == self.first_sample:
+            view.restarts.append((0, "start"))
+
+        # Dither of this block
+        d4 = []
+        for k in range(4):
+            if dither is not None and dither[0] == k:
+                self.dither_enable = bool(dither[1])
+                self.dither_level = int(dither[2])
+            r = self.dither_source.value(t0 + k)
+            d4.append(r << self.dither_level if self.dither_enable else 0)
+        view.dither = d4
+
+        if t0 < self.first_sample:
+            view.valid = False
+            for k in range(4):
+                self.y[t0 + k] = 1
+            self.last = view
+            self.block += 1
+            return [1, 1, 1, 1]
+
+        # Chain state resolved in this block
+        if n % 2 == 0:
+            self.states[n] = self._chain_state(n)
+            state, set_index = self.states[n]
+            view.state = list(state)
+            cs = self.sets[set_index]
+            for l in range(STATES):
+                if cs.mask >> l & 1 and (state[l] > cs.thr or state[l] < -cs.thr):
+                    view.state_flag = True
+
+        # Bases and decisions
+        y4 = []
+        for k in range(4):
+            t = t0 + k
+            base, rho, set_index = self._base(t, d4[k])
+            view.base.append(base)
+            if base >= BASE_LIMIT or base < -BASE_LIMIT:
+                view.base_flag = True
+            h = self.sets[set_index].h
+            v = base
+            for i in range(k):
+                if t0 + i >= rho:
+                    v -= h[k - 1 - i] * y4[i]
+            y4.append(1 if v >= 0 else -1)
+            view.bank = set_index
+        view.offsets = self._offsets(t0)
+        for k in range(4):
+            self.y[t0 + k] = y4[k]
+
+        if view.state_flag or view.base_flag:
+            self.pending_overloads.add(n + 2)
+            self.overload_count += 1
+
+        self.last = view
+        self.block += 1
+        self._trim(n)
+        return y4
+
+    def _offsets(self, t0):
+        out = []
+        for k in range(1, 4):
+            rho, set_index = self._rho(t0 + k)
+            rho = -1 << 62 if rho is None else rho
+            h = self.sets[set_index].h
+            for c in range(1 << k):
+                acc = 0
+                for i in range(k):
+                    if t0 + i >= rho:
+                        yi = 1 if c >> i & 1 else -1
+                        acc -= h[k - 1 - i] * yi
+                out.append(acc)
+        return out
+
+    def _trim(self, n):
+        keep = 4 * (n - 8)
+        for table in (self.x, self.y):
+            for t in [t for t in table if t < keep]:
+                del table[t]
+        for m in [m for m in self.states if m < n - 8]:
+            del self.states[m]
+        old = [r for r in sorted(self.restarts) if r < keep]
+        for r in old[:-1]:
+            del self.restarts[r]
+
+    def _chain_state(self, m):
+        """S(m) and the set that computed it."""
+        t = 4 * m
+        if t in self.restarts:
+            return [0] * STATES, self.restarts[t]
+        rho, set_index = self._rho(t - 1)
+        rho = -1 << 62 if rho is None else rho
+        cs = self.sets[set_index]
+        acc = np.zeros(STATES, dtype=np.int64)
+        prev = m - 2
+        if prev in self.states and 4 * prev >= rho:
+            s_prev = shifted_state(self.states[prev][0])
+            acc += np.einsum("ild,ld->i", cs.fd, s_prev)
+        src0 = 4 * prev
+        for i in range(STATES):
+            total = int(acc[i])
+            for block in range(2):
+                terms = [cs.g[8 * j + i] * self.x[src0 + j]
+                         for j in range(4 * block, 4 * block + 4) if src0 + j >= rho]
+                total += xsum(terms)
+            for j in range(8):
+                if src0 + j >= rho:
+                    total -= cs.g[8 * j + i] * self.y[src0 + j]
+            acc[i] = total
+        state = [int(v) for v in acc]
+        for value in state:
+            if not fits(value, S_W):
+                raise OverflowError(f"chain state {value} of block {m} wraps")
+        return state, set_index
+
+    def _base(self, t, d):
+        """base value of sample t, its restart time and set."""
+        n, k = divmod(t, 4)
+        m = n - 2 if n % 2 == 0 else n - 3
+        span = 8 if n % 2 == 0 else 12
+        rho, set_index = self._rho(t)
+        rho = -1 << 62 if rho is None else rho
+        cs = self.sets[set_index]
+        h = cs.h
+        row = k if n % 2 == 0 else k + 4
+        total = (self.x[t] << 2) + d
+
+        if m in self.states and 4 * m >= rho:
+            s_prev = shifted_state(self.states[m][0])
+            total += int(np.einsum("ld,ld->", cs.rd[row], s_prev))
+
+        src0 = 4 * m
+        for block in range(span // 4):
+            terms = [h[k + span - 1 - j] * self.x[src0 + j]
+                     for j in range(4 * block, 4 * block + 4) if src0 + j >= rho]
+            total += xsum(terms)
+        for j in range(span):
+            if src0 + j >= rho:
+                total -= h[k + span - 1 - j] * self.y[src0 + j]
+        terms = [h[k - 1 - i] * self.x[4 * n + i] for i in range(k) if 4 * n + i >= rho]
+        total += xsum(terms)
+        if not fits(total, B_W):
+            raise OverflowError(f"base {total} of sample {t} wraps")
+        return total, rho, set_index

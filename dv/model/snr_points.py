@@ -1,0 +1,127 @@
+#!/usr/bin/env python3
+"""In-band SNR of the twelve bank test points over an input amplitude sweep."""
+
+import argparse
+import pathlib
+import sys
+import time
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+from hkmodel import coef, floatloop  # noqa: E402
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+POINTS = [
+    ("butter", 0.3, 0.02, "Butterworth"),
+    ("cheby1", 0.4, 0.01, "Chebyshev 0.5 dB"),
+    ("cheby2", 0.4, 0.01, "inverse Chebyshev 80 dB"),
+    ("ellip", 0.1, 0.01, "elliptic 1 dB, 80 dB"),
+]
+ORDERS = (4, 6, 8)
+AMPLITUDES_DB = np.arange(-40.0, 2.01, 2.0)
+SAMPLES = 1 << 16
+PREDICTION_LIMIT_DB = 2.0
+
+
+def tone(center, samples):
+    tone_bin = int(round(center * samples)) | 1
+    n = np.arange(samples)
+    return tone_bin, np.cos(2 * np.pi * tone_bin * n / samples)
+
+
+def sweep(realized, center, bandwidth, samples=SAMPLES):
+    tone_bin, carrier = tone(center, samples)
+    rows = []
+    for level_db in AMPLITUDES_DB:
+        amplitude = 10 ** (level_db / 20)
+        run = floatloop.run_bank(realized.image, amplitude * carrier)
+        stable = run.restarts == 0 and not run.blown
+        snr = floatloop.snr_db(run.y, center, bandwidth, tone_bin) if stable else None
+        rows.append((level_db, stable, snr, run))
+    return rows
+
+
+def summarize(realized, rows, center, bandwidth):
+    stable_top = None
+    for level_db, stable, _, _ in rows:
+        if not stable:
+            break
+        stable_top = level_db
+    result = {"stable_top": stable_top, "peak_db": None, "peak_snr": None,
+              "snr_10": None, "prediction": None}
+    if stable_top is None:
+        return result
+
+    good = [row for row in rows if row[1] and row[0] <= stable_top]
+    peak = max(good, key=lambda row: row[2])
+    result["peak_db"], result["peak_snr"] = peak[0], peak[2]
+    lower = [row for row in good if abs(row[0] - (peak[0] - 10)) < 1e-9]
+    if lower:
+        level_db, _, snr, run = lower[0]
+        result["snr_10"] = snr
+        tone_bin, _ = tone(center, len(run.y))
+        _, measured = floatloop.band_power(run.y, center, bandwidth, tone_bin)
+        predicted, kappa = floatloop.predicted_noise(realized, run, center, bandwidth)
+        result["prediction"] = 10 * np.log10(predicted / measured)
+        result["kappa"] = kappa
+    return result
+
+
+def cell(value, fmt):
+    return "-" if value is None else fmt.format(value)
+
+
+def table(results):
+    header = ["point", "order", "stable to (dBFS)", "peak at (dBFS)", "peak SNR (dB)",
+              "SNR 10 dB below (dB)", "predicted - measured (dB)", "within 2 dB"]
+    lines = [".. list-table::", "   :header-rows: 1", ""]
+    body = []
+    for name, order, res in results:
+        if res["stable_top"] is None:
+            row = [name, str(order), "unstable", "-", "-", "-", "-", "-"]
+        else:
+            within = "-" if res["prediction"] is None else (
+                "yes" if abs(res["prediction"]) <= PREDICTION_LIMIT_DB else "no")
+            row = [name, str(order), cell(res["stable_top"], "{:.0f}"),
+                   cell(res["peak_db"], "{:.0f}"), cell(res["peak_snr"], "{:.1f}"),
+                   cell(res["snr_10"], "{:.1f}"), cell(res["prediction"], "{:+.1f}"), within]
+        body.append(row)
+    for row in [header] + body:
+        lines.append("   * - " + row[0])
+        lines.extend("     - " + item for item in row[1:])
+    return "\n".join(lines) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", default=str(ROOT / "build" / "loop" / "snr_points.rst"))
+    args = parser.parse_args()
+
+    start = time.time()
+    results = []
+    for family, center, bandwidth, name in POINTS:
+        for order in ORDERS:
+            realized = coef.design_bank(family, center, bandwidth, order)
+            rows = sweep(realized, center, bandwidth)
+            res = summarize(realized, rows, center, bandwidth)
+            res["realized"] = realized
+            results.append((f"{name}, {center}, {bandwidth}", order, res))
+            print(f"{family:7} {order} sigma {realized.sigma}"
+                  f" thr 2^{int(np.log2(realized.thr))}"
+                  f" zero error {realized.zero_error:.2e}"
+                  f" NTF deviation {realized.ntf_deviation:.3f}"
+                  f" stable to {res['stable_top']} peak {res['peak_snr']}", flush=True)
+
+    text = table(results)
+    out = pathlib.Path(args.out)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text(text)
+    print(text)
+    print(f"run time {time.time() - start:.0f} s")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,208 @@
+import pathlib
+import random
+import sys
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+
+from hkmodel import coef, floatloop, loop  # noqa: E402
+
+ONE = 1 << loop.FRAC
+
+
+@pytest.fixture(scope="module")
+def ellip6():
+    return coef.design_bank("ellip", 0.1, 0.01, 6)
+
+
+def tone(amplitude, freq, count, phase=0.3):
+    x = amplitude * np.cos(2 * np.pi * freq * np.arange(count) + phase)
+    return np.clip(np.round(x * 65536), -(1 << 17), (1 << 17) - 1).astype(int)
+
+
+def run_model(image, x, swap_block=4, swap_lane=0, dither=None, seed=1):
+    model = loop.LoopModel(seed=seed)
+    model.prepare(image)
+    y = []
+    bases = []
+    for n in range(len(x) // 4):
+        y += model.run_block(x[4 * n:4 * n + 4], swap_lane=swap_lane if n == swap_block else None,
+                             dither=dither if n == swap_block + 1 else None)
+        bases += model.last.base if model.last.valid else [None] * 4
+    return np.array(y), bases, model
+
+
+# Arithmetic helpers
+
+def test_rsh():
+    assert loop.rsh(5, 1) == 3
+    assert loop.rsh(-5, 1) == -2
+    assert loop.rsh(-6, 2) == -1
+    assert loop.rsh(7, 0) == 7
+    assert loop.rsh(3, -2) == 12
+
+
+def test_radix4_digits_rebuild_constant():
+    rng = random.Random(5)
+    for _ in range(500):
+        c = rng.randrange(-(1 << 23), 1 << 23)
+        digits = loop.radix4_digits(c)
+        assert all(-2 <= d <= 2 for d in digits)
+        assert sum(d * 4 ** i for i, d in enumerate(digits)) == c
+
+
+def test_word_digits():
+    word = loop.encode_word([(1, 0), (-1, 3), (1, 31)])
+    assert loop.word_value(word) == pytest.approx(2.0 - 0.25 + 2.0 ** -30)
+    assert loop.decode_word(0) == []
+
+
+# Expansion engine
+
+def test_reset_set():
+    cset = loop.ConstSet()
+    assert cset.thr == 1 << 23 and cset.mask == 0
+    assert not cset.f.any() and not cset.h.any()
+
+
+def test_engine_matches_matrix_powers(ellip6):
+    k, a, b, sigma = loop.bank_values(loop.decode_bank(ellip6.image))
+    a_mat, b_vec, _ = coef.state_space(k, [0] * 3, [0] * 3, sigma)
+    c_vec = np.concatenate([[x, y] for x, y in zip(a, b)])
+    cset = loop.prepare(ellip6.image)
+    assert not cset.error
+    power = np.linalg.matrix_power
+    tolerance = 4.0 / ONE
+    assert np.allclose(cset.f[:6, :6] / ONE, power(a_mat, 8), atol=tolerance)
+    for j in range(8):
+        assert np.allclose(cset.g[j, :6] / ONE, power(a_mat, 7 - j) @ b_vec, atol=tolerance)
+    for kk in range(8):
+        assert np.allclose(cset.r[kk, :6] / ONE, c_vec @ power(a_mat, kk + 8), atol=tolerance)
+    h = [c_vec @ power(a_mat, t) @ b_vec for t in range(15)]
+    assert np.allclose(cset.h / ONE, h, atol=tolerance)
+    assert not cset.f[6:].any() and not cset.r[:, 6:].any()
+    assert cset.mask == 0x3F
+
+
+def test_threshold_rule(ellip6):
+    cset = loop.prepare(ellip6.image)
+    e = cset.exponent
+    sf = np.abs(cset.f).sum(axis=1).max()
+    sg = np.abs(cset.g).sum(axis=0).max()
+    sr = np.abs(cset.r).sum(axis=1).max()
+    sh = np.abs(cset.h).sum()
+
+    def ok(x):
+        return sf * 2.0 ** x + 2 * sg <= 2 ** 24 and sr * 2.0 ** x + 2 * sh + 2 ** 20 <= 2 ** 26
+    assert ok(e) and (e == 5 or not ok(e + 1))
+    assert cset.thr == 1 << (18 + e)
+
+
+def test_error_banks():
+    path = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases" / "loop_banks_error.txt"
+    for line in path.read_text().splitlines():
+        if line.startswith("#"):
+            continue
+        parts = line.split()
+        image = {name: int(v, 16) for name, v in zip(loop.BANK_FIELDS, parts[1:])}
+        assert loop.prepare(image).error, parts[0]
+
+
+# Block machine
+
+def test_zero_set_is_plain_quantizer():
+    rng = random.Random(2)
+    model = loop.LoopModel(seed=0x1234567)
+    for n in range(200):
+        x4 = [rng.randrange(-(1 << 17), 1 << 17) for _ in range(4)]
+        dither = (n % 4, True, n % 12) if n % 7 == 0 else None
+        y4 = model.run_block(x4, dither=dither)
+        if not model.last.valid:
+            continue
+        for k in range(4):
+            v = (x4[k] << 2) + model.last.dither[k]
+            assert y4[k] == (1 if v >= 0 else -1)
+
+
+def test_dither_sequence():
+    seed = 0x5A5A5A5
+    source = loop.DitherSource(seed, origin=16)
+    assert source.value(15) == 0
+    bits = [(seed >> i) & 1 for i in range(31)]
+    for n in range(31, 31 + 8 * 40):
+        bits.append(bits[n - 31] ^ bits[n - 28])
+    for t in range(16, 56):
+        r = sum(bits[8 * (t - 16) + i] << i for i in range(8))
+        assert source.value(t) == (r - 256 if r & 0x80 else r)
+
+
+def test_block_machine_tracks_float_loop(ellip6):
+    """Quantizer inputs of the bit-exact model stay close to the float loop."""
+    x = tone(0.2, 0.1013, 4 * 120)
+    y, bases, model = run_model(ellip6.image, x)
+    h = model.sets[model.active].h
+    float_run = floatloop.run_bank(ellip6.image, x[16:] / 65536.0)
+    for t in range(16, 16 + 120):
+        if y[t] != float_run.y[t - 16]:
+            break
+        n, k = divmod(t, 4)
+        v = bases[t]
+        for i in range(k):
+            if 4 * n + i >= 16:
+                v -= h[k - 1 - i] * y[4 * n + i]
+        assert abs(v / ONE - float_run.v[t - 16]) < 1e-3, t
+    assert t > 60
+
+
+@pytest.mark.parametrize("lane", [0, 1, 2, 3])
+def test_restart_forgets_history(ellip6, lane):
+    """After a swap restart the decisions no longer depend on earlier input."""
+    count = 4 * 200
+    start = 4 * 50 + lane
+    x1 = tone(0.3, 0.1013, count)
+    x2 = x1.copy()
+    x2[:start] = tone(0.7, 0.2, count)[:start]
+    y1, b1, _ = run_model(ellip6.image, x1, swap_block=50, swap_lane=lane)
+    y2, b2, _ = run_model(ellip6.image, x2, swap_block=50, swap_lane=lane)
+    assert (y1[start:] == y2[start:]).all()
+    assert b1[start:] == b2[start:]
+    assert (y1[:start] != y2[:start]).any()
+
+
+def test_load_forgets_history(ellip6):
+    runs = []
+    for amplitude in (0.2, 0.6):
+        model = loop.LoopModel(seed=9)
+        model.prepare(ellip6.image)
+        x = tone(amplitude, 0.1013, 4 * 100)
+        for n in range(100):
+            model.run_block(x[4 * n:4 * n + 4], swap_lane=1 if n == 8 else None)
+        model.load(1 << 40)
+        x = tone(0.3, 0.1013, 4 * 100)
+        y = []
+        for n in range(100):
+            y4 = model.run_block(x[4 * n:4 * n + 4] if n >= 7 else [0] * 4)
+            y += y4 if model.last.valid else [0] * 4
+        runs.append(y)
+    assert runs[0] == runs[1]
+
+
+def test_overload_restarts():
+    realized = coef.design_bank("butter", 0.3, 0.02, 6)
+    x = tone(1.9, 0.3, 4 * 1500)
+    y, _, model = run_model(realized.image, x, swap_block=4)
+    assert model.overload_count > 0
+
+
+def test_snr_bit_exact_vs_float(ellip6):
+    """Small signal: the bit-exact loop and the float loop agree within 1 dB."""
+    count = 1 << 15
+    tone_bin = int(round(0.1 * count)) | 1
+    x = tone(0.1, tone_bin / count, count + 16, phase=0.0)
+    y, _, _ = run_model(ellip6.image, x)
+    float_run = floatloop.run_bank(ellip6.image, x[16:] / 65536.0)
+    exact = floatloop.snr_db(y[16:].astype(float), 0.1, 0.01, tone_bin)
+    real = floatloop.snr_db(float_run.y, 0.1, 0.01, tone_bin)
+    assert abs(exact - real) < 1.0, (exact, real)
