@@ -1,0 +1,561 @@
+"""Cycle model of hk_tx4 driven by a stimulus scenario."""
+
+from . import frontend, loop
+from . import ingress as ing
+from . import regs as rg
+from . import seqtime as sq
+
+# Event bookkeeping may land a few cycles either side of the nominal cycle,
+# so register reads and irq near a change are compared only where they are
+# stable over this many cycles either side.
+WINDOW = 3
+PREP_CYCLES = 4096
+APB_GAP = 8
+MASK32 = 0xFFFFFFFF
+
+
+class Access:
+    def __init__(self, cycle, write, addr, data=0, strobe=0xF, note=""):
+        self.cycle = cycle          # setup phase, the access phase is the next cycle
+        self.write = write
+        self.addr = addr
+        self.data = data
+        self.strobe = strobe
+        self.note = note
+        self.rdata = 0
+        self.rmask = MASK32
+        self.error = False
+        self.aborted = False
+        self.snapshots = None
+
+
+class Beat:
+    def __init__(self, burst, data, last, user, earliest):
+        self.burst = burst
+        self.data = data
+        self.last = last
+        self.user = user
+        self.earliest = earliest
+        self.cycle = None
+
+
+class Scenario:
+    def __init__(self, cycles, reset_cycles=4):
+        self.cycles = cycles
+        self.resets = [(0, reset_cycles)]
+        self.accesses = []
+        self.beats = []
+        self.sync_high = set()
+        self.bursts = 0
+        self.next_apb = reset_cycles + 2
+
+    # APB
+
+    def _slot(self, cycle):
+        if cycle is None:
+            cycle = self.next_apb
+        self.next_apb = cycle + APB_GAP
+        return cycle
+
+    def write(self, addr, data, cycle=None, strobe=0xF, note=""):
+        access = Access(self._slot(cycle), True, addr, data & MASK32, strobe, note)
+        self.accesses.append(access)
+        return access
+
+    def read(self, addr, cycle=None, note=""):
+        access = Access(self._slot(cycle), False, addr, note=note)
+        self.accesses.append(access)
+        return access
+
+    def push(self, kind, time, arg0=0, arg1=0, cycle=None, note=""):
+        """Command registers then CMD_PUSH, returns the push access."""
+        self.write(rg.CMD_TIME_LO, time & MASK32, cycle)
+        self.write(rg.CMD_TIME_HI, time >> 32)
+        self.write(rg.CMD_ARG0, arg0)
+        self.write(rg.CMD_ARG1, arg1)
+        return self.write(rg.CMD_PUSH, kind, note=note)
+
+    def wait(self, cycles):
+        self.next_apb += cycles
+
+    # stream and sync
+
+    def burst(self, cycle, start, samples, gaps=None):
+        """Beats of one burst, sample n no earlier than cycle + n + gaps[n]."""
+        self.bursts += 1
+        offset = 0
+        for n, (i, q) in enumerate(samples):
+            if gaps is not None:
+                offset += gaps[n]
+            data = (i & 0xFFFF) | ((q & 0xFFFF) << 16)
+            self.beats.append(Beat(self.bursts, data, n == len(samples) - 1,
+                                   start if n == 0 else 0, cycle + n + offset))
+
+    def sync(self, cycle, width=1):
+        for c in range(cycle, cycle + width):
+            self.sync_high.add(c)
+
+    def reset(self, cycle, length=3):
+        self.resets.append((cycle, cycle + length))
+
+
+class Epoch:
+    """One run of the timebase, from a reset or a sync load to the next."""
+
+    def __init__(self, kind, first_cycle, start):
+        self.kind = kind            # "reset" or "load"
+        self.first_cycle = first_cycle
+        self.last_cycle = None
+        self.start = start          # t_out of the first cycle
+        self.releases = {}
+        self.phase0 = 0
+        self.seed = 1
+        self.commands = []
+        self.prepares = []          # (cycle, set index, image)
+
+
+class Control:
+    """Everything but the data path, for one run between resets."""
+
+    def __init__(self, top, first_cycle):
+        self.time = sq.Timebase()
+        self.seq = sq.Sequencer()
+        self.ingress = ing.Ingress()
+        self.regs = rg.Registers()
+        self.prep_end = None
+        self.prep_error = False
+        self.load_next = False
+        self.epoch = Epoch("reset", first_cycle, 0)
+        top.epochs.append(self.epoch)
+
+    def swap_pending(self):
+        return self.seq.swap_pending(self.time.t_out)
+
+    def view(self):
+        return {"t_out": self.time.t_out, "swap_pending": int(self.swap_pending()),
+                "level": self.seq.level, "muted": 0, "epoch": self.epoch}
+
+
+class Top:
+    def __init__(self, scenario):
+        self.sc = scenario
+        self.epochs = []
+        self.overloads = set()
+        self.log = []
+
+    # control pass
+
+    def run_control(self):
+        sc = self.sc
+        n = sc.cycles
+        rst = [1] * n
+        in_reset = [False] * n
+        run_start = {}
+        for assert_cycle, release_cycle in sc.resets:
+            for c in range(assert_cycle, min(n, release_cycle)):
+                rst[c] = 0
+            for c in range(assert_cycle, min(n, release_cycle + 2)):
+                in_reset[c] = True
+            run_start[release_cycle + 2] = True
+
+        self.rst = rst
+        self.in_reset = in_reset
+        self.t_out = [None] * n
+        self.epoch_of = [None] * n
+        self.tready = [0] * n
+        self.stream = [(0, 0, 0, 0)] * n
+        self.irq_level = [0] * n
+        self.irq_enable_prep = [False] * n
+        self.prep_windows = []
+        self.snap = {}
+        by_begin = {}
+        for access in sc.accesses:
+            by_begin.setdefault(access.cycle + 1, []).append(access)
+        wanted = set()
+        for access in sc.accesses:
+            for c in range(access.cycle + 1 - WINDOW, access.cycle + 2 + WINDOW):
+                wanted.add(c)
+
+        beats = sc.beats
+        beat_index = 0
+        aborted_bursts = set()
+        ctl = None
+        for c in range(n):
+            if in_reset[c]:
+                ctl = None
+                # the source gives up the burst it was in the middle of
+                if 0 < beat_index < len(beats) and beats[beat_index - 1].burst == beats[beat_index].burst:
+                    aborted_bursts.add(beats[beat_index].burst)
+                while beat_index < len(beats) and beats[beat_index].burst in aborted_bursts:
+                    beat_index += 1
+                for access in by_begin.get(c, []):
+                    access.aborted = True
+                continue
+            if c in run_start or ctl is None:
+                ctl = Control(self, c)
+            self._cycle(ctl, c, by_begin.get(c, []), beats, beat_index, wanted)
+            if self.stream[c][0] and self.tready[c]:
+                beat_index += 1
+
+    def _cycle(self, ctl, c, accesses, beats, beat_index, wanted):
+        sc = self.sc
+        regs = ctl.regs
+        t = ctl.time.t_out
+        self.t_out[c] = t
+        self.epoch_of[c] = ctl.epoch
+        events = {}
+        requests = set()
+        self.patterns[c] = regs.rw[rg.MUTE_PATTERN]
+        self.markers[c] = regs.rw[rg.MARKER]
+
+        def count(name, value=1):
+            if value:
+                events[name] = events.get(name, 0) + value
+
+        # load cycle
+        if ctl.load_next:
+            ctl.load_next = False
+            count("ing_flush", ctl.ingress.flush())
+
+        # stream handshake of this cycle
+        tready = int(ctl.ingress.tready())
+        self.tready[c] = tready
+        beat = None
+        if beat_index < len(beats) and beats[beat_index].earliest <= c:
+            beat = beats[beat_index]
+            self.stream[c] = (1, beat.last, beat.data, beat.user)
+
+        # APB access phase
+        view = ctl.view()
+        for access in accesses:
+            if access.write and access.addr & 0xFFC == rg.CMD_PUSH:
+                if access.strobe != 0xF:
+                    access.error = True
+                    continue
+                kind = access.data & 0x7
+                reason = ctl.seq.push(kind, regs.cmd_time, regs.rw[rg.CMD_ARG0],
+                                      regs.rw[rg.CMD_ARG1], t, c)
+                access.error = reason is not None
+                access.reason = reason
+                if reason in ("late", "order", "spacing", "full"):
+                    count("cmd_" + reason)
+                if reason == "full" or ctl.seq.level >= sq.QDEPTH - 1:
+                    self.log.append("push near a full queue at cycle %d" % c)
+            elif access.write:
+                reason = regs.write_error(access.addr, access.data, access.strobe, view)
+                access.error = reason is not None
+                if reason is None:
+                    access.pending = True
+            else:
+                access.rdata, access.error = regs.read(access.addr, view)
+
+        # sync pulse, sampled at the edge that starts this cycle
+        armed, unarmed = ctl.time.step(c, int((c - 1) in sc.sync_high), regs.sync_arm,
+                                       regs.sync_load)
+        count("sync_unarmed", int(unarmed))
+
+        # ingress release and the beat of this cycle
+        if t % ing.SLOT == 0:
+            i, q, late, underflow = ctl.ingress.release(t + ing.LEAD, c)
+            count("late", late)
+            count("underflow", int(underflow))
+            if i or q:
+                ctl.epoch.releases[t + ing.LEAD] = (i, q)
+        if beat is not None and tready:
+            beat.cycle = c
+            dropped, flushed = ctl.ingress.accept(t, beat.data, beat.last, beat.user, c)
+            count("burst_drop", int(dropped))
+            count("ing_flush", flushed)
+
+        # command stage and swap bookkeeping
+        for command in ctl.seq.step(c, t, regs.ready):
+            if command.rejected:
+                count("swap_reject")
+            else:
+                ctl.epoch.commands.append(command)
+        for command in ctl.seq.inflight:
+            if command.kind == sq.SWAP and t + 8 <= command.time <= t + 11:
+                command.done_cycle = c
+
+        # preparation
+        prep_done = False
+        if ctl.prep_end == c:
+            ctl.prep_end = None
+            prep_done = True
+
+        # register snapshots for reads near this cycle
+        if c in wanted:
+            self.snap[c] = self._snapshot(ctl)
+
+        # edge at the end of the cycle
+        for access in accesses:
+            if getattr(access, "pending", False):
+                requests |= regs.write(access.addr, access.data)
+            if not access.write and not access.error:
+                regs.read_side_effect(access.addr, view)
+        if armed:
+            regs.rw[rg.CTRL] &= ~1
+        for command in ctl.seq.history:
+            if getattr(command, "done_cycle", None) == c and not command.undone:
+                regs.active ^= 1
+                regs.ready = False
+        if prep_done:
+            regs.prep_busy = False
+            regs.ready = not ctl.prep_error
+            regs.prep_error = ctl.prep_error
+            count("prep_done")
+        if "prepare" in requests:
+            image = {name: regs.banks[1 - regs.active][index]
+                     for index, name in enumerate(loop.BANK_FIELDS)}
+            cset = loop.prepare(image)
+            ctl.prep_error = cset.error
+            regs.prep_busy = True
+            regs.ready = False
+            regs.prep_error = False
+            ctl.prep_end = c + PREP_CYCLES
+            ctl.epoch.prepares.append((c, 1 - regs.active, image))
+            self.prep_windows.append((c, c + PREP_CYCLES + 2 * WINDOW))
+        if c in self.overloads:
+            count("overload")
+        regs.end_cycle(events, requests)
+        self.irq_level[c] = regs.irq_level()
+        self.irq_enable_prep[c] = bool(regs.rw[rg.IRQ_ENABLE] >> 9 & 1)
+
+        # timebase
+        loading = ctl.time.pending_load is not None and ctl.time.pending_load[0] == c + 1
+        if loading:
+            counted = ctl.seq.flush(t)
+            for command in ctl.seq.history:
+                if command.kind == sq.SWAP and command.undone and getattr(command, "done_cycle", None) is not None:
+                    if not getattr(command, "reverted", False):
+                        command.reverted = True
+                        regs.active ^= 1
+            if counted:
+                regs.end_cycle({"cmd_flush": counted}, set())
+        ctl.time.advance(c)
+        if loading:
+            ctl.epoch.last_cycle = c
+            ctl.load_next = True
+            epoch = Epoch("load", c + 1, ctl.time.t_out)
+            epoch.phase0 = regs.rw[rg.NCO_PHASE0]
+            epoch.seed = regs.rw[rg.DITHER_SEED]
+            regs.end_cycle({"sync_load": 1}, set())
+            ctl.epoch = epoch
+            self.epochs.append(epoch)
+        else:
+            ctl.epoch.last_cycle = c
+
+    def _snapshot(self, ctl):
+        regs = ctl.regs
+        copy = rg.Registers()
+        copy.rw = dict(regs.rw)
+        copy.banks = [list(bank) for bank in regs.banks]
+        copy.time_hi = regs.time_hi
+        copy.counters = dict(regs.counters)
+        copy.irq_status = regs.irq_status
+        copy.active = regs.active
+        copy.prep_busy = regs.prep_busy
+        copy.ready = regs.ready
+        copy.prep_error = regs.prep_error
+        return copy, ctl.view()
+
+    # data path
+
+    def run_data(self):
+        self.lanes = [0x5] * self.sc.cycles
+        self.muted = {}
+        carried = None
+        for epoch in self.epochs:
+            if epoch.kind == "reset":
+                carried = {"ftw": 0, "gain": 0, "mute": True, "loop": None}
+            carried = self._run_epoch(epoch, carried)
+
+    def _run_epoch(self, epoch, carried):
+        cycles = epoch.last_cycle - epoch.first_cycle + 1
+        start = epoch.start
+        count = 4 * cycles
+        end = start + count
+
+        # settings timeline
+        commands = sorted([c for c in epoch.commands if not c.undone and c.time < end],
+                          key=lambda c: (c.time, c.cycle))
+        int_i, int_q = frontend.interpolate(epoch.releases, start, count)
+        ftw = carried["ftw"]
+        gain = carried["gain"]
+        phase = epoch.phase0 if epoch.kind == "load" else 0
+        retunes = {c.time: c for c in commands if c.kind == sq.RETUNE}
+        gains = {c.time: c for c in commands if c.kind == sq.GAIN}
+        x = []
+        for n in range(count):
+            t = start + n
+            if t in retunes:
+                command = retunes[t]
+                ftw = command.arg0 & MASK32
+                if command.arg1 >> 16 & 1:
+                    phase = (command.arg1 & 0xFFFF) << 16
+                elif n > 0:
+                    phase = (phase + ftw) & MASK32
+            elif n > 0:
+                phase = (phase + ftw) & MASK32
+            if t in gains:
+                gain = gains[t].arg0 & 0xFFFF
+            x.append(frontend.upconvert(int_i[n], int_q[n], phase, gain))
+        self.x_of = getattr(self, "x_of", {})
+        self.x_of[id(epoch)] = x
+
+        # loop
+        model = carried["loop"]
+        if epoch.kind == "reset" or model is None:
+            model = loop.LoopModel(seed=1)
+        else:
+            model.seed = epoch.seed
+            model.load(start)
+        swaps = {c.time: c for c in commands if c.kind == sq.SWAP}
+        dithers = {c.time: c for c in commands if c.kind == sq.DITHER}
+        prepares = list(epoch.prepares)
+        y = []
+        for block in range(cycles):
+            cycle = epoch.first_cycle + block
+            while prepares and prepares[0][0] + 2 < cycle:
+                _, index, image = prepares.pop(0)
+                model.prepare(image, set_index=index)
+            t0 = start + 4 * block
+            swap_lane = None
+            dither = None
+            for k in range(4):
+                if t0 + k in swaps:
+                    swap_lane = k
+                if t0 + k in dithers:
+                    arg0 = dithers[t0 + k].arg0
+                    dither = (k, arg0 & 1, (arg0 >> 4) & 0xF)
+            y4 = model.run_block(x[4 * block:4 * block + 4], swap_lane=swap_lane,
+                                 dither=dither)
+            if model.last.state_flag or model.last.base_flag:
+                self.overload_cycles.add(cycle - 2)
+            y.extend(y4)
+        for _, index, image in prepares:
+            model.prepare(image, set_index=index)
+
+        # mute and lanes
+        mute = carried["mute"]
+        mutes = {c.time: c for c in commands if c.kind == sq.MUTE}
+        pattern_of = self._pattern
+        for block in range(cycles):
+            cycle = epoch.first_cycle + block
+            bits = 0
+            pattern = pattern_of(cycle - 1)
+            for k in range(4):
+                t = start + 4 * block + k
+                if t in mutes:
+                    mute = bool(mutes[t].arg0 & 1)
+                forced = epoch.kind == "load" and t < start + 12
+                muted = mute or forced
+                self.muted[(id(epoch), t)] = muted
+                bit = (pattern >> k) & 1 if muted else int(y[4 * block + k] > 0)
+                bits |= bit << k
+            self.lanes[cycle] = bits
+            self.muted_cycle[cycle] = int(mute or (epoch.kind == "load" and start + 4 * block + 3 < start + 12))
+        return {"ftw": ftw, "gain": gain, "mute": mute, "loop": model}
+
+    def _pattern(self, cycle):
+        return self.patterns.get(cycle, 0x5)
+
+    # results
+
+    def run(self):
+        self.overload_cycles = set()
+        self.muted_cycle = {}
+        self.patterns = {}
+        self.markers = {}
+        self.run_control()
+        self.run_data()
+        if self.overload_cycles:
+            self.overloads = set(self.overload_cycles)
+            for access in self.sc.accesses:
+                access.aborted = False
+            first = self.overload_cycles
+            self.epochs = []
+            self.run_control()
+            self.overload_cycles = set()
+            self.run_data()
+            if self.overload_cycles != first:
+                self.log.append("overload cycles moved between passes")
+        self._finish_reads()
+        return self
+
+    def _read_value(self, cycle, addr):
+        regs, view = self.snap[cycle]
+        view = dict(view)
+        view["muted"] = self.muted_cycle.get(cycle, 1)
+        return regs.read(addr, view)[0]
+
+    def _finish_reads(self):
+        stable = {rg.CTRL, rg.STATUS, rg.IRQ_STATUS}
+        counters = range(rg.COUNTER_BASE, rg.COUNTER_BASE + 4 * len(rg.COUNTERS), 4)
+        stable.update(counters)
+        for access in self.sc.accesses:
+            if access.aborted or access.write:
+                continue
+            begin = access.cycle + 1
+            addr = access.addr & 0xFFC
+            access.rdata = self._read_value(begin, addr)
+            access.rmask = MASK32
+            if addr in stable:
+                for c in range(begin - WINDOW, begin + WINDOW + 1):
+                    if c in self.snap and self.epoch_of[c] is self.epoch_of[begin]:
+                        access.rmask &= ~(self._read_value(c, addr) ^ access.rdata)
+            near_prep = any(a <= begin <= b for a, b in self.prep_windows)
+            if near_prep and addr == rg.STATUS:
+                access.rmask &= ~0xE
+            if near_prep and addr == rg.IRQ_STATUS:
+                access.rmask &= ~(1 << 9)
+            access.rdata &= access.rmask
+
+    def expected(self, cycle):
+        """(lane, marker, tready, irq, check mask) of one cycle."""
+        if self.in_reset[cycle]:
+            return 0x5, 0, 0, 0, 0x1F
+        check = 0xF
+        t = self.t_out[cycle]
+        log2 = self.markers.get(cycle - 1, 8)
+        marker = int(t % (1 << log2) == 0)
+        levels = [self.irq_level[c] for c in range(cycle - 2 - WINDOW, cycle - 1 + WINDOW)
+                  if 0 <= c < self.sc.cycles and not self.in_reset[c]]
+        irq = self.irq_level[cycle - 2] if cycle >= 2 and not self.in_reset[cycle - 2] else 0
+        if any(level != irq for level in levels):
+            check &= ~0x8
+        if any(a <= cycle <= b for a, b in self.prep_windows) and self.irq_enable_prep[cycle - 1]:
+            check &= ~0x8
+        return self.lanes[cycle], marker, self.tready[cycle], irq, check
+
+    def cycle_of(self, time, after=0):
+        for c in range(after, self.sc.cycles):
+            if self.t_out[c] == time:
+                return c
+        raise ValueError("time %d never reaches the lane port" % time)
+
+    def write_measure(self, path, windows):
+        """Latency windows: (label, after cycle, first time, samples, freq, beats, expected)."""
+        with open(path, "w") as out:
+            for label, after, time, samples, freq, beats, expected in windows:
+                first = self.cycle_of(time, after)
+                out.write("%s %d %d %d %.12f %d %d %d %d %d\n" % (
+                    label, first, samples // 4, time, freq, expected - 40, expected + 40,
+                    beats[0], beats[1], expected))
+
+    def write_files(self, stim_path, apb_path):
+        with open(stim_path, "w") as out:
+            for c in range(self.sc.cycles):
+                valid, last, data, user = self.stream[c]
+                lane, marker, tready, irq, check = self.expected(c)
+                restart = int(self.epoch_of[c] is not None and self.epoch_of[c].first_cycle == c)
+                accept = int(valid and self.tready[c])
+                out.write("%d %d %d %d %08x %016x %x %d %d %d %x %d %d\n" % (
+                    self.rst[c], int(c in self.sc.sync_high), valid, last, data, user,
+                    lane, marker, tready, irq, check, restart, accept))
+        with open(apb_path, "w") as out:
+            for access in sorted(self.sc.accesses, key=lambda a: a.cycle):
+                out.write("%d %d %03x %08x %x %08x %08x %d %d\n" % (
+                    access.cycle, int(access.write), access.addr, access.data,
+                    access.strobe, access.rdata, access.rmask if not access.write else 0,
+                    int(access.error), int(access.aborted)))

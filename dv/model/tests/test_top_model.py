@@ -1,0 +1,199 @@
+"""Self-checks of the top-level model parts."""
+
+import pathlib
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+
+from hkmodel import frontend, top  # noqa: E402
+from hkmodel import ingress as ing  # noqa: E402
+from hkmodel import regs as rg  # noqa: E402
+from hkmodel import seqtime as sq  # noqa: E402
+
+
+def beat(i, q=0):
+    return (i & 0xFFFF) | ((q & 0xFFFF) << 16)
+
+
+def run_ingress(beats, releases, cycles=200):
+    """beats: cycle -> (data, last, user). Returns released values and counts."""
+    model = ing.Ingress()
+    out = {}
+    late = underflow = drops = 0
+    for cycle in range(cycles):
+        t_out = 4 * cycle
+        if t_out % 16 == 0 and t_out + 128 in releases:
+            i, q, count, flag = model.release(t_out + 128, cycle)
+            out[t_out + 128] = i
+            late += count
+            underflow += flag
+        if cycle in beats and model.tready():
+            dropped, _ = model.accept(t_out, *beats[cycle], cycle)
+            drops += dropped
+    return out, late, underflow, drops
+
+
+# ingress release rules
+
+def test_on_time_burst_is_released_in_its_slots():
+    beats = {0: (beat(100), 0, 256), 1: (beat(200), 0, 0), 2: (beat(300), 1, 0)}
+    out, late, underflow, drops = run_ingress(beats, {256, 272, 288, 304})
+    assert out == {256: 100, 272: 200, 288: 300, 304: 0}
+    assert (late, underflow, drops) == (0, 0, 0)
+
+
+def test_late_samples_are_counted_and_skipped():
+    beats = {40: (beat(1), 0, 128), 41: (beat(2), 0, 0), 42: (beat(3), 1, 0)}
+    out, late, underflow, _ = run_ingress(beats, set(range(128, 400, 16)))
+    assert late == 3
+    assert underflow == 0
+    assert all(value == 0 for value in out.values())
+
+
+def test_missing_beat_of_open_burst_underflows_and_is_dropped():
+    # beat 8 is accepted only three cycles before the release of its slot, so it
+    # has not arrived yet either
+    beats = {0: (beat(5), 0, 256), 1: (beat(6), 0, 0), 41: (beat(7), 0, 0),
+             42: (beat(8), 0, 0), 43: (beat(9), 1, 0)}
+    out, late, underflow, _ = run_ingress(beats, set(range(256, 400, 16)))
+    assert out[256] == 5 and out[272] == 6
+    assert out[288] == 0 and out[304] == 0 and out[320] == 9
+    assert underflow == 2 and late == 0
+
+
+def test_bad_start_drops_the_whole_burst():
+    beats = {0: (beat(5), 0, 264), 1: (beat(6), 1, 0),
+             2: (beat(7), 1, 8 + 128 + (1 << 22))}
+    out, _, _, drops = run_ingress(beats, {264 - 8, 272})
+    assert drops == 2
+    assert all(value == 0 for value in out.values())
+
+
+def test_memory_full_lowers_tready():
+    model = ing.Ingress()
+    model.accept(0, beat(1), 0, 1 << 20, 0)
+    for n in range(126):
+        assert model.tready()
+        model.accept(0, beat(1), 0, 0, n + 1)
+    assert model.level == 128
+    assert not model.tready()
+
+
+def test_head_beat_needs_two_entries():
+    model = ing.Ingress()
+    model.accept(0, beat(1), 0, 1 << 20, 0)
+    for n in range(124):
+        model.accept(0, beat(1), 0, 0, n + 1)
+    model.accept(0, beat(1), 1, 0, 125)
+    assert model.level == 127
+    assert not model.tready()
+
+
+def test_sync_flush_discards_the_open_burst():
+    model = ing.Ingress()
+    model.accept(0, beat(1), 0, 1024, 0)
+    model.accept(0, beat(2), 0, 0, 1)
+    assert model.flush() == 2
+    assert model.accept(8, beat(3), 0, 0, 2) == (False, 1)
+    assert model.accept(8, beat(4), 1, 0, 3) == (False, 1)
+    assert model.accept(8, beat(5), 1, 512, 4) == (False, 0)
+    assert model.level == 2
+
+
+# write-time checks
+
+def test_checks_in_order():
+    same = {sq.MUTE: 1000}
+    assert sq.check_push(5, 2000, 0, 0, None, {}, 0) == "type"
+    assert sq.check_push(sq.DITHER, 2000, 12 << 4, 0, None, {}, 0) == "type"
+    assert sq.check_push(sq.MUTE, 127, 0, 0, None, {}, 0) == "late"
+    assert sq.check_push(sq.MUTE, 128, 0, 0, None, {}, 0) is None
+    assert sq.check_push(sq.GAIN, 999, 0, 0, 1000, same, 0) == "order"
+    assert sq.check_push(sq.MUTE, 1063, 0, 0, 1000, same, 0) == "spacing"
+    assert sq.check_push(sq.GAIN, 1000, 0, 0, 1000, same, 0) is None
+    assert sq.check_push(sq.MUTE, 1064, 0, 0, 1000, same, 32) == "full"
+
+
+def test_sync_load_forgets_last_times():
+    seq = sq.Sequencer()
+    assert seq.push(sq.GAIN, 5000, 0, 0, 0, 0) is None
+    assert seq.push(sq.GAIN, 5010, 0, 0, 0, 0) == "spacing"
+    assert seq.flush(100) == 1
+    assert seq.push(sq.GAIN, 400, 0, 0, 0, 0) is None
+
+
+# front end
+
+def test_interpolator_example():
+    y, _ = frontend.interpolate({256: (16384, 0)}, 0, 400)
+    nonzero = [t for t, value in enumerate(y) if value]
+    assert y[256] == 0
+    assert (nonzero[0], nonzero[-1]) == (257, 371)
+    assert max(y) == 31300 and y.index(31300) == 314
+
+
+def test_interpolator_forgets_slots_before_restart():
+    y, _ = frontend.interpolate({1000: (16384, 0), 1200: (16384, 0)}, 1024, 400)
+    reference, _ = frontend.interpolate({1200: (16384, 0)}, 1024, 400)
+    assert y == reference
+
+
+def test_nco_example_and_table():
+    assert frontend.TABLE[0] == 262143 and frontend.TABLE[511] == 402
+    assert frontend.upconvert(32768, 0, 0x15555555, 32768) == 28378
+
+
+def test_nco_quadrants_and_saturation():
+    assert frontend.upconvert(32768, 0, 0x40000000, 32768) == frontend.upconvert(0, -32768, 0, 32768)
+    assert frontend.upconvert(131071, 131071, 0xE0000000, 65535) == (1 << 17) - 1
+
+
+# registers
+
+def test_register_reset_values_and_errors():
+    regs = rg.Registers()
+    view = {"t_out": 0x1234_0000_0010, "swap_pending": 0, "muted": 1, "level": 0}
+    assert regs.read(rg.ID, view) == (0x484B4453, False)
+    assert regs.read(rg.DITHER_SEED, view) == (1, False)
+    assert regs.read(rg.MARKER, view) == (8, False)
+    assert regs.read(0x200, view)[1]
+    assert regs.write_error(rg.SYNC_LOAD_LO, 0x18, 0xF, view) == "load"
+    assert regs.write_error(rg.DITHER_SEED, 1 << 31, 0xF, view) == "seed"
+    assert regs.write_error(rg.MARKER, 0x21, 0xF, view) == "marker"
+    assert regs.write_error(rg.BANK_BASE[0], 0, 0xF, view) == "active"
+    assert regs.write_error(rg.BANK_BASE[1], 0, 0xF, view) is None
+    assert regs.write_error(rg.NCO_PHASE0, 0, 0x7, view) == "strobe"
+    regs.read_side_effect(rg.TIME_LO, view)
+    assert regs.read(rg.TIME_HI, view)[0] == 0x1234
+
+
+def test_event_beats_w1c_and_clear_beats_event():
+    regs = rg.Registers()
+    regs.end_cycle({"late": 1}, set())
+    regs.end_cycle({"late": 2}, {("w1c", 1 << 6)})
+    assert regs.irq_status == 1 << 6
+    regs.end_cycle({"late": 1}, {"clear"})
+    assert regs.counters["late"] == 0
+
+
+# whole model
+
+def test_first_cycles_after_reset():
+    sc = top.Scenario(200)
+    time_read = sc.read(rg.TIME_LO, cycle=30)
+    model = top.Top(sc).run()
+    assert model.t_out[6] == 0
+    assert model.expected(6) == (0x5, 1, 1, 0, 0xF)
+    assert model.expected(2)[4] == 0x1F
+    assert time_read.rdata == 4 * (31 - 6)
+
+
+def test_retune_with_phase_reset_lands_on_its_sample():
+    sc = top.Scenario(400)
+    sc.push(sq.RETUNE, 600, 0x10000000, 1 << 16 | 0x8000)
+    sc.push(sq.GAIN, 600, 0x4000)
+    sc.push(sq.MUTE, 600, 0)
+    model = top.Top(sc).run()
+    assert [access.error for access in sc.accesses] == [False] * 15
+    lanes = [model.lanes[6 + 600 // 4 + n] for n in range(-2, 2)]
+    assert lanes[0] == 0x5 and lanes[1] == 0x5

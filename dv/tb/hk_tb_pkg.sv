@@ -1,0 +1,409 @@
+// Testbench classes of the hk_tx4 top level
+
+`timescale 1ns / 1ps
+
+package hk_tb_pkg;
+
+  localparam int MaxSamples = 1 << 20;
+  localparam real Pi = 3.14159265358979;
+
+  class scoreboard;
+    string name;
+    int errors;
+    int checks;
+    int by_kind[string];
+
+    function new(string name);
+      this.name = name;
+    endfunction
+
+    function void fail(string what, string kind = "apb");
+      errors++;
+      if (by_kind.exists(kind)) by_kind[kind]++;
+      else by_kind[kind] = 1;
+      if (by_kind[kind] <= 12) $display("[%s] MISMATCH %s", name, what);
+    endfunction
+
+    function void compare(int cycle, string what, longint actual, longint expected);
+      checks++;
+      if (actual != expected)
+        fail($sformatf("cycle %0d %s: expected %0h, got %0h", cycle, what, expected, actual), what);
+    endfunction
+
+    function void summary();
+      foreach (by_kind[kind]) $display("[%s] %0d mismatches of %s", name, by_kind[kind], kind);
+    endfunction
+  endclass
+
+  class apb_access;
+    int cycle;
+    bit write;
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit [3:0] strobe;
+    bit [31:0] rdata;
+    bit [31:0] rmask;
+    bit error;
+    bit aborted;
+  endclass
+
+  // APB4 master playing the scripted accesses at their setup cycles
+  class apb_master;
+    virtual hk_tb_if vif;
+    scoreboard sb;
+    apb_access list[$];
+    apb_access current;
+    int index;
+    int state;
+    int begin_cycle;
+    bit ready_seen;
+    bit [31:0] ready_data;
+    bit ready_error;
+    int completed;
+    int max_wait;
+
+    function new(virtual hk_tb_if vif, scoreboard sb);
+      this.vif = vif;
+      this.sb  = sb;
+    endfunction
+
+    function void load(string path);
+      int fd;
+      int count;
+      fd = $fopen(path, "r");
+      if (fd == 0) $fatal(1, "TEST FAILED: cannot open %s", path);
+      while (!$feof(
+          fd
+      )) begin
+        apb_access access = new();
+        int write, error, aborted;
+        count = $fscanf(
+            fd,
+            "%d %d %h %h %h %h %h %d %d\n",
+            access.cycle,
+            write,
+            access.addr,
+            access.data,
+            access.strobe,
+            access.rdata,
+            access.rmask,
+            error,
+            aborted
+        );
+        if (count != 9) break;
+        access.write   = write[0];
+        access.error   = error[0];
+        access.aborted = aborted[0];
+        list.push_back(access);
+      end
+      $fclose(fd);
+    endfunction
+
+    function void idle();
+      vif.psel = 0;
+      vif.penable = 0;
+      vif.pwrite = 0;
+      vif.paddr = 0;
+      vif.pwdata = 0;
+      vif.pstrb = 0;
+      vif.pprot = 0;
+    endfunction
+
+    // called just after the rising edge that starts a cycle
+    function void drive(int cycle);
+      if (state != 0 && vif.rst_n == 0) begin
+        if (!current.aborted)
+          sb.fail($sformatf("cycle %0d APB access to %03h cut by reset", cycle, current.addr));
+        index++;
+        state = 0;
+        idle();
+      end
+      if (state == 2 && ready_seen) begin
+        finish(cycle);
+        state = 0;
+        index++;
+        idle();
+      end
+      if (state == 1) begin
+        vif.penable = 1;
+        state = 2;
+        begin_cycle = cycle;
+      end else if (state == 0 && index < list.size() && list[index].cycle == cycle) begin
+        current = list[index];
+        if (current.aborted && vif.rst_n == 0) begin
+          index++;
+        end else begin
+          vif.psel = 1;
+          vif.penable = 0;
+          vif.pwrite = current.write;
+          vif.paddr = current.addr;
+          vif.pwdata = current.data;
+          vif.pstrb = current.write ? current.strobe : 4'h0;
+          vif.pprot = 3'b010;
+          state = 1;
+        end
+      end else if (state == 0 && index < list.size() && list[index].cycle < cycle) begin
+        sb.fail($sformatf(
+                "cycle %0d APB access %0d to %03h could not start on time",
+                cycle,
+                index,
+                list[index].addr
+                ));
+        index++;
+      end
+      ready_seen = 0;
+    endfunction
+
+    // called in the middle of a cycle
+    function void sample (int cycle);
+      if (state == 2 && vif.pready) begin
+        ready_seen  = 1;
+        ready_data  = vif.prdata;
+        ready_error = vif.pslverr;
+        if (cycle - begin_cycle > max_wait) max_wait = cycle - begin_cycle;
+        if (cycle - begin_cycle > 2)
+          sb.fail($sformatf(
+                  "cycle %0d APB access to %03h took %0d wait cycles",
+                  cycle,
+                  current.addr,
+                  cycle - begin_cycle
+                  ));
+      end else if (state == 2 && cycle - begin_cycle > 8) begin
+        sb.fail($sformatf("cycle %0d APB access to %03h never completed", cycle, current.addr));
+        state = 0;
+        index++;
+        idle();
+      end
+    endfunction
+
+    function void finish(int cycle);
+      completed++;
+      if (current.aborted)
+        sb.fail($sformatf(
+                "cycle %0d APB access to %03h should have been cut by reset", cycle, current.addr));
+      sb.checks++;
+      if (ready_error != current.error)
+        sb.fail($sformatf(
+                "access at cycle %0d %s %03h data %08h: pslverr %0d, expected %0d",
+                begin_cycle,
+                current.write ? "write" : "read",
+                current.addr,
+                current.data,
+                ready_error,
+                current.error
+                ));
+      if (!current.write && ((ready_data ^ current.rdata) & current.rmask) != 0)
+        sb.fail($sformatf(
+                "access at cycle %0d read %03h: data %08h, expected %08h (mask %08h)",
+                begin_cycle,
+                current.addr,
+                ready_data,
+                current.rdata,
+                current.rmask
+                ));
+    endfunction
+
+    function bit done();
+      return index >= list.size();
+    endfunction
+  endclass
+
+  // Baseband source bookkeeping: every accepted beat with its slot
+  // Baseband source: plays the scripted beats, each no earlier than its
+  // scripted cycle and held until the DUT takes it, and keeps every accepted
+  // beat with its slot
+  class stream_source;
+    virtual hk_tb_if vif;
+    bit [31:0] beat_data[$];
+    bit beat_last[$];
+    bit [63:0] beat_user[$];
+    int beat_earliest[$];
+    int next;
+    longint slot[$];
+    int i_value[$];
+    int q_value[$];
+    bit in_burst;
+    longint start;
+    int beat;
+    int accepted;
+
+    function new(virtual hk_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void add(bit [31:0] data, bit last, bit [63:0] user, int earliest);
+      beat_data.push_back(data);
+      beat_last.push_back(last);
+      beat_user.push_back(user);
+      beat_earliest.push_back(earliest);
+    endfunction
+
+    function void reset();
+      in_burst = 0;
+    endfunction
+
+    function void drive(int cycle);
+      bit present = vif.rst_n && next < beat_data.size() && beat_earliest[next] <= cycle;
+      vif.s_axis_tvalid = present;
+      vif.s_axis_tdata  = present ? beat_data[next] : 32'h0;
+      vif.s_axis_tlast  = present ? beat_last[next] : 1'b0;
+      vif.s_axis_tuser  = present ? beat_user[next] : 64'h0;
+    endfunction
+
+    function void sample ();
+      if (!(vif.s_axis_tvalid && vif.s_axis_tready)) return;
+      accepted++;
+      next++;
+      if (!in_burst) begin
+        start = longint'(vif.s_axis_tuser);
+        beat = 0;
+        in_burst = 1;
+      end
+      slot.push_back(start + 16 * beat);
+      i_value.push_back(int'($signed(vif.s_axis_tdata[15:0])));
+      q_value.push_back(int'($signed(vif.s_axis_tdata[31:16])));
+      beat++;
+      if (vif.s_axis_tlast) in_burst = 0;
+    endfunction
+  endclass
+
+  // Serializer: lanes into the 2.4 GS/s stream, marker framing
+  class serializer;
+    scoreboard sb;
+    byte samples[];
+    int count;
+    int period;
+    int last_marker;
+    bit framed;
+    int frames;
+
+    function new(scoreboard sb, int cycles);
+      this.sb = sb;
+      samples = new[4 * cycles + 4];
+      last_marker = -1;
+    endfunction
+
+    function void restart();
+      framed = 0;
+    endfunction
+
+    function void sample (int cycle, bit [3:0] lane, bit marker, bit checked);
+      for (int k = 0; k < 4; k++) samples[4*cycle+k] = lane[k] ? 8'sd1 : -8'sd1;
+      if (marker) begin
+        if (framed && checked && period > 0 && 4 * (cycle - last_marker) != period)
+          sb.fail($sformatf(
+                  "cycle %0d marker after %0d samples, period %0d",
+                  cycle,
+                  4 * (cycle - last_marker),
+                  period
+                  ), "marker framing");
+        frames++;
+        last_marker = cycle;
+        framed = 1;
+      end
+    endfunction
+  endclass
+
+  // Switch-mode amplifier and bandpass reconstruction filter. The filter is
+  // realized as demodulation at the carrier and a Blackman windowed-sinc
+  // lowpass centered on each sample, so it adds no delay of its own.
+  class amplifier;
+    serializer ser;
+    real taps[];
+    real env_re[];
+    real env_im[];
+
+    function new(serializer ser, int length = 257, real cutoff = 0.02);
+      real total;
+      this.ser = ser;
+      taps = new[length];
+      total = 0;
+      for (int n = 0; n < length; n++) begin
+        real u = real'(n) - real'(length - 1) / 2.0;
+        real window = 0.42 - 0.5 * $cos(
+            2.0 * Pi * n / (length - 1)
+        ) + 0.08 * $cos(
+            4.0 * Pi * n / (length - 1)
+        );
+        real sinc = (u == 0.0) ? 1.0 : $sin(2.0 * Pi * cutoff * u) / (2.0 * Pi * cutoff * u);
+        taps[n] = sinc * window;
+        total += taps[n];
+      end
+      foreach (taps[n]) taps[n] /= total;
+    endfunction
+
+    // complex envelope of samples [first, first + count) at carrier freq (cycles per sample)
+    function void envelope(int first, int count, real freq);
+      real demod_re[];
+      real demod_im[];
+      int half = taps.size() / 2;
+      demod_re = new[count];
+      demod_im = new[count];
+      env_re   = new[count];
+      env_im   = new[count];
+      for (int s = 0; s < count; s++) begin
+        real phase = 2.0 * Pi * freq * real'(s);
+        real level = real'(ser.samples[first+s]);
+        demod_re[s] = level * $cos(phase);
+        demod_im[s] = -level * $sin(phase);
+      end
+      for (int s = 0; s < count; s++) begin
+        real re = 0, im = 0;
+        for (int k = 0; k < taps.size(); k++) begin
+          int position = s + k - half;
+          if (position >= 0 && position < count) begin
+            re += taps[k] * demod_re[position];
+            im += taps[k] * demod_im[position];
+          end
+        end
+        env_re[s] = re;
+        env_im[s] = im;
+      end
+    endfunction
+
+    // delay in samples from the input slots to the envelope, from a quadratic
+    // fit over the top of the correlation
+    function real latency(stream_source src, int first, int count, longint time_first, real freq,
+                          int lag_min, int lag_max);
+      real corr[];
+      int best;
+      int span = 15;
+      real sum_y, sum_uy, sum_uuy, sum_uu, sum_u4, n, slope, curve, offset;
+      envelope(first, count, freq);
+      corr = new[lag_max - lag_min + 1];
+      for (int lag = lag_min; lag <= lag_max; lag++) begin
+        real re = 0, im = 0;
+        for (int k = 0; k < src.slot.size(); k++) begin
+          longint position = src.slot[k] - time_first + lag;
+          if (position >= 0 && position < count) begin
+            re += env_re[position] * src.i_value[k] + env_im[position] * src.q_value[k];
+            im += env_im[position] * src.i_value[k] - env_re[position] * src.q_value[k];
+          end
+        end
+        corr[lag-lag_min] = $sqrt(re * re + im * im);
+      end
+      best = 0;
+      for (int k = 1; k < corr.size(); k++) if (corr[k] > corr[best]) best = k;
+      if (best < span || best + span >= corr.size()) return real'(lag_min + best);
+      sum_y = 0;
+      sum_uy = 0;
+      sum_uuy = 0;
+      sum_uu = 0;
+      sum_u4 = 0;
+      n = 2 * span + 1;
+      for (int u = -span; u <= span; u++) begin
+        real y = corr[best+u];
+        sum_y += y;
+        sum_uy += u * y;
+        sum_uuy += u * u * y;
+        sum_uu += u * u;
+        sum_u4 += u * u * u * u;
+      end
+      slope  = sum_uy / sum_uu;
+      curve  = (n * sum_uuy - sum_uu * sum_y) / (n * sum_u4 - sum_uu * sum_uu);
+      offset = (curve < 0) ? -slope / (2.0 * curve) : 0.0;
+      return real'(lag_min + best) + offset;
+    endfunction
+  endclass
+
+endpackage
