@@ -47,9 +47,14 @@ module hk_out_sva (
     time_prev <= time_out_next;
   end
 
-  // Reset values
+  // Reset values. The first edge is skipped because a reset that is already low
+  // at time zero gives the flops no negative edge to clear them on.
+  bit clock_seen = 1'b0;
+  always @(posedge clk) clock_seen <= 1'b1;
+
   a_reset_lane :
-  assert property (@(posedge clk) !rst_n |-> out_lane == 4'b0101 && !out_marker && out_muted);
+  assert property (@(posedge clk) clock_seen && !rst_n |-> out_lane == 4'b0101 && !out_marker &&
+      out_muted);
   a_first_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
       !rst_prev |-> out_lane == 4'b0101 && out_marker && out_muted);

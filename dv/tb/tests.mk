@@ -3,10 +3,7 @@ TX4_RTL_SRC := $(shell test -f $(TX4_F) && sed -e 's://.*::' -e 's:#.*::' $(TX4_
 TX4_CHECKERS := $(wildcard dv/checkers/hk_*_sva.sv) $(wildcard dv/checkers/hk_*_bind.sv)
 TX4_TB_SRC  := dv/tb/hk_tb_if.sv dv/tb/hk_tb_pkg.sv $(TX4_RTL_SRC) $(TX4_CHECKERS) dv/tb/tb_hk_tx4.sv
 
-# The pair runs without the bound checkers, because hk_out_sva checks the lanes
-# at the first clock edge, where the second instance still holds its random
-# initial state.
-TX4_PAIR_SRC := dv/tb/hk_tb_if.sv dv/tb/hk_tb_pkg.sv $(TX4_RTL_SRC) dv/tb/tb_hk_tx4.sv
+TX4_PAIR_SRC := $(TX4_TB_SRC)
 TX4_CASES   := $(CURDIR)/dv/tests/cases/tx4_scenarios.py
 
 # The loop filter flattens into one very large function. We compile the top

@@ -1,0 +1,457 @@
+#!/usr/bin/env python3
+"""Inputs and bitstream checks of the loop SNR, noise shape, spur and recovery tests."""
+
+import argparse
+import json
+import math
+import pathlib
+import sys
+from types import SimpleNamespace
+
+import numpy as np
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from hkmodel import floatloop, loop  # noqa: E402
+
+CASES = ROOT / "dv" / "tests" / "cases" / "snr_points.txt"
+TESTS = ("points", "shape", "quarter", "recovery")
+
+SAMPLES = 1 << 16
+RECOVERY_SAMPLES = 1 << 15
+X_ONE = 1 << 16
+X_MAX = (1 << 17) - 1
+X_MIN = -(1 << 17)
+# The generator takes DITHER_SEED only at a sync load, so after reset it runs
+# from the register's reset value, and we drive the same value into the port.
+DITHER_SEED = 1
+DITHER_LEVEL = 7
+DITHER_ORIGIN = 16
+DITHER_BLOCK = 7          # dither tap in testbench cycle 3, at depth 4
+RUN_BASE = 16
+RUN_WORDS = 32
+
+SNR_LIMIT_DB = 1.0
+SHAPE_LIMIT_DB = 2.0
+SHAPE_WIDTHS = (1, 2, 4)
+SPUR_MARGIN_DB = 10.0
+SPUR_BINS = 1
+LOCAL_SPAN = 1 / 64
+RECOVERY_LIMIT = 64
+CITATION = "Time-interleaved variable bandpass sigma-delta modulators, Table 8"
+
+
+# Case file
+
+def read_cases():
+    cases = []
+    for line in CASES.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        parts = line.split()
+        name, family, center, bandwidth, order, peak = parts[:6]
+        image = {field: int(value, 16) for field, value in zip(loop.BANK_FIELDS, parts[6:])}
+        cases.append(SimpleNamespace(
+            kind=name, family=family, center=float(center), bandwidth=float(bandwidth),
+            order=int(order), peak_db=None if peak == "unstable" else float(peak), image=image,
+            label=f"{family}_{order}"))
+    return cases
+
+
+def points():
+    return [case for case in read_cases() if case.kind == "point"]
+
+
+def quarter_case():
+    return next(case for case in read_cases() if case.kind == "quarter")
+
+
+# Stimulus
+
+def tone_x(amplitude, tone_bin, samples):
+    n = np.arange(samples)
+    value = amplitude * np.cos(2 * np.pi * tone_bin * n / samples)
+    return np.clip(np.round(value * X_ONE), X_MIN, X_MAX).astype(np.int64)
+
+
+def center_bin(center, samples):
+    return int(round(center * samples)) | 1
+
+
+def level_amplitude(level_db):
+    return 10 ** (level_db / 20)
+
+
+def plan_points():
+    runs = []
+    for case in points():
+        if case.peak_db is None:
+            continue
+        tone_bin = center_bin(case.center, SAMPLES)
+        for offset in (0.0, -10.0):
+            level = case.peak_db + offset
+            runs.append(dict(case=case.label, level_db=level, tone_bin=tone_bin, dither=False,
+                             x=tone_x(level_amplitude(level), tone_bin, SAMPLES)))
+    return runs
+
+
+def plan_shape():
+    runs = []
+    for case in points():
+        if case.peak_db is None:
+            continue
+        tone_bin = center_bin(case.center, SAMPLES)
+        level = case.peak_db - 10.0
+        runs.append(dict(case=case.label, level_db=level, tone_bin=tone_bin, dither=False,
+                         x=tone_x(level_amplitude(level), tone_bin, SAMPLES)))
+    return runs
+
+
+def plan_quarter():
+    # The tone sits a quarter bandwidth above the center so that the bin at
+    # fs/4 stays clear of its main lobe and a lane spur can be seen.
+    case = quarter_case()
+    tone_bin = int(round((case.center + case.bandwidth / 4) * SAMPLES)) | 1
+    runs = []
+    for dither in (False, True):
+        for offset in (0.0, -10.0):
+            level = case.peak_db + offset
+            runs.append(dict(case="quarter", level_db=level, tone_bin=tone_bin, dither=dither,
+                             x=tone_x(level_amplitude(level), tone_bin, SAMPLES)))
+    return runs
+
+
+RECOVERY_CASE = "butter_4"
+RECOVERY_OVERLOAD = 1.9
+RECOVERY_SCHEDULE = ((1536, False), (256, True), (1536, False), (64, True), (1536, False),
+                     (512, True), (2752, False))
+
+
+def overload_bursts():
+    bursts = []
+    block = 0
+    for blocks, overload in RECOVERY_SCHEDULE:
+        if overload:
+            bursts.append((block, block + blocks))
+        block += blocks
+    return bursts
+
+
+def plan_recovery():
+    case = next(c for c in points() if c.label == RECOVERY_CASE)
+    tone_bin = center_bin(case.center, RECOVERY_SAMPLES)
+    level = case.peak_db - 10.0
+    stable = tone_x(level_amplitude(level), tone_bin, RECOVERY_SAMPLES)
+    loud = tone_x(RECOVERY_OVERLOAD, tone_bin, RECOVERY_SAMPLES)
+    x = np.empty(RECOVERY_SAMPLES, dtype=np.int64)
+    start = 0
+    for blocks, overload in RECOVERY_SCHEDULE:
+        stop = start + 4 * blocks
+        x[start:stop] = (loud if overload else stable)[start:stop]
+        start = stop
+    if start != RECOVERY_SAMPLES:
+        raise ValueError("recovery schedule does not cover the run")
+    return [dict(case=case.label, level_db=level, tone_bin=tone_bin, dither=False, x=x)]
+
+
+PLANS = {"points": plan_points, "shape": plan_shape, "quarter": plan_quarter,
+         "recovery": plan_recovery}
+
+
+def case_by_label(label):
+    if label == "quarter":
+        return quarter_case()
+    return next(case for case in points() if case.label == label)
+
+
+# Harness files
+
+def write_inputs(test, out):
+    runs = PLANS[test]()
+    words = [0] * (RUN_BASE + RUN_WORDS * len(runs))
+    words[0] = len(runs)
+    words[1] = DITHER_SEED
+    x_lines = []
+    for index, run in enumerate(runs):
+        x = run["x"]
+        base = RUN_BASE + RUN_WORDS * index
+        words[base] = len(x) // 4
+        words[base + 1] = len(x_lines)
+        words[base + 2] = int(run["dither"])
+        words[base + 3] = DITHER_LEVEL
+        image = case_by_label(run["case"]).image
+        for offset, field in enumerate(loop.BANK_FIELDS):
+            words[base + 4 + offset] = image.get(field, 0)
+        for b in range(len(x) // 4):
+            word = 0
+            for k in range(4):
+                word |= (int(x[4 * b + k]) & 0x3FFFF) << (18 * k)
+            x_lines.append(f"{word:018x}")
+
+    (out / "runs.hex").write_text("\n".join(f"{w:08x}" for w in words) + "\n")
+    (out / "x.hex").write_text("\n".join(x_lines) + "\n")
+    np.savez(out / "x.npz", *[run["x"] for run in runs])
+    plan = [{key: value for key, value in run.items() if key != "x"} for run in runs]
+    (out / "plan.json").write_text(json.dumps({"test": test, "runs": plan}, indent=1))
+    script = f'exec "{sys.executable}" "{pathlib.Path(__file__).resolve()}" check --test {test} --dir .\n'
+    (out / "check.sh").write_text(script)
+    print(f"{test}: {len(runs)} runs, {len(x_lines)} blocks")
+
+
+def read_dump(folder, index):
+    digits = (folder / f"run{index}.y").read_text().split()
+    y = np.empty(4 * len(digits))
+    for b, digit in enumerate(digits):
+        value = int(digit, 16)
+        for k in range(4):
+            y[4 * b + k] = 1.0 if value >> k & 1 else -1.0
+    events = {"swap": None, "restart": [], "overload": []}
+    for line in (folder / f"run{index}.events").read_text().splitlines():
+        name, value = line.split()
+        if name == "swap":
+            events["swap"] = int(value)
+        else:
+            events[name].append(int(value))
+    return y, events
+
+
+# Figures
+
+def float_run(image, x, dither=None):
+    return floatloop.run_bank(image, np.asarray(x) / X_ONE, dither=dither)
+
+
+def dither_values(swap_block, samples):
+    """Dither of the run in loop units, from the swap sample on."""
+    source = loop.DitherSource(DITHER_SEED, DITHER_ORIGIN)
+    first = 4 * swap_block
+    values = [source.value(t) for t in range(first + samples)]
+    return np.asarray(values[first:], dtype=float) * 2.0 ** (DITHER_LEVEL - loop.FRAC)
+
+
+def linear_bank(image):
+    k, a, b, sigma = loop.bank_values(loop.decode_bank(image))
+    return SimpleNamespace(k=k, a=a, b=b, sigma=sigma)
+
+
+def periodogram(y):
+    n = len(y)
+    window = np.hanning(n)
+    return np.abs(np.fft.rfft(y * window)) ** 2 * 2.0 / (n * np.sum(window ** 2))
+
+
+def spur_excess(power, spur_bin, floor_bins):
+    """Power at spur_bin over the mean floor of floor_bins, in dB."""
+    n_bins = len(power)
+    lobe = [b for b in range(spur_bin - SPUR_BINS, spur_bin + SPUR_BINS + 1) if 0 <= b < n_bins]
+    floor = np.mean(power[floor_bins])
+    return 10 * np.log10(np.sum(power[lobe]) / (len(lobe) * floor))
+
+
+def db(value):
+    return 10 * np.log10(value)
+
+
+def check_points(runs, results):
+    failures = []
+    print(f"{'point':10} {'level':>6} {'RTL SNR':>8} {'float':>8} {'diff':>6} {'restarts':>8}  "
+          f"target |diff| <= {SNR_LIMIT_DB} dB")
+    for run, (y, events) in zip(runs, results):
+        case = case_by_label(run["case"])
+        ref = float_run(case.image, run["x"])
+        rtl_snr = floatloop.snr_db(y, case.center, case.bandwidth, run["tone_bin"])
+        ref_snr = floatloop.snr_db(ref.y, case.center, case.bandwidth, run["tone_bin"])
+        diff = rtl_snr - ref_snr
+        ok = abs(diff) <= SNR_LIMIT_DB and not ref.blown
+        print(f"{run['case']:10} {run['level_db']:6.0f} {rtl_snr:8.1f} {ref_snr:8.1f} {diff:+6.1f} "
+              f"{len(events['restart']):4d}/{ref.restarts:<3d}  {'ok' if ok else 'FAIL'}")
+        if not ok:
+            failures.append(f"{run['case']} at {run['level_db']:.0f} dBFS")
+    for case in points():
+        if case.peak_db is None:
+            print(f"{case.label:10} unmeasurable: the float model is unstable at every "
+                  f"amplitude ({CITATION})")
+    return failures
+
+
+def check_shape(runs, results):
+    failures = []
+    widths = " ".join(f"{w}B".rjust(12) for w in SHAPE_WIDTHS)
+    print(f"{'point':10} {'level':>6} {widths}   RTL noise minus prediction (float model), "
+          f"target |diff| <= {SHAPE_LIMIT_DB} dB")
+    for run, (y, _) in zip(runs, results):
+        case = case_by_label(run["case"])
+        ref = float_run(case.image, run["x"])
+        bank = linear_bank(case.image)
+        cells = []
+        ok = True
+        for width in SHAPE_WIDTHS:
+            band = width * case.bandwidth
+            predicted, _ = floatloop.predicted_noise(bank, ref, case.center, band)
+            _, measured = floatloop.band_power(y, case.center, band, run["tone_bin"])
+            _, ref_noise = floatloop.band_power(ref.y, case.center, band, run["tone_bin"])
+            diff = db(measured) - db(predicted)
+            ok = ok and abs(diff) <= SHAPE_LIMIT_DB
+            cells.append(f"{diff:+5.1f} ({db(ref_noise) - db(predicted):+5.1f})")
+        print(f"{run['case']:10} {run['level_db']:6.0f} {' '.join(cells)}  {'ok' if ok else 'FAIL'}")
+        if not ok:
+            failures.append(run["case"])
+    return failures
+
+
+def spur_figures(y, case, tone_bin):
+    """Spur at fs/4 over the in-band floor, and at 0 and fs/2 over the local floor."""
+    n = len(y)
+    power = periodogram(y)
+    low = int(math.ceil((case.center - case.bandwidth / 2) * n))
+    high = int(math.floor((case.center + case.bandwidth / 2) * n))
+    quarter = n // 4
+    clear = 3 + SPUR_BINS
+    band = [b for b in range(low, high + 1) if abs(b - tone_bin) > 3 and abs(b - quarter) > clear]
+    figures = [spur_excess(power, quarter, band)]
+    span = int(LOCAL_SPAN * n)
+    for spur_bin in (0, n // 2):
+        local = [b for b in range(spur_bin - span, spur_bin + span + 1)
+                 if 0 <= b <= n // 2 and abs(b - spur_bin) > clear]
+        figures.append(spur_excess(power, spur_bin, local))
+    return figures
+
+
+def check_quarter(runs, results):
+    failures = []
+    notes = []
+    case = quarter_case()
+    print(f"{'dither':6} {'level':>6} {'RTL SNR':>8} {'float':>8} {'diff':>6} {'fs/4':>6} "
+          f"{'0':>13} {'fs/2':>13}  targets |diff| <= {SNR_LIMIT_DB} dB, "
+          f"fs/4 <= {SPUR_MARGIN_DB} dB over the in-band floor")
+    for run, (y, events) in zip(runs, results):
+        dither = dither_values(events["swap"], len(y)) if run["dither"] else None
+        ref = float_run(case.image, run["x"], dither)
+        rtl_snr = floatloop.snr_db(y, case.center, case.bandwidth, run["tone_bin"])
+        ref_snr = floatloop.snr_db(ref.y, case.center, case.bandwidth, run["tone_bin"])
+        diff = rtl_snr - ref_snr
+        spurs = spur_figures(y, case, run["tone_bin"])
+        ref_spurs = spur_figures(ref.y, case, run["tone_bin"])
+        ok = abs(diff) <= SNR_LIMIT_DB and spurs[0] <= SPUR_MARGIN_DB
+        if run["dither"]:
+            expected, _ = model_bits(case.image, run["x"], events["swap"], dither=True)
+            differ = int(np.sum(y != expected))
+            ok = ok and differ == 0
+            notes.append(f"dither on at {run['level_db']:.0f} dBFS: {differ} samples differ "
+                         f"from the bit-exact model")
+        outside = " ".join(f"{s:5.1f} ({r:5.1f})" for s, r in zip(spurs[1:], ref_spurs[1:]))
+        print(f"{'on' if run['dither'] else 'off':6} {run['level_db']:6.0f} {rtl_snr:8.1f} "
+              f"{ref_snr:8.1f} {diff:+6.1f} {spurs[0]:6.1f} {outside}  {'ok' if ok else 'FAIL'}")
+        if not ok:
+            failures.append(f"dither {'on' if run['dither'] else 'off'} at {run['level_db']:.0f} dBFS")
+    print("spurs in dB over the floor, float model in parentheses")
+    for note in notes:
+        print(note)
+    return failures
+
+
+def model_bits(image, x, swap_block, dither=False):
+    """Bit-exact model of the run, with the swap at lane 0 of the first block.
+
+    Before the swap the zero set is active and x is zero, and the swap
+    restarts the loop. Without dither we therefore only keep the parity of the
+    RTL swap block. With dither the model runs from reset, because the dither
+    sequence counts every sample from its origin.
+    """
+    model = loop.LoopModel(seed=DITHER_SEED)
+    model.prepare(image)
+    first = swap_block if dither else 8 + swap_block % 2
+    for block in range(first):
+        command = (0, True, DITHER_LEVEL) if dither and block == DITHER_BLOCK else None
+        model.run_block([0, 0, 0, 0], dither=command)
+    y = np.empty(len(x))
+    flags = []
+    for b in range(len(x) // 4):
+        y[4 * b:4 * b + 4] = model.run_block(x[4 * b:4 * b + 4], swap_lane=0 if b == 0 else None)
+        if model.last.state_flag or model.last.base_flag:
+            flags.append(b)
+    return y, flags
+
+
+def check_recovery(runs, results):
+    failures = []
+    for run, (y, events) in zip(runs, results):
+        case = case_by_label(run["case"])
+        expected, flags = model_bits(case.image, run["x"], events["swap"])
+        mismatch = np.flatnonzero(y != expected)
+        rtl_flags = sorted(events["restart"])
+        print(f"{run['case']}: {len(flags)} overload flags in the model, {len(rtl_flags)} restarts "
+              f"and {len(events['overload'])} overload pulses in the RTL, "
+              f"{len(mismatch)} of {len(y)} samples differ")
+        if rtl_flags != flags:
+            failures.append("RTL overload flags differ from the model")
+            only_rtl = sorted(set(rtl_flags) - set(flags))[:8]
+            only_model = sorted(set(flags) - set(rtl_flags))[:8]
+            print(f"  flagged blocks only in the RTL {only_rtl}, only in the model {only_model}")
+        first_flag = 4 * flags[0] if flags else len(y)
+        early = mismatch[mismatch < first_flag]
+        if len(early):
+            failures.append(f"{len(early)} samples differ before the first overload")
+            print(f"  first difference at sample {early[0]}, before any overload")
+
+        # Recovery of each flag: samples from the flagged block's start to the
+        # first sample after which every bit matches up to the next flag
+        recovery = []
+        for index, block in enumerate(flags):
+            start = 4 * block
+            stop = 4 * flags[index + 1] if index + 1 < len(flags) else len(y)
+            inside = mismatch[(mismatch >= start) & (mismatch < stop)]
+            recovery.append(int(inside[-1] + 1 - start) if len(inside) else 0)
+        worst = max(recovery, default=0)
+        for first, last in overload_bursts():
+            group = [r for f, r in zip(flags, recovery) if first <= f < last + RECOVERY_LIMIT]
+            print(f"  overload input on blocks {first} to {last - 1}: {len(group)} flags, "
+                  f"samples to match again {max(group, default=0)} at most")
+        print(f"  samples to match again after a flag: {worst} at most, target <= {RECOVERY_LIMIT}")
+        if worst > RECOVERY_LIMIT:
+            failures.append(f"recovery takes {worst} samples")
+        if not flags:
+            failures.append("the overload input raised no flag")
+    return failures
+
+
+CHECKS = {"points": check_points, "shape": check_shape, "quarter": check_quarter,
+          "recovery": check_recovery}
+
+
+def check(test, folder):
+    plan = json.loads((folder / "plan.json").read_text())
+    inputs = np.load(folder / "x.npz")
+    runs = plan["runs"]
+    for index, run in enumerate(runs):
+        run["x"] = inputs[f"arr_{index}"]
+    results = [read_dump(folder, index) for index in range(len(runs))]
+    for run, (y, _) in zip(runs, results):
+        if len(y) != len(run["x"]):
+            print(f"dump of {run['case']} holds {len(y)} samples, expected {len(run['x'])}")
+            return 1
+    failures = CHECKS[test](runs, results)
+    if failures:
+        print(f"snr {test}: {len(failures)} failing: " + "; ".join(failures))
+        return 1
+    print(f"snr {test}: every target met")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("action", choices=("make", "check"))
+    parser.add_argument("--test", choices=TESTS, required=True)
+    parser.add_argument("--dir", default=".")
+    args = parser.parse_args()
+    folder = pathlib.Path(args.dir)
+    if args.action == "make":
+        folder.mkdir(parents=True, exist_ok=True)
+        write_inputs(args.test, folder)
+        return 0
+    return check(args.test, folder)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,33 @@
+# Loop bitstream figures: SNR at the test points, noise shape, fs/4 spurs, overload recovery
+# The bound checkers are left out because they slow these long runs by a
+# quarter, and the loop unit tests already run them.
+SNR_SRC := $(sort $(wildcard rtl/hk_lf.v rtl/hk_lf_*.v rtl/hk_qz.v rtl/hk_qz_*.v rtl/hk_stab.v)) \
+           dv/unit/snr/tb_hk_snr.sv
+
+# Same build settings as the loop unit tests, because hk_lf generates very large functions
+SNR_VFLAGS := --build-jobs 2 --output-split 20000 --output-split-cfuncs 500 \
+              -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+define SNR_TEST
+TESTS += snr_$(1)
+snr_$(1)_TOP    := tb_hk_snr
+snr_$(1)_SRC    := $$(SNR_SRC)
+snr_$(1)_VFLAGS := $(SNR_VFLAGS)
+snr_$(1)_PRE    := $(PYTHON) $(CURDIR)/dv/unit/snr/snr_run.py make --test $(1) --dir .
+endef
+
+$(eval $(call SNR_TEST,points))
+$(eval $(call SNR_TEST,shape))
+$(eval $(call SNR_TEST,quarter))
+$(eval $(call SNR_TEST,recovery))
+
+# Banks and peak-SNR amplitudes in dv/tests/cases/snr_points.txt
+.PHONY: snr-cases
+snr-cases:
+	$(PYTHON) dv/unit/snr/make_cases.py
+
+# SNR spread over the tone phase, and RTL against the bit-exact model, for chosen points
+SNR_SCATTER ?= cheby1_6:0 cheby2_8:-12 ellip_6:-14 ellip_8:-14
+.PHONY: snr-scatter
+snr-scatter:
+	$(PYTHON) dv/unit/snr/snr_scatter.py --dump $(BUILD)/tests/snr_points $(SNR_SCATTER)
