@@ -361,9 +361,11 @@ hands exactly one sample to the interpolator, decided as follows:
    not been written), its next slot is T and its next beat has not arrived,
    this is an underflow: it counts once in ``CNT_UNDERFLOW`` and raises
    ``IRQ.UNDERFLOW``. That beat, when it arrives, is discarded without being
-   counted as late. If the head burst is open and its next slot is already
-   below T, zero is released without an underflow, and that beat is counted as
-   late when it arrives.
+   counted as late. After an underflow the burst's next slot is the following
+   one, so an open burst whose beats stop arriving counts one underflow in
+   every release until its TLAST has arrived. If the head burst is open and its
+   next slot is already below T, zero is released without an underflow, and
+   that beat is counted as late when it arrives.
 
 The memory's order is the arrival order, so an overlapping later burst waits
 behind the earlier one and loses its overlapped samples as late. Discarding

@@ -105,15 +105,14 @@ class Ingress:
             index = sum(1 for acc in burst.accepted if acc <= limit)
             while index in burst.underflowed:
                 index += 1
-            if index < burst.beats or not burst.closed:
-                if burst.slot(index) == slot_time:
-                    burst.underflowed.add(index)
-                    underflow = True
-                    # an accepted but not yet arrived beat is the latecomer
-                    for k, e in enumerate(self.memory):
-                        if e[0] == "smp" and e[1] is burst and e[2] == slot_time:
-                            del self.memory[k]
-                            break
+            if burst.slot(index) == slot_time:
+                burst.underflowed.add(index)
+                underflow = True
+                # an accepted but not yet arrived beat is the latecomer
+                for k, e in enumerate(self.memory):
+                    if e[0] == "smp" and e[1] is burst and e[2] == slot_time:
+                        del self.memory[k]
+                        break
         return 0, 0, late, underflow
 
     def accept(self, t_out, data, last, user, cycle):

@@ -122,6 +122,7 @@ module tb_hk_ing;
   int            late_total = 0;
   int            underflow_total = 0;
   int            silent_total = 0;
+  int            open_tail_total = 0;
   int            drop_total = 0;
   int            flush_total = 0;
   int            full_cycles = 0;
@@ -320,6 +321,10 @@ module tb_hk_ing;
     flush_total += ing_flush_inc;
     drop_total += ing_drop;
     underflow_total += ing_underflow;
+
+    // Underflow with TLAST in flight
+    if (ing_underflow && bursts.size() > 0 && bursts[$].closed && bursts[$].close_cycle >= cycle - 4)
+      open_tail_total++;
 
     occupancy -= lookup(pending_free, cycle);
     expect_data.delete(cycle);
@@ -567,6 +572,29 @@ module tb_hk_ing;
     end
   endtask
 
+  // We send the TLAST beat of an underflowing burst at each phase of the
+  // release grid. A release up to four cycles after that beat is accepted
+  // still sees an open burst and must count one more underflow.
+  task automatic test_late_last();
+    valid_permille = 1000;
+    for (int round = 0; round < 24; round++) begin
+      longint unsigned base = slot_now() + 16 * 12;
+      push_burst(base, 3);
+      while (beats.size() > 1) tick(1);
+      begin
+        beat_t held[$] = beats;
+        beats.delete();
+        wait_sent();
+        while (now < base + 16 * (4 + round % 5) + 4 * (round % 4)) tick(1);
+        beats = held;
+      end
+      wait_empty(2000);
+    end
+    require(underflow_total > 24, "underflow runs");
+    require(silent_total == 24, "one latecomer per burst");
+    require(open_tail_total == 24, "underflow with TLAST in flight");
+  endtask
+
   task automatic test_flush();
     longint unsigned base = slot_now() + 16 * 80;
     valid_permille = 1000;
@@ -673,6 +701,7 @@ module tb_hk_ing;
       "overlap": test_overlap();
       "late": test_late();
       "underflow": test_underflow();
+      "late_last": test_late_last();
       "flush": test_flush();
       "reset": test_reset();
       "random": test_random();
