@@ -1,0 +1,189 @@
+// Command sequencer reference model, one call of eval per clock cycle
+package hk_seq_model_pkg;
+
+  localparam int TYPES = 5;
+  localparam int RETUNE = 0;
+  localparam int GAIN = 1;
+  localparam int SWAP = 2;
+  localparam int MUTE = 3;
+  localparam int DITHER = 4;
+  localparam int QDEPTH = 32;
+  localparam longint unsigned MIN_LEAD = 128;
+  localparam longint unsigned SPACING = 64;
+  localparam longint unsigned POP_AHEAD = 88;
+
+  typedef enum int {
+    ACCEPT,
+    INVALID,
+    LATE,
+    ORDER,
+    TOO_CLOSE,
+    FULL
+  } outcome_e;
+
+  class seq_cmd;
+    int kind;
+    longint unsigned t;
+    bit [31:0] arg0;
+    bit [31:0] arg1;
+    bit checked;
+
+    function new(int kind, longint unsigned t, bit [31:0] arg0, bit [31:0] arg1);
+      this.kind = kind;
+      this.t = t;
+      this.arg0 = arg0;
+      this.arg1 = arg1;
+      this.checked = 1'b0;
+    endfunction
+  endclass
+
+  function automatic int tap_depth(int kind);
+    case (kind)
+      RETUNE, GAIN: return 14;
+      SWAP: return 7;
+      MUTE: return 1;
+      default: return 4;
+    endcase
+  endfunction
+
+  // The block at depth D holds samples t_out + 4D to t_out + 4D + 3.
+  function automatic bit at_depth(longint unsigned cmd_time, longint unsigned t, int depth);
+    longint unsigned offset = cmd_time - t - longint'(4 * depth);
+    return offset < 4;
+  endfunction
+
+  class hk_seq_model;
+    bit last_valid;
+    longint unsigned last_time;
+    bit next_valid[TYPES];
+    logic [64:0] next_time[TYPES];
+    seq_cmd queue[$];
+    seq_cmd owed[$];
+    seq_cmd post[$];
+    int pending;
+
+    // Results of the current cycle
+    outcome_e outcome;
+    seq_cmd tap[TYPES];
+    bit swap_done;
+    bit swap_reject;
+    int flush;
+    int level;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      last_valid = 1'b0;
+      foreach (next_valid[kind]) next_valid[kind] = 1'b0;
+      queue.delete();
+      owed.delete();
+      post.delete();
+      pending = 0;
+      clear_results();
+    endfunction
+
+    function void clear_results();
+      foreach (tap[kind]) tap[kind] = null;
+      swap_done = 1'b0;
+      swap_reject = 1'b0;
+      flush = 0;
+      level = queue.size();
+    endfunction
+
+    // Sums keep their carry, so nothing wraps.
+    function outcome_e check(int kind, longint unsigned cmd_time, bit [31:0] arg0,
+                             longint unsigned t);
+      if (kind > DITHER || (kind == DITHER && arg0[7:4] > 11)) return INVALID;
+      if (65'(cmd_time) < 65'(t) + 65'(MIN_LEAD)) return LATE;
+      if (last_valid && cmd_time < last_time) return ORDER;
+      if (next_valid[kind] && 65'(cmd_time) < next_time[kind]) return TOO_CLOSE;
+      if (queue.size() >= QDEPTH) return FULL;
+      return ACCEPT;
+    endfunction
+
+    // One cycle with t_out = t. Pushes are checked before anything leaves the queue.
+    function void eval(longint unsigned t, bit restart, bit push, int kind,
+                       longint unsigned cmd_time, bit [31:0] arg0, bit [31:0] arg1, bit ready);
+      seq_cmd keep[$];
+      clear_results();
+
+      outcome = ACCEPT;
+      if (push) begin
+        outcome = check(kind, cmd_time, arg0, t);
+        if (outcome == ACCEPT) begin
+          seq_cmd cmd = new(kind, cmd_time, arg0, arg1);
+          queue.push_back(cmd);
+          owed.push_back(cmd);
+          last_valid = 1'b1;
+          last_time = cmd_time;
+          next_valid[kind] = 1'b1;
+          next_time[kind] = 65'(cmd_time) + 65'(SPACING);
+          if (kind == SWAP && !restart) pending++;
+        end
+      end
+      level = queue.size();
+
+      // A swap refused at the command stage is rejected even in a restart cycle.
+      foreach (owed[index]) begin
+        seq_cmd cmd = owed[index];
+        if (cmd.kind == SWAP && !cmd.checked && at_depth(cmd.t, t, 14)) begin
+          cmd.checked = 1'b1;
+          if (!ready) begin
+            swap_reject = 1'b1;
+            pending--;
+          end else keep.push_back(cmd);
+        end else keep.push_back(cmd);
+      end
+      owed = keep;
+      keep.delete();
+
+      // A swap whose sample is on the lane port in the restart cycle is done
+      if (restart) begin
+        foreach (post[index]) begin
+          if (at_depth(post[index].t, t, 0)) swap_done = 1'b1;
+        end
+      end
+
+      if (restart) begin
+        flush = owed.size();
+        queue.delete();
+        owed.delete();
+        post.delete();
+        pending = 0;
+        last_valid = 1'b0;
+        foreach (next_valid[type_index]) next_valid[type_index] = 1'b0;
+        return;
+      end
+
+      // Taps due in this cycle
+      foreach (owed[index]) begin
+        seq_cmd cmd = owed[index];
+        if (at_depth(cmd.t, t, tap_depth(cmd.kind))) begin
+          if (tap[cmd.kind] != null) $fatal(1, "model: two taps of one type in a cycle");
+          tap[cmd.kind] = cmd;
+          if (cmd.kind == SWAP) post.push_back(cmd);
+          continue;
+        end
+        keep.push_back(cmd);
+      end
+      owed = keep;
+
+      keep.delete();
+      foreach (post[index]) begin
+        if (at_depth(post[index].t, t, 0)) begin
+          swap_done = 1'b1;
+          pending--;
+        end else keep.push_back(post[index]);
+      end
+      post = keep;
+
+      // Head leaves the queue
+      if (queue.size() != 0) begin
+        if (65'(queue[0].t) < 65'(t) + 65'(POP_AHEAD)) void'(queue.pop_front());
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,18 @@
+# hk_seq unit tests
+
+SEQ_TB_SRC := rtl/hk_time.v rtl/hk_seq.v dv/checkers/hk_time_sva.sv dv/checkers/hk_time_bind.sv \
+              dv/checkers/hk_seq_sva.sv dv/checkers/hk_seq_bind.sv \
+              dv/unit/time/hk_time_model_pkg.sv dv/unit/seq/hk_seq_model_pkg.sv dv/unit/seq/tb_hk_seq.sv
+
+SEQ_TESTS := seq_pairs seq_limits seq_full seq_swap seq_flush seq_reset seq_random_1 seq_random_2
+TESTS += $(SEQ_TESTS)
+$(foreach test,$(SEQ_TESTS),$(eval $(test)_TOP := tb_hk_seq)$(eval $(test)_SRC := $(SEQ_TB_SRC)))
+
+seq_pairs_ARGS    := +test=pairs +seed=1
+seq_limits_ARGS   := +test=limits +seed=2
+seq_full_ARGS     := +test=full +seed=3
+seq_swap_ARGS     := +test=swap +seed=4
+seq_flush_ARGS    := +test=flush +seed=5
+seq_reset_ARGS    := +test=reset +seed=6
+seq_random_1_ARGS := +test=random +seed=11
+seq_random_2_ARGS := +test=random +seed=12
