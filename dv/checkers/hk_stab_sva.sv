@@ -1,0 +1,66 @@
+// Bound assertions for hk_stab
+module hk_stab_sva (
+    clk,
+    rst_n,
+    lf_state,
+    lf_state_valid,
+    lf_state_thr,
+    lf_state_mask,
+    lf_base_sum,
+    lf_base_carry,
+    time_restart,
+    stab_restart,
+    stab_overload
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic [HK_STATES*HK_S_W-1:0] lf_state;
+  input logic lf_state_valid;
+  input logic [HK_S_W-1:0] lf_state_thr;
+  input logic [HK_STATES-1:0] lf_state_mask;
+  input logic [HK_LANES*HK_B_W-1:0] lf_base_sum;
+  input logic [HK_LANES*HK_B_W-1:0] lf_base_carry;
+  input logic time_restart;
+  input logic stab_restart;
+  input logic stab_overload;
+
+  // Reference flag from whole values, in wide integers
+  function automatic bit flag_model();
+    longint thr;
+    thr = longint'(lf_state_thr);
+    for (int k = 0; k < HK_LANES; k++) begin
+      longint value;
+      value = longint'($signed(lf_base_sum[k*HK_B_W+:HK_B_W])) +
+          longint'($signed(lf_base_carry[k*HK_B_W+:HK_B_W]));
+      value = longint'($signed(HK_B_W'(value)));
+      if (value >= (64'sd1 <<< 26) || value < -(64'sd1 <<< 26)) return 1'b1;
+    end
+    if (lf_state_valid) begin
+      for (int i = 0; i < HK_STATES; i++) begin
+        longint value;
+        value = longint'($signed(lf_state[i*HK_S_W+:HK_S_W]));
+        if (lf_state_mask[i] && (value > thr || value < -thr)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The restart lands exactly one cycle after the flag
+  a_restart_after_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) !time_restart |=> stab_restart == $past(
+      flag_model()
+  ));
+
+  a_restart_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) time_restart |=> !stab_restart);
+
+  // One count per restart
+  a_overload_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) stab_overload == stab_restart);
+
+endmodule

@@ -1,0 +1,206 @@
+// Loop filter unit: constant sets, x-term section, restart bookkeeping and loop core
+module hk_lf (
+    clk,
+    rst_n,
+    nco_x,
+    time_phase,
+    time_restart,
+    seq_swap_valid,
+    seq_swap_lane,
+    reg_prep_start,
+    reg_prep_set,
+    reg_prep_cfg,
+    reg_prep_kc,
+    reg_prep_d,
+    reg_prep_a,
+    reg_prep_b,
+    qz_y,
+    qz_dither,
+    stab_restart,
+    lf_base_sum,
+    lf_base_carry,
+    lf_offset,
+    lf_state,
+    lf_state_valid,
+    lf_state_thr,
+    lf_state_mask,
+    lf_prep_busy,
+    lf_prep_done,
+    lf_prep_error
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hk_defs.vh"
+  `include "hk_lf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer XBLOCK_W = HK_LANES * HK_X_W;
+  localparam integer BBLOCK_W = HK_LANES * HK_B_W;
+  localparam integer SBLOCK_W = HK_STATES * HK_S_W;
+  localparam integer SET_BUS_W = LF_SET_WORDS * HK_K_W;
+  localparam integer H_BUS_W = HK_HTAPS * HK_K_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [XBLOCK_W-1:0] nco_x;
+  input wire time_phase;
+  input wire time_restart;
+  input wire seq_swap_valid;
+  input wire [HK_LANE_W-1:0] seq_swap_lane;
+  input wire reg_prep_start;
+  input wire reg_prep_set;
+  input wire [31:0] reg_prep_cfg;
+  input wire [2*HK_CSD_W-1:0] reg_prep_kc;
+  input wire [HK_RES*HK_CSD_W-1:0] reg_prep_d;
+  input wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
+  input wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
+  input wire [HK_LANES-1:0] qz_y;
+  input wire [HK_LANES*HK_DITH_W-1:0] qz_dither;
+  input wire stab_restart;
+  output wire [BBLOCK_W-1:0] lf_base_sum;
+  output wire [BBLOCK_W-1:0] lf_base_carry;
+  output wire [HK_OFFSETS*HK_B_W-1:0] lf_offset;
+  output wire [SBLOCK_W-1:0] lf_state;
+  output wire lf_state_valid;
+  output wire [HK_S_W-1:0] lf_state_thr;
+  output wire [HK_STATES-1:0] lf_state_mask;
+  output wire lf_prep_busy;
+  output wire lf_prep_done;
+  output wire lf_prep_error;
+
+  // Constant sets
+  wire [2*SET_BUS_W-1:0] cset_f;
+  wire [2*SET_BUS_W-1:0] cset_r;
+  wire [2*SET_BUS_W-1:0] cset_g;
+  wire [2*H_BUS_W-1:0] cset_h;
+  wire [2*HK_S_W-1:0] cset_thr;
+  wire [2*HK_STATES-1:0] cset_mask;
+
+  hk_lf_cset u_cset (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reg_prep_start(reg_prep_start),
+      .reg_prep_set  (reg_prep_set),
+      .reg_prep_cfg  (reg_prep_cfg),
+      .reg_prep_kc   (reg_prep_kc),
+      .reg_prep_d    (reg_prep_d),
+      .reg_prep_a    (reg_prep_a),
+      .reg_prep_b    (reg_prep_b),
+      .lf_prep_busy  (lf_prep_busy),
+      .lf_prep_done  (lf_prep_done),
+      .lf_prep_error (lf_prep_error),
+      .cset_f        (cset_f),
+      .cset_r        (cset_r),
+      .cset_g        (cset_g),
+      .cset_h        (cset_h),
+      .cset_thr      (cset_thr),
+      .cset_mask     (cset_mask)
+  );
+
+  // Segment control
+  wire seg_set_d7;
+  wire seg_sel_set;
+  wire seg_sel_swap;
+  wire [HK_LANE_W-1:0] seg_sel_lane;
+  wire seg_sel_odd;
+  wire seg_swap_d3;
+  wire [HK_LANE_W-1:0] seg_lane_d3;
+  wire [HK_LANES-1:0] seg_rv_d3;
+  wire [HK_LANES-1:0] seg_rv_d2;
+  wire [HK_LANES-1:0] seg_rv_d1;
+  wire [HK_LANES-1:0] seg_rv_d0;
+  wire seg_set_d2;
+
+  hk_lf_seg u_seg (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_phase    (time_phase),
+      .time_restart  (time_restart),
+      .seq_swap_valid(seq_swap_valid),
+      .seq_swap_lane (seq_swap_lane),
+      .stab_restart  (stab_restart),
+      .seg_set_d7    (seg_set_d7),
+      .seg_sel_set   (seg_sel_set),
+      .seg_sel_swap  (seg_sel_swap),
+      .seg_sel_lane  (seg_sel_lane),
+      .seg_sel_odd   (seg_sel_odd),
+      .seg_swap_d3   (seg_swap_d3),
+      .seg_lane_d3   (seg_lane_d3),
+      .seg_rv_d3     (seg_rv_d3),
+      .seg_rv_d2     (seg_rv_d2),
+      .seg_rv_d1     (seg_rv_d1),
+      .seg_rv_d0     (seg_rv_d0),
+      .seg_set_d2    (seg_set_d2)
+  );
+
+  // x-term section
+  wire [XBLOCK_W-1:0] xt_x_d3;
+  wire [BBLOCK_W-1:0] xt_own_d3;
+  wire [BBLOCK_W-1:0] xt_t1_d2;
+  wire [BBLOCK_W-1:0] xt_t2_d1;
+  wire [BBLOCK_W-1:0] xt_t3_d0;
+  wire [SBLOCK_W-1:0] xt_st_d2;
+  wire [SBLOCK_W-1:0] xt_st_d1;
+
+  hk_lf_xterm u_xterm (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_phase    (time_phase),
+      .time_restart  (time_restart),
+      .nco_x         (nco_x),
+      .seq_swap_valid(seq_swap_valid),
+      .seq_swap_lane (seq_swap_lane),
+      .seg_set_d7    (seg_set_d7),
+      .cset_h        (cset_h),
+      .cset_g        (cset_g),
+      .xt_x_d3       (xt_x_d3),
+      .xt_own_d3     (xt_own_d3),
+      .xt_t1_d2      (xt_t1_d2),
+      .xt_t2_d1      (xt_t2_d1),
+      .xt_t3_d0      (xt_t3_d0),
+      .xt_st_d2      (xt_st_d2),
+      .xt_st_d1      (xt_st_d1)
+  );
+
+  // Trees, offsets and stage A
+  hk_lf_core u_core (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_phase    (time_phase),
+      .time_restart  (time_restart),
+      .qz_y          (qz_y),
+      .qz_dither     (qz_dither),
+      .cset_f        (cset_f),
+      .cset_r        (cset_r),
+      .cset_g        (cset_g),
+      .cset_h        (cset_h),
+      .cset_thr      (cset_thr),
+      .cset_mask     (cset_mask),
+      .seg_sel_set   (seg_sel_set),
+      .seg_sel_swap  (seg_sel_swap),
+      .seg_sel_lane  (seg_sel_lane),
+      .seg_sel_odd   (seg_sel_odd),
+      .seg_swap_d3   (seg_swap_d3),
+      .seg_lane_d3   (seg_lane_d3),
+      .seg_rv_d3     (seg_rv_d3),
+      .seg_rv_d2     (seg_rv_d2),
+      .seg_rv_d1     (seg_rv_d1),
+      .seg_rv_d0     (seg_rv_d0),
+      .seg_set_d2    (seg_set_d2),
+      .xt_x_d3       (xt_x_d3),
+      .xt_own_d3     (xt_own_d3),
+      .xt_t1_d2      (xt_t1_d2),
+      .xt_t2_d1      (xt_t2_d1),
+      .xt_t3_d0      (xt_t3_d0),
+      .xt_st_d2      (xt_st_d2),
+      .xt_st_d1      (xt_st_d1),
+      .lf_base_sum   (lf_base_sum),
+      .lf_base_carry (lf_base_carry),
+      .lf_offset     (lf_offset),
+      .lf_state      (lf_state),
+      .lf_state_valid(lf_state_valid),
+      .lf_state_thr  (lf_state_thr),
+      .lf_state_mask (lf_state_mask)
+  );
+
+endmodule

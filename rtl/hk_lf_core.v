@@ -1,0 +1,546 @@
+// Loop core: the base and state trees of the block at D = 3, its candidate
+// offsets, and stage A, which resolves the chain state every second cycle.
+// Constants are selected by set and parity one cycle ahead and held as
+// radix-4 digits. Restart masks come from the restart lanes of the blocks at
+// D = 3 down to D = 0, and the decisions of the block at D = 2 enter only
+// through the last compressor level.
+module hk_lf_core (
+    clk,
+    rst_n,
+    time_phase,
+    time_restart,
+    qz_y,
+    qz_dither,
+    cset_f,
+    cset_r,
+    cset_g,
+    cset_h,
+    cset_thr,
+    cset_mask,
+    seg_sel_set,
+    seg_sel_swap,
+    seg_sel_lane,
+    seg_sel_odd,
+    seg_swap_d3,
+    seg_lane_d3,
+    seg_rv_d3,
+    seg_rv_d2,
+    seg_rv_d1,
+    seg_rv_d0,
+    seg_set_d2,
+    xt_x_d3,
+    xt_own_d3,
+    xt_t1_d2,
+    xt_t2_d1,
+    xt_t3_d0,
+    xt_st_d2,
+    xt_st_d1,
+    lf_base_sum,
+    lf_base_carry,
+    lf_offset,
+    lf_state,
+    lf_state_valid,
+    lf_state_thr,
+    lf_state_mask
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hk_defs.vh"
+  `include "hk_lf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer XBLOCK_W = HK_LANES * HK_X_W;
+  localparam integer BBLOCK_W = HK_LANES * HK_B_W;
+  localparam integer SBLOCK_W = HK_STATES * HK_S_W;
+  localparam integer SET_BUS_W = LF_SET_WORDS * HK_K_W;
+  localparam integer H_BUS_W = HK_HTAPS * HK_K_W;
+  localparam integer RES_STATES = HK_STATES / HK_RES;
+  localparam integer BASE_WORDS = 7;
+  localparam integer FIXED_TERMS = HK_STATES * (LF_DIGITS - LF_ROUNDED);
+  localparam integer BASE_DECISIONS = 2 * HK_LANES;
+  localparam integer STATE_WORDS = 3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire time_phase;
+  input wire time_restart;
+  input wire [HK_LANES-1:0] qz_y;
+  input wire [HK_LANES*HK_DITH_W-1:0] qz_dither;
+  input wire [2*SET_BUS_W-1:0] cset_f;
+  input wire [2*SET_BUS_W-1:0] cset_r;
+  input wire [2*SET_BUS_W-1:0] cset_g;
+  input wire [2*H_BUS_W-1:0] cset_h;
+  input wire [2*HK_S_W-1:0] cset_thr;
+  input wire [2*HK_STATES-1:0] cset_mask;
+  input wire seg_sel_set;
+  input wire seg_sel_swap;
+  input wire [HK_LANE_W-1:0] seg_sel_lane;
+  input wire seg_sel_odd;
+  input wire seg_swap_d3;
+  input wire [HK_LANE_W-1:0] seg_lane_d3;
+  input wire [HK_LANES-1:0] seg_rv_d3;
+  input wire [HK_LANES-1:0] seg_rv_d2;
+  input wire [HK_LANES-1:0] seg_rv_d1;
+  input wire [HK_LANES-1:0] seg_rv_d0;
+  input wire seg_set_d2;
+  input wire [XBLOCK_W-1:0] xt_x_d3;
+  input wire [BBLOCK_W-1:0] xt_own_d3;
+  input wire [BBLOCK_W-1:0] xt_t1_d2;
+  input wire [BBLOCK_W-1:0] xt_t2_d1;
+  input wire [BBLOCK_W-1:0] xt_t3_d0;
+  input wire [SBLOCK_W-1:0] xt_st_d2;
+  input wire [SBLOCK_W-1:0] xt_st_d1;
+  output reg [BBLOCK_W-1:0] lf_base_sum;
+  output reg [BBLOCK_W-1:0] lf_base_carry;
+  output reg [HK_OFFSETS*HK_B_W-1:0] lf_offset;
+  output wire [SBLOCK_W-1:0] lf_state;
+  output wire lf_state_valid;
+  output wire [HK_S_W-1:0] lf_state_thr;
+  output wire [HK_STATES-1:0] lf_state_mask;
+
+  function automatic [LF_DSEL_W-1:0] booth_digits(input [HK_K_W-1:0] word);
+    reg [HK_K_W:0] padded;
+    reg b2, b1, b0;
+    integer d;
+    begin
+      padded = {word, 1'b0};
+      for (d = 0; d < LF_DIGITS; d = d + 1) begin
+        b2 = padded[2*d+2];
+        b1 = padded[2*d+1];
+        b0 = padded[2*d];
+        booth_digits[LF_DIGIT_W*d+2] = b2 & ~(b1 & b0);
+        booth_digits[LF_DIGIT_W*d+1] = (b2 & ~b1 & ~b0) | (~b2 & b1 & b0);
+        booth_digits[LF_DIGIT_W*d] = b1 ^ b0;
+      end
+    end
+  endfunction
+
+  // Two's-complement ones of the negated decision terms, added once per word
+  function automatic [2:0] count_ones(input [HK_LANES-1:0] bits);
+    integer b;
+    begin
+      count_ones = 3'd0;
+      for (b = 0; b < HK_LANES; b = b + 1) count_ones = count_ones + {2'b00, bits[b]};
+    end
+  endfunction
+
+  // Negation ones of the digits that shift left, one small word per digit
+  function automatic [FIXED_TERMS*LF_FIXED_W-1:0] fixed_ones(input [HK_STATES*LF_DSEL_W-1:0] digits,
+                                                             input integer products);
+    reg [LF_DIGIT_W-1:0] code;
+    integer p;
+    integer d;
+    integer t;
+    begin
+      fixed_ones = {FIXED_TERMS * LF_FIXED_W{1'b0}};
+      for (p = 0; p < HK_STATES; p = p + 1) begin
+        for (d = LF_ROUNDED; d < LF_DIGITS; d = d + 1) begin
+          code = digits[(p*LF_DIGITS+d)*LF_DIGIT_W+:LF_DIGIT_W];
+          t = p * (LF_DIGITS - LF_ROUNDED) + d - LF_ROUNDED;
+          if (p < products) fixed_ones[t*LF_FIXED_W+:2] = {code[2] & code[1], code[2] & code[0]};
+        end
+      end
+    end
+  endfunction
+
+  // Constant selection for the next tree cycle
+  // Lane k of a block with a swap at lane r uses the new set when r <= k.
+  // The chain state takes the set in effect before the block.
+  wire [HK_LANES-1:0] sel_from = {HK_LANES{1'b1}} << seg_sel_lane;
+  wire [HK_LANES*HK_STATES*LF_DSEL_W-1:0] r_digits_next;
+  wire [HK_STATES*HK_STATES*LF_DSEL_W-1:0] f_digits_next;
+  wire [LF_SET_WORDS*HK_K_W-1:0] g_next;
+  wire [HK_LANES*H_BUS_W-1:0] h_next;
+
+  genvar k, l, i, j, c;
+  generate
+    for (k = 0; k < HK_LANES; k = k + 1) begin : sel_lane
+      wire set = seg_sel_set ^ (seg_sel_swap & sel_from[k]);
+      wire [H_BUS_W-1:0] h_set = set ? cset_h[H_BUS_W+:H_BUS_W] : cset_h[0+:H_BUS_W];
+      for (l = 0; l < HK_STATES; l = l + 1) begin : sel_r
+        localparam integer EVEN_WORD = HK_STATES * k + l;
+        localparam integer ODD_WORD = HK_STATES * (k + HK_LANES) + l;
+        wire [HK_K_W-1:0] r_even = set ? cset_r[(LF_SET_WORDS+EVEN_WORD)*HK_K_W+:HK_K_W] :
+            cset_r[EVEN_WORD*HK_K_W+:HK_K_W];
+        wire [HK_K_W-1:0] r_odd = set ? cset_r[(LF_SET_WORDS+ODD_WORD)*HK_K_W+:HK_K_W] :
+            cset_r[ODD_WORD*HK_K_W+:HK_K_W];
+        assign r_digits_next[(k*HK_STATES+l)*LF_DSEL_W+:LF_DSEL_W] = booth_digits(
+            seg_sel_odd ? r_odd : r_even
+        );
+      end
+      assign h_next[k*H_BUS_W+:H_BUS_W] = h_set;
+    end
+  endgenerate
+
+  wire [SET_BUS_W-1:0] f_set = seg_sel_set ? cset_f[SET_BUS_W+:SET_BUS_W] : cset_f[0+:SET_BUS_W];
+  assign g_next = seg_sel_set ? cset_g[SET_BUS_W+:SET_BUS_W] : cset_g[0+:SET_BUS_W];
+
+  generate
+    for (i = 0; i < HK_STATES * HK_STATES; i = i + 1) begin : sel_f
+      assign f_digits_next[i*LF_DSEL_W+:LF_DSEL_W] = booth_digits(f_set[i*HK_K_W+:HK_K_W]);
+    end
+  endgenerate
+
+  wire [ HK_LANES*LF_FIXED_W-1:0] base_fixed_next;
+  wire [HK_STATES*LF_FIXED_W-1:0] state_fixed_next;
+
+  generate
+    for (k = 0; k < HK_LANES; k = k + 1) begin : fixed_lane
+      wire [LF_FIXED_W-1:0] sum;
+      wire [LF_FIXED_W-1:0] carry;
+      hk_lf_csa #(
+          .N(FIXED_TERMS),
+          .W(LF_FIXED_W)
+      ) u_count (
+          .csa_in(fixed_ones(r_digits_next[k*HK_STATES*LF_DSEL_W+:HK_STATES*LF_DSEL_W], HK_STATES)),
+          .csa_sum(sum),
+          .csa_carry(carry)
+      );
+      assign base_fixed_next[k*LF_FIXED_W+:LF_FIXED_W] = sum + carry;
+    end
+    for (i = 0; i < HK_STATES; i = i + 1) begin : fixed_entry
+      wire [LF_FIXED_W-1:0] sum;
+      wire [LF_FIXED_W-1:0] carry;
+      hk_lf_csa #(
+          .N(FIXED_TERMS),
+          .W(LF_FIXED_W)
+      ) u_count (
+          .csa_in(fixed_ones(
+              f_digits_next[i*HK_STATES*LF_DSEL_W+:HK_STATES*LF_DSEL_W],
+              (i / RES_STATES + 1) * RES_STATES
+          )),
+          .csa_sum(sum),
+          .csa_carry(carry)
+      );
+      assign state_fixed_next[i*LF_FIXED_W+:LF_FIXED_W] = sum + carry;
+    end
+  endgenerate
+
+  reg [HK_LANES*LF_FIXED_W-1:0] base_fixed_d3;
+  reg [HK_STATES*LF_FIXED_W-1:0] state_fixed_d3;
+  reg [HK_LANES*HK_STATES*LF_DSEL_W-1:0] r_digits_d3;
+  reg [LF_SET_WORDS*HK_K_W-1:0] g_d3;
+  // F above the own resonator is structurally zero and lane 0 never reaches
+  // the last three taps, so those bits have no reader
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [HK_STATES*HK_STATES*LF_DSEL_W-1:0] f_digits_d3;
+  reg [HK_LANES*H_BUS_W-1:0] h_d3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_fixed_d3  <= {HK_LANES * LF_FIXED_W{1'b0}};
+      state_fixed_d3 <= {HK_STATES * LF_FIXED_W{1'b0}};
+      r_digits_d3    <= {HK_LANES * HK_STATES * LF_DSEL_W{1'b0}};
+      f_digits_d3    <= {HK_STATES * HK_STATES * LF_DSEL_W{1'b0}};
+      g_d3           <= {LF_SET_WORDS * HK_K_W{1'b0}};
+      h_d3           <= {HK_LANES * H_BUS_W{1'b0}};
+    end else begin
+      base_fixed_d3  <= base_fixed_next;
+      state_fixed_d3 <= state_fixed_next;
+      r_digits_d3    <= r_digits_next;
+      f_digits_d3    <= f_digits_next;
+      g_d3           <= g_next;
+      h_d3           <= h_next;
+    end
+  end
+
+  // Decision history and resolved state
+  reg [HK_LANES-1:0] y_d1;
+  reg [HK_LANES-1:0] y_d2;
+  reg [SBLOCK_W-1:0] state_res;
+  reg [SBLOCK_W-1:0] state_sum;
+  reg [SBLOCK_W-1:0] state_carry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      y_d1 <= {HK_LANES{1'b0}};
+      y_d2 <= {HK_LANES{1'b0}};
+    end else if (time_restart) begin
+      y_d1 <= {HK_LANES{1'b0}};
+      y_d2 <= {HK_LANES{1'b0}};
+    end else begin
+      y_d1 <= qz_y;
+      y_d2 <= y_d1;
+    end
+  end
+
+  // Tree block parity: time_phase high means the block at D = 3 is even
+  wire tree_even = time_phase;
+  wire tree_odd = ~time_phase;
+
+  // Restart masks
+  wire any_d2 = |seg_rv_d2;
+  wire any_d1 = |seg_rv_d1;
+  wire any_d0 = |seg_rv_d0;
+  wire lane0_d3 = seg_rv_d3[0];
+
+  // Base trees
+  wire [BBLOCK_W-1:0] base_sum_next;
+  wire [BBLOCK_W-1:0] base_carry_next;
+
+  generate
+    for (k = 0; k < HK_LANES; k = k + 1) begin : base
+      localparam [HK_LANES-1:0] UPTO = (2 << k) - 1;
+      wire upto = |(seg_rv_d3 & UPTO);
+      wire keep_state = ~any_d1 & ~any_d2 & ~upto & (tree_even | ~any_d0);
+      wire keep_t1 = ~upto;
+      wire keep_t2 = ~any_d2 & ~upto;
+      wire keep_t3 = tree_odd & ~any_d1 & ~any_d2 & ~upto;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [H_BUS_W-1:0] h = h_d3[k*H_BUS_W+:H_BUS_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [HK_B_W-1:0] t1 = xt_t1_d2[k*HK_B_W+:HK_B_W];
+      wire [HK_B_W-1:0] t2 = xt_t2_d1[k*HK_B_W+:HK_B_W];
+      wire [HK_B_W-1:0] t3 = xt_t3_d0[k*HK_B_W+:HK_B_W];
+      wire [HK_X_W-1:0] x = xt_x_d3[k*HK_X_W+:HK_X_W];
+      wire [HK_DITH_W-1:0] dither = qz_dither[k*HK_DITH_W+:HK_DITH_W];
+      wire [HK_B_W-1:0] x_word = {{(HK_B_W - HK_X_W - 2) {x[HK_X_W-1]}}, x, 2'b00};
+      wire [HK_B_W-1:0] dither_word = {{(HK_B_W - HK_DITH_W) {dither[HK_DITH_W-1]}}, dither};
+      wire [LF_FIXED_W-1:0] fixed = base_fixed_d3[k*LF_FIXED_W+:LF_FIXED_W];
+      wire [BASE_WORDS*HK_B_W-1:0] words = {
+        {{(HK_B_W - LF_FIXED_W) {1'b0}}, fixed},
+        dither_word,
+        x_word,
+        xt_own_d3[k*HK_B_W+:HK_B_W],
+        keep_t3 ? t3 : {HK_B_W{1'b0}},
+        keep_t2 ? t2 : {HK_B_W{1'b0}},
+        keep_t1 ? t1 : {HK_B_W{1'b0}}
+      };
+
+      // Decision rows of the two blocks before the one at D = 2
+      wire [BASE_DECISIONS*HK_K_W-1:0] dec_const;
+      wire [BASE_DECISIONS-1:0] dec_inc;
+      for (i = 0; i < HK_LANES; i = i + 1) begin : dec
+        localparam [HK_LANES-1:0] ABOVE = ~((2 << i) - 1);
+        assign dec_const[i*HK_K_W+:HK_K_W] = h[(7+k-i)*HK_K_W+:HK_K_W];
+        assign dec_const[(HK_LANES+i)*HK_K_W+:HK_K_W] = h[(11+k-i)*HK_K_W+:HK_K_W];
+        assign dec_inc[i] = ~|(seg_rv_d1 & ABOVE) & ~any_d2 & ~upto;
+        assign dec_inc[HK_LANES+i] = tree_odd & ~|(seg_rv_d0 & ABOVE) & ~any_d1 & ~any_d2 & ~upto;
+      end
+
+      // Decision word of the block at D = 2 for every combination
+      wire [LF_COMBOS*HK_B_W-1:0] combos;
+      wire [HK_LANES-1:0] last_inc;
+      for (i = 0; i < HK_LANES; i = i + 1) begin : last
+        localparam [HK_LANES-1:0] ABOVE = ~((2 << i) - 1);
+        assign last_inc[i] = ~|(seg_rv_d2 & ABOVE) & ~upto;
+      end
+      for (c = 0; c < LF_COMBOS; c = c + 1) begin : combo
+        wire [(HK_LANES+1)*HK_B_W-1:0] terms;
+        wire [HK_LANES-1:0] negated;
+        wire [HK_B_W-1:0] sum;
+        wire [HK_B_W-1:0] carry;
+        for (i = 0; i < HK_LANES; i = i + 1) begin : term_lane
+          localparam integer NEGATE = (c >> i) & 1;
+          wire [HK_K_W-1:0] hc = h[(3+k-i)*HK_K_W+:HK_K_W];
+          wire [HK_B_W-1:0] hw = {{(HK_B_W - HK_K_W) {hc[HK_K_W-1]}}, hc};
+          assign negated[i] = (NEGATE != 0) & last_inc[i];
+          assign terms[i*HK_B_W+:HK_B_W] = last_inc[i] ? ((NEGATE != 0) ? ~hw : hw) : {HK_B_W{1'b0}};
+        end
+        assign terms[HK_LANES*HK_B_W+:HK_B_W] = {{(HK_B_W - 3) {1'b0}}, count_ones(negated)};
+        hk_lf_csa #(
+            .N(HK_LANES + 1),
+            .W(HK_B_W)
+        ) u_combo (
+            .csa_in   (terms),
+            .csa_sum  (sum),
+            .csa_carry(carry)
+        );
+        assign combos[c*HK_B_W+:HK_B_W] = sum + carry;
+      end
+      wire [  HK_B_W-1:0] last_word = combos[qz_y*HK_B_W+:HK_B_W];
+
+      wire [SBLOCK_W-1:0] state_in = keep_state ? state_res : {SBLOCK_W{1'b0}};
+
+      hk_lf_tree #(
+          .W        (HK_B_W),
+          .PRODUCTS (HK_STATES),
+          .WORDS    (BASE_WORDS),
+          .DECISIONS(BASE_DECISIONS)
+      ) u_tree (
+          .tree_digits   (r_digits_d3[k*HK_STATES*LF_DSEL_W+:HK_STATES*LF_DSEL_W]),
+          .tree_state    (state_in),
+          .tree_words    (words),
+          .tree_dec_const(dec_const),
+          .tree_dec_y    ({y_d2, y_d1}),
+          .tree_dec_inc  (dec_inc),
+          .tree_last     (last_word),
+          .tree_sum      (base_sum_next[k*HK_B_W+:HK_B_W]),
+          .tree_carry    (base_carry_next[k*HK_B_W+:HK_B_W])
+      );
+    end
+  endgenerate
+
+  // State trees
+  // Resonator i only sees resonators up to i, so F[i][l] is zero for l
+  // above its own pair and those products are left out.
+  wire keep_f = ~any_d1 & ~any_d2 & ~lane0_d3;
+  wire keep_st1 = ~any_d2 & ~lane0_d3;
+  wire keep_st2 = ~lane0_d3;
+  wire [SBLOCK_W-1:0] state_sum_next;
+  wire [SBLOCK_W-1:0] state_carry_next;
+
+  generate
+    for (i = 0; i < HK_STATES; i = i + 1) begin : state
+      localparam integer PRODUCTS = (i / RES_STATES + 1) * RES_STATES;
+      wire [HK_S_W-1:0] st1 = xt_st_d1[i*HK_S_W+:HK_S_W];
+      wire [HK_S_W-1:0] st2 = xt_st_d2[i*HK_S_W+:HK_S_W];
+      wire [LF_FIXED_W-1:0] fixed = state_fixed_d3[i*LF_FIXED_W+:LF_FIXED_W];
+      wire [STATE_WORDS*HK_S_W-1:0] words = {
+        {{(HK_S_W - LF_FIXED_W) {1'b0}}, fixed},
+        keep_st2 ? st2 : {HK_S_W{1'b0}},
+        keep_st1 ? st1 : {HK_S_W{1'b0}}
+      };
+
+      wire [HK_LANES*HK_K_W-1:0] dec_const;
+      wire [HK_LANES-1:0] dec_inc;
+      wire [HK_LANES-1:0] last_inc;
+      for (j = 0; j < HK_LANES; j = j + 1) begin : dec
+        localparam [HK_LANES-1:0] ABOVE = ~((2 << j) - 1);
+        assign dec_const[j*HK_K_W+:HK_K_W] = g_d3[(HK_STATES*j+i)*HK_K_W+:HK_K_W];
+        assign dec_inc[j] = ~|(seg_rv_d1 & ABOVE) & ~any_d2 & ~lane0_d3;
+        assign last_inc[j] = ~|(seg_rv_d2 & ABOVE) & ~lane0_d3;
+      end
+
+      wire [LF_COMBOS*HK_S_W-1:0] combos;
+      for (c = 0; c < LF_COMBOS; c = c + 1) begin : combo
+        wire [(HK_LANES+1)*HK_S_W-1:0] terms;
+        wire [HK_LANES-1:0] negated;
+        wire [HK_S_W-1:0] sum;
+        wire [HK_S_W-1:0] carry;
+        for (j = 0; j < HK_LANES; j = j + 1) begin : term_lane
+          localparam integer NEGATE = (c >> j) & 1;
+          wire [HK_K_W-1:0] gc = g_d3[(HK_STATES*(j+HK_LANES)+i)*HK_K_W+:HK_K_W];
+          wire [HK_S_W-1:0] gw = {{(HK_S_W - HK_K_W) {gc[HK_K_W-1]}}, gc};
+          assign negated[j] = (NEGATE != 0) & last_inc[j];
+          assign terms[j*HK_S_W+:HK_S_W] = last_inc[j] ? ((NEGATE != 0) ? ~gw : gw) : {HK_S_W{1'b0}};
+        end
+        assign terms[HK_LANES*HK_S_W+:HK_S_W] = {{(HK_S_W - 3) {1'b0}}, count_ones(negated)};
+        hk_lf_csa #(
+            .N(HK_LANES + 1),
+            .W(HK_S_W)
+        ) u_combo (
+            .csa_in   (terms),
+            .csa_sum  (sum),
+            .csa_carry(carry)
+        );
+        assign combos[c*HK_S_W+:HK_S_W] = sum + carry;
+      end
+      wire [HK_S_W-1:0] last_word = combos[qz_y*HK_S_W+:HK_S_W];
+
+      wire [PRODUCTS*HK_S_W-1:0] state_in = keep_f ? state_res[0+:PRODUCTS*HK_S_W] :
+          {PRODUCTS * HK_S_W{1'b0}};
+
+      hk_lf_tree #(
+          .W        (HK_S_W),
+          .PRODUCTS (PRODUCTS),
+          .WORDS    (STATE_WORDS),
+          .DECISIONS(HK_LANES)
+      ) u_tree (
+          .tree_digits   (f_digits_d3[i*HK_STATES*LF_DSEL_W+:PRODUCTS*LF_DSEL_W]),
+          .tree_state    (state_in),
+          .tree_words    (words),
+          .tree_dec_const(dec_const),
+          .tree_dec_y    (y_d1),
+          .tree_dec_inc  (dec_inc),
+          .tree_last     (last_word),
+          .tree_sum      (state_sum_next[i*HK_S_W+:HK_S_W]),
+          .tree_carry    (state_carry_next[i*HK_S_W+:HK_S_W])
+      );
+    end
+  endgenerate
+
+  // Candidate offsets of this block, registered for the quantizer
+  // Lane k leaves out lane i when a swap at lane r of this block has i < r <= k.
+  wire [HK_OFFSETS*HK_B_W-1:0] offset_next;
+  wire [HK_LANES-1:0] swap_from_d3 = {HK_LANES{1'b1}} << seg_lane_d3;
+
+  generate
+    for (k = 1; k < HK_LANES; k = k + 1) begin : offset_lane
+      wire [k*HK_K_W-1:0] h = h_d3[k*H_BUS_W+:k*HK_K_W];
+      for (c = 0; c < (1 << k); c = c + 1) begin : offset_combo
+        localparam integer INDEX = (1 << k) - 2 + c;
+        wire [HK_LANES*HK_B_W-1:0] terms;
+        wire [HK_LANES-1:0] negated;
+        wire [HK_B_W-1:0] sum;
+        wire [HK_B_W-1:0] carry;
+        for (i = 0; i < HK_LANES - 1; i = i + 1) begin : term_lane
+          if (i < k) begin : used
+            localparam integer NEGATE = (c >> i) & 1;
+            wire [HK_K_W-1:0] hc = h[(k-1-i)*HK_K_W+:HK_K_W];
+            wire [HK_B_W-1:0] hw = {{(HK_B_W - HK_K_W) {hc[HK_K_W-1]}}, hc};
+            wire keep = ~(seg_swap_d3 & ~swap_from_d3[i] & swap_from_d3[k]);
+            assign negated[i] = (NEGATE != 0) & keep;
+            assign terms[i*HK_B_W+:HK_B_W] = keep ? ((NEGATE != 0) ? ~hw : hw) : {HK_B_W{1'b0}};
+          end else begin : unused
+            assign negated[i] = 1'b0;
+            assign terms[i*HK_B_W+:HK_B_W] = {HK_B_W{1'b0}};
+          end
+        end
+        assign negated[HK_LANES-1] = 1'b0;
+        assign terms[(HK_LANES-1)*HK_B_W+:HK_B_W] = {{(HK_B_W - 3) {1'b0}}, count_ones(negated)};
+        hk_lf_csa #(
+            .N(HK_LANES),
+            .W(HK_B_W)
+        ) u_offset (
+            .csa_in   (terms),
+            .csa_sum  (sum),
+            .csa_carry(carry)
+        );
+        assign offset_next[INDEX*HK_B_W+:HK_B_W] = sum + carry;
+      end
+    end
+  endgenerate
+
+  // Output registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lf_base_sum   <= {BBLOCK_W{1'b0}};
+      lf_base_carry <= {BBLOCK_W{1'b0}};
+      lf_offset     <= {HK_OFFSETS * HK_B_W{1'b0}};
+    end else if (time_restart) begin
+      lf_base_sum   <= {BBLOCK_W{1'b0}};
+      lf_base_carry <= {BBLOCK_W{1'b0}};
+      lf_offset     <= {HK_OFFSETS * HK_B_W{1'b0}};
+    end else begin
+      lf_base_sum   <= base_sum_next;
+      lf_base_carry <= base_carry_next;
+      lf_offset     <= offset_next;
+    end
+  end
+
+  // Chain state pair, written when the tree block is even
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_sum   <= {SBLOCK_W{1'b0}};
+      state_carry <= {SBLOCK_W{1'b0}};
+    end else if (time_restart) begin
+      state_sum   <= {SBLOCK_W{1'b0}};
+      state_carry <= {SBLOCK_W{1'b0}};
+    end else if (tree_even) begin
+      state_sum   <= state_sum_next;
+      state_carry <= state_carry_next;
+    end
+  end
+
+  // Stage A
+  generate
+    for (i = 0; i < HK_STATES; i = i + 1) begin : resolve
+      assign lf_state[i*HK_S_W+:HK_S_W] = state_sum[i*HK_S_W+:HK_S_W] + state_carry[i*HK_S_W+:HK_S_W];
+    end
+  endgenerate
+
+  assign lf_state_valid = tree_odd;
+
+  // The resolved register still feeds this cycle's trees, so it is written at the edge
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) state_res <= {SBLOCK_W{1'b0}};
+    else if (time_restart) state_res <= {SBLOCK_W{1'b0}};
+    else if (lf_state_valid) state_res <= lf_state;
+  end
+
+  assign lf_state_thr  = seg_set_d2 ? cset_thr[HK_S_W+:HK_S_W] : cset_thr[0+:HK_S_W];
+  assign lf_state_mask = seg_set_d2 ? cset_mask[HK_STATES+:HK_STATES] : cset_mask[0+:HK_STATES];
+
+endmodule

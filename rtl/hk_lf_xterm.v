@@ -1,0 +1,303 @@
+// x-term section. Each block entering at D = 7 is multiplied by the h and G
+// constants of every target that takes it as a source: its own base values,
+// the base values of the next three blocks and the next chain state. Each
+// partial sum is rounded once and then delayed until the tree of its target
+// block runs at D = 3. A swap in the source block is applied here, because
+// it decides which lanes and which set each sum uses.
+module hk_lf_xterm (
+    clk,
+    rst_n,
+    time_phase,
+    time_restart,
+    nco_x,
+    seq_swap_valid,
+    seq_swap_lane,
+    seg_set_d7,
+    cset_h,
+    cset_g,
+    xt_x_d3,
+    xt_own_d3,
+    xt_t1_d2,
+    xt_t2_d1,
+    xt_t3_d0,
+    xt_st_d2,
+    xt_st_d1
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hk_defs.vh"
+  `include "hk_lf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Source block distance 0 to 3, times target lane and source lane
+  localparam integer HSLOTS = LF_XAHEAD * HK_LANES * HK_LANES;
+  localparam integer HSUMS = LF_XAHEAD * HK_LANES;
+  localparam integer GSLOTS = HK_STATES * HK_LANES;
+  localparam integer XBLOCK_W = HK_LANES * HK_X_W;
+  localparam integer BBLOCK_W = HK_LANES * HK_B_W;
+  localparam integer SBLOCK_W = HK_STATES * HK_S_W;
+  localparam integer G_HALF = HK_LANES;
+
+  input wire clk;
+  input wire rst_n;
+  input wire time_phase;
+  input wire time_restart;
+  input wire [XBLOCK_W-1:0] nco_x;
+  input wire seq_swap_valid;
+  input wire [HK_LANE_W-1:0] seq_swap_lane;
+  input wire seg_set_d7;
+  input wire [2*HK_HTAPS*HK_K_W-1:0] cset_h;
+  input wire [2*LF_SET_WORDS*HK_K_W-1:0] cset_g;
+  output reg [XBLOCK_W-1:0] xt_x_d3;
+  output wire [BBLOCK_W-1:0] xt_own_d3;
+  output reg [BBLOCK_W-1:0] xt_t1_d2;
+  output reg [BBLOCK_W-1:0] xt_t2_d1;
+  output reg [BBLOCK_W-1:0] xt_t3_d0;
+  output reg [SBLOCK_W-1:0] xt_st_d2;
+  output reg [SBLOCK_W-1:0] xt_st_d1;
+
+  wire set_after = seg_set_d7 ^ seq_swap_valid;
+  wire [HK_LANES-1:0] swap_from = {HK_LANES{1'b1}} << seq_swap_lane;
+
+  // Constant selection at D = 7
+  // A constant that must be left out is zeroed here, so its product is zero.
+  wire [HSLOTS*HK_K_W-1:0] kh_next;
+  wire [GSLOTS*HK_K_W-1:0] kg_next;
+
+  genvar q, k, i, e;
+  generate
+    for (q = 0; q < LF_XAHEAD; q = q + 1) begin : h_ahead
+      for (k = 0; k < HK_LANES; k = k + 1) begin : h_target
+        for (i = 0; i < HK_LANES; i = i + 1) begin : h_source
+          localparam integer SLOT = (q * HK_LANES + k) * HK_LANES + i;
+          if (q > 0 || i < k) begin : used
+            localparam integer TAP = 4 * q + k - 1 - i;
+            wire cut = seq_swap_valid & (q > 0 || swap_from[k]);
+            wire keep = ~(cut & ~swap_from[i]);
+            wire set = cut ? set_after : seg_set_d7;
+            wire [HK_K_W-1:0] word = set ? cset_h[(HK_HTAPS+TAP)*HK_K_W+:HK_K_W]
+                                         : cset_h[TAP*HK_K_W+:HK_K_W];
+            assign kh_next[SLOT*HK_K_W+:HK_K_W] = keep ? word : {HK_K_W{1'b0}};
+          end else begin : unused
+            assign kh_next[SLOT*HK_K_W+:HK_K_W] = {HK_K_W{1'b0}};
+          end
+        end
+      end
+    end
+
+    // Block m of S(m+2) takes G_0..G_3, block m+1 takes G_4..G_7
+    for (e = 0; e < HK_STATES; e = e + 1) begin : g_entry
+      for (i = 0; i < HK_LANES; i = i + 1) begin : g_source
+        localparam integer SLOT = e * HK_LANES + i;
+        wire keep = ~(seq_swap_valid & ~swap_from[i]);
+        wire [HK_K_W-1:0] even_word = set_after ?
+            cset_g[(LF_SET_WORDS+8*i+e)*HK_K_W+:HK_K_W] : cset_g[(8*i+e)*HK_K_W+:HK_K_W];
+        wire [HK_K_W-1:0] odd_word = set_after ?
+            cset_g[(LF_SET_WORDS+8*(i+G_HALF)+e)*HK_K_W+:HK_K_W] :
+            cset_g[(8*(i+G_HALF)+e)*HK_K_W+:HK_K_W];
+        wire [HK_K_W-1:0] word = time_phase ? even_word : odd_word;
+        assign kg_next[SLOT*HK_K_W+:HK_K_W] = keep ? word : {HK_K_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  reg [XBLOCK_W-1:0] x_d6;
+  reg [XBLOCK_W-1:0] x_d5;
+  reg [XBLOCK_W-1:0] x_d4;
+  reg [HSLOTS*HK_K_W-1:0] kh_d6;
+  reg [GSLOTS*HK_K_W-1:0] kg_d6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_d6  <= {XBLOCK_W{1'b0}};
+      kh_d6 <= {HSLOTS * HK_K_W{1'b0}};
+      kg_d6 <= {GSLOTS * HK_K_W{1'b0}};
+    end else if (time_restart) begin
+      x_d6  <= {XBLOCK_W{1'b0}};
+      kh_d6 <= {HSLOTS * HK_K_W{1'b0}};
+      kg_d6 <= {GSLOTS * HK_K_W{1'b0}};
+    end else begin
+      x_d6  <= nco_x;
+      kh_d6 <= kh_next;
+      kg_d6 <= kg_next;
+    end
+  end
+
+  // Products at D = 6
+  wire [HSLOTS*LF_PROD_W-1:0] ph_next;
+  wire [GSLOTS*LF_PROD_W-1:0] pg_next;
+
+  genvar s;
+  generate
+    for (s = 0; s < HSLOTS; s = s + 1) begin : h_mult
+      wire signed [HK_X_W-1:0] x = x_d6[(s%HK_LANES)*HK_X_W+:HK_X_W];
+      wire signed [HK_K_W-1:0] c = kh_d6[s*HK_K_W+:HK_K_W];
+      wire signed [LF_PROD_W-1:0] product = x * c;
+      assign ph_next[s*LF_PROD_W+:LF_PROD_W] = product;
+    end
+    for (s = 0; s < GSLOTS; s = s + 1) begin : g_mult
+      wire signed [HK_X_W-1:0] x = x_d6[(s%HK_LANES)*HK_X_W+:HK_X_W];
+      wire signed [HK_K_W-1:0] c = kg_d6[s*HK_K_W+:HK_K_W];
+      wire signed [LF_PROD_W-1:0] product = x * c;
+      assign pg_next[s*LF_PROD_W+:LF_PROD_W] = product;
+    end
+  endgenerate
+
+  reg [HSLOTS*LF_PROD_W-1:0] ph_d5;
+  reg [GSLOTS*LF_PROD_W-1:0] pg_d5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_d5  <= {XBLOCK_W{1'b0}};
+      ph_d5 <= {HSLOTS * LF_PROD_W{1'b0}};
+      pg_d5 <= {GSLOTS * LF_PROD_W{1'b0}};
+    end else if (time_restart) begin
+      x_d5  <= {XBLOCK_W{1'b0}};
+      ph_d5 <= {HSLOTS * LF_PROD_W{1'b0}};
+      pg_d5 <= {GSLOTS * LF_PROD_W{1'b0}};
+    end else begin
+      x_d5  <= x_d6;
+      ph_d5 <= ph_next;
+      pg_d5 <= pg_next;
+    end
+  end
+
+  // Sums at D = 5, the state sums wrap at their own width after rounding
+  wire [HSUMS*LF_ACC_W-1:0] ah_next;
+  wire [HK_STATES*LF_PROD_W-1:0] ag_next;
+
+  generate
+    for (s = 0; s < HSUMS; s = s + 1) begin : h_sum
+      wire [HK_LANES*LF_ACC_W-1:0] terms;
+      wire [LF_ACC_W-1:0] sum;
+      wire [LF_ACC_W-1:0] carry;
+      for (i = 0; i < HK_LANES; i = i + 1) begin : term_ext
+        wire [LF_PROD_W-1:0] product = ph_d5[(s*HK_LANES+i)*LF_PROD_W+:LF_PROD_W];
+        assign terms[i*LF_ACC_W+:LF_ACC_W] = {
+          {(LF_ACC_W - LF_PROD_W) {product[LF_PROD_W-1]}}, product
+        };
+      end
+      hk_lf_csa #(
+          .N(HK_LANES),
+          .W(LF_ACC_W)
+      ) u_sum (
+          .csa_in   (terms),
+          .csa_sum  (sum),
+          .csa_carry(carry)
+      );
+      assign ah_next[s*LF_ACC_W+:LF_ACC_W] = sum + carry;
+    end
+    for (e = 0; e < HK_STATES; e = e + 1) begin : g_sum
+      wire [LF_PROD_W-1:0] sum;
+      wire [LF_PROD_W-1:0] carry;
+      hk_lf_csa #(
+          .N(HK_LANES),
+          .W(LF_PROD_W)
+      ) u_sum (
+          .csa_in   (pg_d5[e*HK_LANES*LF_PROD_W+:HK_LANES*LF_PROD_W]),
+          .csa_sum  (sum),
+          .csa_carry(carry)
+      );
+      assign ag_next[e*LF_PROD_W+:LF_PROD_W] = sum + carry;
+    end
+  endgenerate
+
+  reg [HSUMS*LF_ACC_W-1:0] ah_d4;
+  reg [HK_STATES*LF_PROD_W-1:0] ag_d4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_d4  <= {XBLOCK_W{1'b0}};
+      ah_d4 <= {HSUMS * LF_ACC_W{1'b0}};
+      ag_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
+    end else if (time_restart) begin
+      x_d4  <= {XBLOCK_W{1'b0}};
+      ah_d4 <= {HSUMS * LF_ACC_W{1'b0}};
+      ag_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
+    end else begin
+      x_d4  <= x_d5;
+      ah_d4 <= ah_next;
+      ag_d4 <= ag_next;
+    end
+  end
+
+  // Rounding at D = 4
+  localparam [LF_ACC_W-1:0] HALF_ACC = {
+    {(LF_ACC_W - LF_XSHIFT) {1'b0}}, 1'b1, {(LF_XSHIFT - 1) {1'b0}}
+  };
+  localparam [LF_PROD_W-1:0] HALF_PROD = HALF_ACC[LF_PROD_W-1:0];
+
+  // The fraction bits below the shift are dropped after the rounding add
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HSUMS*HK_B_W-1:0] xh_next;
+  wire [SBLOCK_W-1:0] xg_next;
+
+  generate
+    for (s = 0; s < HSUMS; s = s + 1) begin : h_round
+      wire [LF_ACC_W-1:0] rounded = ah_d4[s*LF_ACC_W+:LF_ACC_W] + HALF_ACC;
+      assign xh_next[s*HK_B_W+:HK_B_W] = rounded[LF_XSHIFT+:HK_B_W];
+    end
+    for (e = 0; e < HK_STATES; e = e + 1) begin : g_round
+      wire [LF_PROD_W-1:0] rounded = ag_d4[e*LF_PROD_W+:LF_PROD_W] + HALF_PROD;
+      assign xg_next[e*HK_S_W+:HK_S_W] = rounded[LF_XSHIFT+:HK_S_W];
+    end
+  endgenerate
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [HSUMS*HK_B_W-1:0] xh_d3;
+  reg [SBLOCK_W-1:0] xt_st_d3;
+  reg [BBLOCK_W-1:0] xt_t2_d2;
+  reg [BBLOCK_W-1:0] xt_t3_d2;
+  reg [BBLOCK_W-1:0] xt_t3_d1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xt_x_d3  <= {XBLOCK_W{1'b0}};
+      xh_d3    <= {HSUMS * HK_B_W{1'b0}};
+      xt_st_d3 <= {SBLOCK_W{1'b0}};
+    end else if (time_restart) begin
+      xt_x_d3  <= {XBLOCK_W{1'b0}};
+      xh_d3    <= {HSUMS * HK_B_W{1'b0}};
+      xt_st_d3 <= {SBLOCK_W{1'b0}};
+    end else begin
+      xt_x_d3  <= x_d4;
+      xh_d3    <= xh_next;
+      xt_st_d3 <= xg_next;
+    end
+  end
+
+  assign xt_own_d3 = xh_d3[0+:BBLOCK_W];
+
+  // Delay to the tree cycle of each target
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xt_t1_d2 <= {BBLOCK_W{1'b0}};
+      xt_t2_d2 <= {BBLOCK_W{1'b0}};
+      xt_t2_d1 <= {BBLOCK_W{1'b0}};
+      xt_t3_d2 <= {BBLOCK_W{1'b0}};
+      xt_t3_d1 <= {BBLOCK_W{1'b0}};
+      xt_t3_d0 <= {BBLOCK_W{1'b0}};
+      xt_st_d2 <= {SBLOCK_W{1'b0}};
+      xt_st_d1 <= {SBLOCK_W{1'b0}};
+    end else if (time_restart) begin
+      xt_t1_d2 <= {BBLOCK_W{1'b0}};
+      xt_t2_d2 <= {BBLOCK_W{1'b0}};
+      xt_t2_d1 <= {BBLOCK_W{1'b0}};
+      xt_t3_d2 <= {BBLOCK_W{1'b0}};
+      xt_t3_d1 <= {BBLOCK_W{1'b0}};
+      xt_t3_d0 <= {BBLOCK_W{1'b0}};
+      xt_st_d2 <= {SBLOCK_W{1'b0}};
+      xt_st_d1 <= {SBLOCK_W{1'b0}};
+    end else begin
+      xt_t1_d2 <= xh_d3[BBLOCK_W+:BBLOCK_W];
+      xt_t2_d2 <= xh_d3[2*BBLOCK_W+:BBLOCK_W];
+      xt_t2_d1 <= xt_t2_d2;
+      xt_t3_d2 <= xh_d3[3*BBLOCK_W+:BBLOCK_W];
+      xt_t3_d1 <= xt_t3_d2;
+      xt_t3_d0 <= xt_t3_d1;
+      xt_st_d2 <= xt_st_d3;
+      xt_st_d1 <= xt_st_d2;
+    end
+  end
+
+endmodule

@@ -1,0 +1,71 @@
+// Overload detector. Each resolved state entry in use is compared with the
+// threshold of the bank that computed it, and each base value of the block at
+// D = 2 is checked after a full add of its carry-save halves. A flag restarts
+// the loop one cycle later at lane 0 of the block then at D = 3.
+module hk_stab (
+    clk,
+    rst_n,
+    lf_state,
+    lf_state_valid,
+    lf_state_thr,
+    lf_state_mask,
+    lf_base_sum,
+    lf_base_carry,
+    time_restart,
+    stab_restart,
+    stab_overload
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer BBLOCK_W = HK_LANES * HK_B_W;
+  localparam integer SBLOCK_W = HK_STATES * HK_S_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SBLOCK_W-1:0] lf_state;
+  input wire lf_state_valid;
+  input wire [HK_S_W-1:0] lf_state_thr;
+  input wire [HK_STATES-1:0] lf_state_mask;
+  input wire [BBLOCK_W-1:0] lf_base_sum;
+  input wire [BBLOCK_W-1:0] lf_base_carry;
+  input wire time_restart;
+  output reg stab_restart;
+  output wire stab_overload;
+
+  // State entries against +-THR
+  wire signed [HK_S_W-1:0] thr = lf_state_thr;
+  wire signed [HK_S_W-1:0] thr_neg = -thr;
+  wire [HK_STATES-1:0] state_over;
+
+  genvar i;
+  generate
+    for (i = 0; i < HK_STATES; i = i + 1) begin : state
+      wire signed [HK_S_W-1:0] value = lf_state[i*HK_S_W+:HK_S_W];
+      assign state_over[i] = lf_state_mask[i] && (value > thr || value < thr_neg);
+    end
+  endgenerate
+
+  // Base values outside [-2^26, 2^26) have their top two bits unequal
+  wire [HK_LANES-1:0] base_over;
+
+  generate
+    for (i = 0; i < HK_LANES; i = i + 1) begin : base
+      wire [HK_B_W-1:0] value = lf_base_sum[i*HK_B_W+:HK_B_W] + lf_base_carry[i*HK_B_W+:HK_B_W];
+      assign base_over[i] = value[HK_B_W-1] ^ value[HK_B_W-2];
+    end
+  endgenerate
+
+  wire flag = (lf_state_valid && |state_over) || |base_over;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stab_restart <= 1'b0;
+    else if (time_restart) stab_restart <= 1'b0;
+    else stab_restart <= flag;
+  end
+
+  assign stab_overload = stab_restart;
+
+endmodule
