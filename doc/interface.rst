@@ -273,9 +273,10 @@ samples apart, at most one command of a type is between the command stage and
 the lane port at any time.
 
 Bank swap bookkeeping: a swap is *pending* from its acceptance until it has
-been rejected, flushed, or has passed the base register stage (D = 2). While
-a swap is pending ``STATUS.SWAP_PENDING`` is high. When an accepted swap
-passes D = 2, ``STATUS.ACTIVE`` toggles and ``STATUS.READY`` clears.
+been rejected, flushed, or its sample T is on the lane port. While a swap is
+pending ``STATUS.SWAP_PENDING`` is high. In the cycle in which sample T of an
+accepted swap is on the lane port, ``STATUS.ACTIVE`` toggles and
+``STATUS.READY`` clears, so a swap undone by a sync load never changes them.
 
 Sync
 ----
@@ -284,7 +285,9 @@ Sync
 synchronized, because two chips can only agree to the sample if both see the
 pulse on the same edge. The board must route it with ``clk``, and the SDC gives
 it input delays. A *pulse* is a rising edge k at which ``sync_in`` is high
-after being low at edge k-1.
+after being low at edge k-1. The sampling register reads high while the block
+is in reset, so a level that is already high when reset ends is not a pulse,
+and the earliest pulse is the second edge after reset.
 
 If ``CTRL.SYNC_ARM`` is set at the cycle of the pulse, the pulse is armed:
 ``SYNC_ARM`` clears, the value of ``SYNC_LOAD`` at that cycle is captured as

@@ -133,7 +133,7 @@ hk_seq
    * - ``seq_swap_done``
      - out
      - 1
-     - pulse, an accepted swap passes D = 2
+     - pulse, the sample of an accepted swap is on the lane port (D = 0)
    * - ``seq_flush_inc``
      - out
      - QLEVEL_W

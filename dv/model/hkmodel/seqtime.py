@@ -52,7 +52,7 @@ class Timebase:
 
     def __init__(self):
         self.t_out = 0
-        self.sync_prev = 0
+        self.sync_prev = 1          # the sampling register reads high in reset
         self.pending_load = None    # (load cycle, value)
 
     def step(self, cycle, sync_registered, sync_arm, sync_load):
@@ -129,10 +129,10 @@ class Sequencer:
         return applied
 
     def swap_pending(self, t_out):
-        """A swap accepted and neither rejected nor past the base register."""
+        """A swap accepted and neither rejected nor past the lane port."""
         for command in self.accepted:
             if command.kind == SWAP and not command.rejected and not command.flushed:
-                if command.time >= t_out + 8:
+                if command.time >= t_out:
                     return True
         return False
 
