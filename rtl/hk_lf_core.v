@@ -312,7 +312,8 @@ module hk_lf_core (
       wire [BASE_DECISIONS*HK_K_W-1:0] dec_const;
       wire [BASE_DECISIONS-1:0] dec_inc;
       for (i = 0; i < HK_LANES; i = i + 1) begin : dec
-        localparam [HK_LANES-1:0] ABOVE = ~((2 << i) - 1);
+        localparam integer ABOVE_ALL = ((1 << HK_LANES) - 1) & ~((2 << i) - 1);
+        localparam [HK_LANES-1:0] ABOVE = ABOVE_ALL[HK_LANES-1:0];
         assign dec_const[i*HK_K_W+:HK_K_W] = h[(7+k-i)*HK_K_W+:HK_K_W];
         assign dec_const[(HK_LANES+i)*HK_K_W+:HK_K_W] = h[(11+k-i)*HK_K_W+:HK_K_W];
         assign dec_inc[i] = ~|(seg_rv_d1 & ABOVE) & ~any_d2 & ~upto;
@@ -323,7 +324,8 @@ module hk_lf_core (
       wire [LF_COMBOS*HK_B_W-1:0] combos;
       wire [HK_LANES-1:0] last_inc;
       for (i = 0; i < HK_LANES; i = i + 1) begin : last
-        localparam [HK_LANES-1:0] ABOVE = ~((2 << i) - 1);
+        localparam integer ABOVE_ALL = ((1 << HK_LANES) - 1) & ~((2 << i) - 1);
+        localparam [HK_LANES-1:0] ABOVE = ABOVE_ALL[HK_LANES-1:0];
         assign last_inc[i] = ~|(seg_rv_d2 & ABOVE) & ~upto;
       end
       for (c = 0; c < LF_COMBOS; c = c + 1) begin : combo
@@ -397,7 +399,8 @@ module hk_lf_core (
       wire [HK_LANES-1:0] dec_inc;
       wire [HK_LANES-1:0] last_inc;
       for (j = 0; j < HK_LANES; j = j + 1) begin : dec
-        localparam [HK_LANES-1:0] ABOVE = ~((2 << j) - 1);
+        localparam integer ABOVE_ALL = ((1 << HK_LANES) - 1) & ~((2 << j) - 1);
+        localparam [HK_LANES-1:0] ABOVE = ABOVE_ALL[HK_LANES-1:0];
         assign dec_const[j*HK_K_W+:HK_K_W] = g_d3[(HK_STATES*j+i)*HK_K_W+:HK_K_W];
         assign dec_inc[j] = ~|(seg_rv_d1 & ABOVE) & ~any_d2 & ~lane0_d3;
         assign last_inc[j] = ~|(seg_rv_d2 & ABOVE) & ~lane0_d3;

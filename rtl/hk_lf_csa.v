@@ -14,10 +14,10 @@ module hk_lf_csa (
 
   function automatic integer count_after(input integer words, input integer levels);
     integer n;
-    integer g;
+    integer stage;
     begin
       n = words;
-      for (g = 0; g < levels; g = g + 1) begin
+      for (stage = 0; stage < levels; stage = stage + 1) begin
         if (n > 2) n = (n / 3) * 2 + (n % 3);
       end
       count_after = n;
@@ -26,15 +26,15 @@ module hk_lf_csa (
 
   function automatic integer tree_depth(input integer words);
     integer n;
-    integer g;
+    integer stage;
     begin
       n = words;
-      g = 0;
+      stage = 0;
       while (n > 2) begin
         n = (n / 3) * 2 + (n % 3);
-        g = g + 1;
+        stage = stage + 1;
       end
-      tree_depth = g;
+      tree_depth = stage;
     end
   endfunction
 

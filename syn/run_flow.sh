@@ -1,25 +1,43 @@
 #!/usr/bin/env bash
-# Run the OpenROAD flow on one design up to a flow target, then time the result.
-# usage: syn/run_flow.sh DESIGN TARGET FILE...   (TARGET: synth, floorplan, route, finish)
+# usage: syn/run_flow.sh DESIGN TARGET FILE...  (TARGET: synth or floorplan)
 set -euo pipefail
+
 design=$1
 target=$2
 shift 2
 root=$(cd "$(dirname "$0")/.." && pwd)
 work="$root/build/syn/$design"
-mkdir -p "$work"
-export TMPDIR=/tmp
+mkdir -p "$work/tmp"
+
+export TMPDIR="$work/tmp"
 export HK_ROOT="$root"
 export DESIGN_NAME="$design"
 export HK_SRC_FILES="$*"
 export WORK_HOME="$work"
-export NUM_CORES="${NUM_CORES:-$(nproc)}"
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" "$target" \
-  > "$work/flow_$target.log" 2>&1 || { tail -30 "$work/flow_$target.log"; exit 1; }
-netlist=$(ls "$work"/results/asap7/"$design"/base/1_synth.v 2>/dev/null || ls "$work"/results/asap7/"$design"/base/1_2_yosys.v)
-export HK_NETLIST="$netlist"
-export HK_LIBS
-HK_LIBS=$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/*RVT_SS*.lib* "$FLOW_HOME"/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib | tr '\n' ' ')
-sta -no_init -exit "$root/syn/timing.tcl" > "$work/timing.rpt" 2>&1 || { tail -20 "$work/timing.rpt"; exit 1; }
-grep -E "^(worst|group|tns|cells|area)" "$work/timing.rpt" || true
+export NUM_CORES="${NUM_CORES:-4}"
+flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk")
+
+# Flow
+echo "$design: $target, log in build/syn/$design/flow_$target.log"
+"${flow[@]}" "$target" >"$work/flow_$target.log" 2>&1 ||
+  {
+    tail -30 "$work/flow_$target.log"
+    exit 1
+  }
+
+# Libraries of both corners, as the flow resolves them
+HK_WC_LIBS=$("${flow[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+HK_BC_LIBS=$("${flow[@]}" print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
+export HK_WC_LIBS HK_BC_LIBS
+export HK_NETLIST="$work/results/asap7/$design/base/1_2_yosys.v"
+export HK_REPORT_DIR="$work"
+
+# Timing
+sta -no_init -exit "$root/syn/timing.tcl" >"$work/timing.rpt" 2>&1 ||
+  {
+    tail -20 "$work/timing.rpt"
+    exit 1
+  }
+sed -n '/^summary/,$p' "$work/timing.rpt"
+grep -m1 "Chip area" "$work/reports/asap7/$design/base/synth_stat.txt" || true
 echo "report: build/syn/$design/timing.rpt"

@@ -1,13 +1,76 @@
-# Slow-corner timing of a synthesized netlist, worst path per group
-foreach lib $::env(HK_LIBS) { read_liberty $lib }
+# Pre-placement timing of a synthesized netlist at the WC and BC corners
+
+define_corners WC BC
+foreach lib $::env(HK_WC_LIBS) { read_liberty -corner WC $lib }
+# The macro Liberty has one corner and is read for both, which OpenSTA
+# accepts with a warning that the library already exists.
+foreach lib $::env(HK_BC_LIBS) { read_liberty -corner BC $lib }
 read_verilog $::env(HK_NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(HK_ROOT)/syn/constraint.sdc
-set_wire_load_mode top
-report_checks -path_delay max -group_path_count 1 -digits 1 -format full_clock_expanded
-report_checks -path_delay min -group_path_count 1 -digits 1
-set worst [sta::worst_slack -max]
-puts "worst setup slack: [format %.1f $worst] ps"
-puts "worst hold slack: [format %.1f [sta::worst_slack -min]] ps"
-report_tns
-puts "cells: [llength [get_cells -hierarchical *]]"
+
+# The reset net has no buffer tree before placement, so its recovery and
+# removal checks are left for the placed design.
+set sta_recovery_removal_checks_enabled 0
+
+# Path groups
+set register_clocks [all_registers -clock_pins]
+set register_data [all_registers -data_pins]
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+group_path -name in2reg -from $data_inputs -to $register_data
+group_path -name reg2out -from $register_clocks -to [all_outputs]
+group_path -name in2out -from $data_inputs -to [all_outputs]
+group_path -name reg2reg -from $register_clocks -to $register_data
+set path_groups {reg2reg in2reg reg2out in2out}
+
+# Path ends are freed by the next search, so read them out at once
+proc worst_path {group delay corner} {
+  set paths [find_timing_paths -path_group $group -path_delay $delay \
+    -scenes [get_scenes $corner] -group_path_count 1]
+  if {[llength $paths] == 0} {
+    return {- -}
+  }
+  set path [lindex $paths 0]
+  return [list [format %.1f [sta::time_sta_ui [$path slack]]] \
+    [get_full_name [$path pin]]]
+}
+
+# Worst paths
+foreach group $path_groups {
+  puts "\n==== $group setup at WC"
+  report_checks -path_group $group -path_delay max -scenes [get_scenes WC] \
+    -group_path_count 1 -fields {fanout slew cap} -digits 1
+  puts "\n==== $group hold at BC"
+  report_checks -path_group $group -path_delay min -scenes [get_scenes BC] \
+    -group_path_count 1 -digits 1
+}
+
+# Worst setup path into each unit
+set unit_pins [dict create]
+foreach pin $register_data {
+  set unit [lindex [split [get_full_name $pin] .] 0]
+  if {[string match u_* $unit]} {
+    dict lappend unit_pins $unit $pin
+  }
+}
+foreach unit [lsort [dict keys $unit_pins]] {
+  puts "\n==== $unit setup at WC"
+  report_checks -to [dict get $unit_pins $unit] -path_delay max \
+    -scenes [get_scenes WC] -format summary -digits 1
+}
+
+# Named paths of this design
+set extra_paths $::env(HK_ROOT)/syn/paths_$::env(DESIGN_NAME).tcl
+if {[file exists $extra_paths]} {
+  source $extra_paths
+}
+
+# Summary
+puts "\nsummary"
+puts [format "%-8s %12s %12s  %s" group "setup WC" "hold BC" "worst setup endpoint"]
+foreach group $path_groups {
+  lassign [worst_path $group max WC] setup endpoint
+  lassign [worst_path $group min BC] hold
+  puts [format "%-8s %12s %12s  %s" $group $setup $hold $endpoint]
+}
+puts "cells: [llength [get_cells *]]"

@@ -1,0 +1,175 @@
+Synthesis and timing
+====================
+
+The block is synthesized with the OpenROAD flow scripts for the ASAP7 platform
+and timed with OpenSTA at 600 MHz (a period of 1667 ps). Setup is checked at
+the slow corner (WC, the SS libraries) and hold at the fast corner (BC, the FF
+libraries), both with the RVT cells. The target is no negative slack at
+either corner. The sample memory is the ``fakeregfile_128x64`` macro, which
+``hk_ram_1r1w`` places when ``HK_ASAP7`` is defined.
+
+So far we stop after synthesis. The netlist has the buffers that ABC inserts
+for fanout, but no placement, wires or clock tree, so the figures below are
+an early view of the logic depth and not a signoff.
+
+Flow
+----
+
+``syn/run_flow.sh`` runs the flow for one design up to a flow target and then
+times the Yosys netlist with ``syn/timing.tcl``. The settings are in
+``syn/config.mk`` and the constraints in ``syn/constraint.sdc``. Every design
+has its own work folder ``build/syn/<design>``, and the report is
+``build/syn/<design>/timing.rpt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - design
+     - sources
+   * - ``make timing-loop``
+     - ``hk_loop_slice``
+     - ``syn/hk_loop_slice.v`` with ``hk_lf``, ``hk_qz`` and ``hk_stab``
+   * - ``make synth``
+     - ``hk_tx4``
+     - ``rtl/hk_tx4.f``
+   * - ``syn/run_flow.sh hk_reg synth FILE...``
+     - any unit
+     - the unit's files, given as absolute paths
+
+A few settings differ from the platform defaults:
+
+* Yosys reads the RTL through slang (``SYNTH_HDL_FRONTEND = slang``).
+* ``SYNTH_ARGS = -noabc`` skips the ABC pass inside ``synth``, which maps
+  wide adds to ripple chains. The flow's own timing-driven ABC run with the
+  clock period still maps the logic, and ``ADDER_MAP_FILE`` is empty.
+* ``CORNER = WC`` makes synthesis map to the SS libraries.
+* The flow refuses memories of more than 4,096 bits. Every array in the
+  RTL is below that, and the sample memory is the macro.
+* ``NUM_CORES`` defaults to 4. ``TMPDIR`` points into the work folder,
+  because Yosys and ABC write their temporary netlists there.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - clock ``clk``
+     - 1667 ps, ideal (no clock tree yet)
+   * - input delay, every input but ``clk``
+     - 500 ps max (30 %), 83 ps min (5 %)
+   * - output delay, every output
+     - 500 ps max (30 %), 83 ps min (5 %)
+   * - recovery and removal
+     - not checked before placement
+
+Note that ``rst_n`` keeps the data budget, because in ``hk_tx4`` it only
+drives the reset synchronizer. The synchronized reset reaches every register
+of the block, and that net has no buffer tree until placement. We therefore
+switch off the recovery and removal checks in ``syn/timing.tcl`` and time the
+data pins only. They come back once the reset tree is built.
+
+Timing is reported in four path groups: ``reg2reg``, ``in2reg``, ``reg2out``
+and ``in2out``. Each run also lists the worst setup path into each unit
+(``u_lf``, ``u_seq`` and so on), and the loop slice adds the named loop paths
+below.
+
+Results
+-------
+
+Figures are in ps as reported by OpenSTA, with the synthesized netlist, an
+ideal clock and no wire load. A dash means the group has no path.
+
+Register block (hk_reg)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+This run was made with ``syn/run_flow.sh hk_reg synth`` and the files
+``rtl/hk_reg.v``, ``rtl/hk_reg_bank.v`` and ``rtl/hk_reg_cnt.v``, to bring up
+the flow on a small unit. It has 9,515 cells and 1,290 um2, of which 1,448
+are flip-flops (549 um2).
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - setup slack, WC
+     - hold slack, BC
+     - worst setup path
+   * - ``reg2reg``
+     - 875.6
+     - 40.8
+     - ``u_cnt.g_cnt[9].count_q[7]`` to ``count_q[30]``, the 32-bit counter increment
+   * - ``in2reg``
+     - 466.5
+     - 79.1
+     - ``paddr[2]`` through the address decode to ``u_bank.g_bank[1].g_word[0].word_q[11]``
+   * - ``reg2out``
+     - 649.8
+     - 116.8
+     - ``u_bank.g_bank[1].g_word[7].word_q[12]`` to ``prdata[12]``
+   * - ``in2out``
+     - 82.4
+     - 174.9
+     - ``paddr[6]`` to ``prdata[12]``, the read multiplexer
+
+The only tight path is the combinational read from ``paddr`` to ``prdata``.
+Of its 584 ps, 392 ps are a chain of seven BUFx2 cells that ABC builds to fan
+``paddr[6]`` out, so the path will improve once placement buffers the net as
+a tree. If it still fails with real port budgets, the read data can be
+registered in the access phase, because ``pready`` may be delayed.
+
+Loop slice (hk_loop_slice)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make timing-loop`` elaborates and passes the coarse synthesis in about six
+minutes, and hands ABC a flat netlist of about 800,000 generic gates. ABC
+with the flow's speed script ran for 67 minutes on one core without
+finishing, so the run was stopped and there are no loop figures yet.
+
+The loop paths are already set up in ``syn/paths_hk_loop_slice.tcl``, which
+``syn/timing.tcl`` sources for this design. They are selected by register
+name in the flattened netlist:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - from
+     - to
+   * - quantizer loop
+     - base register (``u_lf.u_core.lf_base_sum``, ``lf_base_carry``)
+       through ``qz_y``
+     - base register, chain state register
+   * - stage A
+     - chain state register (``u_lf.u_core.state_sum``, ``state_carry``)
+     - flag register (``u_stab.stab_restart``), resolved state register
+       (``u_lf.u_core.state_res``)
+   * - stage B
+     - resolved state register
+     - chain state register, base register
+   * - base test
+     - base register
+     - flag register
+
+The quantizer loop is the one to watch. It runs from the base register
+through the sign adders and mux chain of ``hk_qz``, the selection of the
+decision word in ``hk_lf_core`` (``combos`` indexed by ``qz_y``, with a fanout
+of several thousand) and the last 3:2 level of every tree.
+
+Whole block (hk_tx4)
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` was not run. It contains the same ``hk_lf`` and would hit the
+same ABC run time.
+
+Next steps
+----------
+
+To bring the ABC run time down, we will synthesize with
+``SYNTH_HIERARCHICAL = 1`` so that ABC maps each module on its own, and keep
+the loop slice flat only if the hierarchical netlist hides the loop paths.
+After that comes the floorplan with the macro, then placement with the reset
+tree, after which the recovery and removal checks are switched back on.
