@@ -11,6 +11,13 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+HEADER = ("# Deliberate test bugs. Each row is a one-line fault that is applied to a copy\n"
+          "# of the tree and run against its test. It is never a switch in the product.\n")
+
+
+def read_table(path):
+    lines = [l for l in path.read_text().splitlines() if not l.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -74,10 +81,7 @@ def mutate(text, skip=0):
 
 def draw(args):
     table = ROOT / args.table
-    rows = []
-    if table.exists():
-        with table.open() as handle:
-            rows = list(csv.DictReader(handle, delimiter="\t"))
+    rows = read_table(table) if table.exists() else []
     taken = {(r["file"], r["line"]) for r in rows}
     units = [u.split("=", 1) for u in args.units]
     pools = {"control": [], "data": []}
@@ -106,6 +110,7 @@ def draw(args):
                          "new": new.strip(), "test": test})
             next_id += 1
     with table.open("w", newline="") as handle:
+        handle.write(HEADER)
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
@@ -145,8 +150,7 @@ def run_one(row, build):
 
 
 def run(args):
-    with (ROOT / args.table).open() as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t"))
+    rows = read_table(ROOT / args.table)
     waived = {}
     waiver_file = ROOT / "dv" / "mutants_waived.txt"
     if waiver_file.exists():
