@@ -21,32 +21,32 @@ is still missing.
      - Truncating a carry-save state depends on how the value is split between its two words (4 as (4, 0) truncates to 1, as (2, 2) to 0 after a shift by two), so a model cannot match the RTL bit for bit. A magnitude test on the top bits of both words fires on the zero state (-2^(W-1), -2^(W-1)).
      - breaks bit-exactness
      - Every rounding is on a resolved word: state products are rounded shifts of the resolved state, x partial sums are rounded once, the tree adds exactly. Overload compares resolved states and fully added base values.
-     - @R1
+     - ``lf_core_r1`` (state and base pairs split into large opposite halves every cycle), bit-exact runs from random initial state in ``loop_random_1``, ``loop_random_2`` and ``tx4_e2e_order2``
    * - R2
      - Three-digit ``K = -2cos(w)`` cannot place resonator zeros: near 1.618 only 1.5625, 1.625 and 1.6875 exist (zeros at 0.393, 0.401, 0.410), so the spread zeros of the inverse-Chebyshev (0.4) and elliptic (0.1) points collapse and in-band noise rises about 15 dB.
      - breaks the SNR target
      - ``K_i = K_c + D_i`` with the center as the sum of two three-digit words and one offset word per resonator. The floating-point model and the linear prediction use the quantized bank.
-     - @R2
+     - ``test_coef.py``: realized zeros of the inverse-Chebyshev 0.4 and elliptic 0.1 banks at orders 4, 6 and 8 within 0.0005 of the design (largest difference 4e-5). SNR at both points in ``snr_points``
    * - R3
      - The inverse-Chebyshev point (0.4, 0.01, 80 dB) is reported unstable at order 6 and at order 8 for two and four paths (Time-interleaved variable bandpass sigma-delta modulators, Table 8), so the 1 dB target may be undefined there.
      - target may be unmeasurable
      - The floating-point model runs all twelve points before the loop RTL. Unstable points are recorded with the citation and the target stays.
-     - @R3
+     - ``make loop-snr`` runs all twelve points on the floating-point model. The inverse-Chebyshev point is unstable at every amplitude at order 6 and overloads at every amplitude at order 4, and both are recorded in *Loop coefficient design*. ``snr_points`` reports them as unmeasurable
    * - R4
      - An armed sync left old-timebase commands and samples in place. A backward jump made a stale entry block new writes, stale samples held tready low, in-flight commands landed off their sample, and two chips diverged.
      - breaks latency and alignment, hangs the port
      - The load flushes and counts the queue, staging, commands in flight and the sample memory to the end of the open burst, and cancels a pending swap. Settings persist.
-     - @R4
+     - ``seq_flush`` (a load at every cycle from queued to past the last tap), ``ing_flush``, ``tx4_cmd_timing``, ``tx4_two_instance`` (different histories, then 15 loads swept from the command stage to the output sample)
    * - R5
      - A load value with nonzero low bits (1002) leaves lane 0 off a multiple of 4, moves data against L_TX and stops the marker.
      - breaks the latency target
      - The low four bits of ``SYNC_LOAD`` must be zero, PSLVERR otherwise.
-     - @R5
+     - ``reg_refused`` and ``tx4_apb_errors`` for the refusal, ``tx4_latency`` for the latency after a load
    * - R6
      - Short bursts overflow a separate start-time FIFO while tready stays high. A start 2^63 ahead blocks the memory. Late samples discarded one per cycle make on-time samples late.
      - data corruption, port hang
      - Start times are header entries in the sample memory (one full flag). Starts beyond the horizon of 2^22 samples are dropped and counted. Late samples are skipped in one step within a burst.
-     - @R6
+     - ``ing_fill`` (one-beat bursts at full rate), ``ing_horizon`` (far-future and boundary starts), ``ing_overlap`` and ``ing_late`` (long late runs ahead of an on-time burst)
    * - R7
      - An OSC1 start off its oscillator's slot had no defined outcome, and the slot phase after a sync depended on history.
      - breaks exact-sample commands in OSC1
@@ -61,32 +61,32 @@ is still missing.
      - Restarting in the cycle of the overload flag needs the flag to mask about 2,900 row selects, which breaks the tree budget.
      - misses the clock
      - The flag is registered from the resolved state, the restart lands at lane 0 two blocks later, and the thresholds cover one two-block update.
-     - @R9
+     - ``loop_overload`` (about 4,100 restarts), ``snr_recovery`` (recovery in 0 samples against 64), the state and base bound assertions of the loop checker. No bounded proof of the overload property yet
    * - R10
      - hk_lf is about 2.5 times the first estimate, and a reduced-order layout would not contain the real critical loop.
      - misses the layout budget
      - Re-estimated at about 250,000 cells. Layout unit by unit, with a timing slice of hk_lf, hk_qz and hk_stab at full order 8.
-     - @R10
+     - ``make timing-loop`` was started but the slice did not finish technology mapping, so no synthesized figure exists yet (see *Synthesis and timing*)
    * - R11
      - Spacing was per unit, so a retune and a gain change on one sample were refused. Order and spacing looked only at queued entries.
      - wrong result in a common case
      - Spacing per command type against the last accepted command of that type. Order against the last accepted time.
-     - @R11
+     - ``seq_pairs`` (same-sample commands of every pair of types), ``seq_limits`` (spacing 63, 64 and 65 samples)
    * - R12
      - Floor truncation repeated every block leaves a bias in the block domain, which becomes tones at multiples of a quarter of the output rate, in band for a center of 0.25.
      - costs SNR at one center
      - Rounding with a half-LSB constant on every rounded word.
-     - @R12
+     - ``snr_quarter`` (Butterworth order 6 at center 0.25, with and without dither, no tone at multiples of a quarter of the output rate)
    * - C1
      - With two interleaved state chains, the difference between the chains is not reached by any decision, and A's eigenvalues lie on the unit circle, so rounding errors between the chains grow without limit (as n^3 at order 8 with four equal resonators) until the loop overloads at any input.
      - breaks the SNR target at high order
      - Only the even-block state chain is kept. The base values of blocks m+2 and m+3 are both computed from S(m), with R_4 to R_7 and h up to h_14.
-     - @C1
+     - ``loop_random_1``, ``loop_random_2`` and ``lf_core_o8`` (order 8 bit-exact over thousands of cycles), ``snr_points`` (orders 4 to 8 with no overload restart at the test amplitudes)
    * - C2
      - After a sync to an earlier time the last accepted times stay, so every new command is refused as out of order, and two chips with different histories diverge.
      - breaks target 1
      - The load forgets the last accepted times of the order and spacing checks.
-     - @C2
+     - ``seq_flush`` ends with the first push after a load to an earlier time, ``seq_random_1`` and ``seq_random_2`` include loads between random pushes
    * - C3
      - In OSC1 an overload or bank-swap restart zeroes the oscillator integrators, so the programmed tone is lost until software starts it again.
      - breaks OSC1
@@ -96,9 +96,9 @@ is still missing.
      - A retune applied at the NCO stage survives a sync while the bank swap for the same sample is flushed in flight, so the carrier leaves the noise notch and two chips disagree.
      - breaks target 1
      - At a load every setting reverts to its value at the lane port before the load. A command whose sample had not reached the port is undone.
-     - @C4
+     - ``nco_undo`` (loads 0 to 14 cycles after a retune and a gain), ``out_restart``, ``lf_core_o8`` (loads next to swaps), ``seq_flush`` and ``tx4_two_instance``
    * - C5
      - A base test that adds only the top bits of the carry-save pair depends on the split (64 as (64, 0) or (63, 1)), so the restart depends on the tree's wiring.
      - breaks bit-exactness at the limit
      - The two halves of a base value are added in full before the compare, in the cycle after the base register.
-     - @C5
+     - ``lf_core_r1``
