@@ -137,6 +137,11 @@ def run_one(row, build):
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
+    # The build of the product is slang's: a line that slang refuses does not build
+    proc = subprocess.run(["slang", "-Irtl/include", "--top", "hk_tx4", "-f", "rtl/hk_tx4.f",
+                           "-q"], cwd=work, capture_output=True, text=True)
+    if proc.returncode != 0:
+        return row, "no-build", proc.stdout[-400:] + proc.stderr[-400:]
     build_cmd = ["make", "-s", "--no-print-directory", f"BUILD={work}/build",
                  f"build-{row['test']}"]
     proc = subprocess.run(build_cmd, cwd=work, capture_output=True, text=True)
@@ -158,8 +163,20 @@ def run(args):
             if line.strip() and not line.startswith("#"):
                 ident, _, reason = line.partition(" ")
                 waived[ident] = reason
+    proved = {}
+    proof_file = ROOT / "dv" / "mutants_equivalent.txt"
+    if proof_file.exists():
+        for line in proof_file.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, _, how = line.partition(" ")
+                proved[ident] = how
     if args.units:
         rows = [r for r in rows if r["unit"] in args.units]
+    for row in rows:
+        if row["id"] in proved:
+            print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['operator']:15} "
+                  f"proved equivalent")
+    rows = [r for r in rows if r["id"] not in proved]
     build = ROOT / args.build
     build.mkdir(parents=True, exist_ok=True)
     results = []
@@ -174,7 +191,7 @@ def run(args):
     survived = [r["id"] for r, s in results if s == "survived"]
     unwaived = [i for i in survived if i not in waived]
     other = [(r["id"], s) for r, s in results if s not in ("killed", "survived")]
-    print(f"mutants: {killed} killed, {len(survived)} survived "
+    print(f"mutants: {killed} killed, {len(proved)} proved equivalent, {len(survived)} survived "
           f"({len(survived) - len(unwaived)} waived), {len(other)} not run {other}")
     if other:
         print("rows that did not build or whose line is gone leave the table: "
