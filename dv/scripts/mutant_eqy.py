@@ -22,6 +22,9 @@ def main():
     parser.add_argument("--table", default="dv/mutants.tsv")
     parser.add_argument("--build", default="build/eqy")
     parser.add_argument("--depth", type=int, default=4)
+    parser.add_argument("--nomatch", default="",
+                        help="comma-separated signals that eqy must not match, so that the "
+                             "logic around them is proved as one partition")
     parser.add_argument("ids", nargs="+")
     args = parser.parse_args()
     rows = {r["id"]: r for r in mutants.read_table(ROOT / args.table)}
@@ -49,8 +52,13 @@ def main():
             return (f"read_slang -I {include} {main_file} {' '.join(others)} --top {top}\n"
                     f"prep -top {top}\nmemory_map\nopt_clean\n")
 
+        nomatch = ""
+        if args.nomatch:
+            names = args.nomatch.split(",")
+            nomatch = (f"\n[match {top}]\n" + "".join(f"gold-nomatch {n}\n" for n in names)
+                       + "".join(f"gate-nomatch {n}\n" for n in names))
         (work / "check.eqy").write_text(
-            "[gold]\n" + design(source) + "\n[gate]\n" + design(work / "gate.v") +
+            "[gold]\n" + design(source) + "\n[gate]\n" + design(work / "gate.v") + nomatch +
             f"\n[strategy sby]\nuse sby\ndepth {args.depth}\nengine smtbmc yices\n")
         proc = subprocess.run(["eqy", "-f", "check.eqy"], cwd=work, capture_output=True,
                               text=True)

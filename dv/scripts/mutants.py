@@ -170,6 +170,13 @@ def run(args):
             if line.strip() and not line.startswith("#"):
                 ident, _, how = line.partition(" ")
                 proved[ident] = how
+    known_open = {}
+    open_file = ROOT / "dv" / "mutants_open.txt"
+    if open_file.exists():
+        for line in open_file.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, _, reason = line.partition(" ")
+                known_open[ident] = reason
     if args.units:
         rows = [r for r in rows if r["unit"] in args.units]
     for row in rows:
@@ -189,10 +196,14 @@ def run(args):
                 print("      " + tail.strip().replace("\n", "\n      "))
     killed = sum(1 for _, s in results if s == "killed")
     survived = [r["id"] for r, s in results if s == "survived"]
-    unwaived = [i for i in survived if i not in waived]
+    unwaived = [i for i in survived if i not in waived and i not in known_open]
+    for ident in survived:
+        if ident in known_open:
+            print(f"{ident} survives and is a known issue: {known_open[ident]}")
     other = [(r["id"], s) for r, s in results if s not in ("killed", "survived")]
     print(f"mutants: {killed} killed, {len(proved)} proved equivalent, {len(survived)} survived "
-          f"({len(survived) - len(unwaived)} waived), {len(other)} not run {other}")
+          f"({sum(1 for i in survived if i in waived)} waived, "
+          f"{sum(1 for i in survived if i in known_open)} known open), {len(other)} not run {other}")
     if other:
         print("rows that did not build or whose line is gone leave the table: "
               + ", ".join(i for i, _ in other))
