@@ -99,7 +99,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | interpolator passband ripple over +-10 MHz, images | 0.015 dB, highest image 115.8 dB down | 0.05 dB, 70 dB | `py:dv/unit/int/test_int_taps.py` in `make test` |
 | front-end arithmetic error | -115.7 dBFS in 20 MHz, largest spur -115.8 dBc | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
-| mutants | 21 killed, 4 proved equivalent with eqy, 2 waived, 1 open (below) | no survivor without a test, a proof or one of two waivers | `make mutants` |
+| mutants | 21 killed, 5 proved equivalent with eqy, 2 waived | no survivor without a test, a proof or one of two waivers | `make mutants` |
 | `hk_reg` synthesis at the slow corner | 9,515 cells, worst setup slack +82.4 ps (WC), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | loop timing slice | not measured, synthesis did not finish | no negative slack at 600 MHz | `make timing-loop` |
 
@@ -141,10 +141,6 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
 * `hk_nco` meets its unit-level input delay budget only when its inputs are
   registered, as they are in `hk_tx4`. `hk_reg` answers reads combinationally,
   which leaves 82 ps of setup slack before placement.
-* Mutant M23 (a loop bound in the spacing check of `hk_seq`, reaching a
-  sixth command type) survives. The refused-type check decides every push of
-  that type first, so the change cannot reach a port, but eqy does not prove
-  it with its default partitions, and the two waivers are used.
 * The threshold rule of the expansion engine counts the input term as
   `2 * SG`, which assumes `|x - y| <= 2`, while `x` can reach 2 in magnitude. No
   register can wrap, because the rule leaves half the state range free, but
