@@ -99,7 +99,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | interpolator passband ripple over +-10 MHz, images | 0.015 dB, highest image 115.8 dB down | 0.05 dB, 70 dB | `py:dv/unit/int/test_int_taps.py` in `make test` |
 | front-end arithmetic error | -115.7 dBFS in 20 MHz, largest spur -115.8 dBc | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
-| mutants | 21 killed, 5 proved equivalent with eqy, 2 waived | no survivor without a test, a proof or one of two waivers | `make mutants` |
+| mutants | 20 killed, 5 proved equivalent with eqy, 2 waived, of 27 rows (3 drawn rows left the table because slang refuses the mutated line) | no survivor without a test, a proof or one of two waivers | `make mutants` |
 | `hk_reg` synthesis at the slow corner | 9,515 cells, worst setup slack +82.4 ps (WC), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | loop timing slice | not measured, synthesis did not finish | no negative slack at 600 MHz | `make timing-loop` |
 
