@@ -223,3 +223,12 @@ The table gives the worst case over the eight words.
 Most of the in-band error is the final rounding of x to 16 fraction bits. It is
 3 dB worse near 1.2 GHz, where both sides of the band fold onto each other. In
 a 48 MHz band the worst case is -112.8 dBFS.
+
+Against the modulator's own in-band noise, the margin is smallest at the
+inverse-Chebyshev order-8 test point. Its peak SNR of 89.1 dB at -12 dBFS
+(*Modulator loop results*) puts the in-band noise at about -101 dBFS over its
+24 MHz band, where the front-end error is about -114.9 dBFS. That is 13.8 dB
+lower, short of the 15 dB that the front end must keep. Every other test point
+has an SNR of at most 50 dB, so its margin is above 50 dB. Most of the error is
+the final rounding of x to 16 fraction bits, so two more fraction bits in x
+would close the gap.

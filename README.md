@@ -128,10 +128,12 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   because the state range limits its threshold to 1.0. Target 3 cannot be
   measured at these two points. At order 8 it is stable up to -12 dBFS, where
   the same table reports instability for two and four paths.
-* Front-end noise margin: at the inverse-Chebyshev order-8 point the modulator's
-  in-band noise is about -101 dBFS and the front end's error about -115 dBFS in
-  the same band, a margin of about 14 dB against the required 15 dB. This is an
-  estimate from the two measured figures, not a run of its own.
+* Front-end noise margin: at the inverse-Chebyshev order-8 point the
+  modulator's in-band noise is about -101 dBFS and the front end's error about
+  -114.9 dBFS in the same band, a margin of 13.8 dB against the required 15 dB.
+  The figure combines the two measured results (`run-snr_points` and the
+  front-end error test), and every other test point has a margin above 50 dB.
+  Two more fraction bits in `x` would close the gap.
 * Timing at 600 MHz is not measured for the loop. The flat synthesis of the
   loop slice did not finish technology mapping in 67 minutes, and a
   hierarchical run was still going at the end of this release. A generic gate
