@@ -103,9 +103,10 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | `hk_reg` synthesis at the slow corner | 9,515 cells, worst setup slack +82.4 ps (WC), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | loop timing slice | not measured, synthesis did not finish | no negative slack at 600 MHz | `make timing-loop` |
 
-`make test` ran 79 entries (Verilator tests and Python test files): 77 passed
-and the 2 known failures below failed, in about 4 minutes on 8 cores with most
-Verilator images already built.
+`make test` ran 79 entries (Verilator tests and Python test files). 77 passed,
+and the 2 known failures below failed as listed. A fresh clone runs all of
+`.ci/run` (lint, elab, mutants and tests, Verilator images built from scratch)
+in about 6 minutes on 8 cores.
 
 ## Known issues
 
@@ -138,7 +139,7 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   loop slice did not finish technology mapping in 67 minutes, and a
   hierarchical run was still going at the end of this release. A generic gate
   count of the loop core puts the x-term multiplier at 85 gate levels and a
-  base tree at 43, so the loop will not meet 600 MHz without further
+  base tree at 43, so the loop is unlikely to meet 600 MHz without further
   pipelining. `make synth` of the whole block was not run.
 * `hk_nco` meets its unit-level input delay budget only when its inputs are
   registered, as they are in `hk_tx4`. `hk_reg` answers reads combinationally,
