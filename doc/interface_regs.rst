@@ -35,7 +35,7 @@ write-only, W1S write one to start (reads zero).
    * - 0x00C
      - ``STATUS``
      - RO
-     - 0
+     - 0x20
      - [0] ``ACTIVE`` bank. [1] ``PREP_BUSY``. [2] ``READY``, the inactive set holds the constants of the inactive bank. [3] ``PREP_ERROR`` of the last preparation. [4] ``SWAP_PENDING``. [5] ``MUTED`` at the lane port. [13:8] ``QUEUE_LEVEL``, 0 to 32
    * - 0x010
      - ``IRQ_STATUS``
