@@ -66,7 +66,7 @@ is still missing.
      - hk_lf is about 2.5 times the first estimate, and a reduced-order layout would not contain the real critical loop.
      - misses the layout budget
      - Re-estimated at about 250,000 cells. Layout unit by unit, with a timing slice of hk_lf, hk_qz and hk_stab at full order 8.
-     - ``make timing-loop`` was started but the slice did not finish technology mapping, so no synthesized figure exists yet (see *Synthesis and timing*)
+     - ``SYNTH_HIERARCHICAL=1 make timing-loop``: 705,673 cells and -1054.4 ps of setup slack at the slow corner before placement, so the budget is missed (see *Synthesis and timing*). No layout yet
    * - R11
      - Spacing was per unit, so a retune and a gain change on one sample were refused. Order and spacing looked only at queued entries.
      - wrong result in a common case

@@ -124,10 +124,41 @@ registered in the access phase, because ``pready`` may be delayed.
 Loop slice (hk_loop_slice)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make timing-loop`` elaborates and passes the coarse synthesis in about six
-minutes, and hands ABC a flat netlist of about 800,000 generic gates. ABC
-with the flow's speed script ran for 67 minutes on one core without
-finishing, so the run was stopped and there are no loop figures yet.
+The first run of ``make timing-loop`` elaborated and passed the coarse
+synthesis in about six minutes, and handed ABC a flat netlist of about 800,000
+generic gates. ABC with the flow's speed script ran for 67 minutes on one core
+without finishing, so that run was stopped.
+
+The second run set ``SYNTH_HIERARCHICAL=1`` in the environment
+(``SYNTH_HIERARCHICAL=1 make timing-loop``), so that ABC maps each module on
+its own. It finished synthesis in about 50 minutes with 4 cores, and the
+timing script then stopped at the named loop paths below, because the
+register names of the hierarchical netlist differ from the flat ones. The
+path-group figures before that point are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - setup slack at WC (ps)
+     - hold slack at BC (ps)
+   * - reg2reg
+     - -1054.4
+     - 30.8
+   * - in2reg
+     - -578.6
+     - 73.4
+   * - reg2out
+     - 1057.7
+     - 121.8
+
+The slice has 705,673 cells and 90,400 um² before placement, about four times
+the estimate for ``hk_lf``. The worst reg2reg path starts at the restart
+segment register ``u_lf.u_seg.swap[3]`` and ends at the chain state register
+``u_lf.u_core/state_sum[165]`` after 2,680.8 ps and about 50 cells, so the
+restart masks reach the state tree through too many levels. The worst in2reg
+path runs from ``time_phase`` to the base register. The loop misses 600 MHz at
+the slow corner by about 1.05 ns in this run.
 
 The loop paths are already set up in ``syn/paths_hk_loop_slice.tcl``, which
 ``syn/timing.tcl`` sources for this design. They are selected by register
@@ -168,8 +199,7 @@ same ABC run time.
 Next steps
 ----------
 
-To bring the ABC run time down, we will synthesize with
-``SYNTH_HIERARCHICAL = 1`` so that ABC maps each module on its own, and keep
-the loop slice flat only if the hierarchical netlist hides the loop paths.
-After that comes the floorplan with the macro, then placement with the reset
+The restart masks and the parity-selected constants must be registered ahead
+of the trees, the x-term multipliers split over more stages, and the named
+path patterns adapted to the hierarchical netlist. After that comes the floorplan with the macro, then placement with the reset
 tree, after which the recovery and removal checks are switched back on.
