@@ -13,13 +13,13 @@ bits.
 The NCO and upconverter form, for every sample t,
 ``x(t) = gain(t) * (I(t) cos(phase(t)) - Q(t) sin(phase(t)))`` with
 ``phase(t) = phase(t-1) + w(t)`` modulo 2^32, where ``w(t)`` is the word in
-effect at sample t. The output ``x`` has 18 bits with 16 fraction bits and
+effect at sample t. The output ``x`` has 20 bits with 18 fraction bits and
 saturates.
 
 Everything below is integer arithmetic on whole words, so a model written from
 this section matches ``int_i``, ``int_q`` and ``nco_x`` bit for bit. ``rsh`` is
-the rounded shift of the loop section (Number formats), and ``sat18`` clamps to
--2^17 ... 2^17 - 1.
+the rounded shift of the loop section (Number formats), and ``sat20`` clamps to
+-2^19 ... 2^19 - 1.
 
 Interpolator words
 ~~~~~~~~~~~~~~~~~~
@@ -173,7 +173,7 @@ For one sample with ``I = int_i`` and ``Q = int_q`` (16 fraction bits), the
     eI = rsh(delta * Ir, 18)        eQ = rsh(delta * Qr, 18)    (20 fraction)
 
     acc = 16 * (Ir * C - Qr * S) - (eQ * C + eI * S)       (38 fraction)
-    x   = sat18(rsh(acc, 22))
+    x   = sat20(rsh(acc, 20))
 
 ``Ig`` lies between -262140 and 262138, so the quadrant turn cannot overflow
 19 bits. ``delta`` lies within +-6432 and ``eI``, ``eQ`` within +-6433. The
@@ -188,7 +188,7 @@ Example: ``I = 32768`` (0.5), ``Q = 0``, ``gain = 32768`` (1.0) and
 ``p = 0x15555555`` (30 degrees) give ``Ig = 32768``, ``m = 170``,
 ``r = 2 * 2730 - 4095 = 1365``, ``C = 227090``, ``S = 130956``,
 ``delta = 2144``, ``eI = 268``, ``acc = 119060561920 - 35096208 =
-119025465712`` and ``x = 28378`` (0.433014, against 0.5 cos 30 = 0.433013).
+119025465712`` and ``x = 113512`` (0.433014, against 0.5 cos 30 = 0.433013).
 
 Arithmetic error
 ~~~~~~~~~~~~~~~~

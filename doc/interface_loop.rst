@@ -29,8 +29,8 @@ Every loop word is two's complement with 18 fraction bits, so the integer
      - 20
      - -2 to 2
    * - NCO output ``x``
-     - 18, 16 fraction bits
-     - -2 to 2, enters the loop as ``x << 2``
+     - 20
+     - -2 to 2, enters the loop as it is
 
 ``rsh(a, k)`` is the rounded arithmetic shift ``floor((a + 2^(k-1)) / 2^k)``
 for ``k > 0`` and ``a * 2^(-k)`` for ``k <= 0``.
@@ -175,7 +175,7 @@ once:
 
 ::
 
-    xsum = rsh(sum of c * x_i, 16)       (c a constant, x_i with 16 fraction bits)
+    xsum = rsh(sum of c * x_i, 18)       (c a constant, x_i with 18 fraction bits)
 
 For even m the machine computes, with all constants from the target's bank:
 
@@ -188,13 +188,13 @@ For even m the machine computes, with all constants from the target's bank:
     base_k(m+2) = sum_l prod(R_k[l], S_l(m))
               + one xsum for each of blocks m, m+1 of h_(k+7-j) x(4m+j)
               - sum_(j=0..7) h_(k+7-j) y(4m+j)
-              + (x_k << 2) + xsum over block m+2 of h_(k-1-i) x(4m+8+i), i < k
+              + x_k + xsum over block m+2 of h_(k-1-i) x(4m+8+i), i < k
               + d_k
 
     base_k(m+3) = sum_l prod(R_(k+4)[l], S_l(m))
               + one xsum for each of blocks m, m+1, m+2 of h_(k+11-j) x(4m+j)
               - sum_(j=0..11) h_(k+11-j) y(4m+j)
-              + (x_k << 2) + xsum over block m+3 of h_(k-1-i) x(4m+12+i), i < k
+              + x_k + xsum over block m+3 of h_(k-1-i) x(4m+12+i), i < k
               + d_k
 
 Here j counts samples from sample 4m, and ``G_j x`` means the vector constant
@@ -227,7 +227,7 @@ exactly at 4m the state is zero. Then:
   decision terms of samples below ρ(t), including the within-block candidate
   offsets,
 * every constant is taken from the bank of ρ(t),
-* ``x_k << 2`` and ``d_k`` are always included.
+* ``x_k`` and ``d_k`` are always included.
 
 An x partial sum therefore includes only the source samples at or above ρ(t)
 before it is rounded. Four events restart the loop:
