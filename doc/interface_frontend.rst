@@ -201,7 +201,8 @@ on eight carrier words: 0x2468ACE1, 0x5A3C96E7, 0x7FFFFFFF, 0x0ACE1357,
 0x4CCCCCCD, 0x66666666). It fits out the static gain and phase error and
 reports the remaining error in the 20 MHz around the carrier relative to a
 full-scale sine (power 1/2), and the largest error spur relative to the tone.
-The table gives the worst case over the eight words.
+The band can be set with ``--band`` (in MHz), which gives the 24 MHz and
+48 MHz figures below. The table gives the worst case over the eight words.
 
 .. list-table::
    :header-rows: 1
@@ -211,24 +212,23 @@ The table gives the worst case over the eight words.
      - reached
      - target
    * - error in the 20 MHz band
-     - -115.7 dBFS
+     - -120.4 dBFS
      - below -110 dBFS
    * - largest spur
-     - -115.8 dBc
+     - -116.0 dBc
      - below -100 dBc
    * - static gain error
      - -115.4 dB
      - none
 
-Most of the in-band error is the final rounding of x to 16 fraction bits. It is
-3 dB worse near 1.2 GHz, where both sides of the band fold onto each other. In
-a 48 MHz band the worst case is -112.8 dBFS.
+With 18 fraction bits in x, the final rounding adds little to this error. If
+we leave it out of the model, the 24 MHz figure improves by only about 0.2 dB,
+so nearly all of the remaining error is rounded in the stages ahead of it. In a
+48 MHz band the worst case is -117.1 dBFS.
 
 Against the modulator's own in-band noise, the margin is smallest at the
 inverse-Chebyshev order-8 test point. Its peak SNR of 89.1 dB at -12 dBFS
-(*Modulator loop results*) puts the in-band noise at about -101 dBFS over its
-24 MHz band, where the front-end error is about -114.9 dBFS. That is 13.8 dB
-lower, short of the 15 dB that the front end must keep. Every other test point
-has an SNR of at most 50 dB, so its margin is above 50 dB. Most of the error is
-the final rounding of x to 16 fraction bits, so two more fraction bits in x
-would close the gap.
+(*Modulator loop results*) puts the in-band noise at about -101.1 dBFS over its
+24 MHz band, where the front-end error is about -119.8 dBFS. That is 18.7 dB
+lower, which meets the 15 dB that the front end must keep. Every other test
+point has an SNR of at most 50 dB, so its margin is above 50 dB.

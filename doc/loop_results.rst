@@ -6,7 +6,7 @@ testbench ``dv/unit/snr/tb_hk_snr.sv`` connects ``hk_lf``, ``hk_qz`` and
 ``hk_stab`` as on the *Unit ports* page, writes a bank into set 1 through
 ``reg_prep_*``, waits for ``lf_prep_done`` and activates the set with a bank
 swap tap at lane 0. From the swap sample on, ``nco_x`` carries a tone read
-from a file (18 bits, 16 fraction bits) and ``qz_dec`` is dumped for every
+from a file (20 bits, 18 fraction bits) and ``qz_dec`` is dumped for every
 block. Because the restart zeroes the loop at the swap sample, the
 floating-point model (``dv/model/hkmodel/floatloop.py``) and the bit-exact
 model (``dv/model/hkmodel/loop.py``) can start from zero state on exactly

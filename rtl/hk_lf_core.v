@@ -295,7 +295,7 @@ module hk_lf_core (
       wire [HK_B_W-1:0] t3 = xt_t3_d0[k*HK_B_W+:HK_B_W];
       wire [HK_X_W-1:0] x = xt_x_d3[k*HK_X_W+:HK_X_W];
       wire [HK_DITH_W-1:0] dither = qz_dither[k*HK_DITH_W+:HK_DITH_W];
-      wire [HK_B_W-1:0] x_word = {{(HK_B_W - HK_X_W - 2) {x[HK_X_W-1]}}, x, 2'b00};
+      wire [HK_B_W-1:0] x_word = {{(HK_B_W - HK_X_W) {x[HK_X_W-1]}}, x};
       wire [HK_B_W-1:0] dither_word = {{(HK_B_W - HK_DITH_W) {dither[HK_DITH_W-1]}}, dither};
       wire [LF_FIXED_W-1:0] fixed = base_fixed_d3[k*LF_FIXED_W+:LF_FIXED_W];
       wire [BASE_WORDS*HK_B_W-1:0] words = {

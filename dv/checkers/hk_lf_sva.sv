@@ -48,8 +48,8 @@ module hk_lf_sva (
   always_comb begin
     for (int k = 0; k < HK_LANES; k++) begin
       base[k] = lf_base_sum[k*HK_B_W+:HK_B_W] + lf_base_carry[k*HK_B_W+:HK_B_W];
-      own_only[k] = xt_own_d3[k*HK_B_W+:HK_B_W] + (HK_B_W'($signed(xt_x_d3[k*HK_X_W+:HK_X_W])) <<< 2
-          ) + HK_B_W'($signed(qz_dither[k*HK_DITH_W+:HK_DITH_W]));
+      own_only[k] = xt_own_d3[k*HK_B_W+:HK_B_W] + HK_B_W'($signed(xt_x_d3[k*HK_X_W+:HK_X_W])) +
+          HK_B_W'($signed(qz_dither[k*HK_DITH_W+:HK_DITH_W]));
     end
     for (int i = 0; i < HK_STATES; i++) state[i] = lf_state[i*HK_S_W+:HK_S_W];
   end
@@ -87,7 +87,7 @@ module hk_lf_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       stab_restart && !time_restart |=> seg_rv_d2[0]);
 
-  // A restart at lane 0 leaves only x << 2, dither and the own-block x terms in the base
+  // A restart at lane 0 leaves only x, dither and the own-block x terms in the base
   a_restart_masks_base :
   assert property (@(posedge clk) disable iff (!rst_n)
       seg_rv_d3[0] && !time_restart |=> bases_match(

@@ -34,12 +34,12 @@ localparam integer HK_NCO_RES_W = 12;
 localparam integer HK_NCO_DELTA_W = 15;
 localparam integer HK_NCO_ERR_W = 15;
 localparam integer HK_NCO_ACC_W = 44;
-localparam integer HK_NCO_XFULL_W = 22;
+localparam integer HK_NCO_XFULL_W = 24;
 localparam integer HK_NCO_DELTA_GAIN = 25736;
 localparam integer HK_NCO_DELTA_SHIFT = 14;
 localparam integer HK_NCO_ERR_SHIFT = 18;
 localparam integer HK_NCO_GAIN_SHIFT = 15;
-localparam integer HK_NCO_X_SHIFT = 22;
+localparam integer HK_NCO_X_SHIFT = 20;
 localparam integer HK_NCO_ROT_SCALE = 4;
 localparam integer HK_NCO_SPLIT = 9;
 

@@ -8,7 +8,7 @@ LEAD = 128
 HB1 = (811, -6525, 38482, 38482, -6525, 811)
 HB2 = (-4130, 36898, 36898, -4130)
 FOUR_PHASE = (1, 4, 10, 20, 31, 40, 44, 40, 31, 20, 10, 4, 1)
-X_MIN, X_MAX = -(1 << 17), (1 << 17) - 1
+X_MIN, X_MAX = -(1 << 19), (1 << 19) - 1
 MASK32 = 0xFFFFFFFF
 
 TABLE = [min(int(math.floor(2 ** 18 * math.cos((m + 0.5) * math.pi / 1024) + 0.5)), 2 ** 18 - 1)
@@ -79,7 +79,7 @@ def interpolate(releases, start, count):
 
 
 def upconvert(i, q, phase, gain):
-    """x of one sample (16 fraction bits) from int_i, int_q, phase and gain."""
+    """x of one sample (18 fraction bits) from int_i, int_q, phase and gain."""
     gained_i = rsh(gain * i, 15)
     gained_q = rsh(gain * q, 15)
 
@@ -96,4 +96,4 @@ def upconvert(i, q, phase, gain):
     error_q = rsh(delta * rotated_q, 18)
 
     acc = 16 * (rotated_i * cosine - rotated_q * sine) - (error_q * cosine + error_i * sine)
-    return max(X_MIN, min(X_MAX, rsh(acc, 22)))
+    return max(X_MIN, min(X_MAX, rsh(acc, 20)))

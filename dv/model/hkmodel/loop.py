@@ -9,7 +9,7 @@ Usage::
     y4 = model.run_block(x4, swap_lane=2, dither=(1, True, 6))
 
 ``run_block`` decides the next block (samples 4n to 4n+3) from its four NCO
-words ``x4`` (signed integers with 16 fraction bits) and returns the four
+words ``x4`` (signed integers with 18 fraction bits) and returns the four
 decisions as +1 or -1. Optional events of the block are a bank swap at
 ``swap_lane`` (the prepared set becomes active) and a dither command
 ``(lane, enable, level)``. ``model.load(V)`` models a sync load, after which
@@ -255,7 +255,7 @@ def shifted_state(state):
 
 
 def xsum(terms):
-    return rsh(sum(terms), 16)
+    return rsh(sum(terms), FRAC)
 
 
 # Dither
@@ -517,7 +517,7 @@ class LoopModel:
         cs = self.sets[set_index]
         h = cs.h
         row = k if n % 2 == 0 else k + 4
-        total = (self.x[t] << 2) + d
+        total = self.x[t] + d
 
         if m in self.states and 4 * m >= rho:
             s_prev = shifted_state(self.states[m][0])

@@ -10,6 +10,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 from hkmodel import coef, floatloop, loop  # noqa: E402
 
 ONE = 1 << loop.FRAC
+X_MIN, X_MAX = -(1 << 19), (1 << 19) - 1
 
 
 @pytest.fixture(scope="module")
@@ -19,7 +20,7 @@ def ellip6():
 
 def tone(amplitude, freq, count, phase=0.3):
     x = amplitude * np.cos(2 * np.pi * freq * np.arange(count) + phase)
-    return np.clip(np.round(x * 65536), -(1 << 17), (1 << 17) - 1).astype(int)
+    return np.clip(np.round(x * ONE), X_MIN, X_MAX).astype(int)
 
 
 def run_model(image, x, swap_block=4, swap_lane=0, dither=None, seed=1):
@@ -116,13 +117,13 @@ def test_zero_set_is_plain_quantizer():
     rng = random.Random(2)
     model = loop.LoopModel(seed=0x1234567)
     for n in range(200):
-        x4 = [rng.randrange(-(1 << 17), 1 << 17) for _ in range(4)]
+        x4 = [rng.randrange(X_MIN, X_MAX + 1) for _ in range(4)]
         dither = (n % 4, True, n % 12) if n % 7 == 0 else None
         y4 = model.run_block(x4, dither=dither)
         if not model.last.valid:
             continue
         for k in range(4):
-            v = (x4[k] << 2) + model.last.dither[k]
+            v = x4[k] + model.last.dither[k]
             assert y4[k] == (1 if v >= 0 else -1)
 
 
@@ -143,7 +144,7 @@ def test_block_machine_tracks_float_loop(ellip6):
     x = tone(0.2, 0.1013, 4 * 120)
     y, bases, model = run_model(ellip6.image, x)
     h = model.sets[model.active].h
-    float_run = floatloop.run_bank(ellip6.image, x[16:] / 65536.0)
+    float_run = floatloop.run_bank(ellip6.image, x[16:] / ONE)
     for t in range(16, 16 + 120):
         if y[t] != float_run.y[t - 16]:
             break
@@ -202,7 +203,7 @@ def test_snr_bit_exact_vs_float(ellip6):
     tone_bin = int(round(0.1 * count)) | 1
     x = tone(0.1, tone_bin / count, count + 16, phase=0.0)
     y, _, _ = run_model(ellip6.image, x)
-    float_run = floatloop.run_bank(ellip6.image, x[16:] / 65536.0)
+    float_run = floatloop.run_bank(ellip6.image, x[16:] / ONE)
     exact = floatloop.snr_db(y[16:].astype(float), 0.1, 0.01, tone_bin)
     real = floatloop.snr_db(float_run.y, 0.1, 0.01, tone_bin)
     assert abs(exact - real) < 1.0, (exact, real)

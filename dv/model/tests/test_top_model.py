@@ -140,12 +140,12 @@ def test_interpolator_forgets_slots_before_restart():
 
 def test_nco_example_and_table():
     assert frontend.TABLE[0] == 262143 and frontend.TABLE[511] == 402
-    assert frontend.upconvert(32768, 0, 0x15555555, 32768) == 28378
+    assert frontend.upconvert(32768, 0, 0x15555555, 32768) == 113512
 
 
 def test_nco_quadrants_and_saturation():
     assert frontend.upconvert(32768, 0, 0x40000000, 32768) == frontend.upconvert(0, -32768, 0, 32768)
-    assert frontend.upconvert(131071, 131071, 0xE0000000, 65535) == (1 << 17) - 1
+    assert frontend.upconvert(131071, 131071, 0xE0000000, 65535) == (1 << 19) - 1
 
 
 # registers

@@ -25,7 +25,7 @@ BANKS = {
 }
 CENTER = {"o2": 0.3, "o4": 0.3, "o6": 0.4, "o8": 0.3}
 
-X_MAX = (1 << 17) - 1
+X_MAX = (1 << 19) - 1
 
 
 def bank_image(name):
@@ -97,7 +97,7 @@ class Case:
             v = args.amp * math.cos(2 * math.pi * args.freq * t + 0.3)
             if self.burst_on(n):
                 v += self.rng.uniform(-args.burst, args.burst)
-            out.append(max(-X_MAX, min(X_MAX, int(round(v * (1 << 16))))))
+            out.append(max(-X_MAX, min(X_MAX, int(round(v * (1 << 18))))))
         return out
 
     def burst_on(self, n):

@@ -3,7 +3,7 @@
 module tb_hk_lf;
 
   localparam int LANES = 4;
-  localparam int X_W = 18;
+  localparam int X_W = 20;
   localparam int B_W = 28;
   localparam int S_W = 26;
   localparam int DITH_W = 20;

@@ -17,8 +17,9 @@ from hkmodel import loop  # noqa: E402
 CASES = ROOT / "dv" / "tests" / "cases"
 PREP_GAP = 4200
 QUIET = 12
-X_MAX = (1 << 17) - 1
-X_MIN = -(1 << 17)
+X_ONE = 1 << 18
+X_MAX = (1 << 19) - 1
+X_MIN = -(1 << 19)
 
 
 def read_banks(name):
@@ -89,7 +90,7 @@ class Case:
             value = amplitude * math.cos(2 * math.pi * freq * t + self.phase)
             if segment.noise:
                 value += self.rng.uniform(-segment.noise, segment.noise)
-            out.append(max(X_MIN, min(X_MAX, int(round(value * 65536)))))
+            out.append(max(X_MIN, min(X_MAX, int(round(value * X_ONE)))))
         return out
 
     # Model run
@@ -142,7 +143,7 @@ class Case:
                 b = first + c
                 stim.append(self._stim_word(index, segment, b, c, loads_next))
                 expect.append(self._expect_word(index, segment, b, c, ends))
-        (out / "stim.hex").write_text("\n".join(f"{w:024x}" for w in stim) + "\n")
+        (out / "stim.hex").write_text("\n".join(f"{w:026x}" for w in stim) + "\n")
         (out / "expect.hex").write_text("\n".join(f"{w:0128x}" for w in expect) + "\n")
         bank_words = []
         for _, image in self.banks:
@@ -153,25 +154,25 @@ class Case:
         (out / "params.hex").write_text("\n".join(f"{w:016x}" for w in params) + "\n")
 
     def _stim_word(self, index, segment, b, c, loads_next):
-        # x 71:0, phase 72, restart 73, swap 76:74, dither 84:77, prep 94:85, reset 95
+        # x 79:0, phase 80, restart 81, swap 84:82, dither 92:85, prep 102:93, reset 103
         word = 0
         x4 = self.views[(index, b + 7)].x if (index, b + 7) in self.views else \
             self.x_block(index, segment, b + 7)
         for k in range(4):
-            word |= (x4[k] & 0x3FFFF) << (18 * k)
-        word |= (b & 1) << 72
+            word |= (x4[k] & 0xFFFFF) << (20 * k)
+        word |= (b & 1) << 80
         if loads_next and c == segment.cycles - 1:
-            word |= 1 << 73
+            word |= 1 << 81
         if segment.reset and c == 0 and index > 0:
-            word |= 1 << 95
+            word |= 1 << 103
         if b + 7 in segment.swaps:
-            word |= 1 << 74 | segment.swaps[b + 7] << 75
+            word |= 1 << 82 | segment.swaps[b + 7] << 83
         if b + 4 in segment.dithers:
             lane, enable, level = segment.dithers[b + 4]
-            word |= 1 << 77 | lane << 78 | int(enable) << 80 | level << 81
+            word |= 1 << 85 | lane << 86 | int(enable) << 88 | level << 89
         if c in segment.preps:
             bank_index, set_index, _ = segment.preps[c]
-            word |= 1 << 85 | set_index << 86 | bank_index << 87
+            word |= 1 << 93 | set_index << 94 | bank_index << 95
         return word
 
     def _expect_word(self, index, segment, b, c, loads_next):

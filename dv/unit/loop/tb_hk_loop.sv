@@ -6,7 +6,7 @@ module tb_hk_loop;
   localparam integer MaxCycles = 65536;
   localparam integer MaxBanks = 64;
   localparam integer BankWords = 16;
-  localparam integer StimW = 96;
+  localparam integer StimW = 104;
   localparam integer ExpW = 512;
 
   // Clock and reset
@@ -187,20 +187,20 @@ module tb_hk_loop;
     logic [StimW-1:0] s;
     integer bank;
     s = stim_mem[c];
-    nco_x = s[71:0];
-    time_phase = s[72];
-    time_restart = s[73];
-    seq_swap_valid = s[74];
-    seq_swap_lane = s[76:75];
-    seq_dith_valid = s[77];
-    seq_dith_lane = s[79:78];
-    seq_dith_enable = s[80];
-    seq_dith_level = s[84:81];
-    reg_prep_start = s[85];
-    if (s[85]) begin
+    nco_x = s[79:0];
+    time_phase = s[80];
+    time_restart = s[81];
+    seq_swap_valid = s[82];
+    seq_swap_lane = s[84:83];
+    seq_dith_valid = s[85];
+    seq_dith_lane = s[87:86];
+    seq_dith_enable = s[88];
+    seq_dith_level = s[92:89];
+    reg_prep_start = s[93];
+    if (s[93]) begin
       if (prep_open) fail_now($sformatf("cycle %0d: preparation requested while busy", c));
-      bank = int'(s[94:87]);
-      reg_prep_set = s[86];
+      bank = int'(s[102:95]);
+      reg_prep_set = s[94];
       reg_prep_cfg = bank_mem[BankWords*bank];
       reg_prep_kc = {bank_mem[BankWords*bank+2][23:0], bank_mem[BankWords*bank+1][23:0]};
       for (int i = 0; i < HK_RES; i++) begin
@@ -212,7 +212,7 @@ module tb_hk_loop;
       prep_open = 1'b1;
       prep_cycles = 0;
     end
-    if (s[74] && prep_open)
+    if (s[82] && prep_open)
       fail_now($sformatf("cycle %0d: bank swap before the preparation finished", c));
   endtask
 
@@ -352,7 +352,7 @@ module tb_hk_loop;
     if ($test$plusargs("dump")) dump_fd = $fopen("dump.txt", "w");
     cycles = int'(params[0]);
     resets = 1;
-    for (int c = 0; c < cycles; c++) resets += int'(stim_mem[c][95]);
+    for (int c = 0; c < cycles; c++) resets += int'(stim_mem[c][103]);
     reg_dither_seed = 31'd1;
     if (cycles <= 0 || cycles > MaxCycles) fail_now("bad cycle count in params.hex");
     prep_open = 1'b0;
@@ -379,7 +379,7 @@ module tb_hk_loop;
     // The seed register reads 1 after reset, so a new seed only takes effect at a load
     reg_dither_seed = params[1][30:0];
     for (cycle = 0; cycle < cycles; cycle++) begin
-      if (stim_mem[cycle][95]) begin
+      if (stim_mem[cycle][103]) begin
         rst_n = 1'b0;
         reg_dither_seed = 31'd1;
         prep_open = 1'b0;

@@ -21,7 +21,7 @@ CARRIER_WORDS = (0x2468ACE1, 0x5A3C96E7, 0x7FFFFFFF, 0x0ACE1357, 0x3C000001,
                  0x1999999A, 0x4CCCCCCD, 0x66666666)
 
 
-def measure(word, tone=3.1e6, amplitude=0.9, gain=32768, slots=8192):
+def measure(word, tone=3.1e6, amplitude=0.9, gain=32768, slots=8192, band=BAND):
     """In-band error power (dBFS) and largest spur (dBc) for one carrier word."""
     slot_index = np.arange(slots)
     angle = 2 * np.pi * tone * slot_index * 16 / OUTPUT_RATE
@@ -35,7 +35,7 @@ def measure(word, tone=3.1e6, amplitude=0.9, gain=32768, slots=8192):
 
     count = len(i_int)
     phases = (np.arange(count, dtype=np.int64) * word) & nco_ref.MASK32
-    x_exact = nco_ref.mix_array(i_int, q_int, phases, np.full(count, gain)) / 2.0**16
+    x_exact = nco_ref.mix_array(i_int, q_int, phases, np.full(count, gain)) / 2.0**18
     theta = 2 * np.pi * phases / 2.0**32
     x_ideal = gain / 2.0**15 * (i_float * np.cos(theta) - q_float * np.sin(theta))
     x_quadrature = gain / 2.0**15 * (i_float * np.sin(theta) + q_float * np.cos(theta))
@@ -59,8 +59,8 @@ def measure(word, tone=3.1e6, amplitude=0.9, gain=32768, slots=8192):
 
     # power: scale by the window's noise bandwidth
     power = np.abs(spectrum) ** 2 * 2 / (np.sum(window**2) * length)
-    band = np.abs(freqs - carrier) <= BAND / 2
-    band_power = np.sum(power[band])
+    in_band = np.abs(freqs - carrier) <= band / 2
+    band_power = np.sum(power[in_band])
     band_dbfs = 10 * np.log10(band_power / 0.5 + 1e-300)
 
     # spurs: amplitude spectrum of the error, tone bins left out
@@ -74,10 +74,11 @@ def measure(word, tone=3.1e6, amplitude=0.9, gain=32768, slots=8192):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--slots", type=int, default=8192)
+    parser.add_argument("--band", type=float, default=BAND / 1e6, help="band around the carrier in MHz")
     args = parser.parse_args()
     worst_band = worst_spur = worst_gain = -1e9
     for word in CARRIER_WORDS:
-        band_dbfs, spur_dbc, gain_db = measure(word, slots=args.slots)
+        band_dbfs, spur_dbc, gain_db = measure(word, slots=args.slots, band=args.band * 1e6)
         worst_band = max(worst_band, band_dbfs)
         worst_spur = max(worst_spur, spur_dbc)
         worst_gain = max(worst_gain, gain_db)

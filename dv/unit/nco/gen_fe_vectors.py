@@ -14,7 +14,7 @@ import int_ref  # noqa: E402
 import nco_ref  # noqa: E402
 
 MASK16 = 0xFFFF
-MASK18 = 0x3FFFF
+MASK20 = 0xFFFFF
 LEAD = 128
 SPACING = 64
 
@@ -108,7 +108,7 @@ def build(seed, cycles):
                     t = t_out + 28 + lane
                     i_word, q_word = iq(t)
                     x = nco_ref.mix(i_word, q_word, int(phases[t - start]), int(gains[t - start]))
-                    word |= (x & MASK18) << (137 + 18 * lane)
+                    word |= (x & MASK20) << (137 + 20 * lane)
             lines.append(word)
     return lines
 

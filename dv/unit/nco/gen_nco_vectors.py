@@ -10,6 +10,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import nco_ref  # noqa: E402
 
 MASK18 = 0x3FFFF
+MASK20 = 0xFFFFF
 MASK32 = 0xFFFFFFFF
 D_CMD = 56
 D_X = 28
@@ -168,7 +169,7 @@ def build(case, seed, cycles):
                 if offset >= LATENCY:
                     index = t_out + D_X + lane - segment.start
                     x = nco_ref.mix(int(i_words[index]), int(q_words[index]), int(phases[index]), int(gains[index]))
-                    word |= (x & MASK18) << (248 + 18 * lane)
+                    word |= (x & MASK20) << (248 + 20 * lane)
             lines.append(word)
     return lines
 
@@ -182,9 +183,9 @@ def main():
     args = parser.parse_args()
     lines = build(args.case, args.seed, args.cycles)
     with open(args.out, "w") as handle:
-        handle.write("%080x\n" % len(lines))
+        handle.write("%082x\n" % len(lines))
         for word in lines:
-            handle.write("%080x\n" % word)
+            handle.write("%082x\n" % word)
 
 
 if __name__ == "__main__":

@@ -6,8 +6,8 @@ import numpy as np
 MASK32 = (1 << 32) - 1
 TABLE = [min(int(math.floor(2**18 * math.cos((i + 0.5) * math.pi / 1024) + 0.5)), 2**18 - 1) for i in range(512)]
 DELTA_GAIN = 25736
-X_MAX = (1 << 17) - 1
-X_MIN = -(1 << 17)
+X_MAX = (1 << 19) - 1
+X_MIN = -(1 << 19)
 
 
 def rsh(value, shift):
@@ -15,7 +15,7 @@ def rsh(value, shift):
 
 
 def mix(i_word, q_word, phase, gain):
-    """x of one sample from int_i, int_q (16 fraction bits), the phase and the gain."""
+    """x (18 fraction bits) of one sample from int_i, int_q (16 fraction bits), the phase and the gain."""
     i_gain = rsh(gain * i_word, 15)
     q_gain = rsh(gain * q_word, 15)
 
@@ -38,7 +38,7 @@ def mix(i_word, q_word, phase, gain):
     q_err = rsh(delta * q_rot, 18)
 
     total = 16 * (i_rot * cosine - q_rot * sine) - (q_err * cosine + i_err * sine)
-    return max(X_MIN, min(X_MAX, rsh(total, 22)))
+    return max(X_MIN, min(X_MAX, rsh(total, 20)))
 
 
 def mix_array(i_words, q_words, phases, gains):

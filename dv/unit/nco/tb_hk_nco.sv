@@ -2,7 +2,7 @@
 module tb_hk_nco;
   `include "hk_defs.vh"
 
-  localparam int VECTOR_W = 320;
+  localparam int VECTOR_W = 328;
   localparam int MAX_CYCLES = 20000;
   localparam int WATCHDOG = MAX_CYCLES + 100;
 

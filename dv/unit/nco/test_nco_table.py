@@ -33,12 +33,12 @@ def test_table_fits():
 
 
 def test_spec_example():
-    assert nco_ref.mix(32768, 0, 0x15555555, 32768) == 28378
+    assert nco_ref.mix(32768, 0, 0x15555555, 32768) == 113512
 
 
 def test_saturation():
-    assert nco_ref.mix(131071, 0, 0, 65535) == 2**17 - 1
-    assert nco_ref.mix(-131072, 0, 0, 65535) == -(2**17)
+    assert nco_ref.mix(131071, 0, 0, 65535) == 2**19 - 1
+    assert nco_ref.mix(-131072, 0, 0, 65535) == -(2**19)
 
 
 def test_error_figures():

@@ -20,9 +20,9 @@ TESTS = ("points", "shape", "quarter", "recovery")
 
 SAMPLES = 1 << 16
 RECOVERY_SAMPLES = 1 << 15
-X_ONE = 1 << 16
-X_MAX = (1 << 17) - 1
-X_MIN = -(1 << 17)
+X_ONE = 1 << 18
+X_MAX = (1 << 19) - 1
+X_MIN = -(1 << 19)
 # The generator takes DITHER_SEED only at a sync load, so after reset it runs
 # from the register's reset value, and we drive the same value into the port.
 DITHER_SEED = 1
@@ -186,8 +186,8 @@ def write_inputs(test, out):
         for b in range(len(x) // 4):
             word = 0
             for k in range(4):
-                word |= (int(x[4 * b + k]) & 0x3FFFF) << (18 * k)
-            x_lines.append(f"{word:018x}")
+                word |= (int(x[4 * b + k]) & 0xFFFFF) << (20 * k)
+            x_lines.append(f"{word:020x}")
 
     (out / "runs.hex").write_text("\n".join(f"{w:08x}" for w in words) + "\n")
     (out / "x.hex").write_text("\n".join(x_lines) + "\n")
