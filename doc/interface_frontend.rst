@@ -13,13 +13,13 @@ bits.
 The NCO and upconverter form, for every sample t,
 ``x(t) = gain(t) * (I(t) cos(phase(t)) - Q(t) sin(phase(t)))`` with
 ``phase(t) = phase(t-1) + w(t)`` modulo 2^32, where ``w(t)`` is the word in
-effect at sample t. The output ``x`` has 18 bits with 16 fraction bits and
+effect at sample t. The output ``x`` has 20 bits with 18 fraction bits and
 saturates.
 
 Everything below is integer arithmetic on whole words, so a model written from
 this section matches ``int_i``, ``int_q`` and ``nco_x`` bit for bit. ``rsh`` is
-the rounded shift of the loop section (Number formats), and ``sat18`` clamps to
--2^17 ... 2^17 - 1.
+the rounded shift of the loop section (Number formats), and ``sat20`` clamps to
+-2^19 ... 2^19 - 1.
 
 Interpolator words
 ~~~~~~~~~~~~~~~~~~
@@ -173,7 +173,7 @@ For one sample with ``I = int_i`` and ``Q = int_q`` (16 fraction bits), the
     eI = rsh(delta * Ir, 18)        eQ = rsh(delta * Qr, 18)    (20 fraction)
 
     acc = 16 * (Ir * C - Qr * S) - (eQ * C + eI * S)       (38 fraction)
-    x   = sat18(rsh(acc, 22))
+    x   = sat20(rsh(acc, 20))
 
 ``Ig`` lies between -262140 and 262138, so the quadrant turn cannot overflow
 19 bits. ``delta`` lies within +-6432 and ``eI``, ``eQ`` within +-6433. The
@@ -188,7 +188,7 @@ Example: ``I = 32768`` (0.5), ``Q = 0``, ``gain = 32768`` (1.0) and
 ``p = 0x15555555`` (30 degrees) give ``Ig = 32768``, ``m = 170``,
 ``r = 2 * 2730 - 4095 = 1365``, ``C = 227090``, ``S = 130956``,
 ``delta = 2144``, ``eI = 268``, ``acc = 119060561920 - 35096208 =
-119025465712`` and ``x = 28378`` (0.433014, against 0.5 cos 30 = 0.433013).
+119025465712`` and ``x = 113512`` (0.433014, against 0.5 cos 30 = 0.433013).
 
 Arithmetic error
 ~~~~~~~~~~~~~~~~
@@ -201,7 +201,8 @@ on eight carrier words: 0x2468ACE1, 0x5A3C96E7, 0x7FFFFFFF, 0x0ACE1357,
 0x4CCCCCCD, 0x66666666). It fits out the static gain and phase error and
 reports the remaining error in the 20 MHz around the carrier relative to a
 full-scale sine (power 1/2), and the largest error spur relative to the tone.
-The table gives the worst case over the eight words.
+The band can be set with ``--band`` (in MHz), which gives the 24 MHz and
+48 MHz figures below. The table gives the worst case over the eight words.
 
 .. list-table::
    :header-rows: 1
@@ -211,24 +212,23 @@ The table gives the worst case over the eight words.
      - reached
      - target
    * - error in the 20 MHz band
-     - -115.7 dBFS
+     - -120.4 dBFS
      - below -110 dBFS
    * - largest spur
-     - -115.8 dBc
+     - -116.0 dBc
      - below -100 dBc
    * - static gain error
      - -115.4 dB
      - none
 
-Most of the in-band error is the final rounding of x to 16 fraction bits. It is
-3 dB worse near 1.2 GHz, where both sides of the band fold onto each other. In
-a 48 MHz band the worst case is -112.8 dBFS.
+With 18 fraction bits in x, the final rounding adds little to this error. If
+we leave it out of the model, the 24 MHz figure improves by only about 0.2 dB,
+so nearly all of the remaining error is rounded in the stages ahead of it. In a
+48 MHz band the worst case is -117.1 dBFS.
 
 Against the modulator's own in-band noise, the margin is smallest at the
 inverse-Chebyshev order-8 test point. Its peak SNR of 89.1 dB at -12 dBFS
-(*Modulator loop results*) puts the in-band noise at about -101 dBFS over its
-24 MHz band, where the front-end error is about -114.9 dBFS. That is 13.8 dB
-lower, short of the 15 dB that the front end must keep. Every other test point
-has an SNR of at most 50 dB, so its margin is above 50 dB. Most of the error is
-the final rounding of x to 16 fraction bits, so two more fraction bits in x
-would close the gap.
+(*Modulator loop results*) puts the in-band noise at about -101.1 dBFS over its
+24 MHz band, where the front-end error is about -119.8 dBFS. That is 18.7 dB
+lower, which meets the 15 dB that the front end must keep. Every other test
+point has an SNR of at most 50 dB, so its margin is above 50 dB.
