@@ -75,44 +75,44 @@ No run restarted on overload, in the RTL or in the model. Measured with
    * - Butterworth, 0.3, 0.02
      - 4
      - 0 / -10
-     - 38.3 / 34.3
-     - 38.7 / 34.2
-     - -0.5 / +0.1
+     - 38.4 / 34.6
+     - 38.9 / 34.6
+     - -0.5 / -0.0
      - yes / yes
    * - Butterworth, 0.3, 0.02
      - 6
      - -4 / -14
-     - 37.1 / 29.7
-     - 38.0 / 29.1
-     - -0.9 / +0.5
+     - 37.8 / 28.9
+     - 37.8 / 29.3
+     - +0.0 / -0.4
      - yes / yes
    * - Butterworth, 0.3, 0.02
      - 8
      - -2 / -12
-     - 36.3 / 30.0
-     - 35.9 / 30.0
-     - +0.4 / +0.0
-     - yes / yes
+     - 36.8 / 30.1
+     - 35.6 / 29.9
+     - +1.1 / +0.2
+     - **no** / yes
    * - Chebyshev 0.5 dB, 0.4, 0.01
      - 4
      - 0 / -10
-     - 48.7 / 44.5
-     - 48.0 / 44.3
-     - +0.7 / +0.1
+     - 48.4 / 44.9
+     - 48.7 / 45.2
+     - -0.3 / -0.3
      - yes / yes
    * - Chebyshev 0.5 dB, 0.4, 0.01
      - 6
      - 0 / -10
-     - 44.9 / 42.6
-     - 46.2 / 41.7
-     - -1.3 / +0.9
+     - 47.2 / 42.6
+     - 46.0 / 42.4
+     - +1.2 / +0.2
      - **no** / yes
    * - Chebyshev 0.5 dB, 0.4, 0.01
      - 8
      - -4 / -14
-     - 44.5 / 35.3
-     - 44.1 / 35.1
-     - +0.4 / +0.2
+     - 43.7 / 34.8
+     - 44.2 / 34.8
+     - -0.5 / +0.0
      - yes / yes
    * - inverse Chebyshev 80 dB, 0.4, 0.01
      - 4
@@ -131,33 +131,33 @@ No run restarted on overload, in the RTL or in the model. Measured with
    * - inverse Chebyshev 80 dB, 0.4, 0.01
      - 8
      - -12 / -22
-     - 89.1 / 80.7
-     - 90.3 / 81.0
-     - -1.2 / -0.3
-     - **no** / yes
+     - 89.4 / 80.3
+     - 89.2 / 81.0
+     - +0.2 / -0.7
+     - yes / yes
    * - elliptic 1 dB, 80 dB, 0.1, 0.01
      - 4
      - 0 / -10
-     - 48.9 / 45.2
-     - 49.3 / 45.1
-     - -0.4 / +0.1
-     - yes / yes
+     - 50.1 / 45.4
+     - 49.1 / 45.0
+     - +1.0 / +0.4
+     - **no** / yes
    * - elliptic 1 dB, 80 dB, 0.1, 0.01
      - 6
      - -4 / -14
-     - 46.3 / 38.6
-     - 46.0 / 37.4
-     - +0.3 / +1.1
-     - yes / **no**
+     - 46.7 / 38.2
+     - 45.9 / 37.7
+     - +0.8 / +0.5
+     - yes / yes
    * - elliptic 1 dB, 80 dB, 0.1, 0.01
      - 8
      - -4 / -14
-     - 44.3 / 36.4
-     - 43.9 / 35.0
-     - +0.3 / +1.3
-     - yes / **no**
+     - 44.6 / 35.9
+     - 44.2 / 35.2
+     - +0.4 / +0.7
+     - yes / yes
 
-Sixteen of the twenty runs meet the target, so ``snr_points`` fails.
+Seventeen of the twenty runs meet the target, so ``snr_points`` fails.
 
 The inverse Chebyshev banks of order 4 and 6 are unstable in the
 floating-point model at every level from -40 to +2 dBFS, which agrees with
@@ -165,10 +165,12 @@ floating-point model at every level from -40 to +2 dBFS, which agrees with
 are reported as unmeasurable. The test prints them with that citation and
 does not count them as failures.
 
-The four misses are not RTL errors. The RTL bitstream equals the bit-exact
-model in every sample of those runs, and a single 65536-sample measurement
-scatters with the tone phase. ``make snr-scatter`` repeats the four runs at
-four tone phases in both models:
+The misses are not RTL errors. The RTL bitstream equals the bit-exact model in
+every sample of those runs, and a single 65536-sample measurement scatters
+with the tone phase. ``make snr-scatter`` repeats runs at four tone phases in
+both models. The table below was measured on the four runs that missed while
+x still had 16 fraction bits, and it has not been repeated for the three
+current misses:
 
 .. list-table::
    :header-rows: 1
@@ -306,7 +308,9 @@ model in parentheses.
      - +1.3 (+1.1)
      - yes
 
-Seven of the ten points track the prediction, so ``snr_shape`` fails. At the
+Seven of the ten points track the prediction, so ``snr_shape`` fails. The
+table above was measured while x had 16 fraction bits. With 18 fraction bits
+the same three points miss, by up to 3.1 dB, and the other seven pass. At the
 three others the linear model overestimates the noise of the floating-point
 loop as well, by 1.7 to 2.6 dB, and the RTL stays within 0.9 dB of the
 floating-point loop in every band. The miss is in the linear model of the

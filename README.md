@@ -92,12 +92,12 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | command timing | every type at every lane on its exact sample, retune on lane 3, sync while commands are queued, staged and in flight | exact sample | `run-tx4_cmd_timing` |
 | bitstream against the model, order 2 at the top level | every bit, tready and irq equal | every bit | `run-tx4_e2e_order2` |
 | loop against the bit-exact model, orders 2 to 8 | every decision bit, swaps at every lane, about 4,100 overload restarts | every bit | `run-loop_basic`, `run-loop_swap_lanes`, `run-loop_random_1`, `run-loop_random_2`, `run-loop_overload` |
-| SNR against the floating-point model | 16 of 20 runs within 1 dB, worst difference 1.3 dB | within 1 dB | `run-snr_points` |
-| in-band noise against the linear prediction | 7 of 10 points within 2 dB, worst 2.7 dB | within 2 dB | `run-snr_shape` |
+| SNR against the floating-point model | 17 of 20 runs within 1 dB, worst difference 1.2 dB | within 1 dB | `run-snr_points` |
+| in-band noise against the linear prediction | 7 of 10 points within 2 dB, worst 3.1 dB | within 2 dB | `run-snr_shape` |
 | recovery after overload | 0 samples to match the model again (27 overloads) | at most 64 samples | `run-snr_recovery` |
 | tones at multiples of fs/4, center 0.25 | none above the limit, SNR within 0.5 dB of the floating-point model | no quarter-rate tones | `run-snr_quarter` |
 | interpolator passband ripple over +-10 MHz, images | 0.015 dB, highest image 115.8 dB down | 0.05 dB, 70 dB | `py:dv/unit/int/test_int_taps.py` in `make test` |
-| front-end arithmetic error | -115.7 dBFS in 20 MHz, largest spur -115.8 dBc | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
+| front-end arithmetic error | -120.4 dBFS in 20 MHz, largest spur -116.0 dBc, 18.7 dB below the modulator's in-band noise at the tightest test point | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
 | mutants | 20 killed, 5 proved equivalent with eqy, 2 waived, of 27 rows (3 drawn rows left the table because slang refuses the mutated line) | no survivor without a test, a proof or one of two waivers | `make mutants` |
 | `hk_reg` synthesis at the slow corner | 9,515 cells, worst setup slack +82.4 ps (WC), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
@@ -112,15 +112,14 @@ in about 6 minutes on 8 cores.
 
 Each line is also in `dv/known_failures.txt` when it is a failing test.
 
-* `snr_points`: 4 of the 20 runs differ from the floating-point model by more
-  than 1 dB (Chebyshev order 6 at 0 dBFS by 1.3 dB, inverse-Chebyshev order 8
-  at -12 dBFS by 1.2 dB, elliptic orders 6 and 8 at -14 dBFS by 1.1 and 1.3 dB).
-  The RTL equals the bit-exact model in every sample of these runs, and one
-  65,536-sample run scatters by 0.3 to 0.7 dB with the tone phase. Averaged
-  over four phases (`make snr-scatter`) the difference is within 0.9 dB.
-  Longer runs were not made.
+* `snr_points`: 3 of the 20 runs differ from the floating-point model by
+  more than 1 dB (Butterworth order 8 at -2 dBFS by 1.1 dB, Chebyshev order 6
+  at 0 dBFS by 1.2 dB, elliptic order 4 at 0 dBFS by just over 1.0 dB). The RTL
+  equals the bit-exact model in every sample, and one 65,536-sample run
+  scatters by 0.3 to 0.7 dB with the tone phase (`make snr-scatter`). Longer
+  runs were not made.
 * `snr_shape`: the linear noise prediction misses the measured in-band noise by
-  2.3 to 2.7 dB at Chebyshev orders 4 and 6 and elliptic order 4. The
+  up to 3.1 dB at Chebyshev orders 4 and 6 and elliptic order 4. The
   floating-point model misses it by the same amount, so the prediction, not the
   RTL, is off there.
 * The inverse-Chebyshev test point (0.4, 0.01, 80 dB) is unstable at every
@@ -129,12 +128,6 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   because the state range limits its threshold to 1.0. Target 3 cannot be
   measured at these two points. At order 8 it is stable up to -12 dBFS, where
   the same table reports instability for two and four paths.
-* Front-end noise margin: at the inverse-Chebyshev order-8 point the
-  modulator's in-band noise is about -101 dBFS and the front end's error about
-  -114.9 dBFS in the same band, a margin of 13.8 dB against the required 15 dB.
-  The figure combines the two measured results (`run-snr_points` and the
-  front-end error test), and every other test point has a margin above 50 dB.
-  Two more fraction bits in `x` would close the gap.
 * The loop misses 600 MHz. Hierarchical synthesis of the loop slice gives a
   worst setup slack of -1054.4 ps at the slow corner (restart segment register
   to the chain state register, 2,680.8 ps) and -578.6 ps from the
