@@ -106,7 +106,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 `make test` ran 79 entries (Verilator tests and Python test files). 77 passed,
 and the 2 known failures below failed as listed. A fresh clone runs all of
 `.ci/run` (lint, elab, mutants and tests, Verilator images built from scratch)
-in about 6 minutes on 8 cores.
+in about 7 minutes on 8 cores.
 
 ## Known issues
 
