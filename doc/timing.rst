@@ -131,10 +131,10 @@ without finishing, so that run was stopped.
 
 The second run set ``SYNTH_HIERARCHICAL=1`` in the environment
 (``SYNTH_HIERARCHICAL=1 make timing-loop``), so that ABC maps each module on
-its own. It finished synthesis in about 50 minutes with 4 cores, and the
-timing script then stopped at the named loop paths below, because the
-register names of the hierarchical netlist differ from the flat ones. The
-path-group figures before that point are:
+its own. It finished synthesis in about 50 minutes with 4 cores. The netlist
+was made before x gained two fraction bits, which widens the x-term
+multipliers by two bits and changes nothing else on these paths. The path
+groups are:
 
 .. list-table::
    :header-rows: 1
@@ -157,8 +157,49 @@ the estimate for ``hk_lf``. The worst reg2reg path starts at the restart
 segment register ``u_lf.u_seg.swap[3]`` and ends at the chain state register
 ``u_lf.u_core/state_sum[165]`` after 2,680.8 ps and about 50 cells, so the
 restart masks reach the state tree through too many levels. The worst in2reg
-path runs from ``time_phase`` to the base register. The loop misses 600 MHz at
-the slow corner by about 1.05 ns in this run.
+path runs from ``time_phase`` to the base register.
+
+The named loop paths of ``syn/paths_hk_loop_slice.tcl`` (setup at WC):
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop
+     - from
+     - to
+     - slack (ps)
+   * - quantizer loop
+     - base register, through ``qz_y``
+     - base register
+     - 344.3
+   * - quantizer loop
+     - base register, through ``qz_y``
+     - chain state register
+     - 336.5
+   * - stage A
+     - chain state register
+     - flag register
+     - -103.7
+   * - stage A
+     - chain state register
+     - resolved state register
+     - 278.5
+   * - stage B
+     - resolved state register
+     - chain state register
+     - -5.7
+   * - stage B
+     - resolved state register
+     - base register
+     - 139.8
+   * - base test
+     - base register
+     - flag register
+     - 1013.9
+
+So the quantizer loop, the critical loop of the plan, meets 600 MHz before
+placement with 344 ps to spare. Stage A misses by 104 ps on the overload
+compare, stage B by 6 ps, and the restart control by 1.05 ns.
 
 The loop paths are already set up in ``syn/paths_hk_loop_slice.tcl``, which
 ``syn/timing.tcl`` sources for this design. They are selected by register

@@ -1,14 +1,23 @@
 # Loop paths of hk_loop_slice, sourced by timing.tcl
 
-proc registers {pattern} {
-  return [get_cells -quiet $pattern]
+# A flat netlist names registers u_lf.u_core.x, a hierarchical one u_lf.u_core/x
+proc registers {unit name} {
+  set cells [get_cells -quiet "$unit.$name*"]
+  if {[llength $cells] == 0} {
+    set cells [get_cells -quiet "$unit/$name*"]
+  }
+  return $cells
 }
 
-set base [concat [registers u_lf.u_core.lf_base_sum*] [registers u_lf.u_core.lf_base_carry*]]
-set state [concat [registers u_lf.u_core.state_sum*] [registers u_lf.u_core.state_carry*]]
-set resolved [registers u_lf.u_core.state_res*]
-set flag [registers u_stab.stab_restart*]
-set decisions [get_nets -quiet qz_y*]
+set base [concat [registers u_lf.u_core lf_base_sum] [registers u_lf.u_core lf_base_carry]]
+set state [concat [registers u_lf.u_core state_sum] [registers u_lf.u_core state_carry]]
+set resolved [registers u_lf.u_core state_res]
+set flag [registers u_stab stab_restart]
+if {[llength $flag] == 0} {
+  # stab_overload is the same flop under its output name
+  set flag [registers u_stab stab_overload]
+}
+set decisions [get_pins -quiet u_qz/qz_y*]
 puts "\nloop registers: base [llength $base], state [llength $state],\
   resolved [llength $resolved], flag [llength $flag], decision nets [llength $decisions]"
 
