@@ -15,6 +15,17 @@ HEADER = ("# Deliberate test bugs. Each row is a one-line fault that is applied 
           "# of the tree and run against its test. It is never a switch in the product.\n")
 
 
+def read_list(path):
+    """Lines of 'ID text' in a list file, comments skipped."""
+    entries = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, _, text = line.partition(" ")
+                entries[ident] = text
+    return entries
+
+
 def read_table(path):
     lines = [l for l in path.read_text().splitlines() if not l.startswith("#")]
     return list(csv.DictReader(lines, delimiter="\t"))
@@ -160,33 +171,15 @@ def run_one(row, build):
 
 def run(args):
     rows = read_table(ROOT / args.table)
-    waived = {}
-    waiver_file = ROOT / "dv" / "mutants_waived.txt"
-    if waiver_file.exists():
-        for line in waiver_file.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                ident, _, reason = line.partition(" ")
-                waived[ident] = reason
-    proved = {}
-    proof_file = ROOT / "dv" / "mutants_equivalent.txt"
-    if proof_file.exists():
-        for line in proof_file.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                ident, _, how = line.partition(" ")
-                proved[ident] = how
-    known_open = {}
-    open_file = ROOT / "dv" / "mutants_open.txt"
-    if open_file.exists():
-        for line in open_file.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                ident, _, reason = line.partition(" ")
-                known_open[ident] = reason
+    waived = read_list(ROOT / "dv" / "mutants_waived.txt")
+    proved = read_list(ROOT / "dv" / "mutants_equivalent.txt")
+    known_open = read_list(ROOT / "dv" / "mutants_open.txt")
     if args.units:
         rows = [r for r in rows if r["unit"] in args.units]
-    for row in rows:
-        if row["id"] in proved:
-            print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['operator']:15} "
-                  f"proved equivalent")
+    proved_rows = [r for r in rows if r["id"] in proved]
+    for row in proved_rows:
+        print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['operator']:15} "
+              f"proved equivalent")
     rows = [r for r in rows if r["id"] not in proved]
     build = ROOT / args.build
     build.mkdir(parents=True, exist_ok=True)
@@ -205,7 +198,7 @@ def run(args):
         if ident in known_open:
             print(f"{ident} survives and is a known issue: {known_open[ident]}")
     other = [(r["id"], s) for r, s in results if s not in ("killed", "survived")]
-    print(f"mutants: {killed} killed, {len(proved)} proved equivalent, {len(survived)} survived "
+    print(f"mutants: {killed} killed, {len(proved_rows)} proved equivalent, {len(survived)} survived "
           f"({sum(1 for i in survived if i in waived)} waived, "
           f"{sum(1 for i in survived if i in known_open)} known open), {len(other)} not run {other}")
     if other:
