@@ -36,7 +36,6 @@ class Ingress:
     def __init__(self):
         self.memory = deque()   # ("hdr", burst) or ("smp", burst, slot, i, q)
         self.open = None        # last burst written while its TLAST is pending
-        self.arrivals = {}      # (id(burst), index) -> accept cycle
         self.warnings = []
 
     @property
@@ -145,5 +144,4 @@ class Ingress:
         i = i - 0x10000 if i & 0x8000 else i
         q = q - 0x10000 if q & 0x8000 else q
         self.memory.append(("smp", burst, burst.slot(index), i, q, cycle))
-        self.arrivals[(id(burst), index)] = cycle
         return dropped, flushed
