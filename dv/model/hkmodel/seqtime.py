@@ -53,6 +53,7 @@ class Timebase:
     def __init__(self):
         self.t_out = 0
         self.sync_prev = 1          # the sampling register reads high in reset
+        self.first = True           # it still holds that value in the first cycle
         self.pending_load = None    # (load cycle, value)
 
     def step(self, cycle, sync_registered, sync_arm, sync_load):
@@ -61,6 +62,9 @@ class Timebase:
         Returns (pulse_armed, pulse_unarmed).
         """
         armed = unarmed = False
+        if self.first:
+            sync_registered = 1
+            self.first = False
         if sync_registered and not self.sync_prev:
             if sync_arm:
                 armed = True

@@ -118,7 +118,6 @@ class Control:
     """Everything but the data path, for one run between resets."""
 
     def __init__(self, top, first_cycle):
-        self.first_cycle = first_cycle
         self.time = sq.Timebase()
         self.seq = sq.Sequencer()
         self.ingress = ing.Ingress()
@@ -251,8 +250,8 @@ class Top:
                 access.rdata, access.error = regs.read(access.addr, view)
 
         # sync pulse, sampled at the edge that starts this cycle
-        sampled = 1 if c == ctl.first_cycle else int((c - 1) in sc.sync_high)
-        armed, unarmed = ctl.time.step(c, sampled, regs.sync_arm, regs.sync_load)
+        armed, unarmed = ctl.time.step(c, int((c - 1) in sc.sync_high), regs.sync_arm,
+                                       regs.sync_load)
         count("sync_unarmed", int(unarmed))
 
         # ingress release and the beat of this cycle
