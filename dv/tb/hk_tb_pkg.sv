@@ -47,24 +47,38 @@ package hk_tb_pkg;
     bit aborted;
   endclass
 
-  // APB4 master playing the scripted accesses at their setup cycles
+  typedef enum {
+    ApbIdle,
+    ApbSetup,
+    ApbAccess
+  } apb_phase_e;
+
+  // APB4 master playing the scripted accesses at their setup cycles. Every
+  // access holds its access phase until pready, and an access that waits more
+  // than MaxWait cycles or never completes is an error.
   class apb_master;
+    localparam int MaxWait = 2;
+    localparam int HangLimit = 8;
+
     virtual hk_tb_if vif;
     scoreboard sb;
     apb_access list[$];
     apb_access current;
     int index;
-    int state;
+    apb_phase_e phase;
     int begin_cycle;
     bit ready_seen;
     bit [31:0] ready_data;
     bit ready_error;
+    int ready_cycle;
     int completed;
     int max_wait;
+    int waited_accesses;
 
     function new(virtual hk_tb_if vif, scoreboard sb);
       this.vif = vif;
       this.sb  = sb;
+      phase    = ApbIdle;
     endfunction
 
     function void load(string path);
@@ -109,26 +123,31 @@ package hk_tb_pkg;
       vif.pprot = 0;
     endfunction
 
+    function void next_access();
+      phase = ApbIdle;
+      index++;
+      idle();
+    endfunction
+
     // called just after the rising edge that starts a cycle
     function void drive(int cycle);
-      if (state != 0 && vif.rst_n == 0) begin
+      if (phase != ApbIdle && vif.rst_n == 0) begin
         if (!current.aborted)
           sb.fail($sformatf("cycle %0d APB access to %03h cut by reset", cycle, current.addr));
-        index++;
-        state = 0;
-        idle();
+        next_access();
       end
-      if (state == 2 && ready_seen) begin
+
+      // the access phase ends at the edge after pready
+      if (phase == ApbAccess && ready_seen) begin
         finish(cycle);
-        state = 0;
-        index++;
-        idle();
+        next_access();
       end
-      if (state == 1) begin
+
+      if (phase == ApbSetup) begin
         vif.penable = 1;
-        state = 2;
+        phase = ApbAccess;
         begin_cycle = cycle;
-      end else if (state == 0 && index < list.size() && list[index].cycle == cycle) begin
+      end else if (phase == ApbIdle && index < list.size() && list[index].cycle == cycle) begin
         current = list[index];
         if (current.aborted && vif.rst_n == 0) begin
           index++;
@@ -140,9 +159,9 @@ package hk_tb_pkg;
           vif.pwdata = current.data;
           vif.pstrb = current.write ? current.strobe : 4'h0;
           vif.pprot = 3'b010;
-          state = 1;
+          phase = ApbSetup;
         end
-      end else if (state == 0 && index < list.size() && list[index].cycle < cycle) begin
+      end else if (phase == ApbIdle && index < list.size() && list[index].cycle < cycle) begin
         sb.fail($sformatf(
                 "cycle %0d APB access %0d to %03h could not start on time",
                 cycle,
@@ -156,23 +175,24 @@ package hk_tb_pkg;
 
     // called in the middle of a cycle
     function void sample (int cycle);
-      if (state == 2 && vif.pready) begin
+      if (phase != ApbAccess || ready_seen) return;
+      if (vif.pready) begin
         ready_seen  = 1;
         ready_data  = vif.prdata;
         ready_error = vif.pslverr;
+        ready_cycle = cycle;
         if (cycle - begin_cycle > max_wait) max_wait = cycle - begin_cycle;
-        if (cycle - begin_cycle > 2)
+        if (cycle > begin_cycle) waited_accesses++;
+        if (cycle - begin_cycle > MaxWait)
           sb.fail($sformatf(
                   "cycle %0d APB access to %03h took %0d wait cycles",
                   cycle,
                   current.addr,
                   cycle - begin_cycle
                   ));
-      end else if (state == 2 && cycle - begin_cycle > 8) begin
+      end else if (cycle - begin_cycle > HangLimit) begin
         sb.fail($sformatf("cycle %0d APB access to %03h never completed", cycle, current.addr));
-        state = 0;
-        index++;
-        idle();
+        next_access();
       end
     endfunction
 
@@ -204,11 +224,10 @@ package hk_tb_pkg;
     endfunction
 
     function bit done();
-      return index >= list.size();
+      return index >= list.size() && phase == ApbIdle;
     endfunction
   endclass
 
-  // Baseband source bookkeeping: every accepted beat with its slot
   // Baseband source: plays the scripted beats, each no earlier than its
   // scripted cycle and held until the DUT takes it, and keeps every accepted
   // beat with its slot

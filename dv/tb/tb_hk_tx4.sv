@@ -310,9 +310,10 @@ module tb_hk_tx4;
     failed = 0;
     for (int n = 0; n < Instances; n++) begin
       if (!masters[n].done()) boards[n].fail("APB script not finished");
-      $display("[%s] %0d checks, %0d errors, %0d APB accesses, %0d beats, %0d markers",
-               boards[n].name, boards[n].checks, boards[n].errors, masters[n].completed,
-               sources[n].accepted, serials[n].frames);
+      $display(
+          "[%s] %0d checks, %0d errors, %0d APB accesses (%0d with wait states, at most %0d), %0d beats, %0d markers",
+          boards[n].name, boards[n].checks, boards[n].errors, masters[n].completed,
+          masters[n].waited_accesses, masters[n].max_wait, sources[n].accepted, serials[n].frames);
       boards[n].summary();
       if (boards[n].errors != 0) failed = 1;
     end
