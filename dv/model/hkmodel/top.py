@@ -11,6 +11,9 @@ from . import seqtime as sq
 WINDOW = 3
 PREP_CYCLES = 4096
 APB_GAP = 8
+# Setup, access and two wait cycles. The testbench master fails an access
+# that waits longer, so scripted accesses must be at least this far apart.
+APB_SPAN = 4
 MASK32 = 0xFFFFFFFF
 
 
@@ -484,6 +487,17 @@ class Top:
         self._finish_reads()
         return self
 
+    def overload_restarts(self):
+        """Restart samples of the overloads, from a single pass."""
+        self.overload_cycles = set()
+        self.muted_cycle = {}
+        self.patterns = {}
+        self.markers = {}
+        self.run_control()
+        self.run_data()
+        return sorted(self.t_out[c + 4] for c in self.overload_cycles
+                      if c + 4 < self.sc.cycles and self.epoch_of[c + 4] is self.epoch_of[c])
+
     def _read_value(self, cycle, addr):
         regs, view = self.snap[cycle]
         view = dict(view)
@@ -554,8 +568,12 @@ class Top:
                 out.write("%d %d %d %d %08x %016x %x %d %d %d %x %d %d\n" % (
                     self.rst[c], int(c in self.sc.sync_high), valid, last, data, user,
                     lane, marker, tready, irq, check, restart, accept))
+        ordered = sorted(self.sc.accesses, key=lambda a: a.cycle)
+        for before, after in zip(ordered, ordered[1:]):
+            if after.cycle - before.cycle < APB_SPAN:
+                raise ValueError("APB accesses at cycles %d and %d overlap" % (before.cycle, after.cycle))
         with open(apb_path, "w") as out:
-            for access in sorted(self.sc.accesses, key=lambda a: a.cycle):
+            for access in ordered:
                 out.write("%d %d %03x %08x %x %08x %08x %d %d\n" % (
                     access.cycle, int(access.write), access.addr, access.data,
                     access.strobe, access.rdata, access.rmask if not access.write else 0,

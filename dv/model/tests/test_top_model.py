@@ -197,3 +197,22 @@ def test_retune_with_phase_reset_lands_on_its_sample():
     assert [access.error for access in sc.accesses] == [False] * 15
     lanes = [model.lanes[6 + 600 // 4 + n] for n in range(-2, 2)]
     assert lanes[0] == 0x5 and lanes[1] == 0x5
+
+
+def test_overlapping_accesses_are_refused(tmp_path):
+    sc = top.Scenario(100)
+    sc.read(rg.STATUS, cycle=20)
+    sc.read(rg.STATUS, cycle=20 + top.APB_SPAN - 1)
+    model = top.Top(sc).run()
+    try:
+        model.write_files(tmp_path / "stim.txt", tmp_path / "apb.txt")
+    except ValueError:
+        return
+    raise AssertionError("accesses one cycle too close were accepted")
+
+
+def test_read_value_is_taken_where_the_access_phase_begins():
+    sc = top.Scenario(100)
+    reads = [sc.read(rg.TIME_LO, cycle=cycle) for cycle in (20, 24, 29)]
+    top.Top(sc).run()
+    assert [read.rdata for read in reads] == [4 * (cycle + 1 - 6) for cycle in (20, 24, 29)]
