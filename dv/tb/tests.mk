@@ -11,18 +11,41 @@ TX4_CASES   := $(CURDIR)/dv/tests/cases/tx4_scenarios.py
 TX4_VFLAGS  := -Wno-TIMESCALEMOD --build-jobs 2 --output-groups 0 --output-split 5000 \
                --output-split-cfuncs 200 -MAKEFLAGS OPT_FAST=-O0
 
+# Every top-level image must hold the state and base range assertions of hk_lf
+# for each instance, or the test fails before it runs. We look for their names
+# in the binary because Verilator drops assertions silently without --assert.
+TX4_SVA := u_lf.u_sva.a_state_range u_lf.u_sva.a_base_range
+tx4_sva_check = for name in $(TX4_SVA); do \
+  test "$$(grep -ao "g_dut\[[0-9]\]\.u_dut\.$$name" $(1) | sort -u | wc -l)" -eq $(2) \
+  || { echo "$$name missing from $(1)"; exit 1; }; done
+
 define TX4_TEST
 TESTS += $(1)
 $(1)_TOP    := tb_hk_tx4
 $(1)_SRC    := $$(if $(5),$$(TX4_PAIR_SRC),$$(TX4_TB_SRC))
-$(1)_PRE    := $$(PYTHON) $$(TX4_CASES) $(1) --seed $(2)
+$(1)_PRE     = $$(call tx4_sva_check,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP),$(if $(5),2,1)) \
+               && $$(PYTHON) $$(TX4_CASES) $(1) --seed $(2)
 $(1)_ARGS   := +stim=stim.txt +apb=apb.txt $(3)
 $(1)_VFLAGS := $$(TX4_VFLAGS) $(4)
 endef
 
 $(eval $(call TX4_TEST,tx4_e2e_order2,1,+marker_period=256))
+$(eval $(call TX4_TEST,tx4_e2e_order4,11,+marker_period=256))
+$(eval $(call TX4_TEST,tx4_e2e_order6,12,+marker_period=256))
+$(eval $(call TX4_TEST,tx4_e2e_order8,13,+marker_period=256))
+$(eval $(call TX4_TEST,tx4_swap_overload,14,))
+$(eval $(call TX4_TEST,tx4_swap_overload_lanes,15,))
+$(eval $(call TX4_TEST,tx4_center_edges,16,))
+$(eval $(call TX4_TEST,tx4_overload_fullscale,17,+meas=meas.txt))
+$(eval $(call TX4_TEST,tx4_sync_pending,18,))
+$(eval $(call TX4_TEST,tx4_latency_order8,19,+meas=meas.txt))
 $(eval $(call TX4_TEST,tx4_cmd_timing,2,))
 $(eval $(call TX4_TEST,tx4_latency,3,+meas=meas.txt))
 $(eval $(call TX4_TEST,tx4_two_instance,4,+stim_b=stim_b.txt +apb_b=apb_b.txt +pair_file=pair.txt,+define+HK_PAIR,pair))
 $(eval $(call TX4_TEST,tx4_reset,5,))
 $(eval $(call TX4_TEST,tx4_apb_errors,6,))
+
+# APB master of these tests against a slave with wait states
+TESTS += tx4_apb_master
+tx4_apb_master_TOP := tb_hk_apb_master
+tx4_apb_master_SRC := dv/tb/hk_tb_if.sv dv/tb/hk_tb_pkg.sv dv/tb/tb_hk_apb_master.sv

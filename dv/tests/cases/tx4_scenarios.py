@@ -271,8 +271,16 @@ def tx4_cmd_timing(rng):
 
 
 def tx4_latency(rng):
+    return latency_run(rng, bank_image(WIDE_BANK_FILE), CARRIER)
+
+
+def tx4_latency_order8(rng):
+    center, image = designed("butter", 8, bandwidth=0.04)
+    return latency_run(rng, image, center)
+
+
+def latency_run(rng, image, carrier):
     sc = top.Scenario(15600)
-    image = bank_image(WIDE_BANK_FILE)
     windows = []
     pulses = 3
 
@@ -282,28 +290,28 @@ def tx4_latency(rng):
     base = slot_after(time_of(sc.next_apb), 800)
     sc.push(sq.SWAP, base)
     sc.push(sq.GAIN, base + 1, 0x5000)
-    sc.push(sq.RETUNE, base + 2, ftw(CARRIER))
+    sc.push(sq.RETUNE, base + 2, ftw(carrier))
     sc.push(sq.MUTE, base + 3, 0)
 
     # after reset
     start = slot_after(time_of(sc.next_apb), 400)
     beats, end = pulse_train(sc, rng, cycle_of(start) - 100, start, pulses)
-    windows.append(("reset", 0, start - 64, end - start + 128, CARRIER, beats, 58))
+    windows.append(("reset", 0, start - 64, end - start + 128, carrier, beats, 58))
 
     # after a retune
     retune = end + 64
     sc.next_apb = cycle_of(retune) - 100
-    sc.push(sq.RETUNE, retune, ftw(CARRIER + 0.001))
+    sc.push(sq.RETUNE, retune, ftw(carrier + 0.001))
     start = retune + 128
     beats, end = pulse_train(sc, rng, cycle_of(start) - 100, start, pulses)
-    windows.append(("retune", 0, start - 64, end - start + 128, CARRIER + 0.001, beats, 58))
+    windows.append(("retune", 0, start - 64, end - start + 128, carrier + 0.001, beats, 58))
 
     # after an underflow, the third beat is late
     hole = end + 256
     sc.burst(cycle_of(hole) - 100, hole, [(3000, 0)] * 3, [0, 0, 120])
     start = hole + 1024
     beats, end = pulse_train(sc, rng, cycle_of(start) - 100, start, pulses)
-    windows.append(("underflow", 0, start - 64, end - start + 128, CARRIER + 0.001, beats, 58))
+    windows.append(("underflow", 0, start - 64, end - start + 128, carrier + 0.001, beats, 58))
 
     # after a sync load
     load_value = 0x40000000
@@ -315,7 +323,7 @@ def tx4_latency(rng):
     load = pulse + 5
     start = slot_after(load_value, 256)
     beats, end = pulse_train(sc, rng, load + 10, start, pulses)
-    windows.append(("sync", load, start - 64, end - start + 128, CARRIER + 0.001, beats, 58))
+    windows.append(("sync", load, start - 64, end - start + 128, carrier + 0.001, beats, 58))
     sc.next_apb = load + 10
     sc.read(0x0A4)
     sc.read(0x0B0)
@@ -521,6 +529,338 @@ def tx4_apb_errors(rng):
     return sc
 
 
+# Full-order scenarios
+
+TEST_POINTS = {"butter": (0.3, 0.02), "cheby1": (0.4, 0.01), "cheby2": (0.4, 0.01),
+               "ellip": (0.1, 0.01)}
+_designed = {}
+
+
+def designed(family, order, center=None, bandwidth=None):
+    """(center, bank image) of a bank from coef.design_bank, at a test point by default."""
+    center = TEST_POINTS[family][0] if center is None else center
+    bandwidth = TEST_POINTS[family][1] if bandwidth is None else bandwidth
+    key = (family, center, bandwidth, order)
+    if key not in _designed:
+        realized = coef.design_bank(family, center, bandwidth, order)
+        if realized.prep_error:
+            raise ValueError("bank %s %s %s order %d fails preparation" % key)
+        _designed[key] = realized.image
+    return center, _designed[key]
+
+
+def stream(sc, rng, cycle, slot, end_cycle, amplitude, lead=900):
+    """Bursts that keep the sample memory fed from slot on, about lead samples ahead."""
+    while cycle_of(slot) < end_cycle:
+        length = rng.randint(40, 200)
+        gaps = random_gaps(rng, length, 0.05, 3)
+        sc.burst(cycle, slot, tone_samples(rng, length, amplitude), gaps)
+        slot += 16 * length + 16 * rng.randint(0, 2)
+        cycle = max(cycle + length + sum(gaps) + rng.randint(1, 20), cycle_of(slot - lead))
+    return slot
+
+
+def push_all(sc, plan):
+    """Pushes (time, kind, arg0, arg1) in time order."""
+    for time, kind, arg0, arg1 in sorted(plan, key=lambda entry: entry[0]):
+        sc.push(kind, time, arg0, arg1)
+
+
+def after_sample(sc, time, margin=20):
+    sc.next_apb = max(sc.next_apb, cycle_of(time) + margin)
+
+
+def swap_round(sc, rng, lane, center, gain):
+    """Swap on a lane with a retune to the new center, a gain change and dither."""
+    base = slot_after(time_of(sc.next_apb), 800)
+    swap = base + lane
+    phase_reset = rng.randint(0, 1) << 16 | rng.randint(0, 0xFFFF)
+    push_all(sc, [(swap, sq.SWAP, 0, 0),
+                  (swap, sq.RETUNE, ftw(center), phase_reset),
+                  (base + 16 + rng.randint(0, 3), sq.GAIN, gain, 0),
+                  (base + 32 + rng.randint(0, 3), sq.DITHER, 1 | rng.randint(2, 6) << 4, 0)])
+    sc.read(rg.STATUS)
+    after_sample(sc, base + 40)
+    sc.read(rg.STATUS)
+    return swap
+
+
+def settings_rounds(sc, rng, center, rounds):
+    """Retunes on lane 3, gain changes and dither changes on the other lanes."""
+    for r in range(rounds):
+        base = slot_after(time_of(sc.next_apb), 600)
+        offset = rng.choice((-0.0006, -0.0003, 0.0003, 0.0006))
+        push_all(sc, [(base + 3, sq.RETUNE, ftw(center + offset),
+                       (r % 2) << 16 | rng.randint(0, 0xFFFF)),
+                      (base + 16 + rng.randint(0, 2), sq.GAIN, rng.randint(0x3000, 0x6000), 0),
+                      (base + 32 + rng.randint(0, 2), sq.DITHER,
+                       int(r % 3 != 2) | rng.randint(0, 8) << 4, 0)])
+
+
+def e2e_full(rng, first, second, lanes, amplitude=0.5):
+    """Bank A, then bank B of another order and family, then A again, under traffic."""
+    center_a, bank_a = designed(*first)
+    center_b, bank_b = designed(*second)
+    sc = top.Scenario(20000)
+    sc.write(rg.IRQ_ENABLE, 0x1FF)
+    sc.write(rg.DITHER_SEED, rng.randint(1, (1 << 31) - 1))
+    start = slot_after(time_of(sc.next_apb), 600)
+    push_all(sc, [(start, sq.GAIN, 0x5000, 0),
+                  (start, sq.RETUNE, ftw(center_a), 1 << 16 | 0x4000),
+                  (start + 64, sq.MUTE, 0, 0)])
+
+    # bank A is prepared under traffic on the zero set
+    program_bank(sc, 1, bank_a)
+    prep = prepare(sc)
+    sc.next_apb = prep.cycle + 10
+    settings_rounds(sc, rng, center_a, 4)
+    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    swap = swap_round(sc, rng, lanes[0], center_a, 0x5000)
+
+    # bank B goes into bank 0 once the swap has passed the lane port
+    after_sample(sc, swap)
+    program_bank(sc, 0, bank_b)
+    prep = prepare(sc)
+    sc.next_apb = prep.cycle + 10
+    settings_rounds(sc, rng, center_a, 6)
+    base = slot_after(time_of(sc.next_apb), 400)
+    push_all(sc, [(base + 1, sq.MUTE, 1, 0), (base + 300 + 2, sq.MUTE, 0, 0)])
+    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    swap = swap_round(sc, rng, lanes[1], center_b, 0x4800)
+
+    # back to bank A, which bank 1 still holds
+    after_sample(sc, swap)
+    prep = prepare(sc)
+    sc.next_apb = prep.cycle + 10
+    settings_rounds(sc, rng, center_b, 6)
+    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    swap = swap_round(sc, rng, lanes[2], center_a, 0x5000)
+    settings_rounds(sc, rng, center_a, 2)
+    sc.wait(200)
+    for addr in (rg.STATUS, rg.IRQ_STATUS, 0x090, 0x09C, 0x0A0, 0x0A4, 0x0A8):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 100
+    stream(sc, rng, 10, start, sc.cycles, amplitude)
+    return sc
+
+
+def tx4_e2e_order4(rng):
+    return e2e_full(rng, ("ellip", 4), ("butter", 6), (0, 3, 1))
+
+
+def tx4_e2e_order6(rng):
+    return e2e_full(rng, ("cheby1", 6), ("ellip", 8), (1, 2, 3))
+
+
+def tx4_e2e_order8(rng):
+    return e2e_full(rng, ("butter", 8), ("cheby1", 4), (2, 1, 3))
+
+
+def overload_restarts(sc, until):
+    """Overload restart samples of the scenario so far, up to cycle until."""
+    cycles = sc.cycles
+    sc.cycles = until
+    restarts = top.Top(sc).overload_restarts()
+    sc.cycles = cycles
+    return restarts
+
+
+def swap_on_overload(rng, lanes, amplitude, gain):
+    """Swaps in the block of an overload restart, one per lane in lanes.
+
+    Both banks overload at every amplitude, so restarts come often. Each swap
+    needs a fresh preparation, and its time comes from a model run of the
+    scenario up to that point, because the swap changes every later restart.
+    """
+    center, bank_a = designed("cheby2", 4)
+    _, bank_b = designed("cheby2", 6)
+    sc = top.Scenario(20000)
+    sc.write(rg.IRQ_ENABLE, 0x1FF)
+    start = slot_after(time_of(sc.next_apb), 600)
+    push_all(sc, [(start, sq.GAIN, gain, 0), (start, sq.RETUNE, ftw(center), 0),
+                  (start + 64, sq.MUTE, 0, 0)])
+    stream(sc, rng, 10, start, sc.cycles, amplitude)
+    program_bank(sc, 1, bank_a)
+    prepare(sc)
+    swap = swap_round(sc, rng, 0, center, gain)
+    placed = []
+    for index, lane in enumerate(lanes):
+        after_sample(sc, swap)
+        if index == 0:
+            program_bank(sc, 0, bank_b)
+        prep = prepare(sc)
+        sc.next_apb = prep.cycle + top.PREP_CYCLES + 40
+        earliest = time_of(sc.next_apb + 40) + 128 + 64
+        restarts = [t for t in overload_restarts(sc, cycle_of(earliest) + 400) if t >= earliest]
+        if not restarts:
+            raise RuntimeError("no overload restart after sample %d" % earliest)
+        swap = restarts[0] + lane
+        sc.push(sq.SWAP, swap)
+        placed.append(swap)
+        sc.read(rg.STATUS)
+    after_sample(sc, swap, 100)
+    for addr in (rg.STATUS, rg.IRQ_STATUS, 0x090, 0x0A8):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 100
+    sc.placed = placed
+    return sc
+
+
+def tx4_swap_overload(rng):
+    return swap_on_overload(rng, (0, 1), 0.6, 0x6000)
+
+
+def tx4_swap_overload_lanes(rng):
+    """The same at full scale, which these tight banks see as far past stable."""
+    return swap_on_overload(rng, (2, 3), 0.999, 0x7FFF)
+
+
+def tx4_center_edges(rng):
+    """Carriers at 0.02 and 0.48 of the output rate, each with its own bank.
+
+    The order-4 banks at both ends are stable at this level. The order-8 bank
+    at 0.48 overloads at every amplitude we tried, so the last part runs
+    through repeated restarts. An order-8 bank at 0.02 is left out because
+    it fails preparation.
+    """
+    low, bank_low = designed("butter", 4, 0.02, 0.01)
+    high, bank_high = designed("ellip", 4, 0.48, 0.01)
+    _, bank_wide = designed("cheby2", 8, 0.48, 0.01)
+    sc = top.Scenario(20000)
+    sc.write(rg.IRQ_ENABLE, 0x1FF)
+    sc.write(rg.DITHER_SEED, 0x5A5A5A)
+    start = slot_after(time_of(sc.next_apb), 600)
+    push_all(sc, [(start, sq.GAIN, 0x4000, 0), (start, sq.RETUNE, ftw(low), 1 << 16),
+                  (start + 64, sq.MUTE, 0, 0)])
+    program_bank(sc, 1, bank_low)
+    prepare(sc)
+    swap = swap_round(sc, rng, 1, low, 0x4000)
+
+    # 0.48 at order 4
+    after_sample(sc, swap)
+    program_bank(sc, 0, bank_high)
+    prep = prepare(sc)
+    sc.next_apb = prep.cycle + 10
+    settings_rounds(sc, rng, low, 4)
+    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    swap = swap_round(sc, rng, 3, high, 0x4000)
+
+    # 0.48 at order 8
+    after_sample(sc, swap)
+    program_bank(sc, 1, bank_wide)
+    prep = prepare(sc)
+    sc.next_apb = prep.cycle + 10
+    settings_rounds(sc, rng, high, 4)
+    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    swap = swap_round(sc, rng, 0, high, 0x4000)
+    settings_rounds(sc, rng, high, 3)
+    sc.wait(200)
+    for addr in (rg.STATUS, rg.IRQ_STATUS, 0x090, 0x0A8):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 100
+    stream(sc, rng, 10, start, sc.cycles, 0.5)
+    return sc
+
+
+def tx4_overload_fullscale(rng):
+    """Full-scale bursts at order 8, then pulses that measure the latency again."""
+    center, bank = designed("butter", 8, bandwidth=0.04)
+    sc = top.Scenario(20000)
+    sc.write(rg.IRQ_ENABLE, 0x1FF)
+    program_bank(sc, 1, bank)
+    prepare(sc)
+    base = slot_after(time_of(sc.next_apb), 800)
+    push_all(sc, [(base, sq.SWAP, 0, 0), (base + 1, sq.GAIN, 0x7FFF, 0),
+                  (base + 2, sq.RETUNE, ftw(center), 0), (base + 3, sq.MUTE, 0, 0)])
+    windows = []
+    slot = base + 256
+    cycle = cycle_of(slot) - 200
+    for episode in range(3):
+        # a full-scale tone well past the stable amplitude
+        length = 300
+        full = [(int(0.999 * FULL * math.cos(0.05 * n)), int(0.999 * FULL * math.sin(0.05 * n)))
+                for n in range(length)]
+        sc.burst(cycle, slot, full)
+        slot += 16 * (length + 20)
+
+        # pulses at the normal level, with the gain back at 0.625
+        gain_time = slot - 64 + episode
+        sc.next_apb = max(sc.next_apb, cycle_of(gain_time) - 100)
+        sc.push(sq.GAIN, gain_time, 0x5000)
+        beats, end = pulse_train(sc, rng, cycle_of(slot) - 100, slot, 3)
+        windows.append(("overload%d" % episode, 0, slot - 64, end - slot + 128, center, beats, 58))
+        sc.next_apb = max(sc.next_apb, cycle_of(end) - 100)
+        sc.push(sq.GAIN, end + 64 + episode, 0x7FFF)
+        slot = end + 256
+        cycle = cycle_of(slot) - 100
+    sc.next_apb = max(sc.next_apb, cycle_of(slot) + 100)
+    for addr in (rg.STATUS, rg.IRQ_STATUS, 0x0A8, 0x0A4):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 100
+    sc.measure = windows
+    return sc
+
+
+def tx4_sync_pending(rng):
+    """A sync pulse at order 8 while a swap and other commands are pending."""
+    center, bank = designed("butter", 8)
+    _, other = designed("ellip", 6)
+    sc = top.Scenario(20000)
+    sc.write(rg.IRQ_ENABLE, 0x3FF)
+    start = slot_after(time_of(sc.next_apb), 600)
+    push_all(sc, [(start, sq.GAIN, 0x5000, 0), (start, sq.RETUNE, ftw(center), 1 << 16),
+                  (start + 64, sq.MUTE, 0, 0)])
+    program_bank(sc, 1, bank)
+    prepare(sc)
+    swap = swap_round(sc, rng, 2, center, 0x5000)
+    after_sample(sc, swap)
+    program_bank(sc, 0, other)
+    prep = prepare(sc)
+    sc.next_apb = prep.cycle + 10
+    settings_rounds(sc, rng, center, 3)
+    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+
+    # commands queued, staged and in flight when the pulse comes
+    load_value = 0x30000000
+    sc.write(rg.SYNC_LOAD_LO, load_value)
+    sc.write(rg.NCO_PHASE0, 0x2468ACE0)
+    sc.write(rg.DITHER_SEED, 0x13579B)
+    sc.write(rg.CTRL, 0x1)
+    base = slot_after(time_of(sc.next_apb), 800)
+    push_all(sc, [(base + 2, sq.DITHER, 0x41, 0), (base + 3, sq.RETUNE, ftw(center + 0.0004), 0),
+                  (base + 40, sq.GAIN, 0x3800, 0), (base + 41, sq.SWAP, 0, 0),
+                  (base + 400, sq.MUTE, 1, 0)])
+    sc.read(rg.STATUS)
+    load = cycle_of(base + 3 - 56) + 4        # retune applied at D = 14, not yet out
+    sc.sync(load - 5)
+    sc.next_apb = max(sc.next_apb, load + 20)
+    for addr in (rg.STATUS, 0x094, 0x098, 0x0B0, rg.IRQ_STATUS):
+        sc.read(addr)
+
+    # the new timebase, the prepared set is still ready for a swap
+    slot = slot_after(time_of(load + 20, load, load_value), 100)
+    base = slot_after(time_of(sc.next_apb, load, load_value), 600)
+    push_all(sc, [(base + 1, sq.SWAP, 0, 0), (base + 1, sq.RETUNE, ftw(0.1), 1 << 16 | 0x8000),
+                  (base + 66, sq.GAIN, 0x4000, 0), (base + 131, sq.DITHER, 0x31, 0)])
+    sc.next_apb = max(sc.next_apb, cycle_of(base + 200, load, load_value))
+    for addr in (rg.STATUS, rg.IRQ_STATUS, 0x090, 0x094, 0x0A8):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 300
+    stream(sc, rng, 10, start, load - 40, 0.5)
+    stream_after(sc, rng, load + 20, slot, sc.cycles, 0.5, load, load_value)
+    return sc
+
+
+def stream_after(sc, rng, cycle, slot, end_cycle, amplitude, load, value):
+    """stream() in the timebase of a sync load at cycle load with value."""
+    while cycle_of(slot, load, value) < end_cycle:
+        length = rng.randint(40, 200)
+        sc.burst(cycle, slot, tone_samples(rng, length, amplitude))
+        slot += 16 * length
+        cycle = max(cycle + length + rng.randint(1, 20), cycle_of(slot - 900, load, value))
+    return slot
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test", nargs="?")
@@ -550,6 +890,14 @@ def main():
                 failed = True
         if getattr(scenario, "measure", None):
             model.write_measure(out / "meas.txt", scenario.measure)
+        if getattr(scenario, "placed", None):
+            print("swaps placed at", " ".join(str(t) for t in scenario.placed))
+            restarts = {model.t_out[c + 4] for c in model.overloads if c + 4 < scenario.cycles}
+            for time in scenario.placed:
+                if time - time % 4 not in restarts:
+                    print("swap at %d is not in the block of an overload restart" % time)
+                    failed = True
+        print("overload restarts:", len(model.overloads))
         if getattr(scenario, "pair_from", None) is not None:
             (out / "pair.txt").write_text("%d\n" % scenario.pair_from)
     print("wrote", args.test)
