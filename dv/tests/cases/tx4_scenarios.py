@@ -846,7 +846,7 @@ def tx4_sync_pending(rng):
     for addr in (rg.STATUS, rg.IRQ_STATUS, 0x090, 0x094, 0x0A8):
         sc.read(addr)
     sc.cycles = sc.next_apb + 300
-    stream(sc, rng, 10, start, load - 40, 0.5)
+    stream(sc, rng, 10, start, load + 150, 0.5)
     stream_after(sc, rng, load + 20, slot, sc.cycles, 0.5, load, load_value)
     return sc
 
