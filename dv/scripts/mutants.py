@@ -53,6 +53,119 @@ CONTROL_WORDS = re.compile(
     r"ptr|count|cnt|level|lane|push|pop|arm|mute|swap|err|error|flag|stb|last)\w*",
     re.IGNORECASE)
 
+# Binary operators of the list. A draw places a fault only on one of these, with a
+# signal on both sides, because a fault in a width, replication count, bit select,
+# loop bound or literal was proved equivalent every time it was drawn.
+BETWEEN_SIGNALS = {"eq-to-ne", "ne-to-eq", "and-to-or", "or-to-and", "lt-to-le", "ge-to-gt",
+                   "add-to-sub", "sub-to-add", "xor-to-and", "bitand-to-bitor"}
+
+TOKEN = re.compile(r"\d*'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_?]+|\d+|\$?[A-Za-z_][\w$]*")
+KEYWORDS = {"begin", "end", "if", "else", "case", "casez", "endcase", "default", "assign",
+            "always", "posedge", "negedge", "or", "and", "for", "function", "endfunction"}
+OPENERS = {")": "(", "]": "[", "}": "{"}
+CLOSERS = {"(": ")", "[": "]", "{": "}"}
+
+
+def has_signal(text):
+    """Lower-case names are signals, upper-case names are parameters."""
+    for token in TOKEN.findall(text):
+        if token[0].islower() and token not in KEYWORDS:
+            return True
+    return False
+
+
+def balanced_back(code, end):
+    """Start of the bracketed group that closes at code[end]."""
+    depth = 0
+    for k in range(end, -1, -1):
+        if code[k] in OPENERS:
+            depth += 1
+        elif code[k] in CLOSERS:
+            depth -= 1
+            if depth == 0:
+                return k
+    return 0
+
+
+def balanced_forward(code, start):
+    depth = 0
+    for k in range(start, len(code)):
+        if code[k] in CLOSERS:
+            depth += 1
+        elif code[k] in OPENERS:
+            depth -= 1
+            if depth == 0:
+                return k + 1
+    return len(code)
+
+
+def left_operand(code, end):
+    k = end
+    while k > 0 and code[k - 1] == " ":
+        k -= 1
+    stop = k
+    while k > 0:
+        if code[k - 1] in OPENERS:
+            k = balanced_back(code, k - 1)
+        elif re.match(r"[\w$']", code[k - 1]):
+            k -= 1
+        else:
+            break
+    return code[k:stop]
+
+
+def right_operand(code, start):
+    k = start
+    while k < len(code) and code[k] in " ~!-":
+        k += 1
+    first = k
+    while k < len(code):
+        if code[k] in CLOSERS:
+            k = balanced_forward(code, k)
+        elif re.match(r"[\w$']", code[k]):
+            k += 1
+        else:
+            break
+    return code[first:k]
+
+
+def constant_spans(code):
+    """Index ranges of bit selects, replication counts and for-loop headers."""
+    spans = []
+    for match in re.finditer(r"\[", code):
+        spans.append((match.start(), balanced_forward(code, match.start())))
+    for match in re.finditer(r"\{", code):
+        depth = 0
+        for k in range(match.end(), len(code)):
+            if code[k] in "([":
+                depth += 1
+            elif code[k] in ")]":
+                depth -= 1
+            elif depth == 0 and code[k] == "{":
+                spans.append((match.start(), k))
+                break
+            elif depth == 0 and code[k] in ",}":
+                break
+    for match in re.finditer(r"\bfor\s*\(", code):
+        spans.append((match.start(), balanced_forward(code, match.end() - 1)))
+    return spans
+
+
+def signal_sites(code):
+    """(operator, match) of every binary operator with a signal on both sides."""
+    spans = constant_spans(code)
+    sites = []
+    for name, pattern, replacement in OPERATORS:
+        if name not in BETWEEN_SIGNALS:
+            continue
+        for match in re.finditer(pattern, code):
+            if any(a <= match.start() < b for a, b in spans):
+                continue
+            if has_signal(left_operand(code, match.start())) and \
+                    has_signal(right_operand(code, match.end())):
+                sites.append((name, replacement, match))
+    return sites
+
 
 def candidate_lines(path):
     lines = path.read_text().splitlines()
@@ -72,22 +185,19 @@ def candidate_lines(path):
         if re.match(r"(input|output|wire|reg|localparam|parameter|module|endmodule|integer|genvar)\b",
                     stripped):
             continue
-        code = stripped.split("//")[0]
-        for name, pattern, _ in OPERATORS:
-            if re.search(pattern, code):
-                out.append((number, text))
-                break
+        if signal_sites(stripped.split("//")[0]):
+            out.append((number, text))
     return out
 
 
-def mutate(text, skip=0):
+def mutate(text):
+    """First operator of the list that sits between two signals, and the mutated line."""
     code, sep, comment = text.partition("//")
-    for name, pattern, replacement in OPERATORS[skip:]:
-        match = re.search(pattern, code)
-        if match:
-            new_code = code[:match.start()] + replacement + code[match.end():]
-            return name, new_code + sep + comment
-    return None, None
+    sites = signal_sites(code)
+    if not sites:
+        return None, None
+    name, replacement, match = sites[0]
+    return name, code[:match.start()] + replacement + code[match.end():] + sep + comment
 
 
 def draw(args):
@@ -106,7 +216,8 @@ def draw(args):
                     continue
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
                 pools[kind].append(f"{unit}\t{test}\t{rel}\t{number}")
-    next_id = len(rows) + 1
+    # Rows that left the table keep their ids retired
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
         listing = "\n".join(pools[kind]) + "\n"
         proc = subprocess.run(
