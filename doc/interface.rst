@@ -400,10 +400,11 @@ PSLVERR.
 Observation path and OSC1
 -------------------------
 
-The observation path (two channels of NCO, sign mixer, CIC decimator and power
-accumulator) and the OSC1 build are specified in outline in the architecture
-and are not part of this release. Their register addresses are reserved and
-complete with PSLVERR. Two rules are fixed already: an oscillator start whose
+.. include:: interface_obs.rst
+
+The OSC1 build is specified in outline in the architecture and is not part of
+this release. Its register addresses are reserved and complete with PSLVERR.
+Two rules are fixed already: an oscillator start whose
 time is not on its slot, ``(T - t_sync) mod N``, is refused at write time and
 counted, and in OSC1 an overload or bank-swap restart clears only the
 loop-filter states and reloads the initial conditions of each running slot

@@ -2,8 +2,15 @@ All registers are 32 bits wide at word addresses. Fields not listed read as
 zero and are ignored on writes. An access to an address not in this map, a
 write to a read-only register, and a write with ``pstrb`` other than ``4'hF``
 complete with PSLVERR and change nothing. Reads of write-only registers return
-zero. Except for ``CMD_PUSH``, every access completes in its first access
-cycle (no wait states).
+zero.
+
+A write completes in its first access cycle, except a write to ``CMD_PUSH``
+(see below). A read takes exactly two access cycles, because the read data is
+registered. ``pready`` is low in the first access cycle and high in the
+second, where ``prdata`` and ``pslverr`` are valid. The data is the content of
+the register in the cycle in which the access phase begins, and the side
+effects of a read (the copies into ``TIME_HI`` and ``OBSc_POWER_HI``) take
+place at the end of that cycle.
 
 Access types: RO read-only, RW read-write, W1C write one to clear, WO
 write-only, W1S write one to start (reads zero).
@@ -46,7 +53,7 @@ write-only, W1S write one to start (reads zero).
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [9:0] enable mask for ``irq``
+     - [10:0] enable mask for ``irq``
    * - 0x018
      - ``TIME_LO``
      - RO
@@ -207,11 +214,41 @@ write-only, W1S write one to start (reads zero).
      - RW
      - 0
      - bank 1, same layout at offset 0x40
-   * - 0x200 to 0x2FC
+   * - 0x200 + 0x40c
+     - ``OBSc_CTRL``
+     - W1S
+     - \-
+     - [0] ``START`` starts a measurement of channel c (c = 0, 1), also while one runs (see Observation path)
+   * - 0x204 + 0x40c
+     - ``OBSc_STATUS``
+     - RO
+     - 0
+     - [0] ``BUSY``. [1] ``DONE``, the last measurement ended with a result. [2] ``ABORTED``, the last measurement was aborted by a sync load
+   * - 0x208 + 0x40c
+     - ``OBSc_FTW``
+     - RW
+     - 0
+     - LO word. A write while ``BUSY`` completes with PSLVERR and changes nothing
+   * - 0x20C + 0x40c
+     - ``OBSc_SETUP``
+     - RW
+     - 0x4
+     - [3:0] ``RATIO_LOG2`` r, the CIC ratio is 2^r. [31:16] ``LENGTH``, decimated samples accumulated minus one. A write while ``BUSY`` or with r outside 4 to 10 completes with PSLVERR and changes nothing
+   * - 0x210 + 0x40c
+     - ``OBSc_POWER_LO``
+     - RO
+     - 0
+     - result bits 31:0. The read also copies bits 63:32 of the same result into ``OBSc_POWER_HI``
+   * - 0x214 + 0x40c
+     - ``OBSc_POWER_HI``
+     - RO
+     - 0
+     - high word copied by the last ``OBSc_POWER_LO`` read
+   * - 0x218 to 0x23C, 0x258 to 0x2FC
      - observation
      - \-
      - \-
-     - reserved, PSLVERR in this release
+     - reserved, PSLVERR
    * - 0x300 to 0x3FC
      - oscillators
      - \-
@@ -268,6 +305,9 @@ Interrupts and counters
    * - 9
      - ``PREP_DONE``
      - the end of a preparation
+   * - 10
+     - ``OBS_DONE``
+     - a measurement of either observation channel ended with a result
 
 A status bit set by an event in the same cycle as a write of one to it stays
 set. ``irq`` is registered and follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle
@@ -300,3 +340,7 @@ Requests that meet
      - the read returns ``t_out`` of its cycle, old or new
    * - counter event and ``CLEAR_COUNTERS``
      - the clear wins
+   * - ``OBSc_POWER_LO`` read and the end of a measurement of that channel
+     - the read returns the old result and copies the old high word, because the new one is loaded at the end of the cycle
+   * - ``OBSc_CTRL.START`` and the end of a measurement of that channel
+     - the new measurement starts and the old one ends without a result (see Observation path)

@@ -170,7 +170,15 @@ inactive set), ``reg_prep_cfg`` (32), ``reg_prep_kc`` (2 x CSD_W),
 ``reg_prep_d``, ``reg_prep_a``, ``reg_prep_b`` (4 x CSD_W each, resonator 1
 in the low bits) holding the inactive bank, and ``irq``. Inputs: every event
 named on this page (``time_*``, ``seq_*``, ``ing_*``, ``lf_prep_*``,
-``stab_overload``, ``out_muted``) and ``time_out``.
+``stab_overload``, ``out_muted``, ``obs_*``) and ``time_out``.
+
+For the observation path it drives, per channel c (channel 1 above channel 0
+in each bus), ``reg_obs_start`` (2, high in the access cycle of an accepted
+write of one to ``OBSc_CTRL.START``, combinational), ``reg_obs_ftw``
+(2 x 32), ``reg_obs_ratio_log2`` (2 x 4) and ``reg_obs_length`` (2 x 16).
+
+A read holds ``pready`` low in its first access cycle and registers
+``prdata`` and ``pslverr`` at the end of it.
 
 hk_ing
 ------
@@ -323,6 +331,66 @@ hk_out
 Inputs: ``qz_dec``, the mute tap, ``reg_mute_pattern``, ``reg_marker_log2``,
 ``time_out_next``, ``time_restart``. Outputs: ``out_lane``, ``out_marker`` (the
 top-level pins, registered) and ``out_muted``.
+
+hk_obs
+------
+
+``hk_obs`` has the parameter ``LANES`` (default ``HK_LANES``) and works for
+any power of two up to 4, so the OSC1 build can use it with one lane. With
+``LANES = P`` a block holds P samples, ``s0 = t_out(a + 1) + P`` and the
+measurement ends in cycle ``e = a + (L + 4) R / P + 48``. Every other rule of
+the observation path is the same for every P.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 12 50
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``qz_dec``
+     - in
+     - LANES
+     - registered decisions of the block at D = 1, before the mute
+   * - ``time_restart``
+     - in
+     - 1
+     - aborts every busy measurement
+   * - ``reg_obs_start``
+     - in
+     - 2
+     - start pulse per channel, in the start's access cycle a
+   * - ``reg_obs_ftw``
+     - in
+     - 2 x 32
+     - ``OBSc_FTW``
+   * - ``reg_obs_ratio_log2``
+     - in
+     - 2 x 4
+     - ``OBSc_SETUP.RATIO_LOG2``, 4 to 10
+   * - ``reg_obs_length``
+     - in
+     - 2 x 16
+     - ``OBSc_SETUP.LENGTH``
+   * - ``obs_busy``, ``obs_done``, ``obs_aborted``
+     - out
+     - 2 each
+     - ``BUSY``, ``DONE`` and ``ABORTED`` of each channel, registered
+   * - ``obs_end``
+     - out
+     - 2
+     - high in cycle e of a measurement that completes, combinational from registers. ``hk_reg`` sets ``IRQ_STATUS.OBS_DONE`` with it
+   * - ``obs_power``
+     - out
+     - 2 x 64
+     - ``POWER`` of each channel, registered, loaded at the end of cycle e
+
+Inside, each channel is an ``hk_obs_chan`` made of the LO and mixer
+(``hk_obs_mix``, with ``hk_obs_table`` per lookup), the CIC
+(``hk_obs_cic``) and the power accumulator (``hk_obs_power``). A start marks
+its first block, and the mark travels down the pipeline with the data, so
+that each stage clears its own history when the mark reaches it.
 
 Wrappers
 --------
