@@ -1,0 +1,320 @@
+#!/usr/bin/env python3
+"""Cycle vectors and expected outputs of the hk_obs unit tests."""
+
+import argparse
+import pathlib
+import random
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+
+from hkmodel import obs  # noqa: E402
+
+GRID = 1 << 22
+
+
+class Plan:
+    """Inputs of every cycle, filled in while the model runs."""
+
+    def __init__(self, rng, lanes):
+        self.rng = rng
+        self.lanes = lanes
+        self.model = obs.ObsModel(lanes)
+        self.setups = [obs.Setup(), obs.Setup()]
+        self.starts = {}            # cycle -> set of channels
+        self.restarts = set()
+        self.resets = set()
+        self.setup_changes = {}     # cycle -> (channel, Setup)
+        self.mode = "random"
+        self.rows = []
+        self.cycle = 0
+        self.sample = 0             # sample index of qz_dec in this cycle
+        self.in_reset = False
+        self.events = {}
+
+    def note(self, name):
+        self.events[name] = self.events.get(name, 0) + 1
+
+    # decisions
+
+    def decisions(self):
+        word = 0
+        for k in range(self.lanes):
+            n = self.sample + k
+            if self.mode == "ones":
+                bit = 1
+            elif self.mode == "quarter":
+                bit = int(n % 4 < 2)
+            elif self.mode == "track":
+                bit = self.track_bit(n)
+            elif self.mode == "biased":
+                bit = int(self.rng.random() < 0.8)
+            else:
+                bit = self.rng.getrandbits(1)
+            word |= bit << k
+        return word
+
+    def track_bit(self, n):
+        # Follow the sign of channel 0's LO, which gives the largest CIC values
+        run = self.model.channels[0].run
+        if run is None:
+            return 1
+        offset = n - self.run_origin
+        p = (offset * run.ftw & 0xFFFFFFFF) >> 22
+        return int(obs.COS[p] >= 0)
+
+    # one cycle
+
+    def step(self):
+        c = self.cycle
+        rst = c in self.resets
+        start = [int(c in self.starts and ch in self.starts[c]) for ch in range(2)]
+        restart = int(c in self.restarts)
+        if c in self.setup_changes:
+            channel, setup = self.setup_changes[c]
+            self.setups[channel] = setup
+        decisions = self.decisions()
+        self.tally(rst, start, restart)
+        if rst:
+            self.model.reset()
+            seen = [(0, 0, 0, 0, 0), (0, 0, 0, 0, 0)]
+            start = [0, 0]
+            restart = 0
+        else:
+            for ch in range(2):
+                if start[ch] and ch == 0:
+                    # s0 is lane 0 of the next cycle's decision word
+                    self.run_origin = self.sample + self.lanes
+            seen = self.model.step(c, decisions, restart, start,
+                                   [self.setups[0], self.setups[1]])
+        self.rows.append((int(not rst), restart, start[0] | start[1] << 1, decisions,
+                          self.setups[0], self.setups[1], seen))
+        self.cycle += 1
+        self.sample += self.lanes
+
+    def tally(self, rst, start, restart):
+        c = self.cycle
+        if rst:
+            if c - 1 not in self.resets and any(ch.busy for ch in self.model.channels):
+                self.note("reset while busy")
+            return
+        if c - 1 in self.resets and start[0]:
+            self.note("start in the first cycle after reset")
+        for index, channel in enumerate(self.model.channels):
+            end = channel.busy and channel.run.end_cycle == c
+            if start[index] and channel.busy:
+                self.note("start while busy")
+            if start[index] and end:
+                self.note("start in the end cycle")
+            if start[index] and restart:
+                self.note("start and load together")
+            if restart and channel.busy and not start[index]:
+                self.note("load aborts")
+            if restart and end:
+                self.note("load in the end cycle")
+
+    def end_of(self, channel):
+        run = self.model.channels[channel].run
+        return None if run is None else run.end_cycle
+
+    def write(self, path):
+        with open(path, "w") as out:
+            out.write("%d\n" % len(self.rows))
+            for rst_n, restart, start, dec, s0, s1, seen in self.rows:
+                busy = seen[0][0] | seen[1][0] << 1
+                done = seen[0][1] | seen[1][1] << 1
+                aborted = seen[0][2] | seen[1][2] << 1
+                end = seen[0][3] | seen[1][3] << 1
+                out.write("%x %x %x %x %08x %08x %x %x %04x %04x %x %x %x %x %016x %016x\n" % (
+                    rst_n, restart, start, dec, s0.ftw, s1.ftw, s0.ratio_log2, s1.ratio_log2,
+                    s0.length, s1.length, busy, done, aborted, end, seen[0][4], seen[1][4]))
+
+
+def random_setup(rng, longest=3000, ratio_log2=None):
+    if ratio_log2 is None:
+        ratio_log2 = rng.randint(obs.RATIO_MIN, obs.RATIO_MAX)
+    cycles = rng.choice([10, 40, 200, rng.randint(10, longest)])
+    length = max(1, cycles * 4 // (1 << ratio_log2) - obs.WARMUP)
+    if rng.random() < 0.25:
+        length = 1
+    if rng.random() < 0.5:
+        ftw = rng.randrange(1024) * GRID
+    else:
+        ftw = rng.getrandbits(32)
+    return obs.Setup(ftw, ratio_log2, min(length, obs.LENGTH_MAX) - 1)
+
+
+class Driver:
+    """Per-channel policy: change the setup while idle, start, sometimes start again."""
+
+    def __init__(self, plan, channel, ratios, restart_chance=0.15, end_chance=0.1, longest=3000):
+        self.plan = plan
+        self.channel = channel
+        self.rng = plan.rng
+        self.ratios = ratios
+        self.restart_chance = restart_chance
+        self.end_chance = end_chance
+        self.longest = longest
+        self.next_start = plan.cycle + self.rng.randint(1, 30)
+        self.extra = None
+
+    def before(self):
+        plan = self.plan
+        c = plan.cycle
+        busy = plan.model.channels[self.channel].busy
+
+        # plan one extra start per measurement: around its end, in its middle, or none
+        if busy and self.extra is None:
+            end = plan.end_of(self.channel)
+            roll = self.rng.random()
+            if roll < self.end_chance:
+                self.extra = end + self.rng.choice([-1, 0, 0, 1])
+            elif roll < self.end_chance + self.restart_chance:
+                self.extra = self.rng.randint(c, max(c, end - 1))
+            else:
+                self.extra = -1
+        if not busy and self.extra is not None and 0 <= self.extra < c:
+            self.extra = None
+
+        # hk_reg passes one write per cycle, so the channels never start together
+        if c in (self.next_start, self.extra):
+            other = 1 - self.channel
+            if c in plan.starts and other in plan.starts[c]:
+                self.next_start += c == self.next_start
+                self.extra = self.extra + 1 if c == self.extra else self.extra
+                return
+            plan.starts.setdefault(c, set()).add(self.channel)
+            self.next_start = -1
+            self.extra = None
+            return
+
+        # a new setup while idle, then a start a few cycles later
+        if not busy and self.next_start < c:
+            ratio = self.ratios.pop(0) if self.ratios else None
+            plan.setup_changes[c] = (self.channel, random_setup(self.rng, self.longest, ratio))
+            self.next_start = c + 1 + self.rng.choice([0, 0, 1, 3, 17])
+
+
+def run(plan, drivers, cycles, restart_rate=0.0, reset_every=None, modes=None):
+    rng = plan.rng
+    last_restart = -100
+    while plan.cycle < cycles:
+        c = plan.cycle
+        if modes and rng.random() < 0.002:
+            plan.mode = rng.choice(modes)
+        if restart_rate and c - last_restart > 8 and rng.random() < restart_rate:
+            plan.restarts.add(c)
+            last_restart = c
+        if reset_every and c > 20 and rng.random() < 1.0 / reset_every and not plan.in_reset:
+            length = rng.randint(1, 4)
+            for k in range(length):
+                plan.resets.add(c + k)
+            # the first cycle after reset carries a start of channel 0
+            for driver in drivers:
+                driver.next_start = c + length + driver.channel
+                driver.extra = None
+        for driver in drivers:
+            if c not in plan.resets:
+                driver.before()
+
+        # loads aimed at a start or at the end cycle of a measurement
+        if restart_rate and c - last_restart > 8 and c not in plan.resets:
+            ending = any(ch.busy and ch.run.end_cycle == c for ch in plan.model.channels)
+            if (c in plan.starts or ending) and rng.random() < 0.15:
+                plan.restarts.add(c)
+                last_restart = c
+        plan.step()
+
+
+REQUIRED = {
+    "restart": ["start while busy", "start in the end cycle", "start and load together",
+                "load aborts", "load in the end cycle"],
+    "reset": ["reset while busy", "start in the first cycle after reset", "load aborts"],
+    "random": ["start while busy", "load aborts", "reset while busy"],
+}
+
+
+def case_ratios(rng, cycles, lanes):
+    plan = Plan(rng, lanes)
+    ratios = list(range(obs.RATIO_MIN, obs.RATIO_MAX + 1))
+    drivers = [Driver(plan, 0, ratios * 2, 0.0, 0.0, 1500),
+               Driver(plan, 1, list(reversed(ratios)) * 2, 0.0, 0.0, 1500)]
+    run(plan, drivers, cycles, modes=["random", "ones", "quarter", "biased", "track"])
+    return plan
+
+
+def case_restart(rng, cycles, lanes):
+    plan = Plan(rng, lanes)
+    drivers = [Driver(plan, 0, [], 0.3, 0.3, 600), Driver(plan, 1, [], 0.3, 0.3, 600)]
+    run(plan, drivers, cycles, restart_rate=0.0005, modes=["random", "biased"])
+    return plan
+
+
+def case_reset(rng, cycles, lanes):
+    plan = Plan(rng, lanes)
+    drivers = [Driver(plan, 0, [], 0.1, 0.1, 800), Driver(plan, 1, [], 0.1, 0.1, 800)]
+    run(plan, drivers, cycles, restart_rate=0.001, reset_every=900, modes=["random", "ones"])
+    return plan
+
+
+def case_random(rng, cycles, lanes):
+    plan = Plan(rng, lanes)
+    drivers = [Driver(plan, 0, [], 0.1, 0.1), Driver(plan, 1, [], 0.1, 0.1)]
+    run(plan, drivers, cycles, restart_rate=0.001, reset_every=6000,
+        modes=["random", "ones", "quarter", "biased", "track"])
+    return plan
+
+
+def case_long(rng, cycles, lanes):
+    # The longest measurement on both channels, the largest terms first on channel 0
+    plan = Plan(rng, lanes)
+    length = obs.LENGTH_MAX
+    plan.setup_changes[1] = (0, obs.Setup(0, obs.RATIO_MIN, length - 1))
+    plan.setup_changes[2] = (1, obs.Setup(256 * GRID, obs.RATIO_MIN, length - 1))
+    plan.starts[5] = {0}
+    plan.starts[6] = {1}
+    plan.mode = "ones"
+    cycles = 6 + obs.end_offset(obs.RATIO_MIN, length, lanes) + 10
+    while plan.cycle < cycles:
+        if plan.cycle == cycles // 2:
+            plan.mode = "quarter"
+        plan.step()
+    return plan
+
+
+CASES = {"ratios": case_ratios, "restart": case_restart, "reset": case_reset,
+         "random": case_random, "long": case_long}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--case", choices=sorted(CASES), required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--cycles", type=int, default=20000)
+    parser.add_argument("--lanes", type=int, default=4)
+    parser.add_argument("--out", default="vectors.txt")
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+    plan = CASES[args.case](rng, args.cycles, args.lanes)
+    plan.write(args.out)
+    finished = plan.model.finished
+    print("%s: %d cycles, %d measurements completed" % (args.case, plan.cycle, len(finished)))
+    for name, count in sorted(plan.events.items()):
+        print("  %s: %d" % (name, count))
+
+    # a case that misses what it is for fails here rather than passing thinly
+    missing = [name for name in REQUIRED.get(args.case, []) if name not in plan.events]
+    if args.case == "ratios":
+        done = {(channel, run.ratio_log2) for channel, run, _ in finished}
+        missing += ["channel %d ratio %d" % (ch, r) for ch in range(2)
+                    for r in range(obs.RATIO_MIN, obs.RATIO_MAX + 1) if (ch, r) not in done]
+    if args.case == "long" and len(finished) != 2:
+        missing.append("two completed measurements")
+    if missing:
+        print("case %s misses: %s" % (args.case, ", ".join(missing)))
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
