@@ -1,8 +1,9 @@
 // APB4 register block of the TX4 build.
-// Every access but a command push completes in its first access cycle, with
-// refused writes answered by PSLVERR and no state change. A push is handed to
-// hk_seq and its access is held until seq_push_done returns the outcome.
-// Status, interrupt and counter updates follow the unit events directly.
+// Writes other than a command push complete in their first access cycle, with
+// refused writes answered by PSLVERR and no state change. Reads hold pready low
+// for one cycle and return data registered from the first access cycle. A push
+// is handed to hk_seq and its access is held until seq_push_done returns the
+// outcome. Status, interrupt and counter updates follow the unit events.
 module hk_reg (
     clk,
     rst_n,
@@ -40,6 +41,11 @@ module hk_reg (
     lf_prep_error,
     stab_overload,
     out_muted,
+    obs_busy,
+    obs_done,
+    obs_aborted,
+    obs_end,
+    obs_power,
     reg_sync_arm,
     reg_sync_load,
     reg_nco_phase0,
@@ -59,12 +65,17 @@ module hk_reg (
     reg_prep_d,
     reg_prep_a,
     reg_prep_b,
+    reg_obs_start,
+    reg_obs_ftw,
+    reg_obs_ratio_log2,
+    reg_obs_length,
     irq
 );
 
   // Shared tables, most entries are for other units
   /* verilator lint_off UNUSEDPARAM */
   `include "hk_defs.vh"
+  `include "hk_obs_defs.vh"
   `include "hk_reg_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -73,6 +84,10 @@ module hk_reg (
   localparam [3:0] STRB_ALL = 4'hF;
   localparam [4:0] CNT_INDEX_END = 5'd13;
   localparam [HK_MARKER_W-1:0] MARKER_MIN = 5'd2;
+  localparam integer OBS_INDEX_W = 4;
+  localparam integer CH = HK_OBS_CHANNELS;
+  localparam [HK_OBS_RATIO_W-1:0] OBS_RATIO_MIN = 4'd4;
+  localparam [HK_OBS_RATIO_W-1:0] OBS_RATIO_MAX = 4'd10;
 
   input wire clk;
   input wire rst_n;
@@ -120,6 +135,11 @@ module hk_reg (
   input wire lf_prep_error;
   input wire stab_overload;
   input wire out_muted;
+  input wire [CH-1:0] obs_busy;
+  input wire [CH-1:0] obs_done;
+  input wire [CH-1:0] obs_aborted;
+  input wire [CH-1:0] obs_end;
+  input wire [CH*HK_OBS_POWER_W-1:0] obs_power;
 
   // Settings
   output wire reg_sync_arm;
@@ -146,6 +166,12 @@ module hk_reg (
   output wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
   output wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
 
+  // Observation setup
+  output wire [CH-1:0] reg_obs_start;
+  output wire [CH*HK_OBS_FTW_W-1:0] reg_obs_ftw;
+  output wire [CH*HK_OBS_RATIO_W-1:0] reg_obs_ratio_log2;
+  output wire [CH*HK_OBS_LENGTH_W-1:0] reg_obs_length;
+
   output reg irq;
 
   // Register state
@@ -168,18 +194,27 @@ module hk_reg (
   reg prep_error_q;
   reg prep_pending_q;
   reg push_busy_q;
+  reg rd_wait_q;
+  reg [HK_DATA_W-1:0] prdata_q;
+  reg rd_error_q;
+  reg [HK_OBS_FTW_W-1:0] obs_ftw_q[0:CH-1];
+  reg [HK_OBS_RATIO_W-1:0] obs_ratio_q[0:CH-1];
+  reg [HK_OBS_LENGTH_W-1:0] obs_length_q[0:CH-1];
+  reg [HK_DATA_W-1:0] obs_power_hi_q[0:CH-1];
 
   // Access decode
   wire [HK_ADDR_W-1:0] word_addr;
   wire access;
   wire wr_access;
   wire rd_access;
+  wire rd_first;
   wire strb_ok;
 
   assign word_addr = {paddr[HK_ADDR_W-1:2], 2'b00};
   assign access = rst_n & psel & penable;
   assign wr_access = access & pwrite;
   assign rd_access = access & ~pwrite;
+  assign rd_first = rd_access & ~rd_wait_q;
   assign strb_ok = (pstrb == STRB_ALL);
 
   wire sel_id = (word_addr == HK_REG_ID);
@@ -211,10 +246,24 @@ module hk_reg (
   wire sel_bank = (word_addr[HK_ADDR_W-1:7] == HK_REG_BANK0[HK_ADDR_W-1:7]) &&
       (bank_index != BANK_INDEX_HOLE);
 
+  // Observation channels, six words each
+  wire obs_channel = word_addr[6];
+  wire [OBS_INDEX_W-1:0] obs_index = word_addr[5:2];
+  wire sel_obs = (word_addr[HK_ADDR_W-1:7] == HK_REG_OBS_BASE[HK_ADDR_W-1:7]) &&
+      (obs_index < HK_OBS_REGS[OBS_INDEX_W-1:0]);
+  wire sel_obs_ctrl = sel_obs && (obs_index == HK_OBS_CTRL[OBS_INDEX_W-1:0]);
+  wire sel_obs_status = sel_obs && (obs_index == HK_OBS_STATUS[OBS_INDEX_W-1:0]);
+  wire sel_obs_ftw = sel_obs && (obs_index == HK_OBS_FTW[OBS_INDEX_W-1:0]);
+  wire sel_obs_setup = sel_obs && (obs_index == HK_OBS_SETUP[OBS_INDEX_W-1:0]);
+  wire sel_obs_power_lo = sel_obs && (obs_index == HK_OBS_POWER_LO[OBS_INDEX_W-1:0]);
+  wire sel_obs_power_hi = sel_obs && (obs_index == HK_OBS_POWER_HI[OBS_INDEX_W-1:0]);
+
   wire sel_rw = sel_ctrl | sel_irq_status | sel_irq_enable | sel_sync_load_lo |
       sel_sync_load_hi | sel_nco_phase0 | sel_dither_seed | sel_mute_pattern | sel_marker |
-      sel_cmd_time_lo | sel_cmd_time_hi | sel_cmd_arg0 | sel_cmd_arg1 | sel_bank;
-  wire sel_ro = sel_id | sel_build | sel_status | sel_time_lo | sel_time_hi | sel_cnt;
+      sel_cmd_time_lo | sel_cmd_time_hi | sel_cmd_arg0 | sel_cmd_arg1 | sel_bank | sel_obs_ctrl |
+      sel_obs_ftw | sel_obs_setup;
+  wire sel_ro = sel_id | sel_build | sel_status | sel_time_lo | sel_time_hi | sel_cnt |
+      sel_obs_status | sel_obs_power_lo | sel_obs_power_hi;
 
   // Refused writes
   wire prep_busy = prep_pending_q | lf_prep_busy;
@@ -223,10 +272,13 @@ module hk_reg (
   wire sync_lo_refused = |pwdata[HK_SYNC_LOAD_ALIGN-1:0];
   wire seed_refused = ~|pwdata[HK_SEED_W-1:0];
   wire marker_refused = pwdata[HK_MARKER_W-1:0] < MARKER_MIN;
+  wire [HK_OBS_RATIO_W-1:0] obs_ratio_wr = pwdata[HK_OBS_SETUP_RATIO_LSB+:HK_OBS_RATIO_W];
+  wire obs_ratio_refused = (obs_ratio_wr < OBS_RATIO_MIN) | (obs_ratio_wr > OBS_RATIO_MAX);
+  wire obs_setup_refused = (sel_obs_ftw | sel_obs_setup) & obs_busy[obs_channel];
 
   wire wr_refused = (sel_ctrl & ctrl_refused) | (sel_sync_load_lo & sync_lo_refused) |
       (sel_dither_seed & seed_refused) | (sel_marker & marker_refused) |
-      (sel_bank & bank_locked);
+      (sel_bank & bank_locked) | obs_setup_refused | (sel_obs_setup & obs_ratio_refused);
   wire wr_ok = wr_access & strb_ok & sel_rw & ~wr_refused;
   wire wr_error = ~strb_ok | ~(sel_rw | sel_cmd_push) | wr_refused;
   wire rd_error = ~(sel_rw | sel_ro | sel_cmd_push);
@@ -256,10 +308,23 @@ module hk_reg (
   // APB response
   wire [HK_DATA_W-1:0] rd_data;
 
-  assign pready = rst_n & (~push_access | seq_push_done);
+  // Read data is registered in the first access cycle and returned in the second
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_wait_q  <= 1'b0;
+      prdata_q   <= {HK_DATA_W{1'b0}};
+      rd_error_q <= 1'b0;
+    end else begin
+      rd_wait_q  <= rd_first;
+      prdata_q   <= rd_first ? rd_data : {HK_DATA_W{1'b0}};
+      rd_error_q <= rd_first & rd_error;
+    end
+  end
+
+  assign pready = rst_n & (rd_access ? rd_wait_q : (~push_access | seq_push_done));
   assign pslverr = access & (push_access ? (seq_push_done & seq_push_error) :
-      (pwrite ? wr_error : rd_error));
-  assign prdata = rd_access ? rd_data : {HK_DATA_W{1'b0}};
+      (pwrite ? wr_error : rd_error_q));
+  assign prdata = prdata_q;
 
   // Plain settings
   always @(posedge clk or negedge rst_n) begin
@@ -314,7 +379,7 @@ module hk_reg (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_hi_q <= {HK_DATA_W{1'b0}};
-    end else if (rd_access & sel_time_lo) begin
+    end else if (rd_first & sel_time_lo) begin
       time_hi_q <= time_out[HK_TIME_W-1:HK_DATA_W];
     end
   end
@@ -392,6 +457,7 @@ module hk_reg (
   assign irq_set[HK_IRQ_UNDERFLOW] = ing_underflow;
   assign irq_set[HK_IRQ_OVERLOAD] = stab_overload;
   assign irq_set[HK_IRQ_PREP_DONE] = lf_prep_done;
+  assign irq_set[HK_IRQ_OBS_DONE] = |obs_end;
   assign irq_clear = (wr_ok & sel_irq_status) ? pwdata[HK_IRQ_NUM-1:0] : {HK_IRQ_NUM{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -438,6 +504,55 @@ module hk_reg (
       .cnt_value(cnt_value)
   );
 
+  // Observation setup and results
+  genvar channel;
+  generate
+    for (channel = 0; channel < CH; channel = channel + 1) begin : g_obs
+      wire wr_here = wr_ok & (obs_channel == channel);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          obs_ftw_q[channel] <= {HK_OBS_FTW_W{1'b0}};
+          obs_ratio_q[channel] <= HK_OBS_SETUP_RESET[HK_OBS_SETUP_RATIO_LSB+:HK_OBS_RATIO_W];
+          obs_length_q[channel] <= {HK_OBS_LENGTH_W{1'b0}};
+        end else if (wr_here) begin
+          if (sel_obs_ftw) obs_ftw_q[channel] <= pwdata;
+          if (sel_obs_setup) begin
+            obs_ratio_q[channel]  <= pwdata[HK_OBS_SETUP_RATIO_LSB+:HK_OBS_RATIO_W];
+            obs_length_q[channel] <= pwdata[HK_OBS_SETUP_LENGTH_LSB+:HK_OBS_LENGTH_W];
+          end
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          obs_power_hi_q[channel] <= {HK_DATA_W{1'b0}};
+        end else if (rd_first & sel_obs_power_lo & (obs_channel == channel)) begin
+          obs_power_hi_q[channel] <= obs_power[channel*HK_OBS_POWER_W+HK_DATA_W+:HK_DATA_W];
+        end
+      end
+
+      assign reg_obs_start[channel] = wr_here & sel_obs_ctrl & pwdata[HK_OBS_CTRL_START];
+      assign reg_obs_ftw[channel*HK_OBS_FTW_W+:HK_OBS_FTW_W] = obs_ftw_q[channel];
+      assign reg_obs_ratio_log2[channel*HK_OBS_RATIO_W+:HK_OBS_RATIO_W] = obs_ratio_q[channel];
+      assign reg_obs_length[channel*HK_OBS_LENGTH_W+:HK_OBS_LENGTH_W] = obs_length_q[channel];
+    end
+  endgenerate
+
+  wire [HK_DATA_W-1:0] obs_status_word;
+  wire [HK_DATA_W-1:0] obs_setup_word;
+  wire [HK_DATA_W-1:0] obs_power_lo;
+
+  assign obs_status_word = {
+    {(HK_DATA_W - 3) {1'b0}}, obs_aborted[obs_channel], obs_done[obs_channel], obs_busy[obs_channel]
+  };
+  assign obs_setup_word = {
+    obs_length_q[obs_channel],
+    {(HK_OBS_SETUP_LENGTH_LSB - HK_OBS_RATIO_W) {1'b0}},
+    obs_ratio_q[obs_channel]
+  };
+  assign obs_power_lo = obs_power[obs_channel*HK_OBS_POWER_W+:HK_DATA_W];
+
   // Read mux
   wire [HK_DATA_W-1:0] status_word;
   reg  [HK_DATA_W-1:0] rd_mux;
@@ -477,6 +592,11 @@ module hk_reg (
       sel_cmd_arg1: rd_mux = cmd_arg1_q;
       sel_cnt: rd_mux = cnt_value[cnt_index*HK_CNT_W+:HK_CNT_W];
       sel_bank: rd_mux = bank_rd_data;
+      sel_obs_status: rd_mux = obs_status_word;
+      sel_obs_ftw: rd_mux = obs_ftw_q[obs_channel];
+      sel_obs_setup: rd_mux = obs_setup_word;
+      sel_obs_power_lo: rd_mux = obs_power_lo;
+      sel_obs_power_hi: rd_mux = obs_power_hi_q[obs_channel];
       default: rd_mux = {HK_DATA_W{1'b0}};
     endcase
   end

@@ -19,6 +19,13 @@ rtl/hk_nco.v
 rtl/hk_nco_mix.v
 rtl/hk_nco_phase.v
 rtl/hk_nco_table.v
+rtl/hk_obs.v
+rtl/hk_obs_chan.v
+rtl/hk_obs_cic.v
+rtl/hk_obs_mix.v
+rtl/hk_obs_power.v
+rtl/hk_obs_presum.v
+rtl/hk_obs_table.v
 rtl/hk_out.v
 rtl/hk_qz.v
 rtl/hk_qz_dither.v

@@ -2,8 +2,9 @@
 // Stream samples wait in hk_ing for their slot, are interpolated to four
 // samples per cycle, upconverted by the NCO and noise-shaped by the block loop
 // (hk_lf, hk_qz, hk_stab) into four bits per cycle. hk_time keeps the sample
-// timebase, hk_seq applies timed commands on their exact sample, and hk_reg
-// holds the APB registers, banks and counters.
+// timebase, hk_seq applies timed commands on their exact sample, hk_obs
+// measures the decisions in two bands, and hk_reg holds the APB registers,
+// banks and counters.
 module hk_tx4 (
     input  wire        clk,
     input  wire        rst_n,
@@ -29,6 +30,7 @@ module hk_tx4 (
 );
 
   `include "hk_defs.vh"
+  `include "hk_obs_defs.vh"
 
   // Reset
   wire core_rst_n;
@@ -43,6 +45,10 @@ module hk_tx4 (
   wire time_sync_unarmed;
 
   // Registers
+  wire [HK_OBS_CHANNELS-1:0] reg_obs_start;
+  wire [HK_OBS_CHANNELS*HK_OBS_FTW_W-1:0] reg_obs_ftw;
+  wire [HK_OBS_CHANNELS*HK_OBS_RATIO_W-1:0] reg_obs_ratio_log2;
+  wire [HK_OBS_CHANNELS*HK_OBS_LENGTH_W-1:0] reg_obs_length;
   wire reg_sync_arm;
   wire [HK_TIME_W-1:0] reg_sync_load;
   wire [HK_PHASE_W-1:0] reg_nco_phase0;
@@ -122,6 +128,11 @@ module hk_tx4 (
   wire stab_restart;
   wire stab_overload;
   wire out_muted;
+  wire [HK_OBS_CHANNELS-1:0] obs_busy;
+  wire [HK_OBS_CHANNELS-1:0] obs_done;
+  wire [HK_OBS_CHANNELS-1:0] obs_aborted;
+  wire [HK_OBS_CHANNELS-1:0] obs_end;
+  wire [HK_OBS_CHANNELS*HK_OBS_POWER_W-1:0] obs_power;
 
   hk_rst_sync u_rst_sync (
       .clk      (clk),
@@ -145,62 +156,71 @@ module hk_tx4 (
   );
 
   hk_reg u_reg (
-      .clk              (clk),
-      .rst_n            (core_rst_n),
-      .paddr            (paddr),
-      .psel             (psel),
-      .penable          (penable),
-      .pwrite           (pwrite),
-      .pwdata           (pwdata),
-      .pstrb            (pstrb),
-      .pprot            (pprot),
-      .prdata           (prdata),
-      .pready           (pready),
-      .pslverr          (pslverr),
-      .irq              (irq),
-      .time_out         (time_out),
-      .time_restart     (time_restart),
-      .time_arm_clear   (time_arm_clear),
-      .time_sync_unarmed(time_sync_unarmed),
-      .reg_sync_arm     (reg_sync_arm),
-      .reg_sync_load    (reg_sync_load),
-      .reg_nco_phase0   (reg_nco_phase0),
-      .reg_dither_seed  (reg_dither_seed),
-      .reg_mute_pattern (reg_mute_pattern),
-      .reg_marker_log2  (reg_marker_log2),
-      .reg_cmd_push     (reg_cmd_push),
-      .reg_cmd_type     (reg_cmd_type),
-      .reg_cmd_time     (reg_cmd_time),
-      .reg_cmd_arg0     (reg_cmd_arg0),
-      .reg_cmd_arg1     (reg_cmd_arg1),
-      .reg_ready        (reg_ready),
-      .reg_prep_start   (reg_prep_start),
-      .reg_prep_set     (reg_prep_set),
-      .reg_prep_cfg     (reg_prep_cfg),
-      .reg_prep_kc      (reg_prep_kc),
-      .reg_prep_d       (reg_prep_d),
-      .reg_prep_a       (reg_prep_a),
-      .reg_prep_b       (reg_prep_b),
-      .seq_push_done    (seq_push_done),
-      .seq_push_error   (seq_push_error),
-      .seq_rej_late     (seq_rej_late),
-      .seq_rej_order    (seq_rej_order),
-      .seq_rej_spacing  (seq_rej_spacing),
-      .seq_rej_full     (seq_rej_full),
-      .seq_level        (seq_level),
-      .seq_swap_pending (seq_swap_pending),
-      .seq_swap_reject  (seq_swap_reject),
-      .seq_swap_done    (seq_swap_done),
-      .seq_flush_inc    (seq_flush_inc),
-      .ing_late_inc     (ing_late_inc),
-      .ing_flush_inc    (ing_flush_inc),
-      .ing_underflow    (ing_underflow),
-      .ing_drop         (ing_drop),
-      .lf_prep_busy     (lf_prep_busy),
-      .lf_prep_done     (lf_prep_done),
-      .lf_prep_error    (lf_prep_error),
-      .stab_overload    (stab_overload),
-      .out_muted        (out_muted)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .paddr             (paddr),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .irq               (irq),
+      .time_out          (time_out),
+      .time_restart      (time_restart),
+      .time_arm_clear    (time_arm_clear),
+      .time_sync_unarmed (time_sync_unarmed),
+      .reg_sync_arm      (reg_sync_arm),
+      .reg_sync_load     (reg_sync_load),
+      .reg_nco_phase0    (reg_nco_phase0),
+      .reg_dither_seed   (reg_dither_seed),
+      .reg_mute_pattern  (reg_mute_pattern),
+      .reg_marker_log2   (reg_marker_log2),
+      .reg_cmd_push      (reg_cmd_push),
+      .reg_cmd_type      (reg_cmd_type),
+      .reg_cmd_time      (reg_cmd_time),
+      .reg_cmd_arg0      (reg_cmd_arg0),
+      .reg_cmd_arg1      (reg_cmd_arg1),
+      .reg_ready         (reg_ready),
+      .reg_prep_start    (reg_prep_start),
+      .reg_prep_set      (reg_prep_set),
+      .reg_prep_cfg      (reg_prep_cfg),
+      .reg_prep_kc       (reg_prep_kc),
+      .reg_prep_d        (reg_prep_d),
+      .reg_prep_a        (reg_prep_a),
+      .reg_prep_b        (reg_prep_b),
+      .seq_push_done     (seq_push_done),
+      .seq_push_error    (seq_push_error),
+      .seq_rej_late      (seq_rej_late),
+      .seq_rej_order     (seq_rej_order),
+      .seq_rej_spacing   (seq_rej_spacing),
+      .seq_rej_full      (seq_rej_full),
+      .seq_level         (seq_level),
+      .seq_swap_pending  (seq_swap_pending),
+      .seq_swap_reject   (seq_swap_reject),
+      .seq_swap_done     (seq_swap_done),
+      .seq_flush_inc     (seq_flush_inc),
+      .ing_late_inc      (ing_late_inc),
+      .ing_flush_inc     (ing_flush_inc),
+      .ing_underflow     (ing_underflow),
+      .ing_drop          (ing_drop),
+      .lf_prep_busy      (lf_prep_busy),
+      .lf_prep_done      (lf_prep_done),
+      .lf_prep_error     (lf_prep_error),
+      .stab_overload     (stab_overload),
+      .out_muted         (out_muted),
+      .obs_busy          (obs_busy),
+      .obs_done          (obs_done),
+      .obs_aborted       (obs_aborted),
+      .obs_end           (obs_end),
+      .obs_power         (obs_power),
+      .reg_obs_start     (reg_obs_start),
+      .reg_obs_ftw       (reg_obs_ftw),
+      .reg_obs_ratio_log2(reg_obs_ratio_log2),
+      .reg_obs_length    (reg_obs_length)
   );
 
   hk_seq u_seq (
@@ -368,6 +388,24 @@ module hk_tx4 (
       .out_lane        (out_lane),
       .out_marker      (out_marker),
       .out_muted       (out_muted)
+  );
+
+  hk_obs #(
+      .LANES(HK_LANES)
+  ) u_obs (
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .qz_dec            (qz_dec),
+      .time_restart      (time_restart),
+      .reg_obs_start     (reg_obs_start),
+      .reg_obs_ftw       (reg_obs_ftw),
+      .reg_obs_ratio_log2(reg_obs_ratio_log2),
+      .reg_obs_length    (reg_obs_length),
+      .obs_busy          (obs_busy),
+      .obs_done          (obs_done),
+      .obs_aborted       (obs_aborted),
+      .obs_end           (obs_end),
+      .obs_power         (obs_power)
   );
 
 endmodule

@@ -51,9 +51,16 @@
 #define HK_BANK_A(b, i)       (HK_BANK_BASE(b) + 0x1Cu + 4u * (uint32_t)(i))
 #define HK_BANK_B(b, i)       (HK_BANK_BASE(b) + 0x2Cu + 4u * (uint32_t)(i))
 
-/* Reserved ranges, every access completes with PSLVERR */
-#define HK_OBS_BASE           0x200u
-#define HK_OBS_LAST           0x2FCu
+/* Observation channels, c is 0 or 1 */
+#define HK_OBS_BASE(c)        (0x200u + 0x40u * (uint32_t)(c))
+#define HK_OBS_CTRL(c)        (HK_OBS_BASE(c) + 0x00u)
+#define HK_OBS_STATUS(c)      (HK_OBS_BASE(c) + 0x04u)
+#define HK_OBS_FTW(c)         (HK_OBS_BASE(c) + 0x08u)
+#define HK_OBS_SETUP(c)       (HK_OBS_BASE(c) + 0x0Cu)
+#define HK_OBS_POWER_LO(c)    (HK_OBS_BASE(c) + 0x10u)
+#define HK_OBS_POWER_HI(c)    (HK_OBS_BASE(c) + 0x14u)
+
+/* Reserved range, every access completes with PSLVERR */
 #define HK_OSC_BASE           0x300u
 #define HK_OSC_LAST           0x3FCu
 
@@ -63,6 +70,7 @@
 #define HK_DITHER_SEED_RESET  0x00000001u
 #define HK_MUTE_PATTERN_RESET 0x00000005u
 #define HK_MARKER_RESET       0x00000008u
+#define HK_OBS_SETUP_RESET    0x00000004u
 
 /* BUILD fields */
 #define HK_BUILD_LANES_SHIFT   0u
@@ -102,7 +110,8 @@
 #define HK_IRQ_UNDERFLOW    (1u << 7)
 #define HK_IRQ_OVERLOAD     (1u << 8)
 #define HK_IRQ_PREP_DONE    (1u << 9)
-#define HK_IRQ_ALL          0x000003FFu
+#define HK_IRQ_OBS_DONE     (1u << 10)
+#define HK_IRQ_ALL          0x000007FFu
 
 /* Setting fields */
 #define HK_SYNC_LOAD_LO_ALIGN_MASK 0x0000000Fu
@@ -111,6 +120,21 @@
 #define HK_MARKER_LOG2_MASK        0x0000001Fu
 #define HK_MARKER_LOG2_MIN         2u
 #define HK_MARKER_LOG2_MAX         31u
+
+/* Observation fields. POWER_LO is read first, it copies the high word */
+#define HK_OBS_START              (1u << 0)
+#define HK_OBS_STATUS_BUSY        (1u << 0)
+#define HK_OBS_STATUS_DONE        (1u << 1)
+#define HK_OBS_STATUS_ABORTED     (1u << 2)
+#define HK_OBS_RATIO_LOG2_SHIFT   0u
+#define HK_OBS_RATIO_LOG2_MASK    0x0000000Fu
+#define HK_OBS_RATIO_LOG2_MIN     4u
+#define HK_OBS_RATIO_LOG2_MAX     10u
+#define HK_OBS_LENGTH_SHIFT       16u
+#define HK_OBS_LENGTH_MASK        0xFFFF0000u
+#define HK_OBS_SETUP_WORD(ratio_log2, samples) \
+  ((((uint32_t)(ratio_log2) << HK_OBS_RATIO_LOG2_SHIFT) & HK_OBS_RATIO_LOG2_MASK) | \
+   ((((uint32_t)(samples) - 1u) << HK_OBS_LENGTH_SHIFT) & HK_OBS_LENGTH_MASK))
 
 /* CMD_PUSH types and arguments */
 #define HK_CMD_TYPE_MASK      0x00000007u

@@ -26,10 +26,12 @@ module hk_reg_sva (
     irq_clear,
     irq,
     cnt_clear,
-    cnt_value
+    cnt_value,
+    reg_obs_start
 );
 
   `include "hk_defs.vh"
+  `include "hk_obs_defs.vh"
   `include "hk_reg_map.vh"
 
   input logic clk;
@@ -59,6 +61,7 @@ module hk_reg_sva (
   input logic irq;
   input logic cnt_clear;
   input logic [HK_CNT_NUM*HK_CNT_W-1:0] cnt_value;
+  input logic [HK_OBS_CHANNELS-1:0] reg_obs_start;
 
   wire access = psel & penable;
   wire push_write = access & pwrite & (pstrb == 4'hF) &&
@@ -120,7 +123,13 @@ module hk_reg_sva (
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready & access);
   a_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access & !push_write |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n) access & pwrite & !push_write |-> pready);
+  a_read_first_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev & access & !pwrite & !access_prev |-> !pready);
+  a_read_second_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev & access & !pwrite & access_prev |-> pready);
   a_rdata_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !(access & !pwrite) |-> prdata == '0);
 
@@ -136,6 +145,18 @@ module hk_reg_sva (
       rst_prev & access_prev & push_write & !pready |-> push_fields == push_fields_prev);
   a_push_ready :
   assert property (@(posedge clk) disable iff (!rst_n) push_write |-> pready == seq_push_done);
+
+  // Observation start, only from an accepted write of START
+  wire [HK_ADDR_W-1:0] word_addr = {paddr[HK_ADDR_W-1:2], 2'b00};
+  wire obs_ctrl_addr = (word_addr[HK_ADDR_W-1:7] == HK_REG_OBS_BASE[HK_ADDR_W-1:7]) &&
+      (word_addr[5:0] == 6'h00);
+
+  a_obs_start_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |reg_obs_start |-> access & pwrite & (pstrb == 4'hF) & obs_ctrl_addr & pwdata[0] & !pslverr);
+  a_obs_start_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |reg_obs_start |-> reg_obs_start == (2'b01 << paddr[6]));
 
   // Preparation and banks
   a_prep_start_pulse :

@@ -56,8 +56,18 @@ localparam integer HK_BANK_D0 = 3;
 localparam integer HK_BANK_A0 = 7;
 localparam integer HK_BANK_B0 = 11;
 
-// Reserved ranges
+// Observation channels, channel 1 one stride above channel 0
 localparam [HK_ADDR_W-1:0] HK_REG_OBS_BASE = 12'h200;
+localparam integer HK_OBS_STRIDE = 'h40;
+localparam integer HK_OBS_REGS = 6;
+localparam integer HK_OBS_CTRL = 0;
+localparam integer HK_OBS_STATUS = 1;
+localparam integer HK_OBS_FTW = 2;
+localparam integer HK_OBS_SETUP = 3;
+localparam integer HK_OBS_POWER_LO = 4;
+localparam integer HK_OBS_POWER_HI = 5;
+
+// Reserved range
 localparam [HK_ADDR_W-1:0] HK_REG_OSC_BASE = 12'h300;
 
 // Constant and reset values
@@ -67,6 +77,7 @@ localparam [HK_DATA_W-1:0] HK_DITHER_SEED_RESET = 32'h0000_0001;
 localparam [HK_DATA_W-1:0] HK_MUTE_PATTERN_RESET = 32'h0000_0005;
 localparam [HK_DATA_W-1:0] HK_MARKER_RESET = 32'h0000_0008;
 localparam integer HK_MARKER_MIN = 2;
+localparam [HK_DATA_W-1:0] HK_OBS_SETUP_RESET = 32'h0000_0004;
 
 // CTRL fields
 localparam integer HK_CTRL_SYNC_ARM = 0;
@@ -82,8 +93,16 @@ localparam integer HK_STATUS_SWAP_PENDING = 4;
 localparam integer HK_STATUS_MUTED = 5;
 localparam integer HK_STATUS_LEVEL_LSB = 8;
 
+// Observation fields
+localparam integer HK_OBS_CTRL_START = 0;
+localparam integer HK_OBS_STATUS_BUSY = 0;
+localparam integer HK_OBS_STATUS_DONE = 1;
+localparam integer HK_OBS_STATUS_ABORTED = 2;
+localparam integer HK_OBS_SETUP_RATIO_LSB = 0;
+localparam integer HK_OBS_SETUP_LENGTH_LSB = 16;
+
 // IRQ bits
-localparam integer HK_IRQ_NUM = 10;
+localparam integer HK_IRQ_NUM = 11;
 localparam integer HK_IRQ_CMD_REJECT = 0;
 localparam integer HK_IRQ_SWAP_REJECT = 1;
 localparam integer HK_IRQ_SYNC_LOAD = 2;
@@ -94,6 +113,7 @@ localparam integer HK_IRQ_LATE = 6;
 localparam integer HK_IRQ_UNDERFLOW = 7;
 localparam integer HK_IRQ_OVERLOAD = 8;
 localparam integer HK_IRQ_PREP_DONE = 9;
+localparam integer HK_IRQ_OBS_DONE = 10;
 
 // Field widths and masks
 localparam integer HK_SYNC_LOAD_ALIGN = 4;

@@ -57,6 +57,11 @@ module tb_hk_reg;
   logic lf_prep_error;
   logic stab_overload;
   logic out_muted;
+  logic [1:0] obs_busy = '0;
+  logic [1:0] obs_done = '0;
+  logic [1:0] obs_aborted = '0;
+  logic [1:0] obs_end = '0;
+  logic [127:0] obs_power = '0;
 
   wire reg_sync_arm;
   wire [63:0] reg_sync_load;
@@ -77,6 +82,10 @@ module tb_hk_reg;
   wire [95:0] reg_prep_d;
   wire [95:0] reg_prep_a;
   wire [95:0] reg_prep_b;
+  wire [1:0] reg_obs_start;
+  wire [63:0] reg_obs_ftw;
+  wire [7:0] reg_obs_ratio_log2;
+  wire [31:0] reg_obs_length;
   wire irq;
 
   hk_reg dut (
@@ -116,6 +125,15 @@ module tb_hk_reg;
       .lf_prep_error    (lf_prep_error),
       .stab_overload    (stab_overload),
       .out_muted        (out_muted),
+      .obs_busy         (obs_busy),
+      .obs_done         (obs_done),
+      .obs_aborted      (obs_aborted),
+      .obs_end          (obs_end),
+      .obs_power        (obs_power),
+      .reg_obs_start    (reg_obs_start),
+      .reg_obs_ftw      (reg_obs_ftw),
+      .reg_obs_ratio_log2(reg_obs_ratio_log2),
+      .reg_obs_length   (reg_obs_length),
       .reg_sync_arm     (reg_sync_arm),
       .reg_sync_load    (reg_sync_load),
       .reg_nco_phase0   (reg_nco_phase0),
@@ -166,7 +184,10 @@ module tb_hk_reg;
   bit [30:0] m_seed;
   bit [ 3:0] m_pattern;
   bit [ 4:0] m_marker;
-  bit [9:0] m_irq_status, m_irq_enable;
+  bit [10:0] m_irq_status, m_irq_enable;
+  bit [31:0] m_obs_ftw[2], m_obs_power_hi[2];
+  bit [3:0] m_obs_ratio[2];
+  bit [15:0] m_obs_length[2];
   bit m_irq;
   bit m_active, m_ready, m_prep_error, m_prep_flag;
   bit [31:0] m_cnt [13];
@@ -197,6 +218,12 @@ module tb_hk_reg;
     m_prep_error = 0;
     m_prep_flag = 0;
     foreach (m_cnt[i]) m_cnt[i] = 0;
+    foreach (m_obs_ftw[c]) begin
+      m_obs_ftw[c] = 0;
+      m_obs_power_hi[c] = 0;
+      m_obs_ratio[c] = 4'd4;
+      m_obs_length[c] = 0;
+    end
     foreach (m_bank[b, i]) m_bank[b][i] = 0;
   endtask
 
@@ -222,6 +249,13 @@ module tb_hk_reg;
     if (w >= 12'h080 && w <= 12'h0B0) return K_CNT;
     if (w >= 12'h100 && w <= 12'h138) return K_BANK;
     if (w >= 12'h140 && w <= 12'h178) return K_BANK;
+    if (w >= 12'h200 && w <= 12'h27C) begin
+      case (w[5:2])
+        4'd0, 4'd2, 4'd3: return K_RW;
+        4'd1, 4'd4, 4'd5: return K_RO;
+        default: return K_NONE;
+      endcase
+    end
     return K_NONE;
   endfunction
 
@@ -243,8 +277,8 @@ module tb_hk_reg;
         m_prep_busy(),
         m_active
       };
-      12'h010: return {22'd0, m_irq_status};
-      12'h014: return {22'd0, m_irq_enable};
+      12'h010: return {21'd0, m_irq_status};
+      12'h014: return {21'd0, m_irq_enable};
       12'h018: return time_out[31:0];
       12'h01C: return m_time_hi;
       12'h020: return m_sync_lo;
@@ -261,6 +295,16 @@ module tb_hk_reg;
     endcase
     if (reg_kind(a) == K_CNT) return m_cnt[(w-12'h080)>>2];
     if (reg_kind(a) == K_BANK) return m_bank[w[6]][w[5:2]];
+    if (w >= 12'h200 && w <= 12'h27C) begin
+      case (w[5:2])
+        4'd1: return {29'd0, obs_aborted[w[6]], obs_done[w[6]], obs_busy[w[6]]};
+        4'd2: return m_obs_ftw[w[6]];
+        4'd3: return {m_obs_length[w[6]], 12'd0, m_obs_ratio[w[6]]};
+        4'd4: return obs_power[64*w[6]+:32];
+        4'd5: return m_obs_power_hi[w[6]];
+        default: return 32'd0;
+      endcase
+    end
     return 32'd0;
   endfunction
 
@@ -272,6 +316,8 @@ module tb_hk_reg;
     if (w == 12'h02C) return d[30:0] == 0;
     if (w == 12'h034) return d[4:0] < 2;
     if (reg_kind(a) == K_BANK) return (w[6] == m_active) || m_prep_busy() || seq_swap_pending;
+    if (w >= 12'h200 && w <= 12'h27C && (w[5:2] == 2 || w[5:2] == 3) && obs_busy[w[6]]) return 1;
+    if (w >= 12'h200 && w <= 12'h27C && w[5:2] == 3) return d[3:0] < 4 || d[3:0] > 10;
     return 0;
   endfunction
 
@@ -295,6 +341,10 @@ module tb_hk_reg;
   int push_reason_plan;
   int pushes_seen = 0;
   int prep_req = -1;
+  bit rd_pending = 0;
+  bit rd_first;
+  bit [31:0] rd_expect_data;
+  bit rd_expect_error;
 
   function automatic bit [31:0] sat_add(input bit [31:0] c, input int inc);
     longint s = longint'(c) + inc;
@@ -306,7 +356,8 @@ module tb_hk_reg;
     bit acc, wr, err, accepted;
     bit [11:0] w;
     bit [31:0] exp_rd;
-    bit [9:0] set, clr;
+    bit [10:0] set, clr;
+    bit [1:0] obs_start_expect;
     int inc[13];
     bit clear_cnt, prep_go;
 
@@ -316,6 +367,7 @@ module tb_hk_reg;
       if (irq !== 1'b0) fail("irq high in reset");
       push_cycles = 0;
       prep_req = -1;
+      rd_pending = 0;
     end else begin
       // Outputs against the model
       if (reg_sync_arm !== m_sync_arm) fail("reg_sync_arm");
@@ -328,6 +380,11 @@ module tb_hk_reg;
       if (reg_prep_set !== !m_active) fail("reg_prep_set");
       if (irq !== m_irq) fail("irq");
       if (reg_prep_cfg !== m_bank[!m_active][0]) fail("reg_prep_cfg");
+      for (int c = 0; c < 2; c++) begin
+        if (reg_obs_ftw[32*c+:32] !== m_obs_ftw[c]) fail("reg_obs_ftw");
+        if (reg_obs_ratio_log2[4*c+:4] !== m_obs_ratio[c]) fail("reg_obs_ratio_log2");
+        if (reg_obs_length[16*c+:16] !== m_obs_length[c]) fail("reg_obs_length");
+      end
       if (reg_prep_kc !== {m_bank[!m_active][2][23:0], m_bank[!m_active][1][23:0]})
         fail("reg_prep_kc");
       for (int r = 0; r < 4; r++) begin
@@ -342,7 +399,29 @@ module tb_hk_reg;
       wr = pwrite;
       w = {paddr[11:2], 2'b00};
       accepted = 0;
-      if (acc && wr && w == 12'h050 && pstrb == 4'hF) begin
+      rd_first = 0;
+      if (acc && !wr) begin
+        // A read waits one cycle and returns what the first cycle saw
+        if (reg_cmd_push !== 1'b0) fail("reg_cmd_push outside a push");
+        push_cycles = 0;
+        if (!rd_pending) begin
+          if (pready !== 1'b0) fail("read without its wait cycle");
+          if (pslverr !== 1'b0 || prdata !== 32'd0) fail("read response in the wait cycle");
+          rd_expect_data = model_read(paddr);
+          rd_expect_error = model_error(0, paddr, pwdata, pstrb);
+          rd_first = 1;
+          rd_pending = 1;
+        end else begin
+          if (pready !== 1'b1) fail("read not ready in its second cycle");
+          if (pslverr !== rd_expect_error)
+            fail($sformatf("pslverr %0b at %h read", pslverr, paddr));
+          if (prdata !== rd_expect_data)
+            fail($sformatf("prdata %h, expected %h at %h", prdata, rd_expect_data, paddr));
+          last_error = pslverr;
+          last_rdata = prdata;
+          rd_pending = 0;
+        end
+      end else if (acc && wr && w == 12'h050 && pstrb == 4'hF) begin
         // Push: raised in the first access cycle only, done decides the end
         if (reg_cmd_push !== (push_cycles == 0)) fail("reg_cmd_push timing");
         if (reg_cmd_push) begin
@@ -366,9 +445,9 @@ module tb_hk_reg;
         if (reg_cmd_push !== 1'b0) fail("reg_cmd_push outside a push");
         push_cycles = 0;
         if (acc) begin
-          if (pready !== 1'b1) fail("wait state on a plain access");
+          if (pready !== 1'b1) fail("wait state on a write");
           err = model_error(wr, paddr, pwdata, pstrb);
-          exp_rd = wr ? 32'd0 : model_read(paddr);
+          exp_rd = 32'd0;
           if (pslverr !== err) fail($sformatf("pslverr %0b at %h write %0b", pslverr, paddr, wr));
           if (prdata !== exp_rd)
             fail($sformatf("prdata %h, expected %h at %h", prdata, exp_rd, paddr));
@@ -392,6 +471,7 @@ module tb_hk_reg;
       set[7] = ing_underflow;
       set[8] = stab_overload;
       set[9] = lf_prep_done;
+      set[10] = |obs_end;
       inc = '{
           seq_rej_late,
           seq_rej_order,
@@ -413,7 +493,13 @@ module tb_hk_reg;
 
       // Register updates
       m_irq = |(m_irq_status & m_irq_enable);
-      if (acc && !wr && w == 12'h018) m_time_hi = time_out[63:32];
+      if (rd_first && w == 12'h018) m_time_hi = time_out[63:32];
+      if (rd_first && w >= 12'h200 && w <= 12'h27C && w[5:2] == 4)
+        m_obs_power_hi[w[6]] = obs_power[64*w[6]+32+:32];
+      obs_start_expect = 0;
+      if (accepted && w >= 12'h200 && w <= 12'h27C && w[5:2] == 0 && pwdata[0])
+        obs_start_expect[w[6]] = 1;
+      if (reg_obs_start !== obs_start_expect) fail("reg_obs_start");
       if (time_arm_clear) m_sync_arm = 0;
       if (accepted) begin
         case (w)
@@ -422,8 +508,8 @@ module tb_hk_reg;
             prep_go = pwdata[1];
             clear_cnt = pwdata[2];
           end
-          12'h010: clr = pwdata[9:0];
-          12'h014: m_irq_enable = pwdata[9:0];
+          12'h010: clr = pwdata[10:0];
+          12'h014: m_irq_enable = pwdata[10:0];
           12'h020: m_sync_lo = pwdata;
           12'h024: m_sync_hi = pwdata;
           12'h028: m_phase0 = pwdata;
@@ -438,6 +524,11 @@ module tb_hk_reg;
         endcase
         if (reg_kind(paddr) == K_BANK)
           m_bank[w[6]][w[5:2]] = pwdata & ((w[5:2] == 0) ? 32'h00FFFF03 : 32'h00FFFFFF);
+        if (w >= 12'h200 && w <= 12'h27C && w[5:2] == 2) m_obs_ftw[w[6]] = pwdata;
+        if (w >= 12'h200 && w <= 12'h27C && w[5:2] == 3) begin
+          m_obs_ratio[w[6]]  = pwdata[3:0];
+          m_obs_length[w[6]] = pwdata[31:16];
+        end
       end
       m_irq_status = (m_irq_status & ~clr) | set;
       for (int c = 0; c < 13; c++) m_cnt[c] = clear_cnt ? 32'd0 : sat_add(m_cnt[c], inc[c]);
@@ -484,6 +575,7 @@ module tb_hk_reg;
     ing_underflow = 0;
     ing_drop = 0;
     stab_overload = 0;
+    obs_end = 0;
     time_jump = 0;
     if (lf_auto) lf_prep_done = 0;
 
@@ -558,6 +650,13 @@ module tb_hk_reg;
         if ($urandom_range(0, 999) < ev_rate) ing_late_inc = $urandom_range(1, 255);
         if ($urandom_range(0, 999) < ev_rate) ing_flush_inc = $urandom_range(1, 255);
         if ($urandom_range(0, 999) < ev_rate) ing_underflow = 1;
+        if ($urandom_range(0, 999) < ev_rate) obs_busy = 2'($urandom);
+        if ($urandom_range(0, 999) < ev_rate) obs_done = 2'($urandom);
+        if ($urandom_range(0, 999) < ev_rate) obs_aborted = 2'($urandom);
+        if ($urandom_range(0, 999) < ev_rate) begin
+          obs_end   = 2'($urandom_range(1, 3));
+          obs_power = {$urandom, $urandom, $urandom, $urandom};
+        end
         if ($urandom_range(0, 999) < ev_rate) ing_drop = 1;
         if ($urandom_range(0, 999) < ev_rate) stab_overload = 1;
         if ($urandom_range(0, 999) < ev_rate) out_muted = !out_muted;
@@ -673,8 +772,25 @@ module tb_hk_reg;
     for (int a = 12'h180; a < 12'h200; a += 4) apb($urandom, a[11:0], $urandom);
     for (int a = 12'h200; a <= 12'h2FC; a += 4) begin
       apb(0, a[11:0], 0);
-      if (!last_error) fail("observation range read");
-      apb(1, a[11:0], 0);
+      if (last_error != (reg_kind(a[11:0]) == K_NONE)) fail("observation range read");
+      apb(1, a[11:0], 32'h4);
+    end
+
+    // Observation setup, results and the POWER_HI copy
+    for (int c = 0; c < 2; c++) begin
+      wr(12'h208 + 12'h40 * c, 32'h8765_4321 + c);
+      rd_expect(12'h208 + 12'h40 * c, 32'h8765_4321 + c);
+      wr(12'h20C + 12'h40 * c, 32'hABCD_FFF7);
+      rd_expect(12'h20C + 12'h40 * c, 32'hABCD_0007);
+      @(negedge clk) obs_power = {32'h1111_0000 + c, 32'h2222_0000, 32'h3333_0000, 32'h4444_0000};
+      rd_expect(12'h214 + 12'h40 * c, 32'h0);
+      rd_expect(12'h210 + 12'h40 * c, c ? 32'h2222_0000 : 32'h4444_0000);
+      @(negedge clk) obs_power = '0;
+      rd_expect(12'h214 + 12'h40 * c, c ? 32'h1111_0001 : 32'h3333_0000);
+      @(negedge clk) obs_busy[c] = 1'b1;
+      rd_expect(12'h204 + 12'h40 * c, 32'h1);
+      wr(12'h200 + 12'h40 * c, 32'h1);
+      @(negedge clk) obs_busy = '0;
     end
     for (int a = 12'h300; a <= 12'h3FC; a += 4) begin
       apb(0, a[11:0], 0);
@@ -717,6 +833,20 @@ module tb_hk_reg;
     wr(12'h034, 32'h1F);
     rd_expect(12'h034, 32'h1F);
 
+    // Observation setup is refused while its channel is busy or out of range
+    for (int r = 0; r < 16; r++) wr(12'h24C, 32'h0003_0000 | r, r < 4 || r > 10);
+    rd_expect(12'h24C, 32'h0003_000A);
+    @(negedge clk) obs_busy = 2'b10;
+    wr(12'h248, 32'h5, 1);
+    wr(12'h24C, 32'h5, 1);
+    wr(12'h20C, 32'h5);
+    wr(12'h208, 32'h5);
+    wr(12'h240, 32'h1);
+    rd_expect(12'h248, 32'h0);
+    rd_expect(12'h24C, 32'h0003_000A);
+    @(negedge clk) obs_busy = 2'b00;
+    wr(12'h248, 32'h5);
+
     // Bank 0 is active, bank 1 is inactive
     wr(12'h100, 32'h1, 1);
     wr(12'h138, 32'h1, 1);
@@ -754,7 +884,7 @@ module tb_hk_reg;
 
   task automatic test_irq();
     bit [31:0] d;
-    wr(12'h014, 32'h3FF);
+    wr(12'h014, 32'h7FF);
     // Raise every source once
     fork
       pulse(seq_rej_order);
@@ -770,13 +900,14 @@ module tb_hk_reg;
     @(posedge clk) #2 lf_auto = 0;
     @(posedge clk) #2 lf_prep_done = 1;
     @(posedge clk) #2 lf_prep_done = 0;
+    @(posedge clk) #2 obs_end = 2'b10;
     lf_auto = 1;
     wait_cycles(2);
     if (irq !== 1'b1) fail("irq low with every source set");
-    rd_expect(12'h010, 32'h3FF);
+    rd_expect(12'h010, 32'h7FF);
 
     // Clear one at a time, irq falls one cycle after the last bit
-    for (int b = 0; b < 10; b++) wr(12'h010, 32'h1 << b);
+    for (int b = 0; b < 11; b++) wr(12'h010, 32'h1 << b);
     rd_expect(12'h010, 32'h0);
     if (irq !== 1'b0) fail("irq stays high");
 
@@ -1014,6 +1145,8 @@ module tb_hk_reg;
     @(posedge clk) #1 rst_n = 1;
     @(negedge clk) penable = 1;
     @(posedge clk);
+    if (pready) fail("read ready in its first cycle");
+    @(posedge clk);
     if (!pready || pslverr || prdata !== 32'h484B4453) fail("access in the first cycle");
     @(negedge clk) begin
       psel = 0;
@@ -1062,7 +1195,7 @@ module tb_hk_reg;
     lf_error_rate = 10;
     ev_rate = 50;
     repeat (6000) begin
-      a = 12'($urandom_range(0, 12'h1FF) & 12'hFFC);
+      a = 12'($urandom_range(0, 12'h2FF) & 12'hFFC);
       case ($urandom_range(
           0, 9
       ))

@@ -1,0 +1,69 @@
+// Bound assertions for one observation channel
+module hk_obs_sva (
+    clk,
+    rst_n,
+    time_restart,
+    chan_start,
+    chan_busy,
+    chan_done,
+    chan_aborted,
+    chan_end,
+    chan_power,
+    power_settled
+);
+
+  `include "hk_obs_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic time_restart;
+  input logic chan_start;
+  input logic chan_busy;
+  input logic chan_done;
+  input logic chan_aborted;
+  input logic chan_end;
+  input logic [HK_OBS_POWER_W-1:0] chan_power;
+  input logic power_settled;
+
+  // Previous-cycle copies
+  logic rst_prev;
+  logic end_prev;
+  logic [HK_OBS_POWER_W-1:0] power_prev;
+
+  always @(posedge clk) begin
+    rst_prev   <= rst_n;
+    end_prev   <= chan_end;
+    power_prev <= chan_power;
+  end
+
+  // Status bits exclude each other
+  a_busy_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !(chan_busy && chan_done));
+  a_busy_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) !(chan_busy && chan_aborted));
+  a_done_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) !(chan_done && chan_aborted));
+
+  // Start, end and abort
+  a_start_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_start |=> chan_busy && !chan_done && !chan_aborted);
+  a_end_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_end |-> chan_busy && !chan_start && !time_restart);
+  a_end_done :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_end |=> chan_done && !chan_busy);
+  a_restart_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_busy && time_restart && !chan_start |=> chan_aborted && !chan_busy);
+
+  // The data pipeline has finished when the fixed latency runs out
+  a_end_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_end |-> power_settled);
+
+  // The result changes only at the end of a measurement
+  a_power_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev && !end_prev |-> chan_power == power_prev);
+
+endmodule
