@@ -163,12 +163,7 @@ module hk_obs_chan (
   wire [HK_OBS_LENGTH_W:0] blocks = {1'b0, chan_length} + BLOCKS_EXTRA;
   wire [HK_OBS_RATIO_W-1:0] block_shift = chan_ratio_log2 - LANE_LOG2;
   wire [HK_OBS_COUNT_W-1:0] blocks_wide = {{(HK_OBS_COUNT_W - HK_OBS_LENGTH_W - 1) {1'b0}}, blocks};
-  reg [HK_OBS_COUNT_W-1:0] span;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) span <= {HK_OBS_COUNT_W{1'b0}};
-    else span <= (blocks_wide << block_shift) + SPAN_EXTRA;
-  end
+  wire [HK_OBS_COUNT_W-1:0] span = (blocks_wide << block_shift) + SPAN_EXTRA;
 
   // Busy, done and aborted
   reg [HK_OBS_COUNT_W-1:0] count;
