@@ -166,8 +166,9 @@ class Channel:
 class ObsModel:
     """Cycle model of hk_obs at its ports. Outputs of a cycle come from step()."""
 
-    def __init__(self, lanes=4):
+    def __init__(self, lanes=4, with_data=True):
         self.lanes = lanes
+        self.with_data = with_data
         self.channels = [Channel() for _ in range(CHANNELS)]
         self.finished = []          # (channel, run, power) of every completed measurement
 
@@ -192,7 +193,7 @@ class ObsModel:
             run = channel.run
 
             # decisions of this cycle
-            if channel.busy and run.start_cycle < cycle <= run.last_cycle:
+            if self.with_data and channel.busy and run.start_cycle < cycle <= run.last_cycle:
                 for k in range(self.lanes):
                     run.bits.append(decisions >> k & 1)
 
@@ -207,9 +208,129 @@ class ObsModel:
                 channel.aborted = 1
                 channel.run = None
             elif channel.busy and run.end_cycle == cycle:
-                channel.power = power(run.bits, run.ftw, run.ratio_log2, run.length)
+                # Without data the result is the run itself, resolved once the decisions are known
+                channel.power = run
+                if self.with_data:
+                    channel.power = power(run.bits, run.ftw, run.ratio_log2, run.length)
                 channel.busy = 0
                 channel.done = 1
                 channel.run = None
                 self.finished.append((index, run, channel.power))
         return seen
+
+
+# Registers at APB, for the top-level model
+
+BASE = 0x200
+STRIDE = 0x40
+CTRL, STATUS, FTW, SETUP, POWER_LO, POWER_HI = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14
+SETUP_RESET = RATIO_MIN
+
+
+def owns(addr):
+    return BASE <= addr & 0xFFC < 0x300
+
+
+def decode(addr):
+    """(channel, offset) of a register, None for a reserved address."""
+    addr &= 0xFFC
+    channel, offset = divmod(addr - BASE, STRIDE)
+    if channel < CHANNELS and offset <= POWER_HI:
+        return channel, offset
+    return None
+
+
+class ObsRegisters:
+    """hk_obs behind hk_reg, for one run between resets. Results of reads are
+    filled in by resolve() once the decisions of the run are known."""
+
+    def __init__(self, lanes=4):
+        self.unit = ObsModel(lanes, with_data=False)
+        self.ftw = [0] * CHANNELS
+        self.setup = [SETUP_RESET] * CHANNELS
+        self.copy = [0] * CHANNELS
+        self.starts = [0] * CHANNELS
+        self.reads = []             # (access, value or ("low" | "high", result))
+        self.events = []            # (cycle, what) for the scenario checks
+
+    def setups(self):
+        return [Setup(self.ftw[ch], self.setup[ch] & 0xF, self.setup[ch] >> 16)
+                for ch in range(CHANNELS)]
+
+    def access(self, access, cycle):
+        """APB access whose access phase begins in this cycle, returns PSLVERR."""
+        where = decode(access.addr)
+        if where is None or (access.write and access.strobe != 0xF):
+            return True
+        channel, offset = where
+        state = self.unit.channels[channel]
+        if access.write:
+            if offset == CTRL:
+                if access.data & 1:
+                    self.starts[channel] = 1
+                    self.events.append((cycle, "start %d%s" % (channel, " busy" if state.busy else "")))
+                return False
+            if offset in (FTW, SETUP):
+                if state.busy:
+                    return True
+                if offset == FTW:
+                    self.pending = (channel, FTW, access.data & 0xFFFFFFFF)
+                    return False
+                ratio = access.data & 0xF
+                if not RATIO_MIN <= ratio <= RATIO_MAX:
+                    return True
+                self.pending = (channel, SETUP, access.data & 0xFFFF000F)
+                return False
+            return True
+        if offset == CTRL:
+            value = 0
+        elif offset == STATUS:
+            value = state.busy | state.done << 1 | state.aborted << 2
+        elif offset == FTW:
+            value = self.ftw[channel]
+        elif offset == SETUP:
+            value = self.setup[channel]
+        elif offset == POWER_LO:
+            value = ("low", state.power)
+            self.copy[channel] = state.power
+        else:
+            value = ("high", self.copy[channel])
+        self.reads.append((access, value))
+        return False
+
+    def step(self, cycle, restart):
+        """Edge at the end of a cycle, returns the number of measurements that ended."""
+        starts, self.starts = self.starts, [0] * CHANNELS
+        seen = self.unit.step(cycle, 0, int(restart), starts, self.setups())
+        pending = getattr(self, "pending", None)
+        if pending is not None:
+            channel, offset, value = pending
+            if offset == FTW:
+                self.ftw[channel] = value
+            else:
+                self.setup[channel] = value
+            self.pending = None
+        if restart:
+            self.events.append((cycle, "load"))
+        ended = sum(outputs[3] for outputs in seen)
+        for channel, outputs in enumerate(seen):
+            if outputs[3]:
+                self.events.append((cycle, "end %d" % channel))
+        return ended
+
+    def resolve(self, decisions_at):
+        """Computes every result from decisions_at(cycle), the qz_dec word of a cycle."""
+        lanes = self.unit.lanes
+        for _, run, _ in self.unit.finished:
+            if getattr(run, "result", None) is None:
+                for cycle in range(run.start_cycle + 1, run.last_cycle + 1):
+                    word = decisions_at(cycle)
+                    run.bits.extend(word >> k & 1 for k in range(lanes))
+                run.result = power(run.bits, run.ftw, run.ratio_log2, run.length)
+        for access, value in self.reads:
+            if isinstance(value, tuple):
+                half, result = value
+                result = result if isinstance(result, int) else result.result
+                value = result & 0xFFFFFFFF if half == "low" else result >> 32
+            access.rdata = value
+            access.rmask = 0xFFFFFFFF

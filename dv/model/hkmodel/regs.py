@@ -21,7 +21,7 @@ COUNTER_BASE = 0x080
 
 IRQ_BITS = {"cmd_reject": 0, "swap_reject": 1, "sync_load": 2, "sync_unarmed": 3,
             "sync_flush": 4, "burst_drop": 5, "late": 6, "underflow": 7,
-            "overload": 8, "prep_done": 9}
+            "overload": 8, "prep_done": 9, "obs_done": 10}
 
 # counter events and the interrupt bit each raises
 EVENT_IRQ = {"cmd_late": "cmd_reject", "cmd_order": "cmd_reject",
@@ -34,7 +34,7 @@ EVENT_IRQ = {"cmd_late": "cmd_reject", "cmd_order": "cmd_reject",
 RW_RESET = {CTRL: 0, IRQ_ENABLE: 0, SYNC_LOAD_LO: 0, SYNC_LOAD_HI: 0,
             NCO_PHASE0: 0, DITHER_SEED: 1, MUTE_PATTERN: 0x5, MARKER: 8,
             CMD_TIME_LO: 0, CMD_TIME_HI: 0, CMD_ARG0: 0, CMD_ARG1: 0}
-RW_MASK = {CTRL: 0x1, IRQ_ENABLE: 0x3FF, SYNC_LOAD_LO: MASK32, SYNC_LOAD_HI: MASK32,
+RW_MASK = {CTRL: 0x1, IRQ_ENABLE: 0x7FF, SYNC_LOAD_LO: MASK32, SYNC_LOAD_HI: MASK32,
            NCO_PHASE0: MASK32, DITHER_SEED: 0x7FFFFFFF, MUTE_PATTERN: 0xF,
            MARKER: 0x1F, CMD_TIME_LO: MASK32, CMD_TIME_HI: MASK32,
            CMD_ARG0: MASK32, CMD_ARG1: MASK32}
@@ -149,7 +149,7 @@ class Registers:
             if (data >> 2) & 1:
                 requests.add("clear")
         if addr == IRQ_STATUS:
-            requests.add(("w1c", data & 0x3FF))
+            requests.add(("w1c", data & 0x7FF))
             return requests
         if addr in self.rw:
             self.rw[addr] = data & RW_MASK[addr]
@@ -169,7 +169,7 @@ class Registers:
                 continue
             if name in self.counters and not clear:
                 self.counters[name] = min(MASK32, self.counters[name] + count)
-            if name == "sync_flush" or name == "prep_done":
+            if name in ("sync_flush", "prep_done", "obs_done"):
                 set_bits |= 1 << IRQ_BITS[name]
             elif name in EVENT_IRQ:
                 set_bits |= 1 << IRQ_BITS[EVENT_IRQ[name]]

@@ -1,6 +1,7 @@
 """Cycle model of hk_tx4 driven by a stimulus scenario."""
 
 from . import frontend, loop
+from . import obs
 from . import ingress as ing
 from . import regs as rg
 from . import seqtime as sq
@@ -127,6 +128,8 @@ class Control:
         self.load_next = False
         self.epoch = Epoch("reset", first_cycle, 0)
         top.epochs.append(self.epoch)
+        self.obs = obs.ObsRegisters()
+        top.obs_units.append(self.obs)
 
     def swap_pending(self):
         return self.seq.swap_pending(self.time.t_out)
@@ -160,6 +163,7 @@ class Top:
 
         self.rst = rst
         self.in_reset = in_reset
+        self.obs_units = []
         self.t_out = [None] * n
         self.epoch_of = [None] * n
         self.tready = [0] * n
@@ -228,7 +232,9 @@ class Top:
         # APB access phase
         view = ctl.view()
         for access in accesses:
-            if access.write and access.addr & 0xFFC == rg.CMD_PUSH:
+            if obs.owns(access.addr):
+                access.error = ctl.obs.access(access, c)
+            elif access.write and access.addr & 0xFFC == rg.CMD_PUSH:
                 if access.strobe != 0xF:
                     access.error = True
                     continue
@@ -318,6 +324,10 @@ class Top:
             self.prep_windows.append((c, c + PREP_CYCLES + 2 * WINDOW))
         if c in self.overloads:
             count("overload")
+
+        # observation path, whose time_restart is high in the cycle before a load
+        restart = ctl.time.pending_load is not None and ctl.time.pending_load[0] == c + 1
+        count("obs_done", ctl.obs.step(c, restart))
         regs.end_cycle(events, requests)
         self.irq_level[c] = regs.irq_level()
         self.irq_enable_prep[c] = bool(regs.rw[rg.IRQ_ENABLE] >> 9 & 1)
@@ -434,6 +444,8 @@ class Top:
             if model.last.state_flag or model.last.base_flag:
                 self.overload_cycles.add(cycle - 2)
             y.extend(y4)
+        self.y_of = getattr(self, "y_of", {})
+        self.y_of[id(epoch)] = y
         for _, index, image in prepares:
             model.prepare(image, set_index=index)
 
@@ -481,8 +493,21 @@ class Top:
             self.run_data()
             if self.overload_cycles != first:
                 self.log.append("overload cycles moved between passes")
+        for unit in self.obs_units:
+            unit.resolve(self._decision_word)
         self._finish_reads()
         return self
+
+    def _decision_word(self, cycle):
+        """qz_dec of a cycle: the block that reaches the lane port one cycle later."""
+        epoch = self.epoch_of[cycle]
+        if epoch.first_cycle == cycle:
+            return 0
+        if self.epoch_of[cycle + 1] is not epoch:
+            raise ValueError("observation reads decisions across a load at cycle %d" % cycle)
+        y = self.y_of[id(epoch)]
+        n = 4 * (cycle + 1 - epoch.first_cycle)
+        return sum(int(y[n + k] > 0) << k for k in range(4))
 
     def _read_value(self, cycle, addr):
         regs, view = self.snap[cycle]
@@ -495,7 +520,7 @@ class Top:
         counters = range(rg.COUNTER_BASE, rg.COUNTER_BASE + 4 * len(rg.COUNTERS), 4)
         stable.update(counters)
         for access in self.sc.accesses:
-            if access.aborted or access.write:
+            if access.aborted or access.write or obs.owns(access.addr):
                 continue
             begin = access.cycle + 1
             addr = access.addr & 0xFFC
