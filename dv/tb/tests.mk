@@ -26,3 +26,18 @@ $(eval $(call TX4_TEST,tx4_latency,3,+meas=meas.txt))
 $(eval $(call TX4_TEST,tx4_two_instance,4,+stim_b=stim_b.txt +apb_b=apb_b.txt +pair_file=pair.txt,+define+HK_PAIR,pair))
 $(eval $(call TX4_TEST,tx4_reset,5,))
 $(eval $(call TX4_TEST,tx4_apb_errors,6,))
+
+# Observation path at the top level, scenarios in tx4_obs_scenarios.py
+TX4_OBS_CASES := $(CURDIR)/dv/tests/cases/tx4_obs_scenarios.py
+
+define TX4_OBS_TEST
+TESTS += $(1)
+$(1)_TOP    := tb_hk_tx4
+$(1)_SRC    := $$(TX4_TB_SRC)
+$(1)_PRE    := $$(PYTHON) $$(TX4_OBS_CASES) $(1) --seed $(2)
+$(1)_ARGS   := +stim=stim.txt +apb=apb.txt
+$(1)_VFLAGS := $$(TX4_VFLAGS)
+endef
+
+$(eval $(call TX4_OBS_TEST,tx4_obs_tone,20))
+$(eval $(call TX4_OBS_TEST,tx4_obs_events,21))
