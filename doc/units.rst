@@ -380,17 +380,24 @@ the observation path is the same for every P.
    * - ``obs_end``
      - out
      - 2
-     - high in cycle e of a measurement that completes, combinational from registers. ``hk_reg`` sets ``IRQ_STATUS.OBS_DONE`` with it
+     - high in cycle e of a measurement that completes, combinational. ``hk_reg`` sets ``IRQ_STATUS.OBS_DONE`` with it
    * - ``obs_power``
      - out
      - 2 x 64
      - ``POWER`` of each channel, registered, loaded at the end of cycle e
 
 Inside, each channel is an ``hk_obs_chan`` made of the LO and mixer
-(``hk_obs_mix``, with ``hk_obs_table`` per lookup), the CIC
-(``hk_obs_cic``) and the power accumulator (``hk_obs_power``). A start marks
-its first block, and the mark travels down the pipeline with the data, so
-that each stage clears its own history when the mark reaches it.
+(``hk_obs_mix``, with one ``hk_obs_table`` per lookup), the CIC for I and Q
+and the power accumulator (``hk_obs_power``). The CIC is split in two. The
+ratio-P section (``hk_obs_presum``) is a cascade of pair sums on the lanes of
+a block, and ``hk_obs_cic`` holds the integrators at the cycle rate, the
+combs at the decimated rate and the normalization. A start marks its first
+block, and the mark travels down the pipeline with the data, so that each
+stage clears its own history when the mark reaches it. The end of a
+measurement is counted from the start and does not depend on the data
+pipeline. The pipeline holds the final sum 33 cycles after the last sample is
+at D = 1 at P = 4 (23 at P = 1), so ``LAT`` leaves 15 cycles of margin, and
+the bound checker asserts that the sum is complete in cycle e.
 
 Wrappers
 --------
