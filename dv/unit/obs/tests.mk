@@ -9,7 +9,7 @@ define OBS_TEST
 TESTS += obs_$(1)
 obs_$(1)_TOP    := tb_hk_obs
 obs_$(1)_SRC    := $$(OBS_SRC)
-obs_$(1)_VFLAGS := -GLanes=$(5)
+obs_$(1)_VFLAGS := -GLanes=$(5) --build-jobs 2
 obs_$(1)_ARGS   := +vectors=vectors.txt
 obs_$(1)_PRE    := $$(OBS_GEN) --case $(2) --seed $(3) --cycles $(4) --lanes $(5)
 endef
