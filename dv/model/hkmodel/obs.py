@@ -250,6 +250,7 @@ class ObsRegisters:
         self.setup = [SETUP_RESET] * CHANNELS
         self.copy = [0] * CHANNELS
         self.starts = [0] * CHANNELS
+        self.last_cycle = None
         self.reads = []             # (access, value or ("low" | "high", result))
         self.events = []            # (cycle, what) for the scenario checks
 
@@ -300,6 +301,7 @@ class ObsRegisters:
 
     def step(self, cycle, restart):
         """Edge at the end of a cycle, returns the number of measurements that ended."""
+        self.last_cycle = cycle
         starts, self.starts = self.starts, [0] * CHANNELS
         seen = self.unit.step(cycle, 0, int(restart), starts, self.setups())
         pending = getattr(self, "pending", None)

@@ -295,8 +295,7 @@ def events_seen(model, sc):
                 seen.add("load aborts 1")
     for assert_cycle, _ in sc.resets[1:]:
         for unit in model.obs_units:
-            if any(ch.busy for ch in unit.unit.channels) and \
-                    unit.events and unit.events[0][0] < assert_cycle:
+            if unit.last_cycle == assert_cycle - 1 and any(ch.busy for ch in unit.unit.channels):
                 seen.add("reset while busy")
     return seen
 

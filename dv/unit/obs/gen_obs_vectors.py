@@ -29,7 +29,6 @@ class Plan:
         self.rows = []
         self.cycle = 0
         self.sample = 0             # sample index of qz_dec in this cycle
-        self.in_reset = False
         self.events = {}
 
     def note(self, name):
@@ -81,10 +80,9 @@ class Plan:
             start = [0, 0]
             restart = 0
         else:
-            for ch in range(2):
-                if start[ch] and ch == 0:
-                    # s0 is lane 0 of the next cycle's decision word
-                    self.run_origin = self.sample + self.lanes
+            if start[0]:
+                # s0 is lane 0 of the next cycle's decision word
+                self.run_origin = self.sample + self.lanes
             seen = self.model.step(c, decisions, restart, start,
                                    [self.setups[0], self.setups[1]])
         self.rows.append((int(not rst), restart, start[0] | start[1] << 1, decisions,
@@ -163,13 +161,18 @@ class Driver:
         c = plan.cycle
         busy = plan.model.channels[self.channel].busy
 
-        # plan one extra start per measurement: around its end, in its middle, or none
+        # plan one extra start per measurement: around its end, around its last
+        # decimated sample, in its middle, or none
         if busy and self.extra is None:
-            end = plan.end_of(self.channel)
+            run = plan.model.channels[self.channel].run
+            end = run.end_cycle
+            interval = (1 << run.ratio_log2) // plan.lanes
             roll = self.rng.random()
             if roll < self.end_chance:
                 self.extra = end + self.rng.choice([-1, 0, 0, 1])
-            elif roll < self.end_chance + self.restart_chance:
+            elif roll < 2 * self.end_chance:
+                self.extra = max(c, run.last_cycle - self.rng.randint(-2, interval + 2))
+            elif roll < 2 * self.end_chance + self.restart_chance:
                 self.extra = self.rng.randint(c, max(c, end - 1))
             else:
                 self.extra = -1
@@ -205,7 +208,8 @@ def run(plan, drivers, cycles, restart_rate=0.0, reset_every=None, modes=None):
         if restart_rate and c - last_restart > 8 and rng.random() < restart_rate:
             plan.restarts.add(c)
             last_restart = c
-        if reset_every and c > 20 and rng.random() < 1.0 / reset_every and not plan.in_reset:
+        if reset_every and c > 20 and rng.random() < 1.0 / reset_every \
+                and c not in plan.resets:
             length = rng.randint(1, 4)
             for k in range(length):
                 plan.resets.add(c + k)
@@ -220,7 +224,12 @@ def run(plan, drivers, cycles, restart_rate=0.0, reset_every=None, modes=None):
         # loads aimed at a start or at the end cycle of a measurement
         if restart_rate and c - last_restart > 8 and c not in plan.resets:
             ending = any(ch.busy and ch.run.end_cycle == c for ch in plan.model.channels)
-            if (c in plan.starts or ending) and rng.random() < 0.15:
+            tail = 0.0
+            for ch in plan.model.channels:
+                window = (1 << ch.run.ratio_log2) // plan.lanes + 1 if ch.busy else 0
+                if ch.busy and 0 <= ch.run.last_cycle - c < window:
+                    tail = 0.2 / window
+            if (c in plan.starts or ending) and rng.random() < 0.15 or rng.random() < tail:
                 plan.restarts.add(c)
                 last_restart = c
         plan.step()
