@@ -49,3 +49,19 @@ $(eval $(call TX4_TEST,tx4_apb_errors,6,))
 TESTS += tx4_apb_master
 tx4_apb_master_TOP := tb_hk_apb_master
 tx4_apb_master_SRC := dv/tb/hk_tb_if.sv dv/tb/hk_tb_pkg.sv dv/tb/tb_hk_apb_master.sv
+
+# Observation path at the top level, scenarios in tx4_obs_scenarios.py
+TX4_OBS_CASES := $(CURDIR)/dv/tests/cases/tx4_obs_scenarios.py
+
+define TX4_OBS_TEST
+TESTS += $(1)
+$(1)_TOP    := tb_hk_tx4
+$(1)_SRC    := $$(TX4_TB_SRC)
+$(1)_PRE     = $$(call tx4_sva_check,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP),1) \
+               && $$(PYTHON) $$(TX4_OBS_CASES) $(1) --seed $(2)
+$(1)_ARGS   := +stim=stim.txt +apb=apb.txt
+$(1)_VFLAGS := $$(TX4_VFLAGS)
+endef
+
+$(eval $(call TX4_OBS_TEST,tx4_obs_tone,20))
+$(eval $(call TX4_OBS_TEST,tx4_obs_events,21))
