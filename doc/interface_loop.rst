@@ -61,9 +61,16 @@ form ``s(n+1) = A s(n) + b u(n)`` and ``v(n) = x(n) + d(n) + c' s(n)``.
 A bank holds the single-path coefficients. Every coefficient word is a
 three-digit word of 24 bits: three digit fields of 8 bits at bits 7:0, 15:8
 and 23:16. A digit field has bit 7 set when the digit is nonzero, bit 6 set
-when it is negative, bit 5 zero, and bits 4:0 the position p. Its value is
-``(+1 or -1) * 2^(1-p)``, so positions 0 to 31 weigh 2 down to 2^-30. A word's
-value is the sum of its digits.
+when it is negative, and bits 5:0 hold the position p as a 6-bit two's
+complement number. The digit's value is ``(+1 or -1) * 2^(1-p)``, and a word's
+value is the sum of its digits. Positions -8 to 31 are legal and weigh 2^9
+down to 2^-30, so a word can reach 896 in magnitude. For example
+``a_1 = -146`` is the digits -2^7, -2^4 and -2^1 at positions -6, -3 and 0
+(``0xC0FDFA``). A digit with bit 5 clear has a position from 0 to 31.
+
+Negative positions serve the feedforward words. With them a large
+``alpha_i`` does not cap the state scale, because ``a_i = alpha_i 2^sigma_i``
+can grow with ``sigma_i``.
 
 .. list-table::
    :header-rows: 1
@@ -74,7 +81,8 @@ value is the sum of its digits.
    * - order code
      - 0 to 3 for orders 2, 4, 6, 8 (M = code + 1)
    * - ``sigma_i``
-     - 4-bit state scale of resonator i, 0 to 15
+     - 5-bit state scale of resonator i, 0 to 31. Bits 3:0 are in ``CFG``
+       bits 8+4(i-1) to 11+4(i-1), and bit 4 is ``CFG`` bit 23+i
    * - ``KC0``, ``KC1``
      - center coefficient, ``K_c = KC0 + KC1``
    * - ``D_i``
@@ -83,7 +91,13 @@ value is the sum of its digits.
      - scaled feedforward coefficients ``a_i``, ``b_i``
 
 Resonators above M are unused. Their states are zero, their constants are zero
-and their overload detectors are masked.
+and their overload detectors are masked. The words a bank *uses* are ``KC0``,
+``KC1`` and ``D_i``, ``A_i``, ``B_i`` of resonators 1 to M, and only these are
+read by preparation.
+
+Scales above 15 are needed near the ends of the carrier range, where the state
+maxima of an order-8 chain span more than 2^20 from the first resonator to the
+last.
 
 Expansion engine
 ~~~~~~~~~~~~~~~~
@@ -110,6 +124,21 @@ the sum over every digit of every ``A_i`` and ``B_i`` of
 * for the input: start from ``b`` (``2^(32 - sigma_1)`` in position 0), record
   ``A^t b`` and ``c' A^t b`` for t = 0 to 14.
 
+Preparation ends with ``STATUS.PREP_ERROR`` set and ``STATUS.READY`` clear
+when any of these holds:
+
+* a state word of a run leaves the 48-bit range (``A^t e_l`` for t = 0 to 15,
+  ``A^t b`` for t = 0 to 14),
+* a used word has a nonzero digit at a position from -32 to -9,
+* ``sigma_(i-1) - sigma_i > 15`` for a used resonator i from 2 to M, because
+  the engine shifts ``p_(i-1)`` left by at most 15 places,
+* a rounded constant lies outside the 24-bit range (below),
+* no threshold exponent qualifies (below).
+
+In every case the whole run still takes place and the constants are written
+as computed. After a state word has left the 48-bit range, the constants and
+the threshold of that set are not specified.
+
 The derived constants, each rounded from 32 to 18 fraction bits with
 ``rsh(w, 14)``, are
 
@@ -133,9 +162,7 @@ The derived constants, each rounded from 32 to 18 fraction bits with
      - 15
      - ``c' A^t b``
 
-Entries for state indices of 2M and above are zero. If any rounded constant
-lies outside the 24-bit range, preparation ends with ``STATUS.PREP_ERROR`` set
-and ``STATUS.READY`` clear.
+Entries for state indices of 2M and above are zero.
 
 The engine also derives one overload threshold per bank. With
 ``SF = max_i sum_l |F[i][l]|``, ``SG = max_i sum_j |G_j[i]|``,
@@ -144,14 +171,24 @@ the threshold exponent e is the largest integer from -8 to 5 for which
 
 ::
 
-    SF * 2^e + 2 * SG <= 2^24      (a quarter of the state range, in LSBs)
-    SR * 2^e + 2 * SH + 2^20 <= 2^26
+    SF * 2^e + 3 * SG + 2^7 <= 2^24
+    SR * 2^e + 3 * SH + 2^20 + 2^7 <= 2^26
 
-and the threshold is ``THR = 2^(18+e)`` LSBs. If no e qualifies, preparation
-ends with ``PREP_ERROR``. Preparation of any bank takes at most 4096 cycles
-from the request to ``STATUS.PREP_BUSY`` falling, and raises
-``IRQ.PREP_DONE``. The all-zero constant set active after reset has ``THR``
-equal to ``2^23`` LSBs and every constant zero.
+and the threshold is ``THR = 2^(18+e)`` LSBs. The rule bounds every term of the
+block machine by its largest value. A state entry that passed the test is at
+most ``THR``, and ``u = x - y`` is at most 3 because ``x`` reaches 2 in
+magnitude, hence ``3 * SG`` and ``3 * SH``. The in-block x terms of a base value
+use the remaining h taps with ``|x| <= 2``, which ``3 * SH`` also covers. The
+``2^20`` is ``x_k`` plus ``d_k``, and ``2^7`` covers the rounding of the
+products and partial sums (at most 73 LSBs for a state entry and 74 for a base
+value). So for every legal input, every chain state stays within ``2^24`` LSBs
+(a quarter of the state range) and every base value and quantizer sum within
+``2^26`` LSBs. If no e qualifies, preparation ends with ``PREP_ERROR``.
+
+Preparation of any bank takes at most 4096 cycles from the request to
+``STATUS.PREP_BUSY`` falling, and raises ``IRQ.PREP_DONE``. The all-zero
+constant set active after reset has ``THR`` equal to ``2^23`` LSBs and every
+constant zero.
 
 Block machine
 ~~~~~~~~~~~~~
