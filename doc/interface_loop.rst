@@ -172,7 +172,7 @@ the threshold exponent e is the largest integer from -8 to 5 for which
 ::
 
     SF * 2^e + 3 * SG + 2^7 <= 2^24
-    SR * 2^e + 3 * SH + 2^20 + 2^7 <= 2^26
+    SR * 2^e + 3 * SH + 2^20 + 2^7 <= 3 * 2^25
 
 and the threshold is ``THR = 2^(18+e)`` LSBs. The rule bounds every term of the
 block machine by its largest value. A state entry that passed the test is at
@@ -182,8 +182,10 @@ use the remaining h taps with ``|x| <= 2``, which ``3 * SH`` also covers. The
 ``2^20`` is ``x_k`` plus ``d_k``, and ``2^7`` covers the rounding of the
 products and partial sums (at most 73 LSBs for a state entry and 74 for a base
 value). So for every legal input, every chain state stays within ``2^24`` LSBs
-(a quarter of the state range) and every base value and quantizer sum within
-``2^26`` LSBs. If no e qualifies, preparation ends with ``PREP_ERROR``.
+(a quarter of the state range), and every base value and every quantizer sum
+``v_k`` within ``3 * 2^25`` LSBs (three quarters of the base range). A base
+value can therefore pass the overload limit of ``2^26`` below without wrapping.
+If no e qualifies, preparation ends with ``PREP_ERROR``.
 
 Preparation of any bank takes at most 4096 cycles from the request to
 ``STATUS.PREP_BUSY`` falling, and raises ``IRQ.PREP_DONE``. The all-zero
