@@ -135,9 +135,9 @@ when any of these holds:
 * a rounded constant lies outside the 24-bit range (below),
 * no threshold exponent qualifies (below).
 
-In every case the whole run still takes place and the constants are written
-as computed. After a state word has left the 48-bit range, the constants and
-the threshold of that set are not specified.
+In every case the whole run still takes place. After a range or threshold
+error the constants are written as computed. After any of the first three
+conditions the constants and the threshold of that set are not specified.
 
 The derived constants, each rounded from 32 to 18 fraction bits with
 ``rsh(w, 14)``, are
