@@ -2,6 +2,7 @@
 // Every word on the engine write port adds its absolute value to the row sum it
 // belongs to. After the last word we take the row maxima, then test s = e + 8
 // from 0 to 13 with both sides scaled by 2^8 and keep the largest s that passes.
+// The input terms count three times the G and h sums, because |x - y| reaches 3.
 module hk_lf_eng_thr (
     clk,
     rst_n,
@@ -135,8 +136,18 @@ module hk_lf_eng_thr (
   wire [HK_ENG_S_W-1:0] search_s;
   wire search_pass;
 
-  localparam signed [HK_ENG_CMP_W-1:0] ONE = 1;
-  localparam integer PAD_W = HK_ENG_CMP_W - HK_ENG_ABS_W;
+  localparam integer PAD_W = HK_ENG_CMP_W - HK_ENG_ABS_W - 2;
+
+  // Three times the G and h sums, registered while the maxima are taken so
+  // that the limits need one subtraction only
+  reg  [HK_ENG_ABS_W+1:0] triple_g;
+  reg  [HK_ENG_ABS_W+1:0] triple_h;
+
+  wire [HK_ENG_CMP_W-1:0] start_limit_f;
+  wire [HK_ENG_CMP_W-1:0] start_limit_r;
+
+  assign start_limit_f = HK_ENG_LIMIT_F - ({{PAD_W{1'b0}}, triple_g} << HK_ENG_SUM_SHIFT);
+  assign start_limit_r = HK_ENG_LIMIT_R - ({{PAD_W{1'b0}}, triple_h} << HK_ENG_SUM_SHIFT);
 
   assign row_f = acc_f[max_row*HK_ENG_ABS_W+:HK_ENG_ABS_W];
   assign row_r = acc_r[max_row*HK_ENG_ABS_W+:HK_ENG_ABS_W];
@@ -149,6 +160,8 @@ module hk_lf_eng_thr (
       max_f <= {HK_ENG_ABS_W{1'b0}};
       max_r <= {HK_ENG_ABS_W{1'b0}};
       max_g <= {HK_ENG_ABS_W{1'b0}};
+      triple_g <= {(HK_ENG_ABS_W + 2) {1'b0}};
+      triple_h <= {(HK_ENG_ABS_W + 2) {1'b0}};
       limit_f <= {HK_ENG_CMP_W{1'b0}};
       limit_r <= {HK_ENG_CMP_W{1'b0}};
       scaled_f <= {HK_ENG_CMP_W{1'b0}};
@@ -159,22 +172,24 @@ module hk_lf_eng_thr (
       max_f <= {HK_ENG_ABS_W{1'b0}};
       max_r <= {HK_ENG_ABS_W{1'b0}};
       max_g <= {HK_ENG_ABS_W{1'b0}};
+      triple_g <= {(HK_ENG_ABS_W + 2) {1'b0}};
+      triple_h <= {(HK_ENG_ABS_W + 2) {1'b0}};
       best_s <= {HK_ENG_S_W{1'b0}};
       thr_found <= 1'b0;
     end else if (thr_state == THR_MAX) begin
       if (row_f > max_f) max_f <= row_f;
       if (row_r > max_r) max_r <= row_r;
-      if (row_g > max_g) max_g <= row_g;
+      if (row_g > max_g) begin
+        max_g <= row_g;
+        triple_g <= {1'b0, row_g, 1'b0} + {2'b00, row_g};
+      end
+      triple_h <= {1'b0, acc_h, 1'b0} + {2'b00, acc_h};
     end else if (thr_state == THR_SEARCH) begin
       if (search_count == {HK_ENG_S_W{1'b0}}) begin
-        limit_f <= (ONE <<< HK_ENG_LIMIT_F) - ($signed(
-            {{PAD_W{1'b0}}, max_g}
-        ) <<< HK_ENG_SUM_SHIFT);
-        limit_r <= (ONE <<< HK_ENG_LIMIT_R) - (ONE <<< HK_ENG_MARGIN_R) - ($signed(
-            {{PAD_W{1'b0}}, acc_h}
-        ) <<< HK_ENG_SUM_SHIFT);
-        scaled_f <= $signed({{PAD_W{1'b0}}, max_f});
-        scaled_r <= $signed({{PAD_W{1'b0}}, max_r});
+        limit_f  <= start_limit_f;
+        limit_r  <= start_limit_r;
+        scaled_f <= $signed({{(PAD_W + 2) {1'b0}}, max_f});
+        scaled_r <= $signed({{(PAD_W + 2) {1'b0}}, max_r});
       end else begin
         if (search_pass) begin
           best_s <= search_s;

@@ -98,20 +98,66 @@ module hk_lf_engine (
     end
   endgenerate
 
-  function [HK_SIGMA_W-1:0] sigma_of;
+  function [HK_ENG_SIGMA_W-1:0] sigma_of;
     input [31:0] cfg;
     input [1:0] resonator;
     begin
-      sigma_of = cfg[HK_ENG_CFG_SIGMA_LSB+resonator*HK_SIGMA_W+:HK_SIGMA_W];
+      sigma_of = {
+        cfg[HK_ENG_CFG_SIGMA_HIGH+{30'd0, resonator}],
+        cfg[HK_ENG_CFG_SIGMA_LSB+resonator*HK_SIGMA_W+:HK_SIGMA_W]
+      };
     end
   endfunction
 
+  // Position p weighs 2^(1-p), so the shift is p - 1 and negative shifts go left
   function [HK_ENG_SHIFT_W-1:0] digit_shift;
     input [HK_ENG_DIGIT_POS_W-1:0] position;
     begin
-      digit_shift = {1'b0, position} - 1'b1;
+      digit_shift = position - 1'b1;
     end
   endfunction
+
+  // Nonzero digit at a position below HK_ENG_POS_MIN
+  function digit_reserved;
+    input [HK_ENG_DIGIT_W-1:0] digit;
+    reg signed [HK_ENG_DIGIT_POS_W-1:0] position;
+    begin
+      position = digit[HK_ENG_DIGIT_POS_W-1:0];
+      digit_reserved = digit[HK_ENG_DIGIT_NZ] && position < HK_ENG_POS_MIN;
+    end
+  endfunction
+
+  function word_reserved;
+    input [HK_CSD_W-1:0] word;
+    integer index;
+    begin
+      word_reserved = 1'b0;
+      for (index = 0; index < HK_ENG_DIGITS; index = index + 1) begin
+        word_reserved = word_reserved | digit_reserved(word[index*HK_ENG_DIGIT_W+:HK_ENG_DIGIT_W]);
+      end
+    end
+  endfunction
+
+  // Bank format errors, checked once at the request
+  reg bank_invalid;
+
+  integer check_res;
+  always @(*) begin
+    bank_invalid = word_reserved(reg_prep_kc[0+:HK_CSD_W]) |
+        word_reserved(reg_prep_kc[HK_CSD_W+:HK_CSD_W]);
+    for (check_res = 0; check_res < HK_RES; check_res = check_res + 1) begin
+      if (res_active[check_res]) begin
+        bank_invalid = bank_invalid | word_reserved(reg_prep_d[check_res*HK_CSD_W+:HK_CSD_W]) |
+            word_reserved(reg_prep_a[check_res*HK_CSD_W+:HK_CSD_W]) |
+            word_reserved(reg_prep_b[check_res*HK_CSD_W+:HK_CSD_W]);
+      end
+      if (check_res > 0 && res_active[check_res]) begin
+        bank_invalid = bank_invalid |
+            ({1'b0, sigma_of(reg_prep_cfg, check_res[1:0] - 2'd1)} >
+             {1'b0, sigma_of(reg_prep_cfg, check_res[1:0])} + HK_ENG_STEP_DOWN_MAX);
+      end
+    end
+  end
 
   // Controller registers
   reg [2:0] eng_state;
@@ -157,7 +203,7 @@ module hk_lf_engine (
     init_q   = {(HK_RES * HK_ENG_W) {1'b0}};
     if (init_run == state_count) begin
       init_p[HK_ENG_W-1:0] = {{(HK_ENG_W - 1) {1'b0}}, 1'b1} <<
-          (HK_ENG_FRAC - {{(32 - HK_SIGMA_W) {1'b0}}, sigma_of(reg_prep_cfg, 2'd0)});
+          (HK_ENG_FRAC - {{(32 - HK_ENG_SIGMA_W) {1'b0}}, sigma_of(reg_prep_cfg, 2'd0)});
     end else begin
       for (init_res = 0; init_res < HK_RES; init_res = init_res + 1) begin
         if ({28'd0, init_run} == 2 * init_res) begin
@@ -275,7 +321,7 @@ module hk_lf_engine (
         if (res_sel != 2'd0) begin
           issue_src[SLOT_CHAIN*HK_ENG_W+:HK_ENG_W] = state_p[res_prev*HK_ENG_W+:HK_ENG_W];
           issue_shift[SLOT_CHAIN*HK_ENG_SHIFT_W+:HK_ENG_SHIFT_W] =
-              {2'b00, sigma_of(reg_prep_cfg, res_sel)} - {2'b00, sigma_of(reg_prep_cfg, res_prev)};
+              {1'b0, sigma_of(reg_prep_cfg, res_sel)} - {1'b0, sigma_of(reg_prep_cfg, res_prev)};
           issue_en[SLOT_CHAIN] = res_active[res_sel];
         end
       end else if (phase == PH_CONV_OUT) begin
@@ -411,7 +457,7 @@ module hk_lf_engine (
             step_index <= {HK_ENG_STEP_W{1'b0}};
             phase <= {HK_ENG_PHASE_W{1'b0}};
             lf_prep_busy <= 1'b1;
-            lf_prep_error <= 1'b0;
+            lf_prep_error <= bank_invalid;
             eng_clear <= 1'b1;
           end
         end

@@ -8,16 +8,22 @@ localparam integer HK_ENG_HALF_W = 32;
 localparam integer HK_ENG_SHIFT_W = 6;
 localparam integer HK_ENG_CORR_W = 4;
 
-// Digit field of a three-digit coefficient word
+// Digit field of a three-digit coefficient word. The position is a signed
+// 6-bit number, and positions below HK_ENG_POS_MIN end preparation with an error.
 localparam integer HK_ENG_DIGITS = 3;
 localparam integer HK_ENG_DIGIT_W = 8;
 localparam integer HK_ENG_DIGIT_NZ = 7;
 localparam integer HK_ENG_DIGIT_NEG = 6;
-localparam integer HK_ENG_DIGIT_POS_W = 5;
+localparam integer HK_ENG_DIGIT_POS_W = 6;
+localparam signed [HK_ENG_DIGIT_POS_W-1:0] HK_ENG_POS_MIN = -6'sd8;
 
-// Bank configuration word
+// Bank configuration word: order code, low four bits of each scale from bit 8,
+// and the fifth bit of scale i at bit 24 + i
 localparam integer HK_ENG_CFG_ORDER_W = 2;
 localparam integer HK_ENG_CFG_SIGMA_LSB = 8;
+localparam integer HK_ENG_CFG_SIGMA_HIGH = 24;
+localparam integer HK_ENG_SIGMA_W = 5;
+localparam [HK_ENG_SIGMA_W:0] HK_ENG_STEP_DOWN_MAX = 6'd15;
 
 // Pass datapath: term slots, pipeline latency from decision to result
 localparam integer HK_ENG_SLOTS = 12;
@@ -54,16 +60,17 @@ localparam [HK_ENG_STEP_W-1:0] HK_ENG_INPUT_STEP_LAST = 4'd14;
 localparam [HK_ENG_STEP_W-1:0] HK_ENG_F_STEP = 4'd8;
 localparam [HK_ENG_SHIFT_W-1:0] HK_ENG_CONST_SHIFT = 6'd14;
 
-// Threshold search, with s = e + 8 running 0 to 13 and THR = 2^(s + 10)
+// Threshold search, with s = e + 8 running 0 to 13 and THR = 2^(s + 10). Both
+// sides of the rule are scaled by 2^8, and the limits already hold the input
+// and rounding terms (2^20 and 2^7 before scaling).
 localparam integer HK_ENG_ABS_W = 28;
 localparam integer HK_ENG_CMP_W = 44;
 localparam integer HK_ENG_S_W = 4;
 localparam [HK_ENG_S_W-1:0] HK_ENG_S_MAX = 4'd13;
 localparam [HK_ENG_S_W-1:0] HK_ENG_THR_LSB = 4'd10;
-localparam integer HK_ENG_SUM_SHIFT = 9;
-localparam integer HK_ENG_LIMIT_F = 32;
-localparam integer HK_ENG_LIMIT_R = 34;
-localparam integer HK_ENG_MARGIN_R = 28;
+localparam integer HK_ENG_SUM_SHIFT = 8;
+localparam [HK_ENG_CMP_W-1:0] HK_ENG_LIMIT_F = (44'd1 << 32) - (44'd1 << 15);
+localparam [HK_ENG_CMP_W-1:0] HK_ENG_LIMIT_R = (44'd3 << 33) - (44'd1 << 28) - (44'd1 << 15);
 
 // Reset set
 localparam [HK_S_W-1:0] HK_ENG_THR_RESET = 26'h0800000;
