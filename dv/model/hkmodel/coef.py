@@ -13,22 +13,68 @@ FAMILIES = ("butter", "cheby1", "cheby2", "ellip")
 DEFAULT_RIPPLE = {"cheby1": 0.5, "ellip": 1.0}
 DEFAULT_STOP = {"cheby2": 80.0, "ellip": 80.0}
 GRID = 4096
-WORD_MAX = 3.5
+
+# Band-edge corner: both ends of the carrier range at every order
+EDGE_CENTERS = (0.02, 0.48)
+EDGE_BANDWIDTHS = (0.01, 0.02)
+ORDERS = (2, 4, 6, 8)
+
+# Digit positions of a three-digit word, weight 2^(1-p)
+POSITION_MIN = -8
+POSITION_MAX = 31
+WORD_MAX = 1.75 * 2.0 ** (1 - POSITION_MIN)
+
+# Derived constant range and the threshold rule, in loop units
+CONST_LIMIT = 32.0 - 2.0 ** -10
+STATE_BOUND = 64.0
+BASE_BOUND = 384.0
+INPUT_BOUND = 4.0
+ROUNDING_BOUND = 2.0 ** -11
+EXPONENTS = range(5, -9, -1)
+SCALE_MAX = 31
+FIRST_SCALE_MAX = 15
+SCALE_STEP_DOWN = 15
+SCALE_SPAN = 8
+CANDIDATES = 8
+LOW_BLOW = 1e6
+BLOW = 1e12
 
 
 # Three-digit word values
 
 def _word_table():
-    weights = [2.0 ** (1 - p) for p in range(32)]
     values = [0.0]
     digits = [()]
-    for count in (1, 2, 3):
-        for positions in itertools.combinations(range(32), count):
-            for signs in itertools.product((1, -1), repeat=count):
-                values.append(sum(s * weights[p] for s, p in zip(signs, positions)))
-                digits.append(tuple(zip(signs, positions)))
+
+    # Words with a negative position come last, so that a value that also
+    # exists with positions 0 to 31 keeps that encoding.
+    for extended in (False, True):
+        for count in (1, 2, 3):
+            for positions in itertools.combinations(range(POSITION_MIN, POSITION_MAX + 1), count):
+                if (positions[0] < 0) != extended:
+                    continue
+                for signs in itertools.product((1, -1), repeat=count):
+                    values.append(sum(s * 2.0 ** (1 - p) for s, p in zip(signs, positions)))
+                    digits.append(tuple(zip(signs, positions)))
     order = np.argsort(values, kind="stable")
     return np.asarray(values)[order], [digits[i] for i in order]
+
+
+def encode_word(digits):
+    """24-bit register word of (sign, position) digits, position in 6-bit two's complement."""
+    word = 0
+    for slot, (sign, position) in enumerate(digits):
+        word |= (0x80 | (0x40 if sign < 0 else 0) | (position & 0x3F)) << (8 * slot)
+    return word
+
+
+def encode_cfg(order, sigma):
+    """CFG word: order code, low four bits of each scale, and the fifth bits in 27:24."""
+    cfg = order // 2 - 1
+    for i, value in enumerate(sigma):
+        cfg |= (value & 0xF) << (8 + 4 * i)
+        cfg |= (value >> 4 & 1) << (24 + i)
+    return cfg
 
 
 _TABLE = None
@@ -49,7 +95,7 @@ def word_neighbours(value):
     above = min(i, len(values) - 1)
     if values[above] == value:
         below = above
-    return [(values[j], loop.encode_word(digits[j])) for j in sorted({below, above})]
+    return [(values[j], encode_word(digits[j])) for j in sorted({below, above})]
 
 
 def nearest_word(value):
@@ -152,6 +198,14 @@ class Realized:
     state_max: list = field(default_factory=list)
 
     @property
+    def headroom(self):
+        """Threshold over the largest scaled state maximum, in octaves."""
+        if self.prep_error or not self.state_max:
+            return None
+        worst = max(math.log2(value) - s for value, s in zip(self.state_max, self.sigma))
+        return math.log2(self.thr / 2.0 ** loop.FRAC) - worst
+
+    @property
     def zero_error(self):
         return max(abs(f - g) for f, g in zip(self.zero_freqs, self.design_zero_freqs))
 
@@ -179,37 +233,102 @@ def band_design(family, center, bandwidth, order, ripple=None, stop=None):
     return Design(family, center, bandwidth, order, z, p, k, list(alpha), list(beta))
 
 
-def state_scales(design, amplitude=0.5, samples=1 << 14):
-    """Smallest sigma_i that keep the observed state maxima below 1."""
+def state_peaks(design, amplitude=0.5, samples=1 << 14):
+    """Observed state maxima of the unscaled float loop, per resonator.
+
+    We halve the tone until the states stay below 1e6. Near the ends of the
+    carrier range the last resonators of a bounded loop exceed that at every
+    level, so if no level passes we measure at the full tone with a bound of
+    1e12 instead.
+    """
     from . import floatloop
 
     m = design.order // 2
-    for trial in range(6):
-        level = amplitude / 2 ** trial
+    runs = [(amplitude / 2 ** trial, LOW_BLOW) for trial in range(6)] + [(amplitude, BLOW)]
+    for level, blow in runs:
         x = level * np.cos(2 * np.pi * design.center * np.arange(samples))
-        run = floatloop.run_real(design.k, design.alpha, design.beta, [0] * m, x)
+        run = floatloop.run_real(design.k, design.alpha, design.beta, [0] * m, x, blow=blow)
         if not run.blown:
             break
-    peak = [max(run.state_max[2 * i], run.state_max[2 * i + 1]) for i in range(m)]
-    sigma = []
-    for i, value in enumerate(peak):
-        s = 0
-        while value * 2.0 ** -s >= 1.0 and s < 15:
-            s += 1
+    return [max(run.state_max[2 * i], run.state_max[2 * i + 1], 2.0 ** -20) for i in range(m)]
 
-        # The scaled a_i and b_i must stay inside the word range, so a large
-        # feedforward coefficient caps the scale and the state runs above 1.
-        largest = max(abs(design.alpha[i]), abs(design.beta[i]))
-        while s > 0 and largest * 2.0 ** s > WORD_MAX:
-            s -= 1
-        sigma.append(s)
-    return sigma, peak
+
+def block_constants(k, alpha, beta):
+    """F, R_k, G_j and h of the unscaled chain, in floating point."""
+    a_mat, b_vec, c_vec = state_space(k, alpha, beta)
+    powers = [np.linalg.matrix_power(a_mat, t) for t in range(16)]
+    f = powers[8]
+    r = np.array([c_vec @ powers[t + 8] for t in range(8)])
+    g = np.array([powers[7 - j] @ b_vec for j in range(8)])
+    h = np.array([c_vec @ powers[t] @ b_vec for t in range(15)])
+    return f, r, g, h
+
+
+def threshold_exponent(sf, sg, sr, sh):
+    """Largest exponent of the threshold rule, or None, from sums in loop units."""
+    for e in EXPONENTS:
+        if sf * 2.0 ** e + 3 * sg + ROUNDING_BOUND > STATE_BOUND:
+            continue
+        if sr * 2.0 ** e + 3 * sh + INPUT_BOUND + ROUNDING_BOUND > BASE_BOUND:
+            continue
+        return e
+    return None
+
+
+def wanted_scales(peak):
+    """Smallest sigma_i that keep the observed state maxima below 1."""
+    return [math.floor(math.log2(value)) + 1 if value >= 1.0 else 0 for value in peak]
+
+
+def scale_candidates(design, peak):
+    """Scale vectors ranked by threshold headroom over the scaled state maxima.
+
+    The derived constants scale exactly with sigma (F by 2^(sigma_l - sigma_i),
+    G by 2^-sigma_i, R by 2^sigma_l, h not at all), so we rank every vector in a
+    window below the wanted scales from one set of float constants and quantize
+    only the best few.
+    """
+    wanted = wanted_scales(peak)
+    ranges = [range(max(0, min(w, SCALE_MAX) - SCALE_SPAN), min(SCALE_MAX, w + 1) + 1)
+              for w in wanted]
+    sigma = np.array(list(itertools.product(*ranges)), dtype=float)
+    state_sigma = np.repeat(sigma, 2, axis=1)
+
+    f, r, g, h = block_constants(design.k, design.alpha, design.beta)
+    f_scaled = f[None] * 2.0 ** (state_sigma[:, None, :] - state_sigma[:, :, None])
+    r_scaled = r[None] * 2.0 ** state_sigma[:, None, :]
+    g_scaled = g[None] * 2.0 ** -state_sigma[:, None, :]
+    largest = np.maximum.reduce([np.abs(f_scaled).max(axis=(1, 2)),
+                                 np.abs(r_scaled).max(axis=(1, 2)),
+                                 np.abs(g_scaled).max(axis=(1, 2)),
+                                 np.full(len(sigma), np.abs(h).max())])
+    sf = np.abs(f_scaled).sum(axis=2).max(axis=1)
+    sr = np.abs(r_scaled).sum(axis=2).max(axis=1)
+    sg = np.abs(g_scaled).sum(axis=1).max(axis=1)
+    sh = float(np.abs(h).sum())
+    feedforward = np.maximum(np.abs(design.alpha), np.abs(design.beta))[None] * 2.0 ** sigma
+    step_down = np.max(sigma[:, :-1] - sigma[:, 1:], axis=1, initial=0)
+
+    ranked = []
+    for index, vector in enumerate(sigma):
+        if largest[index] > CONST_LIMIT or feedforward[index].max() > WORD_MAX:
+            continue
+        if step_down[index] > SCALE_STEP_DOWN:
+            continue
+        e = threshold_exponent(sf[index], sg[index], sr[index], sh)
+        if e is None:
+            continue
+        headroom = e - max(math.log2(value) - s for value, s in zip(peak, vector))
+        distance = sum(abs(s - w) for s, w in zip(vector, wanted))
+        ranked.append((-headroom, distance, [int(s) for s in vector]))
+    ranked.sort()
+    return [vector for _, _, vector in ranked]
 
 
 def quantize(design, sigma=None, state_max=None):
     m = design.order // 2
     if sigma is None:
-        sigma, state_max = state_scales(design)
+        return design_scaled(design)
 
     # Zeros
     kc_ideal = float(np.mean(design.k))
@@ -246,8 +365,7 @@ def quantize(design, sigma=None, state_max=None):
     best = int(np.argmin(deviations))
     deviation, combo = float(deviations[best]), combos[best]
 
-    cfg = (m - 1) | sum(s << (8 + 4 * i) for i, s in enumerate(sigma))
-    image = {"CFG": cfg, "KC0": kc0_word, "KC1": kc1_word}
+    image = {"CFG": encode_cfg(design.order, sigma), "KC0": kc0_word, "KC1": kc1_word}
     for i in range(4):
         image[f"D{i}"] = d_words[i] if i < m else 0
         image[f"A{i}"] = combo[2 * i][1] if i < m else 0
@@ -264,8 +382,46 @@ def quantize(design, sigma=None, state_max=None):
                     state_max=list(state_max or []))
 
 
+def design_scaled(design):
+    """Quantize with the wanted state scales, or with the best ranked ones.
+
+    The wanted scales put every observed state maximum just below 1, capped at
+    15 so that CFG bits 27:24 stay clear. We keep them when the bank prepares
+    with the threshold above every scaled maximum, and otherwise take the first
+    ranked candidate that prepares.
+    """
+    peak = state_peaks(design)
+    wanted = []
+    for i, s in enumerate(wanted_scales(peak)):
+        s = min(s, FIRST_SCALE_MAX)
+        largest = max(abs(design.alpha[i]), abs(design.beta[i]))
+        while s > 0 and largest * 2.0 ** s > WORD_MAX:
+            s -= 1
+        wanted.append(s)
+    first = quantize(design, wanted, peak)
+    if first.headroom is not None and first.headroom >= 0:
+        return first
+    for sigma in scale_candidates(design, peak)[:CANDIDATES]:
+        if sigma == wanted:
+            continue
+        realized = quantize(design, sigma, peak)
+        if not realized.prep_error:
+            return realized
+    return first
+
+
+def edge_set():
+    """(family, center, bandwidth, order) of every band-edge bank."""
+    return [(family, center, bandwidth, order) for center in EDGE_CENTERS
+            for bandwidth in EDGE_BANDWIDTHS for family in FAMILIES for order in ORDERS]
+
+
+def edge_name(family, center, bandwidth, order):
+    return f"{family}_{center}_{bandwidth}_{order}"
+
+
 def design_bank(family, center, bandwidth, order, ripple=None, stop=None):
-    return quantize(band_design(family, center, bandwidth, order, ripple, stop))
+    return design_scaled(band_design(family, center, bandwidth, order, ripple, stop))
 
 
 def register_image(image, bank=1):
