@@ -18,3 +18,19 @@ eng_cset_seed21_TOP  := tb_hk_lf_cset
 eng_cset_seed21_SRC  := $(eng_cset_seed3_SRC)
 eng_cset_seed21_ARGS :=
 eng_cset_seed21_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/eng_ref.py --seed 21 --out vectors.hex
+
+# Band-edge banks and the limits of the bank format, expected values from eng_ref.py
+TESTS += eng_edge_banks
+eng_edge_banks_TOP  := tb_hk_lf_cset
+eng_edge_banks_SRC  := $(eng_cset_seed3_SRC)
+eng_edge_banks_ARGS :=
+eng_edge_banks_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/bank_vectors.py --banks loop_banks_edge.txt --seed 5 --out vectors.hex
+
+TESTS += eng_format
+eng_format_TOP  := tb_hk_lf_cset
+eng_format_SRC  := $(eng_cset_seed3_SRC)
+eng_format_ARGS :=
+eng_format_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/bank_vectors.py --format --random 3 --seed 7 --out vectors.hex
+
+# Band-edge banks designed by coef.py, prepared by the model and by eng_ref.py
+PY_TESTS += py:dv/model/tests/test_coef_edges.py

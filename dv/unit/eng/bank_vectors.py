@@ -1,0 +1,153 @@
+#!/usr/bin/env python3
+"""Engine test vectors for bank files and for the extended bank format."""
+
+import argparse
+import pathlib
+import random
+import sys
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+sys.path.insert(0, str(HERE))
+
+import eng_ref  # noqa: E402
+
+FIELDS = 15
+CASES = ROOT / "dv" / "tests" / "cases"
+
+
+def read_banks(path):
+    banks = []
+    for line in path.read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        name, *words = line.split()
+        values = [int(word, 16) for word in words]
+        banks.append((name, eng_ref.Bank(values[0], values[1:3], values[3:7], values[7:11],
+                                         values[11:15])))
+    return banks
+
+
+def fields(bank):
+    return [bank.cfg] + bank.kc + bank.d + bank.a + bank.b
+
+
+def digit(sign, position):
+    return 0x80 | (0x40 if sign < 0 else 0) | (position & 0x3F)
+
+
+def cfg_word(code, sigma):
+    cfg = code
+    for i, value in enumerate(sigma):
+        cfg |= (value & 0xF) << (8 + 4 * i) | (value >> 4 & 1) << (24 + i)
+    return cfg
+
+
+def with_fields(bank, **changes):
+    values = dict(cfg=bank.cfg, kc=bank.kc, d=bank.d, a=bank.a, b=bank.b)
+    values.update(changes)
+    return eng_ref.Bank(values["cfg"], values["kc"], values["d"], values["a"], values["b"])
+
+
+# Format cases
+
+def format_cases(base):
+    """Banks around the format limits. The flag tells whether the constants are specified."""
+    code = base.cfg & 3
+    m = code + 1
+    cases = []
+
+    # Lowest legal position, then the first reserved one in a used and an unused word
+    a = list(base.a)
+    a[0] = a[0] & 0xFFFF00 | digit(-1, -8)
+    cases.append(("position -8", with_fields(base, a=a), True))
+    a[0] = a[0] & 0xFFFF00 | digit(-1, -9)
+    cases.append(("position -9", with_fields(base, a=a), False))
+    b = list(base.b)
+    b[m - 1] = b[m - 1] & 0x00FFFF | digit(1, -32) << 16
+    cases.append(("position -32", with_fields(base, b=b), False))
+    d = list(base.d)
+    d[3] = digit(1, -20)
+    cases.append(("unused word", with_fields(base, cfg=base.cfg & ~3 | 0, d=d), True))
+
+    # Scale steps down by 15 and by 16, and a scale with its fifth bit
+    if m > 1:
+        cases.append(("step down 15", with_fields(base, cfg=cfg_word(code, [19, 4, 8, 12])), True))
+        cases.append(("step down 16", with_fields(base, cfg=cfg_word(code, [20, 4, 8, 12])), False))
+        cases.append(("step down unused", with_fields(base, cfg=cfg_word(1, [3, 8, 31, 0])), True))
+    return cases
+
+
+def random_extended(rng, code):
+    """A bank with scales up to 31 and feedforward digits at negative positions."""
+    base = rng.randint(0, 20)
+    sigma = [min(31, base + rng.randint(0, 9) * i) for i in range(4)]
+    kc = [eng_ref.random_word(rng, 1, 3), eng_ref.random_word(rng, 3, 12)]
+    d = [eng_ref.random_word(rng, 5, 16) for _ in range(4)]
+
+    def feedforward():
+        return sum((digit(rng.choice((1, -1)), rng.randint(-8, 14)) if rng.random() < 0.8 else 0)
+                   << (8 * slot) for slot in range(3))
+
+    a = [feedforward() for _ in range(4)]
+    b = [feedforward() for _ in range(4)]
+    return eng_ref.Bank(cfg_word(code, sigma), kc, d, a, b)
+
+
+def pick_extended(rng, code, want_error):
+    for _ in range(100000):
+        bank = random_extended(rng, code)
+        result = eng_ref.prepare(bank)
+        if result["error"] == want_error and result["thr"] is not None:
+            return bank
+    raise RuntimeError(f"no extended bank at order code {code}")
+
+
+# Vector file
+
+def write(out, cases, seed):
+    lines = [str(len(cases))]
+    for number, (label, bank, specified) in enumerate(cases):
+        result = eng_ref.prepare(bank)
+        target = (number + seed) % 2
+        thr = result["thr"] or 0
+        if not specified:
+            thr = 0
+        lines.append(f"{target:x} {int(result['error']):x} {thr:x} {result['mask']:x}")
+        lines.append(" ".join(f"{value:x}" for value in fields(bank)))
+        lines.append(" ".join(f"{value:x}" for value in eng_ref.word_list(result)))
+        print(f"case {number}: {label} error {int(result['error'])} thr {result['thr']}")
+    out.write_text("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--banks", help="bank file in dv/tests/cases, every bank of it")
+    parser.add_argument("--format", action="store_true", help="cases at the format limits")
+    parser.add_argument("--random", type=int, default=0, help="random banks per order")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", default="vectors.hex")
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+
+    cases = []
+    banks = read_banks(CASES / args.banks) if args.banks else []
+    cases += [(name, bank, True) for name, bank in banks]
+    if args.format:
+        ready = [bank for _, bank in read_banks(CASES / "loop_banks_edge.txt")
+                 if (bank.cfg & 3) == 3 and not eng_ref.prepare(bank)["error"]]
+        if not ready:
+            raise RuntimeError("no order-8 edge bank prepares")
+        cases += format_cases(ready[0])
+    for code in range(4):
+        for index in range(args.random):
+            cases.append((f"extended order {2 * code + 2}",
+                          pick_extended(rng, code, want_error=index % 3 == 2), True))
+    if not cases:
+        raise RuntimeError("no cases")
+    write(pathlib.Path(args.out), cases, args.seed)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
