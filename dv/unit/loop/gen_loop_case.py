@@ -290,6 +290,30 @@ def plan_overload(case):
     seg.level = lambda s, n: 0.3 if n < end else min(2.2, 0.3 + (n - end) / 2000)
 
 
+def _rule_use(image):
+    """Largest share of its bound that a bank's threshold rule uses, state or base."""
+    cset = loop.prepare(image)
+    if cset.error:
+        return None
+    scale = cset.thr / (1 << loop.FRAC)
+    state = abs(cset.f).sum(axis=1).max() * scale + 3 * abs(cset.g).sum(axis=0).max()
+    base = abs(cset.r).sum(axis=1).max() * scale + 3 * abs(cset.h).sum() + (1 << 20)
+    return max(state / (1 << 24), base / (3 << 25))
+
+
+def plan_full_scale(case):
+    """Every x at +2 or -2 with dither at level 11, on the bank that uses most of its bound."""
+    ready = [(_rule_use(case.banks[i][1]), i) for i in case.pools["points"] + case.pools["random"]]
+    _, bank_index = max(item for item in ready if item[0] is not None)
+    center = bank_center(case.banks[bank_index][0])
+    seg = case.add(Segment(0, 0))
+    end = _swap_chain(case, seg, [bank_index], [0])
+    seg.cycles = end + 6000
+    seg.dithers[end] = (0, True, 11)
+    seg.level = lambda s, n: 0.3 if n < end else 8.0
+    seg.frequency = lambda s, n: center if n < end + 3000 else 0.25 + 0.2 * math.sin(n / 300)
+
+
 def plan_overload_swap(case, *lanes):
     """Bank swaps placed on overload restarts: lane 0 meets, lanes 1-3 follow."""
     lanes = [int(lane) for lane in lanes] or [0, 1, 2, 3]
@@ -375,6 +399,7 @@ PLANS = {
     "dither": plan_dither,
     "overload": plan_overload,
     "overload_swap": plan_overload_swap,
+    "full_scale": plan_full_scale,
     "load": plan_load,
     "load_edge": plan_load_edge,
     "load_swap_edge": plan_load_swap_edge,
