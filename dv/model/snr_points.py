@@ -43,6 +43,14 @@ def sweep(realized, center, bandwidth, samples=SAMPLES):
     return rows
 
 
+def unstable_cause(realized, center, level_db):
+    """"overloads" when the loop only fails its threshold, "unstable" when it diverges."""
+    tone_bin, carrier = tone(center, SAMPLES)
+    k, a, b, sigma = realized.k, realized.a, realized.b, realized.sigma
+    run = floatloop.run_real(k, a, b, sigma, 10 ** (level_db / 20) * carrier)
+    return "unstable" if run.blown else "overloads"
+
+
 def summarize(realized, rows, center, bandwidth):
     stable_top = None
     for level_db, stable, _, _ in rows:
@@ -50,8 +58,9 @@ def summarize(realized, rows, center, bandwidth):
             break
         stable_top = level_db
     result = {"stable_top": stable_top, "peak_db": None, "peak_snr": None,
-              "snr_10": None, "prediction": None}
+              "snr_10": None, "prediction": None, "cause": None}
     if stable_top is None:
+        result["cause"] = unstable_cause(realized, center, rows[0][0])
         return result
 
     good = [row for row in rows if row[1] and row[0] <= stable_top]
@@ -80,7 +89,7 @@ def table(results):
     body = []
     for name, order, res in results:
         if res["stable_top"] is None:
-            row = [name, str(order), "unstable", "-", "-", "-", "-", "-"]
+            row = [name, str(order), res["cause"], "-", "-", "-", "-", "-"]
         else:
             within = "-" if res["prediction"] is None else (
                 "yes" if abs(res["prediction"]) <= PREDICTION_LIMIT_DB else "no")

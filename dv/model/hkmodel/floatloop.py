@@ -158,17 +158,20 @@ def snr_db(y, center, bandwidth, tone_bin):
     return 10 * np.log10(signal_power / noise_power)
 
 
-def predicted_noise(realized, run, center, bandwidth, points=2001):
+def predicted_noise(realized, run, center, bandwidth, dither=None, points=2001):
     """In-band noise of the linear model with the quantizer's effective gain.
 
     We model the one-bit quantizer as y = kappa v + e with kappa the
     least-squares gain E|v| / E[v^2] of the run and e white with the power
-    left over, 1 - kappa E|v|. The noise then sees D / (D + kappa N).
+    left over, 1 - kappa E|v|. Dither enters at v, so it adds kappa^2 E[d^2]
+    to the white source. The noise then sees D / (D + kappa N).
     """
     v = run.v
     kappa = np.mean(np.abs(v)) / np.mean(v ** 2)
-    error_power = max(1.0 - kappa * np.mean(np.abs(v)), 0.0)
+    source_power = max(1.0 - kappa * np.mean(np.abs(v)), 0.0)
+    if dither is not None:
+        source_power += kappa ** 2 * np.mean(np.asarray(dither, dtype=float) ** 2)
     freqs = np.linspace(center - bandwidth / 2, center + bandwidth / 2, points)
     c_vec = np.concatenate([[a, b] for a, b in zip(realized.a, realized.b)])
     ntf = coef.ntf_response(realized.k, c_vec, realized.sigma, freqs, gain=kappa)
-    return error_power * 2 * np.trapezoid(np.abs(ntf) ** 2, freqs), kappa
+    return source_power * 2 * np.trapezoid(np.abs(ntf) ** 2, freqs), kappa

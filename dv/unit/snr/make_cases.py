@@ -20,7 +20,7 @@ def case_line(name, family, center, bandwidth, order):
     realized = coef.design_bank(family, center, bandwidth, order)
     rows = snr_points.sweep(realized, center, bandwidth)
     summary = snr_points.summarize(realized, rows, center, bandwidth)
-    peak = "unstable" if summary["peak_db"] is None else f"{summary['peak_db']:.0f}"
+    peak = summary["cause"] if summary["peak_db"] is None else f"{summary['peak_db']:.0f}"
     words = " ".join(f"{realized.image.get(field, 0):08x}" for field in loop.BANK_FIELDS)
     print(f"{name:8} {family:7} {order} peak {peak}", flush=True)
     return f"{name} {family} {center} {bandwidth} {order} {peak} {words}"

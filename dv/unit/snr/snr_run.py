@@ -16,10 +16,14 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 from hkmodel import floatloop, loop  # noqa: E402
 
 CASES = ROOT / "dv" / "tests" / "cases" / "snr_points.txt"
-TESTS = ("points", "shape", "quarter", "recovery")
+TESTS = ("points", "points_long", "shape", "quarter", "recovery")
 
 SAMPLES = 1 << 16
 RECOVERY_SAMPLES = 1 << 15
+POINT_SAMPLES = 1 << 16
+POINT_PHASES = 4
+LONG_SAMPLES = 1 << 18
+LONG_PHASES = 8
 X_ONE = 1 << 18
 X_MAX = (1 << 19) - 1
 X_MIN = -(1 << 19)
@@ -44,6 +48,14 @@ CITATION = "Time-interleaved variable bandpass sigma-delta modulators, Table 8"
 
 # Case file
 
+UNMEASURABLE = {
+    "unstable": f"the float loop diverges at every amplitude, as {CITATION} reports",
+    "overloads": ("the float loop is stable without a threshold, but the bank format limits "
+                  "the state scales and every amplitude overloads, while "
+                  f"{CITATION} gives SNRs at this order"),
+}
+
+
 def read_cases():
     cases = []
     for line in CASES.read_text().splitlines():
@@ -52,9 +64,11 @@ def read_cases():
         parts = line.split()
         name, family, center, bandwidth, order, peak = parts[:6]
         image = {field: int(value, 16) for field, value in zip(loop.BANK_FIELDS, parts[6:])}
+        measurable = peak not in UNMEASURABLE
         cases.append(SimpleNamespace(
             kind=name, family=family, center=float(center), bandwidth=float(bandwidth),
-            order=int(order), peak_db=None if peak == "unstable" else float(peak), image=image,
+            order=int(order), peak_db=float(peak) if measurable else None,
+            reason=None if measurable else UNMEASURABLE[peak], image=image,
             label=f"{family}_{order}"))
     return cases
 
@@ -69,9 +83,9 @@ def quarter_case():
 
 # Stimulus
 
-def tone_x(amplitude, tone_bin, samples):
+def tone_x(amplitude, tone_bin, samples, phase=0.0):
     n = np.arange(samples)
-    value = amplitude * np.cos(2 * np.pi * tone_bin * n / samples)
+    value = amplitude * np.cos(2 * np.pi * tone_bin * n / samples + phase)
     return np.clip(np.round(value * X_ONE), X_MIN, X_MAX).astype(np.int64)
 
 
@@ -83,28 +97,39 @@ def level_amplitude(level_db):
     return 10 ** (level_db / 20)
 
 
-def plan_points():
+def tone_phases(count):
+    return [2 * np.pi * i / count for i in range(count)]
+
+
+def plan_points(samples=POINT_SAMPLES, phases=POINT_PHASES):
     runs = []
     for case in points():
         if case.peak_db is None:
             continue
-        tone_bin = center_bin(case.center, SAMPLES)
+        tone_bin = center_bin(case.center, samples)
         for offset in (0.0, -10.0):
             level = case.peak_db + offset
-            runs.append(dict(case=case.label, level_db=level, tone_bin=tone_bin, dither=False,
-                             x=tone_x(level_amplitude(level), tone_bin, SAMPLES)))
+            for phase in tone_phases(phases):
+                runs.append(dict(case=case.label, level_db=level, tone_bin=tone_bin,
+                                 dither=False, phase=phase,
+                                 x=tone_x(level_amplitude(level), tone_bin, samples, phase)))
     return runs
+
+
+def plan_points_long():
+    return plan_points(LONG_SAMPLES, LONG_PHASES)
 
 
 def plan_shape():
     runs = []
-    for case in points():
-        if case.peak_db is None:
-            continue
-        tone_bin = center_bin(case.center, SAMPLES)
-        level = case.peak_db - 10.0
-        runs.append(dict(case=case.label, level_db=level, tone_bin=tone_bin, dither=False,
-                         x=tone_x(level_amplitude(level), tone_bin, SAMPLES)))
+    for dither in (False, True):
+        for case in points():
+            if case.peak_db is None:
+                continue
+            tone_bin = center_bin(case.center, SAMPLES)
+            level = case.peak_db - 10.0
+            runs.append(dict(case=case.label, level_db=level, tone_bin=tone_bin, dither=dither,
+                             x=tone_x(level_amplitude(level), tone_bin, SAMPLES)))
     return runs
 
 
@@ -155,8 +180,8 @@ def plan_recovery():
     return [dict(case=case.label, level_db=level, tone_bin=tone_bin, dither=False, x=x)]
 
 
-PLANS = {"points": plan_points, "shape": plan_shape, "quarter": plan_quarter,
-         "recovery": plan_recovery}
+PLANS = {"points": plan_points, "points_long": plan_points_long, "shape": plan_shape,
+         "quarter": plan_quarter, "recovery": plan_recovery}
 
 
 def case_by_label(label):
@@ -167,45 +192,45 @@ def case_by_label(label):
 
 # Harness files
 
+def x_words(x):
+    """One hex word of four 20-bit lanes per block, lane 0 in the low bits."""
+    lanes = (np.asarray(x, dtype=np.int64).reshape(-1, 4) & 0xFFFFF).astype(object)
+    words = lanes[:, 0] | lanes[:, 1] << 20 | lanes[:, 2] << 40 | lanes[:, 3] << 60
+    return [f"{word:020x}" for word in words]
+
+
 def write_inputs(test, out):
     runs = PLANS[test]()
     words = [0] * (RUN_BASE + RUN_WORDS * len(runs))
     words[0] = len(runs)
     words[1] = DITHER_SEED
-    x_lines = []
-    for index, run in enumerate(runs):
-        x = run["x"]
-        base = RUN_BASE + RUN_WORDS * index
-        words[base] = len(x) // 4
-        words[base + 1] = len(x_lines)
-        words[base + 2] = int(run["dither"])
-        words[base + 3] = DITHER_LEVEL
-        image = case_by_label(run["case"]).image
-        for offset, field in enumerate(loop.BANK_FIELDS):
-            words[base + 4 + offset] = image.get(field, 0)
-        for b in range(len(x) // 4):
-            word = 0
-            for k in range(4):
-                word |= (int(x[4 * b + k]) & 0xFFFFF) << (20 * k)
-            x_lines.append(f"{word:020x}")
+    blocks = 0
+    with open(out / "x.hex", "w") as x_file:
+        for index, run in enumerate(runs):
+            base = RUN_BASE + RUN_WORDS * index
+            words[base] = len(run["x"]) // 4
+            words[base + 2] = int(run["dither"])
+            words[base + 3] = DITHER_LEVEL
+            image = case_by_label(run["case"]).image
+            for offset, field in enumerate(loop.BANK_FIELDS):
+                words[base + 4 + offset] = image.get(field, 0)
+            lines = x_words(run["x"])
+            x_file.write("\n".join(lines) + "\n")
+            blocks += len(lines)
 
     (out / "runs.hex").write_text("\n".join(f"{w:08x}" for w in words) + "\n")
-    (out / "x.hex").write_text("\n".join(x_lines) + "\n")
-    np.savez(out / "x.npz", *[run["x"] for run in runs])
     plan = [{key: value for key, value in run.items() if key != "x"} for run in runs]
     (out / "plan.json").write_text(json.dumps({"test": test, "runs": plan}, indent=1))
     script = f'exec "{sys.executable}" "{pathlib.Path(__file__).resolve()}" check --test {test} --dir .\n'
     (out / "check.sh").write_text(script)
-    print(f"{test}: {len(runs)} runs, {len(x_lines)} blocks")
+    print(f"{test}: {len(runs)} runs, {blocks} blocks")
 
 
 def read_dump(folder, index):
     digits = (folder / f"run{index}.y").read_text().split()
-    y = np.empty(4 * len(digits))
-    for b, digit in enumerate(digits):
-        value = int(digit, 16)
-        for k in range(4):
-            y[4 * b + k] = 1.0 if value >> k & 1 else -1.0
+    values = np.array([int(digit, 16) for digit in digits], dtype=np.int8)
+    bits = (values[:, None] >> np.arange(4)) & 1
+    y = (2 * bits - 1).astype(np.int8).ravel()
     events = {"swap": None, "restart": [], "overload": []}
     for line in (folder / f"run{index}.events").read_text().splitlines():
         name, value = line.split()
@@ -253,50 +278,71 @@ def db(value):
     return 10 * np.log10(value)
 
 
+def point_groups(runs, results):
+    """Runs of one point and level, in plan order."""
+    groups = {}
+    for run, result in zip(runs, results):
+        groups.setdefault((run["case"], run["level_db"]), []).append((run, result))
+    return groups
+
+
 def check_points(runs, results):
     failures = []
-    print(f"{'point':10} {'level':>6} {'RTL SNR':>8} {'float':>8} {'diff':>6} {'restarts':>8}  "
-          f"target |diff| <= {SNR_LIMIT_DB} dB")
-    for run, (y, events) in zip(runs, results):
-        case = case_by_label(run["case"])
-        ref = float_run(case.image, run["x"])
-        rtl_snr = floatloop.snr_db(y, case.center, case.bandwidth, run["tone_bin"])
-        ref_snr = floatloop.snr_db(ref.y, case.center, case.bandwidth, run["tone_bin"])
-        diff = rtl_snr - ref_snr
-        ok = abs(diff) <= SNR_LIMIT_DB and not ref.blown
-        print(f"{run['case']:10} {run['level_db']:6.0f} {rtl_snr:8.1f} {ref_snr:8.1f} {diff:+6.1f} "
-              f"{len(events['restart']):4d}/{ref.restarts:<3d}  {'ok' if ok else 'FAIL'}")
+    phases = len(next(iter(point_groups(runs, results).values())))
+    print(f"{'point':10} {'level':>6} {'RTL SNR':>8} {'float':>8} {'diff':>6} {'std':>5} "
+          f"{'min':>6} {'max':>6} {'restarts':>8}  means over {phases} tone phases of "
+          f"{len(runs[0]['x'])} samples, target |mean diff| <= {SNR_LIMIT_DB} dB")
+    for (label, level_db), group in point_groups(runs, results).items():
+        case = case_by_label(label)
+        rtl_snr, ref_snr = [], []
+        rtl_restarts = ref_restarts = 0
+        blown = False
+        for run, (y, events) in group:
+            ref = float_run(case.image, run["x"])
+            rtl_snr.append(floatloop.snr_db(y, case.center, case.bandwidth, run["tone_bin"]))
+            ref_snr.append(floatloop.snr_db(ref.y, case.center, case.bandwidth, run["tone_bin"]))
+            rtl_restarts += len(events["restart"])
+            ref_restarts += ref.restarts
+            blown = blown or ref.blown
+        diff = np.array(rtl_snr) - np.array(ref_snr)
+        spread = np.std(diff, ddof=1) if len(diff) > 1 else 0.0
+        ok = abs(diff.mean()) <= SNR_LIMIT_DB and not blown
+        print(f"{label:10} {level_db:6.0f} {np.mean(rtl_snr):8.1f} {np.mean(ref_snr):8.1f} "
+              f"{diff.mean():+6.2f} {spread:5.2f} {diff.min():+6.2f} {diff.max():+6.2f} "
+              f"{rtl_restarts:4d}/{ref_restarts:<3d}  {'ok' if ok else 'FAIL'}")
         if not ok:
-            failures.append(f"{run['case']} at {run['level_db']:.0f} dBFS")
+            failures.append(f"{label} at {level_db:.0f} dBFS")
     for case in points():
         if case.peak_db is None:
-            print(f"{case.label:10} unmeasurable: the float model is unstable at every "
-                  f"amplitude ({CITATION})")
+            print(f"{case.label:10} unmeasurable: {case.reason}")
     return failures
 
 
 def check_shape(runs, results):
     failures = []
     widths = " ".join(f"{w}B".rjust(12) for w in SHAPE_WIDTHS)
-    print(f"{'point':10} {'level':>6} {widths}   RTL noise minus prediction (float model), "
-          f"target |diff| <= {SHAPE_LIMIT_DB} dB")
-    for run, (y, _) in zip(runs, results):
+    print(f"{'point':10} {'dither':>6} {'level':>6} {widths}   RTL noise minus prediction "
+          f"(float model), target |diff| <= {SHAPE_LIMIT_DB} dB")
+    for run, (y, events) in zip(runs, results):
         case = case_by_label(run["case"])
-        ref = float_run(case.image, run["x"])
+        dither = dither_values(events["swap"], len(y)) if run["dither"] else None
+        ref = float_run(case.image, run["x"], dither)
         bank = linear_bank(case.image)
         cells = []
         ok = True
         for width in SHAPE_WIDTHS:
             band = width * case.bandwidth
-            predicted, _ = floatloop.predicted_noise(bank, ref, case.center, band)
+            predicted, _ = floatloop.predicted_noise(bank, ref, case.center, band, dither)
             _, measured = floatloop.band_power(y, case.center, band, run["tone_bin"])
             _, ref_noise = floatloop.band_power(ref.y, case.center, band, run["tone_bin"])
             diff = db(measured) - db(predicted)
             ok = ok and abs(diff) <= SHAPE_LIMIT_DB
             cells.append(f"{diff:+5.1f} ({db(ref_noise) - db(predicted):+5.1f})")
-        print(f"{run['case']:10} {run['level_db']:6.0f} {' '.join(cells)}  {'ok' if ok else 'FAIL'}")
+        state = "on" if run["dither"] else "off"
+        print(f"{run['case']:10} {state:>6} {run['level_db']:6.0f} {' '.join(cells)}  "
+              f"{'ok' if ok else 'FAIL'}")
         if not ok:
-            failures.append(run["case"])
+            failures.append(f"{run['case']} dither {state}")
     return failures
 
 
@@ -416,16 +462,18 @@ def check_recovery(runs, results):
     return failures
 
 
-CHECKS = {"points": check_points, "shape": check_shape, "quarter": check_quarter,
-          "recovery": check_recovery}
+CHECKS = {"points": check_points, "points_long": check_points, "shape": check_shape,
+          "quarter": check_quarter, "recovery": check_recovery}
 
 
 def check(test, folder):
-    plan = json.loads((folder / "plan.json").read_text())
-    inputs = np.load(folder / "x.npz")
-    runs = plan["runs"]
-    for index, run in enumerate(runs):
-        run["x"] = inputs[f"arr_{index}"]
+    # The inputs are made again from the plan, which is deterministic, so we
+    # compare the plan file with them instead of storing every x
+    plan = json.loads((folder / "plan.json").read_text())["runs"]
+    runs = PLANS[test]()
+    if [(r["case"], r["level_db"]) for r in runs] != [(r["case"], r["level_db"]) for r in plan]:
+        print("plan.json does not match the plan of this script")
+        return 1
     results = [read_dump(folder, index) for index in range(len(runs))]
     for run, (y, _) in zip(runs, results):
         if len(y) != len(run["x"]):

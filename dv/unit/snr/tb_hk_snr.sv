@@ -4,8 +4,7 @@
 module tb_hk_snr;
   `include "hk_defs.vh"
 
-  localparam integer MaxBlocks = 1 << 20;
-  localparam integer MaxRuns = 64;
+  localparam integer MaxRuns = 256;
   localparam integer RunWords = 32;
   localparam integer RunBase = 16;
   localparam integer ResetCycles = 4;
@@ -118,7 +117,7 @@ module tb_hk_snr;
 
   // Run table and input blocks
   logic [31:0] run_mem[RunBase+MaxRuns*RunWords];
-  logic [HK_LANES*HK_X_W-1:0] x_mem[MaxBlocks];
+  integer x_file;
 
   integer runs;
   integer cycle;
@@ -134,6 +133,12 @@ module tb_hk_snr;
   function automatic logic [31:0] run_word(input integer run, input integer index);
     run_word = run_mem[RunBase+RunWords*run+index];
   endfunction
+
+  // The input blocks are read in order, one per cycle, because the phase
+  // runs hold more blocks than a memory of the testbench should.
+  task automatic next_x(output logic [HK_LANES*HK_X_W-1:0] word);
+    if ($fscanf(x_file, "%h", word) != 1) fail_now("x.hex ends early");
+  endtask
 
   function automatic logic [HK_CSD_W-1:0] bank_word(input integer run, input integer index);
     logic [31:0] word;
@@ -178,7 +183,6 @@ module tb_hk_snr;
   // One run: reset, prepare set 1, swap it in at lane 0, then stream x
   task automatic run_one(input integer run);
     integer blocks;
-    integer offset;
     integer swap_block;
     integer done_cycle;
     integer last_cycle;
@@ -187,9 +191,7 @@ module tb_hk_snr;
     integer event_file;
 
     blocks = int'(run_word(run, 0));
-    offset = int'(run_word(run, 1));
-    if (blocks <= 0 || offset + blocks > MaxBlocks)
-      fail_now($sformatf("run %0d: bad block count", run));
+    if (blocks <= 0) fail_now($sformatf("run %0d: bad block count", run));
     y_file = $fopen($sformatf("run%0d.y", run), "w");
     event_file = $fopen($sformatf("run%0d.events", run), "w");
 
@@ -221,7 +223,7 @@ module tb_hk_snr;
       // Input block at D = 7
       block = cycle + HK_D_XT;
       if (swap_block >= 0 && block >= swap_block && block < swap_block + blocks)
-        nco_x = x_mem[offset+block-swap_block];
+        next_x(nco_x);
 
       #1;
 
@@ -258,7 +260,8 @@ module tb_hk_snr;
   initial begin
     integer status;
     $readmemh("runs.hex", run_mem);
-    $readmemh("x.hex", x_mem);
+    x_file = $fopen("x.hex", "r");
+    if (x_file == 0) fail_now("cannot open x.hex");
     runs = int'(run_mem[0]);
     reg_dither_seed = run_mem[1][30:0];
     if (runs <= 0 || runs > MaxRuns) fail_now("bad run count in runs.hex");

@@ -26,8 +26,12 @@ $(eval $(call SNR_TEST,recovery))
 snr-cases:
 	$(PYTHON) dv/unit/snr/make_cases.py
 
-# SNR spread over the tone phase, and RTL against the bit-exact model, for chosen points
-SNR_SCATTER ?= cheby1_6:0 cheby2_8:-12 ellip_6:-14 ellip_8:-14
-.PHONY: snr-scatter
-snr-scatter:
-	$(PYTHON) dv/unit/snr/snr_scatter.py --dump $(BUILD)/tests/snr_points $(SNR_SCATTER)
+# Target 3 over 8 tone phases of 262144 samples, outside CI because it runs
+# for about half an hour. Figures in build/tests/snr_points_long/run.log
+.PHONY: snr-points-long
+snr-points-long: build-snr_points
+	@mkdir -p $(BUILD)/tests/snr_points_long
+	@cd $(BUILD)/tests/snr_points_long && \
+	  $(PYTHON) $(CURDIR)/dv/unit/snr/snr_run.py make --test points_long --dir . > pre.log 2>&1 && \
+	  $(abspath $(BUILD))/images/$(snr_points_IMAGE)/Vtb_hk_snr $(SIM_PLUS) > run.log 2>&1; rc=$$?; \
+	  tail -30 run.log; grep -q "TEST PASSED" run.log && [ $$rc -eq 0 ]
