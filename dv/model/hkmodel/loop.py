@@ -31,11 +31,14 @@ B_W = 28
 K_W = 24
 CSD_W = 24
 WIDE_FRAC = 32
+WIDE_W = 48
 MAX_RES = 4
 STATES = 8
 HTAPS = 15
 RESET_THR = 1 << 23
 BASE_LIMIT = 1 << 26
+POSITION_MIN = -8
+SCALE_STEP_MAX = 15
 
 BANK_FIELDS = (["CFG", "KC0", "KC1"] + [f"D{i}" for i in range(4)]
                + [f"A{i}" for i in range(4)] + [f"B{i}" for i in range(4)])
@@ -65,14 +68,15 @@ def decode_word(word):
     for slot in range(3):
         field_value = (word >> (8 * slot)) & 0xFF
         if field_value & 0x80:
-            digits.append((-1 if field_value & 0x40 else 1, field_value & 0x1F))
+            position = signed(field_value & 0x3F, 6)
+            digits.append((-1 if field_value & 0x40 else 1, position))
     return digits
 
 
 def encode_word(digits):
     word = 0
     for slot, (sign, position) in enumerate(digits):
-        word |= (0x80 | (0x40 if sign < 0 else 0) | position) << (8 * slot)
+        word |= (0x80 | (0x40 if sign < 0 else 0) | (position & 0x3F)) << (8 * slot)
     return word
 
 
@@ -95,6 +99,10 @@ class Bank:
     def resonators(self):
         return self.order // 2
 
+    def used_words(self):
+        m = self.resonators
+        return self.kc + self.d[:m] + self.a[:m] + self.b[:m]
+
 
 def bank_fields(image):
     """Accept names with or without a BANKn_ prefix."""
@@ -108,7 +116,7 @@ def bank_fields(image):
 def decode_bank(image):
     fields = bank_fields(image)
     cfg = fields.get("CFG", 0)
-    sigma = [(cfg >> (8 + 4 * i)) & 0xF for i in range(MAX_RES)]
+    sigma = [(cfg >> (8 + 4 * i) & 0xF) | (cfg >> (24 + i) & 1) << 4 for i in range(MAX_RES)]
     return Bank(order=2 * ((cfg & 3) + 1), sigma=sigma,
                 kc=[fields.get("KC0", 0), fields.get("KC1", 0)],
                 d=[fields.get(f"D{i}", 0) for i in range(MAX_RES)],
@@ -169,12 +177,21 @@ def _engine_output(state, bank):
 def _threshold_exponent(sf, sg, sr, sh):
     for e in range(5, -9, -1):
         # scale by 2^8 so negative exponents stay integer
-        if (sf << (e + 8)) + (2 * sg << 8) > (1 << 32):
+        if (sf << (e + 8)) + ((3 * sg + (1 << 7)) << 8) > (1 << 32):
             continue
-        if (sr << (e + 8)) + ((2 * sh + (1 << 20)) << 8) > (1 << 34):
+        if (sr << (e + 8)) + ((3 * sh + (1 << 20) + (1 << 7)) << 8) > (3 << 33):
             continue
         return e
     return None
+
+
+def format_error(bank):
+    """A used digit below position -8, or a scale step the engine cannot shift."""
+    for word in bank.used_words():
+        if any(position < POSITION_MIN for _, position in decode_word(word)):
+            return True
+    sigma = bank.sigma
+    return any(sigma[i - 1] - sigma[i] > SCALE_STEP_MAX for i in range(1, bank.resonators))
 
 
 def prepare(image):
@@ -183,45 +200,56 @@ def prepare(image):
     n_states = 2 * m
     out = ConstSet(mask=(1 << n_states) - 1)
     one = 1 << WIDE_FRAC
-    in_range = True
+    wide_ok = True
+    f = np.zeros((8, 8), dtype=object)
+    r = np.zeros((8, 8), dtype=object)
+    g = np.zeros((8, 8), dtype=object)
+    h = np.zeros(HTAPS, dtype=object)
+
+    def check_wide(state):
+        nonlocal wide_ok
+        wide_ok = wide_ok and all(fits(value, WIDE_W) for value in state[:n_states])
 
     def narrow(w):
-        nonlocal in_range
-        value = rsh(w, WIDE_FRAC - FRAC)
-        if not fits(value, K_W):
-            in_range = False
-        return value
+        return rsh(w, WIDE_FRAC - FRAC)
 
     for l in range(n_states):
         state = [0] * STATES
         state[l] = one
         for t in range(16):
+            check_wide(state)
             if t == 8:
                 for i in range(n_states):
-                    out.f[i][l] = narrow(state[i])
+                    f[i][l] = narrow(state[i])
             if t >= 8:
-                out.r[t - 8][l] = narrow(_engine_output(state, bank))
+                r[t - 8][l] = narrow(_engine_output(state, bank))
             state = _engine_step(state, bank)
 
     state = [0] * STATES
     state[0] = rsh(one, bank.sigma[0])
     for t in range(15):
+        check_wide(state)
         if t < 8:
             for i in range(n_states):
-                out.g[7 - t][i] = narrow(state[i])
-        out.h[t] = narrow(_engine_output(state, bank))
+                g[7 - t][i] = narrow(state[i])
+        h[t] = narrow(_engine_output(state, bank))
         state = _engine_step(state, bank)
 
-    sf = int(np.abs(out.f).sum(axis=1).max())
-    sg = int(np.abs(out.g).sum(axis=0).max())
-    sr = int(np.abs(out.r).sum(axis=1).max())
-    sh = int(np.abs(out.h).sum())
+    # The threshold comes from the constants as computed, before any wrap
+    in_range = all(fits(int(v), K_W) for table in (f, r, g, h) for v in table.ravel())
+    sf = int(np.abs(f).sum(axis=1).max())
+    sg = int(np.abs(g).sum(axis=0).max())
+    sr = int(np.abs(r).sum(axis=1).max())
+    sh = int(np.abs(h).sum())
     exponent = _threshold_exponent(sf, sg, sr, sh)
     out.exponent = exponent
-    if not in_range or exponent is None:
-        out.error = True
-        return out
-    out.thr = 1 << (FRAC + exponent)
+    if exponent is not None:
+        out.thr = 1 << (FRAC + exponent)
+    out.error = not in_range or exponent is None or not wide_ok or format_error(bank)
+
+    def wrap(table):
+        return np.vectorize(lambda v: signed(int(v), K_W), otypes=[np.int64])(table)
+    out.f, out.r, out.g, out.h = wrap(f), wrap(r), wrap(g), wrap(h)
     return out
 
 

@@ -96,9 +96,60 @@ def test_threshold_rule(ellip6):
     sh = np.abs(cset.h).sum()
 
     def ok(x):
-        return sf * 2.0 ** x + 2 * sg <= 2 ** 24 and sr * 2.0 ** x + 2 * sh + 2 ** 20 <= 2 ** 26
+        return (sf * 2.0 ** x + 3 * sg + 2 ** 7 <= 2 ** 24
+                and sr * 2.0 ** x + 3 * sh + 2 ** 20 + 2 ** 7 <= 3 * 2 ** 25)
     assert ok(e) and (e == 5 or not ok(e + 1))
     assert cset.thr == 1 << (18 + e)
+
+
+def test_negative_positions():
+    # a_1 = -146 from the bank format example
+    word = loop.encode_word([(-1, -6), (-1, -3), (-1, 0)])
+    assert word == 0xC0FDFA
+    assert loop.decode_word(word) == [(-1, -6), (-1, -3), (-1, 0)]
+    assert loop.word_value(word) == -146.0
+    assert loop.word_value(loop.encode_word([(1, -8), (1, -7), (1, -6)])) == 896.0
+
+
+def test_five_bit_scales():
+    sigma = [17, 3, 20, 31]
+    cfg = 3
+    for i, value in enumerate(sigma):
+        cfg |= (value & 0xF) << (8 + 4 * i) | (value >> 4) << (24 + i)
+    assert loop.decode_bank({"CFG": cfg}).sigma == sigma
+
+
+def order4_image(ellip6):
+    image = dict(ellip6.image)
+    image["CFG"] = (image["CFG"] & ~3) | 1
+    return image
+
+
+def test_format_errors(ellip6):
+    image = order4_image(ellip6)
+    assert not loop.prepare(image).error
+
+    # a digit below position -8 fails only in a word the bank uses
+    low = loop.encode_word([(1, -9)])
+    assert loop.prepare(dict(image, A1=low)).error
+    assert not loop.prepare(dict(image, A2=low, D2=low)).error
+
+    # the engine shifts p_(i-1) left by 15 places at most
+    def with_scales(first, second):
+        cfg = image["CFG"] & ~0x0F00FF00
+        for i, value in enumerate((first, second)):
+            cfg |= (value & 0xF) << (8 + 4 * i) | (value >> 4) << (24 + i)
+        return dict(image, CFG=cfg)
+    assert not loop.format_error(loop.decode_bank(with_scales(31, 16)))
+    assert loop.format_error(loop.decode_bank(with_scales(31, 15)))
+    assert loop.prepare(with_scales(31, 15)).error
+    assert not loop.format_error(loop.decode_bank(with_scales(0, 31)))
+
+
+def test_wide_range_error(ellip6):
+    # K_c of 512 makes the impulse runs grow far past the 48-bit word
+    image = dict(order4_image(ellip6), KC0=loop.encode_word([(1, -8)]), KC1=0)
+    assert loop.prepare(image).error
 
 
 def test_error_banks():

@@ -11,6 +11,8 @@ STATES = 8
 HTAPS = 15
 THR_RESET = 1 << 23
 E_MIN, E_MAX = -8, 5
+POSITION_MIN = -8
+SCALE_STEP_MAX = 15
 
 
 def rsh(value, shift):
@@ -29,7 +31,10 @@ def digits(word):
     for index in range(3):
         field = (word >> (8 * index)) & 0xFF
         if field & 0x80:
-            result.append((-1 if field & 0x40 else 1, field & 0x1F))
+            position = field & 0x3F
+            if position & 0x20:
+                position -= 64
+            result.append((-1 if field & 0x40 else 1, position))
     return result
 
 
@@ -41,7 +46,16 @@ class Bank:
         self.a = list(a)
         self.b = list(b)
         self.m = (cfg & 3) + 1
-        self.sigma = [(cfg >> (8 + 4 * i)) & 0xF for i in range(4)]
+        self.sigma = [(cfg >> (8 + 4 * i) & 0xF) | (cfg >> (24 + i) & 1) << 4 for i in range(4)]
+
+    def used_words(self):
+        return self.kc + self.d[:self.m] + self.a[:self.m] + self.b[:self.m]
+
+    def format_error(self):
+        """Conditions after which the constants are not specified."""
+        low = any(pos < POSITION_MIN for word in self.used_words() for _, pos in digits(word))
+        steep = any(self.sigma[i - 1] - self.sigma[i] > SCALE_STEP_MAX for i in range(1, self.m))
+        return low or steep
 
 
 def step(bank, state):
@@ -89,6 +103,7 @@ def prepare(bank):
     g = [[0] * STATES for _ in range(STATES)]
     h = [0] * HTAPS
     error = False
+    ok_runs = True
 
     def const(value):
         nonlocal error
@@ -101,7 +116,7 @@ def prepare(bank):
         start = [0] * n
         start[l] = 1 << FRAC
         states, outs, ok = run(bank, start, 16)
-        error |= not ok
+        ok_runs = ok_runs and ok
         for i in range(n):
             f[i][l] = const(states[8][i])
         for k in range(8):
@@ -110,7 +125,7 @@ def prepare(bank):
     start = [0] * n
     start[0] = 1 << (FRAC - bank.sigma[0])
     states, outs, ok = run(bank, start, 15)
-    error |= not ok
+    ok_runs = ok_runs and ok
     for j in range(8):
         for i in range(n):
             g[j][i] = const(states[7 - j][i])
@@ -123,19 +138,28 @@ def prepare(bank):
     sh = sum(abs(v) for v in h)
     best = None
     for e in range(E_MIN, E_MAX + 1):
-        # both sides times 2^8 to stay in integers
-        if (sf << (e + 8)) + (sg << 9) <= 1 << 32 and \
-                (sr << (e + 8)) + (sh << 9) + (1 << 28) <= 1 << 34:
+        if state_rule(sf, sg, e) and base_rule(sr, sh, e):
             best = e
-    if best is None:
-        error = True
+    unspecified = bank.format_error() or not ok_runs
+    error = error or best is None or unspecified
     return {
         "f": f, "r": r, "g": g, "h": h,
         "thr": 1 << (18 + best) if best is not None else None,
         "mask": (1 << n) - 1,
         "error": error,
+        "unspecified": unspecified,
         "sums": (sf, sg, sr, sh),
     }
+
+
+# Threshold rule, both sides times 2^8 so that negative exponents stay integer
+
+def state_rule(sf, sg, e):
+    return (sf << (e + 8)) + ((3 * sg + (1 << 7)) << 8) <= 1 << 32
+
+
+def base_rule(sr, sh, e):
+    return (sr << (e + 8)) + ((3 * sh + (1 << 20) + (1 << 7)) << 8) <= 3 << 33
 
 
 # Random banks
@@ -144,7 +168,7 @@ def random_digit(rng, lo, hi):
     if rng.random() < 0.25:
         # zero digit, with junk in the low bits that must be ignored
         return rng.randrange(0, 0x80) & rng.choice([0x00, 0x5F, 0x7F])
-    return 0x80 | (0x40 if rng.random() < 0.5 else 0) | rng.randint(lo, hi)
+    return 0x80 | (0x40 if rng.random() < 0.5 else 0) | (rng.randint(lo, hi) & 0x3F)
 
 
 def random_word(rng, lo, hi):
@@ -156,7 +180,7 @@ def random_bank(rng, code, wild=False, loud=False):
     sigma = [min(15, max(0, base + (rng.randint(0, 15) if wild else rng.randint(-1, 2)) * i))
              for i in range(4)]
     cfg = code | sum(s << (8 + 4 * i) for i, s in enumerate(sigma))
-    cfg |= rng.choice([0, 0xFF000000, 0x000000F0]) if wild else 0
+    cfg |= rng.choice([0, 0xF0000000, 0x000000F0]) if wild else 0
     kc = [random_word(rng, 1, 4 if wild else 3), random_word(rng, 3, 12)]
     d = [random_word(rng, 5, 16) for _ in range(4)]
     low = 0 if loud else (1 if wild else 3)
@@ -171,10 +195,10 @@ def binding(res):
     e = res["thr"].bit_length() - 19
     if e == E_MAX:
         return ""
-    s = e + 9
-    tags = "" if (sf << s) + (sg << 9) <= 1 << 32 else "F"
-    if (sr << s) + (sh << 9) + (1 << 28) > 1 << 34:
-        tags += "R" if (sr << s) + (sh << 9) > 1 << 34 else "m"
+    tags = "" if state_rule(sf, sg, e + 1) else "F"
+    if not base_rule(sr, sh, e + 1):
+        bare = (sr << (e + 9)) + (3 * sh << 8) <= 3 << 33
+        tags += "m" if bare else "R"
     return tags
 
 
@@ -185,6 +209,8 @@ def pick_bank(rng, code, want):
         bank = random_bank(rng, code, wild=(want in ("range", "threshold") and attempt % 2 == 1),
                            loud=loud)
         res = prepare(bank)
+        if res["unspecified"]:
+            continue
         if want == "ok" and not res["error"]:
             return bank, res
         if want == "rbind" and not res["error"] and binding(res) == "R":

@@ -81,3 +81,64 @@ def test_against_matrix_powers():
         assert np.allclose(np.array(res["r"])[:, :n], r, atol=2)
         assert np.allclose(np.array(res["h"]), h, atol=2)
         checked += 1
+
+
+def test_negative_positions_and_wide_scales():
+    # -2^7, -2^4, -2^1 at positions -6, -3 and 0
+    assert eng_ref.digits(0xC0FDFA) == [(-1, -6), (-1, -3), (-1, 0)]
+    assert value(0xC0FDFA) == -146.0
+    cfg = 3 | 0x2F1 << 8 | 0b1001 << 24
+    assert eng_ref.Bank(cfg, [0, 0], [0] * 4, [0] * 4, [0] * 4).sigma == [17, 15, 2, 16]
+
+
+def test_format_errors_mark_constants_unspecified():
+    base = eng_ref.Bank(1 | 0x21 << 8, [0xC280, 0], [0] * 4, [0x81, 0x82, 0, 0], [0, 0, 0, 0])
+    assert not eng_ref.prepare(base)["unspecified"]
+    low = eng_ref.Bank(base.cfg, base.kc, base.d, [0x81, 0xB7, 0, 0], base.b)
+    assert eng_ref.prepare(low)["error"] and eng_ref.prepare(low)["unspecified"]
+    unused = eng_ref.Bank(base.cfg, base.kc, [0, 0, 0xB7, 0xB7], base.a, [0, 0, 0xB7, 0])
+    assert not eng_ref.prepare(unused)["unspecified"]
+    steep = eng_ref.Bank(1 | 0x0F << 8 | 1 << 24, base.kc, base.d, base.a, base.b)
+    assert steep.sigma[:2] == [31, 0] and eng_ref.prepare(steep)["unspecified"]
+
+
+def random_extended_bank(rng, code):
+    """Random bank with negative feedforward positions and scales above 15."""
+    sigma = [rng.randint(0, 20)]
+    for _ in range(3):
+        sigma.append(min(31, max(0, sigma[-1] + rng.randint(-3, 4))))
+    cfg = code
+    for i, s in enumerate(sigma):
+        cfg |= (s & 0xF) << (8 + 4 * i) | (s >> 4) << (24 + i)
+    kc = [eng_ref.random_word(rng, 1, 3), eng_ref.random_word(rng, 3, 12)]
+    d = [eng_ref.random_word(rng, 5, 16) for _ in range(4)]
+    a = [eng_ref.random_word(rng, -8 + sigma[i] // 4, 14) for i in range(4)]
+    b = [eng_ref.random_word(rng, -8 + sigma[i] // 4, 14) for i in range(4)]
+    return eng_ref.Bank(cfg, kc, d, a, b)
+
+
+def test_matches_the_model_engine():
+    """Two engines written from the specification agree on every field."""
+    sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+    from hkmodel import loop
+
+    rng = random.Random(11)
+    outcomes = set()
+    for number in range(60):
+        bank = random_extended_bank(rng, number % 4) if number % 2 else \
+            eng_ref.random_bank(rng, number % 4, wild=number % 3 == 0)
+        res = eng_ref.prepare(bank)
+        image = dict(zip(["CFG", "KC0", "KC1"] + [f"{n}{i}" for n in "DAB" for i in range(4)],
+                         [bank.cfg] + bank.kc + bank.d + bank.a + bank.b))
+        cset = loop.prepare(image)
+        assert cset.error == res["error"], number
+        outcomes.add(res["error"])
+        if res["unspecified"]:
+            continue
+        if res["thr"] is not None:
+            assert cset.thr == res["thr"], number
+        words = [w & 0xFFFFFF for w in eng_ref.word_list(res)]
+        model = [int(v) & 0xFFFFFF for table in (cset.f, cset.r, cset.g) for v in table.ravel()]
+        model += [int(v) & 0xFFFFFF for v in cset.h]
+        assert words == model, number
+    assert outcomes == {False, True}
