@@ -15,6 +15,7 @@ rtl/hk_lf_prod.v
 rtl/hk_lf_seg.v
 rtl/hk_lf_tree.v
 rtl/hk_lf_xterm.v
+rtl/hk_loop.v
 rtl/hk_nco.v
 rtl/hk_nco_mix.v
 rtl/hk_nco_phase.v

@@ -106,20 +106,10 @@ module hk_tx4 (
   wire [HK_LANES*HK_X_W-1:0] nco_x;
 
   // Loop
-  wire [HK_LANES*HK_B_W-1:0] lf_base_sum;
-  wire [HK_LANES*HK_B_W-1:0] lf_base_carry;
-  wire [HK_OFFSETS*HK_B_W-1:0] lf_offset;
-  wire [HK_STATES*HK_S_W-1:0] lf_state;
-  wire lf_state_valid;
-  wire [HK_S_W-1:0] lf_state_thr;
-  wire [HK_STATES-1:0] lf_state_mask;
   wire lf_prep_busy;
   wire lf_prep_done;
   wire lf_prep_error;
-  wire [HK_LANES-1:0] qz_y;
   wire [HK_LANES-1:0] qz_dec;
-  wire [HK_LANES*HK_DITH_W-1:0] qz_dither;
-  wire stab_restart;
   wire stab_overload;
   wire out_muted;
 
@@ -293,65 +283,31 @@ module hk_tx4 (
       .nco_x         (nco_x)
   );
 
-  hk_lf u_lf (
-      .clk           (clk),
-      .rst_n         (core_rst_n),
-      .nco_x         (nco_x),
-      .time_phase    (time_out[2]),
-      .time_restart  (time_restart),
-      .seq_swap_valid(seq_swap_valid),
-      .seq_swap_lane (seq_swap_lane),
-      .reg_prep_start(reg_prep_start),
-      .reg_prep_set  (reg_prep_set),
-      .reg_prep_cfg  (reg_prep_cfg),
-      .reg_prep_kc   (reg_prep_kc),
-      .reg_prep_d    (reg_prep_d),
-      .reg_prep_a    (reg_prep_a),
-      .reg_prep_b    (reg_prep_b),
-      .qz_y          (qz_y),
-      .qz_dither     (qz_dither),
-      .stab_restart  (stab_restart),
-      .lf_base_sum   (lf_base_sum),
-      .lf_base_carry (lf_base_carry),
-      .lf_offset     (lf_offset),
-      .lf_state      (lf_state),
-      .lf_state_valid(lf_state_valid),
-      .lf_state_thr  (lf_state_thr),
-      .lf_state_mask (lf_state_mask),
-      .lf_prep_busy  (lf_prep_busy),
-      .lf_prep_done  (lf_prep_done),
-      .lf_prep_error (lf_prep_error)
-  );
-
-  hk_qz u_qz (
+  hk_loop u_loop (
       .clk            (clk),
       .rst_n          (core_rst_n),
-      .lf_base_sum    (lf_base_sum),
-      .lf_base_carry  (lf_base_carry),
-      .lf_offset      (lf_offset),
+      .nco_x          (nco_x),
+      .time_phase     (time_out[2]),
+      .time_restart   (time_restart),
+      .seq_swap_valid (seq_swap_valid),
+      .seq_swap_lane  (seq_swap_lane),
       .seq_dith_valid (seq_dith_valid),
       .seq_dith_lane  (seq_dith_lane),
       .seq_dith_enable(seq_dith_enable),
       .seq_dith_level (seq_dith_level),
       .reg_dither_seed(reg_dither_seed),
-      .time_restart   (time_restart),
-      .qz_y           (qz_y),
+      .reg_prep_start (reg_prep_start),
+      .reg_prep_set   (reg_prep_set),
+      .reg_prep_cfg   (reg_prep_cfg),
+      .reg_prep_kc    (reg_prep_kc),
+      .reg_prep_d     (reg_prep_d),
+      .reg_prep_a     (reg_prep_a),
+      .reg_prep_b     (reg_prep_b),
       .qz_dec         (qz_dec),
-      .qz_dither      (qz_dither)
-  );
-
-  hk_stab u_stab (
-      .clk           (clk),
-      .rst_n         (core_rst_n),
-      .lf_state      (lf_state),
-      .lf_state_valid(lf_state_valid),
-      .lf_state_thr  (lf_state_thr),
-      .lf_state_mask (lf_state_mask),
-      .lf_base_sum   (lf_base_sum),
-      .lf_base_carry (lf_base_carry),
-      .time_restart  (time_restart),
-      .stab_restart  (stab_restart),
-      .stab_overload (stab_overload)
+      .stab_overload  (stab_overload),
+      .lf_prep_busy   (lf_prep_busy),
+      .lf_prep_done   (lf_prep_done),
+      .lf_prep_error  (lf_prep_error)
   );
 
   hk_out u_out (

@@ -1,25 +1,61 @@
 # Loop paths of hk_loop_slice, sourced by timing.tcl
 
-# A flat netlist names registers u_lf.u_core.x, a hierarchical one u_lf.u_core/x
-proc registers {unit name} {
-  set cells [get_cells -quiet "$unit.$name*"]
-  if {[llength $cells] == 0} {
-    set cells [get_cells -quiet "$unit/$name*"]
+# A flat netlist joins instance names with ".", a hierarchical one keeps "/"
+# at every module boundary that ABC mapped on its own, so we try each join.
+proc joins {levels} {
+  if {[llength $levels] == 1} {
+    return $levels
   }
-  return $cells
+  set result {}
+  foreach rest [joins [lrange $levels 1 end]] {
+    foreach separator {. /} {
+      lappend result "[lindex $levels 0]$separator$rest"
+    }
+  }
+  return $result
 }
 
-set base [concat [registers u_lf.u_core lf_base_sum] [registers u_lf.u_core lf_base_carry]]
-set state [concat [registers u_lf.u_core state_sum] [registers u_lf.u_core state_carry]]
-set resolved [registers u_lf.u_core state_res]
-set flag [registers u_stab stab_restart]
+proc registers {unit name} {
+  foreach pattern [joins [concat [split $unit .] [list $name*]]] {
+    set cells [get_cells -quiet $pattern]
+    if {[llength $cells] > 0} {
+      return $cells
+    }
+  }
+  return {}
+}
+
+proc unit_pins {unit name} {
+  foreach pattern [joins [concat [split $unit .] [list $name*]]] {
+    set pins [get_pins -quiet $pattern]
+    if {[llength $pins] > 0} {
+      return $pins
+    }
+  }
+  return {}
+}
+
+set base [concat [registers u_loop.u_lf.u_core lf_base_sum] \
+  [registers u_loop.u_lf.u_core lf_base_carry]]
+set state [concat [registers u_loop.u_lf.u_core state_sum] \
+  [registers u_loop.u_lf.u_core state_carry]]
+set resolved [registers u_loop.u_lf.u_core state_res]
+set flag [registers u_loop.u_stab stab_restart]
 if {[llength $flag] == 0} {
   # stab_overload is the same flop under its output name
-  set flag [registers u_stab stab_overload]
+  set flag [registers u_loop.u_stab stab_overload]
 }
-set decisions [get_pins -quiet u_qz/qz_y*]
+set decisions [unit_pins u_loop.u_qz qz_y]
 puts "\nloop registers: base [llength $base], state [llength $state],\
   resolved [llength $resolved], flag [llength $flag], decision nets [llength $decisions]"
+
+# A missing register group would drop its paths from the report unnoticed
+foreach {label cells} [list base $base state $state resolved $resolved flag $flag] {
+  if {[llength $cells] == 0} {
+    puts "error: no $label registers in the netlist"
+    exit 1
+  }
+}
 
 # Without the decision nets the base-to-base path still passes hk_qz
 set decision_through {}

@@ -48,7 +48,12 @@ foreach group $path_groups {
 # Worst setup path into each unit
 set unit_pins [dict create]
 foreach pin $register_data {
-  set unit [lindex [split [get_full_name $pin] .] 0]
+  # Wrappers such as u_loop are looked through to the unit below them
+  set levels [split [get_full_name $pin] ./]
+  set unit [lindex $levels 0]
+  if {$unit eq "u_loop"} {
+    set unit [lindex $levels 1]
+  }
   if {[string match u_* $unit]} {
     dict lappend unit_pins $unit $pin
   }

@@ -1,4 +1,4 @@
-// Unit testbench of the modulator loop (hk_lf, hk_qz, hk_stab)
+// Unit testbench of the modulator loop (hk_loop)
 
 module tb_hk_loop;
   `include "hk_defs.vh"
@@ -34,82 +34,48 @@ module tb_hk_loop;
   logic [30:0] reg_dither_seed;
 
   // Unit outputs
-  logic [HK_LANES-1:0] qz_y;
   logic [HK_LANES-1:0] qz_dec;
-  logic [HK_LANES*HK_DITH_W-1:0] qz_dither;
-  logic stab_restart;
   logic stab_overload;
-  logic [HK_LANES*HK_B_W-1:0] lf_base_sum;
-  logic [HK_LANES*HK_B_W-1:0] lf_base_carry;
-  logic [HK_OFFSETS*HK_B_W-1:0] lf_offset;
-  logic [HK_STATES*HK_S_W-1:0] lf_state;
-  logic lf_state_valid;
-  logic [HK_S_W-1:0] lf_state_thr;
-  logic [HK_STATES-1:0] lf_state_mask;
   logic lf_prep_busy;
   logic lf_prep_done;
   logic lf_prep_error;
 
-  hk_lf u_lf (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .nco_x         (nco_x),
-      .time_phase    (time_phase),
-      .time_restart  (time_restart),
-      .seq_swap_valid(seq_swap_valid),
-      .seq_swap_lane (seq_swap_lane),
-      .reg_prep_start(reg_prep_start),
-      .reg_prep_set  (reg_prep_set),
-      .reg_prep_cfg  (reg_prep_cfg),
-      .reg_prep_kc   (reg_prep_kc),
-      .reg_prep_d    (reg_prep_d),
-      .reg_prep_a    (reg_prep_a),
-      .reg_prep_b    (reg_prep_b),
-      .qz_y          (qz_y),
-      .qz_dither     (qz_dither),
-      .stab_restart  (stab_restart),
-      .lf_base_sum   (lf_base_sum),
-      .lf_base_carry (lf_base_carry),
-      .lf_offset     (lf_offset),
-      .lf_state      (lf_state),
-      .lf_state_valid(lf_state_valid),
-      .lf_state_thr  (lf_state_thr),
-      .lf_state_mask (lf_state_mask),
-      .lf_prep_busy  (lf_prep_busy),
-      .lf_prep_done  (lf_prep_done),
-      .lf_prep_error (lf_prep_error)
-  );
-
-  hk_qz u_qz (
+  hk_loop u_loop (
       .clk            (clk),
       .rst_n          (rst_n),
-      .lf_base_sum    (lf_base_sum),
-      .lf_base_carry  (lf_base_carry),
-      .lf_offset      (lf_offset),
+      .nco_x          (nco_x),
+      .time_phase     (time_phase),
+      .time_restart   (time_restart),
+      .seq_swap_valid (seq_swap_valid),
+      .seq_swap_lane  (seq_swap_lane),
       .seq_dith_valid (seq_dith_valid),
       .seq_dith_lane  (seq_dith_lane),
       .seq_dith_enable(seq_dith_enable),
       .seq_dith_level (seq_dith_level),
       .reg_dither_seed(reg_dither_seed),
-      .time_restart   (time_restart),
-      .qz_y           (qz_y),
+      .reg_prep_start (reg_prep_start),
+      .reg_prep_set   (reg_prep_set),
+      .reg_prep_cfg   (reg_prep_cfg),
+      .reg_prep_kc    (reg_prep_kc),
+      .reg_prep_d     (reg_prep_d),
+      .reg_prep_a     (reg_prep_a),
+      .reg_prep_b     (reg_prep_b),
       .qz_dec         (qz_dec),
-      .qz_dither      (qz_dither)
+      .stab_overload  (stab_overload),
+      .lf_prep_busy   (lf_prep_busy),
+      .lf_prep_done   (lf_prep_done),
+      .lf_prep_error  (lf_prep_error)
   );
 
-  hk_stab u_stab (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .lf_state      (lf_state),
-      .lf_state_valid(lf_state_valid),
-      .lf_state_thr  (lf_state_thr),
-      .lf_state_mask (lf_state_mask),
-      .lf_base_sum   (lf_base_sum),
-      .lf_base_carry (lf_base_carry),
-      .time_restart  (time_restart),
-      .stab_restart  (stab_restart),
-      .stab_overload (stab_overload)
-  );
+  // Internal loop signals that the model also predicts
+  wire [HK_LANES*HK_DITH_W-1:0] qz_dither = u_loop.qz_dither;
+  wire stab_restart = u_loop.stab_restart;
+  wire [HK_LANES*HK_B_W-1:0] lf_base_sum = u_loop.lf_base_sum;
+  wire [HK_LANES*HK_B_W-1:0] lf_base_carry = u_loop.lf_base_carry;
+  wire [HK_STATES*HK_S_W-1:0] lf_state = u_loop.lf_state;
+  wire lf_state_valid = u_loop.lf_state_valid;
+  wire [HK_S_W-1:0] lf_state_thr = u_loop.lf_state_thr;
+  wire [HK_STATES-1:0] lf_state_mask = u_loop.lf_state_mask;
 
   // Test files from the model
   logic [StimW-1:0] stim_mem[MaxCycles];
