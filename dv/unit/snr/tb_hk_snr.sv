@@ -3,6 +3,7 @@
 
 module tb_hk_snr;
   `include "hk_defs.vh"
+  `include "hk_qz_defs.vh"
 
   localparam integer MaxRuns = 256;
   localparam integer RunWords = 32;
@@ -27,7 +28,7 @@ module tb_hk_snr;
   logic seq_dith_valid;
   logic [HK_LANE_W-1:0] seq_dith_lane;
   logic seq_dith_enable;
-  logic [3:0] seq_dith_level;
+  logic [HK_QZ_LEVEL_W-1:0] seq_dith_level;
   logic reg_prep_start;
   logic reg_prep_set;
   logic [31:0] reg_prep_cfg;
@@ -35,85 +36,45 @@ module tb_hk_snr;
   logic [HK_RES*HK_CSD_W-1:0] reg_prep_d;
   logic [HK_RES*HK_CSD_W-1:0] reg_prep_a;
   logic [HK_RES*HK_CSD_W-1:0] reg_prep_b;
-  logic [30:0] reg_dither_seed;
+  logic [HK_QZ_SEED_W-1:0] reg_dither_seed;
 
-  // Unit outputs
-  logic [HK_LANES-1:0] qz_y;
+  // Loop outputs
   logic [HK_LANES-1:0] qz_dec;
-  logic [HK_LANES*HK_DITH_W-1:0] qz_dither;
-  logic stab_restart;
   logic stab_overload;
-  logic [HK_LANES*HK_B_W-1:0] lf_base_sum;
-  logic [HK_LANES*HK_B_W-1:0] lf_base_carry;
-  logic [HK_OFFSETS*HK_B_W-1:0] lf_offset;
-  logic [HK_STATES*HK_S_W-1:0] lf_state;
-  logic lf_state_valid;
-  logic [HK_S_W-1:0] lf_state_thr;
-  logic [HK_STATES-1:0] lf_state_mask;
   logic lf_prep_busy;
   logic lf_prep_done;
   logic lf_prep_error;
 
-  hk_lf u_lf (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .nco_x         (nco_x),
-      .time_phase    (time_phase),
-      .time_restart  (time_restart),
-      .seq_swap_valid(seq_swap_valid),
-      .seq_swap_lane (seq_swap_lane),
-      .reg_prep_start(reg_prep_start),
-      .reg_prep_set  (reg_prep_set),
-      .reg_prep_cfg  (reg_prep_cfg),
-      .reg_prep_kc   (reg_prep_kc),
-      .reg_prep_d    (reg_prep_d),
-      .reg_prep_a    (reg_prep_a),
-      .reg_prep_b    (reg_prep_b),
-      .qz_y          (qz_y),
-      .qz_dither     (qz_dither),
-      .stab_restart  (stab_restart),
-      .lf_base_sum   (lf_base_sum),
-      .lf_base_carry (lf_base_carry),
-      .lf_offset     (lf_offset),
-      .lf_state      (lf_state),
-      .lf_state_valid(lf_state_valid),
-      .lf_state_thr  (lf_state_thr),
-      .lf_state_mask (lf_state_mask),
-      .lf_prep_busy  (lf_prep_busy),
-      .lf_prep_done  (lf_prep_done),
-      .lf_prep_error (lf_prep_error)
-  );
-
-  hk_qz u_qz (
+  hk_loop u_loop (
       .clk            (clk),
       .rst_n          (rst_n),
-      .lf_base_sum    (lf_base_sum),
-      .lf_base_carry  (lf_base_carry),
-      .lf_offset      (lf_offset),
+      .nco_x          (nco_x),
+      .time_phase     (time_phase),
+      .time_restart   (time_restart),
+      .seq_swap_valid (seq_swap_valid),
+      .seq_swap_lane  (seq_swap_lane),
       .seq_dith_valid (seq_dith_valid),
       .seq_dith_lane  (seq_dith_lane),
       .seq_dith_enable(seq_dith_enable),
       .seq_dith_level (seq_dith_level),
       .reg_dither_seed(reg_dither_seed),
-      .time_restart   (time_restart),
-      .qz_y           (qz_y),
+      .reg_prep_start (reg_prep_start),
+      .reg_prep_set   (reg_prep_set),
+      .reg_prep_cfg   (reg_prep_cfg),
+      .reg_prep_kc    (reg_prep_kc),
+      .reg_prep_d     (reg_prep_d),
+      .reg_prep_a     (reg_prep_a),
+      .reg_prep_b     (reg_prep_b),
       .qz_dec         (qz_dec),
-      .qz_dither      (qz_dither)
+      .stab_overload  (stab_overload),
+      .lf_prep_busy   (lf_prep_busy),
+      .lf_prep_done   (lf_prep_done),
+      .lf_prep_error  (lf_prep_error)
   );
 
-  hk_stab u_stab (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .lf_state      (lf_state),
-      .lf_state_valid(lf_state_valid),
-      .lf_state_thr  (lf_state_thr),
-      .lf_state_mask (lf_state_mask),
-      .lf_base_sum   (lf_base_sum),
-      .lf_base_carry (lf_base_carry),
-      .time_restart  (time_restart),
-      .stab_restart  (stab_restart),
-      .stab_overload (stab_overload)
-  );
+  // The restart flag is not a port of the wrapper, so we probe the
+  // hk_stab output by name to place each restart on its block.
+  wire stab_restart = u_loop.stab_restart;
 
   // Run table and input blocks
   logic [31:0] run_mem[RunBase+MaxRuns*RunWords];
@@ -216,14 +177,13 @@ module tb_hk_snr;
       if (cycle == DitherCycle && run_word(run, 2) != 0) begin
         seq_dith_valid  = 1'b1;
         seq_dith_enable = 1'b1;
-        seq_dith_level  = 4'(run_word(run, 3));
+        seq_dith_level  = HK_QZ_LEVEL_W'(run_word(run, 3));
       end
       if (swap_block >= 0 && cycle == swap_block - HK_D_XT) seq_swap_valid = 1'b1;
 
       // Input block at D = 7
       block = cycle + HK_D_XT;
-      if (swap_block >= 0 && block >= swap_block && block < swap_block + blocks)
-        next_x(nco_x);
+      if (swap_block >= 0 && block >= swap_block && block < swap_block + blocks) next_x(nco_x);
 
       #1;
 
@@ -263,7 +223,7 @@ module tb_hk_snr;
     x_file = $fopen("x.hex", "r");
     if (x_file == 0) fail_now("cannot open x.hex");
     runs = int'(run_mem[0]);
-    reg_dither_seed = run_mem[1][30:0];
+    reg_dither_seed = run_mem[1][HK_QZ_SEED_W-1:0];
     if (runs <= 0 || runs > MaxRuns) fail_now("bad run count in runs.hex");
     if (!$value$plusargs("check=%s", check_cmd)) check_cmd = "sh check.sh";
 
