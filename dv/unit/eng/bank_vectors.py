@@ -52,7 +52,7 @@ def with_fields(bank, **changes):
 # Format cases
 
 def format_cases(base):
-    """Banks around the format limits. The flag tells whether the constants are specified."""
+    """Banks around the limits of the bank format."""
     code = base.cfg & 3
     m = code + 1
     cases = []
@@ -60,21 +60,22 @@ def format_cases(base):
     # Lowest legal position, then the first reserved one in a used and an unused word
     a = list(base.a)
     a[0] = a[0] & 0xFFFF00 | digit(-1, -8)
-    cases.append(("position -8", with_fields(base, a=a), True))
+    cases.append(("position -8", with_fields(base, a=a)))
     a[0] = a[0] & 0xFFFF00 | digit(-1, -9)
-    cases.append(("position -9", with_fields(base, a=a), False))
+    cases.append(("position -9", with_fields(base, a=a)))
     b = list(base.b)
     b[m - 1] = b[m - 1] & 0x00FFFF | digit(1, -32) << 16
-    cases.append(("position -32", with_fields(base, b=b), False))
+    cases.append(("position -32", with_fields(base, b=b)))
     d = list(base.d)
     d[3] = digit(1, -20)
-    cases.append(("unused word", with_fields(base, cfg=base.cfg & ~3 | 0, d=d), True))
+    cases.append(("unused word", with_fields(base, cfg=base.cfg & ~3, d=d)))
 
-    # Scale steps down by 15 and by 16, and a scale with its fifth bit
+    # Scale steps down, within the 48-bit runs, at the limit and past it
     if m > 1:
-        cases.append(("step down 15", with_fields(base, cfg=cfg_word(code, [19, 4, 8, 12])), True))
-        cases.append(("step down 16", with_fields(base, cfg=cfg_word(code, [20, 4, 8, 12])), False))
-        cases.append(("step down unused", with_fields(base, cfg=cfg_word(1, [3, 8, 31, 0])), True))
+        cases.append(("step down 6", with_fields(base, cfg=cfg_word(code, [10, 4, 8, 12]))))
+        cases.append(("step down 15", with_fields(base, cfg=cfg_word(code, [19, 4, 8, 12]))))
+        cases.append(("step down 16", with_fields(base, cfg=cfg_word(code, [20, 4, 8, 12]))))
+        cases.append(("step down unused", with_fields(base, cfg=cfg_word(1, [3, 8, 31, 0]))))
     return cases
 
 
@@ -107,16 +108,17 @@ def pick_extended(rng, code, want_error):
 
 def write(out, cases, seed):
     lines = [str(len(cases))]
-    for number, (label, bank, specified) in enumerate(cases):
+    for number, (label, bank) in enumerate(cases):
         result = eng_ref.prepare(bank)
         target = (number + seed) % 2
-        thr = result["thr"] or 0
-        if not specified:
-            thr = 0
+        # The testbench compares the words of an error case only when this
+        # field is nonzero, so a specified set without a threshold gets 1.
+        thr = 0 if result["unspecified"] else result["thr"] or 1
         lines.append(f"{target:x} {int(result['error']):x} {thr:x} {result['mask']:x}")
         lines.append(" ".join(f"{value:x}" for value in fields(bank)))
         lines.append(" ".join(f"{value:x}" for value in eng_ref.word_list(result)))
-        print(f"case {number}: {label} error {int(result['error'])} thr {result['thr']}")
+        print(f"case {number}: {label} error {int(result['error'])} thr {result['thr']}"
+              f"{' unspecified' if result['unspecified'] else ''}")
     out.write_text("\n".join(lines) + "\n")
 
 
@@ -132,7 +134,7 @@ def main():
 
     cases = []
     banks = read_banks(CASES / args.banks) if args.banks else []
-    cases += [(name, bank, True) for name, bank in banks]
+    cases += banks
     if args.format:
         ready = [bank for _, bank in read_banks(CASES / "loop_banks_edge.txt")
                  if (bank.cfg & 3) == 3 and not eng_ref.prepare(bank)["error"]]
@@ -142,7 +144,7 @@ def main():
     for code in range(4):
         for index in range(args.random):
             cases.append((f"extended order {2 * code + 2}",
-                          pick_extended(rng, code, want_error=index % 3 == 2), True))
+                          pick_extended(rng, code, want_error=index % 3 == 2)))
     if not cases:
         raise RuntimeError("no cases")
     write(pathlib.Path(args.out), cases, args.seed)
