@@ -21,12 +21,25 @@ denominator, which gives 2M linear equations for the 2M feedforward
 coefficients ``alpha_i`` and ``beta_i``.
 
 The state scales come from the floating-point loop. We run it with a tone of
-amplitude 0.5 at the carrier (halving the amplitude if the loop diverges) and
-pick for each resonator the smallest ``sigma_i`` that keeps the observed state
-maximum below 1 after scaling. The scaled feedforward words ``a_i = alpha_i
-2^sigma_i`` and ``b_i = beta_i 2^sigma_i`` must stay inside the word range of
-3.5, so a large ``alpha_i`` caps ``sigma_i`` and the scaled state of that
-resonator can then exceed 1.
+amplitude 0.5 at the carrier (halving the amplitude while the states exceed
+1e6) and pick for each resonator the smallest ``sigma_i`` that keeps the
+observed state maximum below 1 after scaling. This first choice is capped at
+15, so that ``CFG`` bits 27:24 stay clear, and lowered where ``a_i = alpha_i
+2^sigma_i`` or ``b_i = beta_i 2^sigma_i`` would pass 896, the largest word. We
+keep it when the bank prepares with a threshold above every scaled state
+maximum.
+
+Otherwise we search. The derived constants scale exactly with the state
+scales (F by ``2^(sigma_l - sigma_i)``, G by ``2^-sigma_i``, R by
+``2^sigma_l``, h not at all), so one floating-point set of F, G, R and h
+predicts the constants, row sums and threshold exponent of every scale vector.
+We rank all vectors in a window of eight below the wanted scales by threshold
+headroom (the exponent minus the largest scaled state maximum, in octaves),
+drop those with a constant past the 24-bit range, a feedforward word past 896
+or a scale step down of more than 15, and quantize the best eight in turn
+until one prepares. Near the band edges this is what picks scales above 15.
+For example the Butterworth bank at 0.02 with bandwidth 0.01 and order 8 gets
+``sigma = (5, 12, 20, 29)`` with a threshold of 2.0 (see Band edges).
 
 Quantization to three-digit words is done in this order:
 
@@ -46,6 +59,40 @@ The result is a register image (``CFG``, ``KC0``, ``KC1``, ``D0`` to ``D3``,
 ``A0`` to ``A3``, ``B0`` to ``B3``) and the realized coefficients, realized
 zero frequencies and the NTF deviation. The threshold and the error flag come
 from the bit-exact expansion engine in ``dv/model/hkmodel/loop.py``.
+
+Word format
+~~~~~~~~~~~
+
+A digit position is a 6-bit two's complement number, and positions -8 to 31
+weigh 2^9 down to 2^-30. The negative positions are there for the feedforward
+words. Without them a word stops at 3.5, so an ``alpha_i`` of 2.3 caps
+``sigma_i`` at 0 and leaves the scaled state far above 1. The word table of the
+design tool lists the encodings with positions 0 to 31 first, so a value that
+has both kinds keeps its old encoding and an existing bank reads the same.
+The inverse Chebyshev bank of order 8 at 0.4 uses one, ``A0 = 0xC481FF`` (the
+digits -4, +2 and -1/4, where ``0xFF`` is -4 at position -1).
+
+Each state scale has a fifth bit in ``CFG`` bits 27:24. The order-6 and order-8
+chains near DC or Nyquist spread their state maxima over 2^20 and more, which
+four bits cannot cover. The engine shifts ``p_(i-1)`` left by at most 15
+places into the 64-bit sum, so a scale that steps down by more than 15 is an
+error, and no design needs one.
+
+Threshold rule
+~~~~~~~~~~~~~~
+
+The rule bounds a state entry by ``SF * THR + 3 * SG`` and a base value by
+``SR * THR + 3 * SH + 2^20``, with 2^7 LSBs for rounding. The factor 3 is the
+largest ``|x - y|``, because x can be 2 in magnitude. The state bound is a
+quarter of the state range, which the checker ``hk_lf_sva`` asserts in every
+loop test, and the base bound is three quarters of the base range, also
+asserted there. The overload limit on base values stays at 2^26, so a base
+value between 2^26 and ``3 * 2^25`` is caught as an overload and never wraps.
+
+The bound is a worst case over all inputs. ``loop_full_scale`` drives every x
+to +2 or -2 on the test bank that uses the largest share of its bound, and
+its ``pre.log`` names that bank and the share (``butter_0.076_0.015_4``,
+99.6 %).
 
 Example
 ~~~~~~~
@@ -160,25 +207,25 @@ stable range starts at -40 dBFS in every stable case.
      - -0.5
    * - inverse Chebyshev 80 dB, 0.4, 0.01
      - 4
-     - unstable
+     - overloads
      - \-
      - \-
      - \-
      - \-
    * - inverse Chebyshev 80 dB, 0.4, 0.01
      - 6
-     - unstable
+     - overloads
      - \-
      - \-
      - \-
      - \-
    * - inverse Chebyshev 80 dB, 0.4, 0.01
      - 8
-     - -12
-     - -12
-     - 89.2
-     - 81.6
-     - +1.8
+     - -8
+     - -8
+     - 91.5
+     - 85.2
+     - +1.5
    * - elliptic 1 dB and 80 dB, 0.1, 0.01
      - 4
      - 0
@@ -219,31 +266,303 @@ The inverse Chebyshev points behave differently at each order, because the
 out-of-band gain of the NTF scaled to ``NTF(inf) = 1`` falls with the order
 (9.1 at order 4, 2.3 at order 6 and 1.6 at order 8).
 
-* At order 6 the loop diverges even without a threshold, at every amplitude
-  down to -40 dBFS. This is a true instability.
-* At order 4 the unscaled loop stays bounded (state maxima near 40), but
-  ``alpha_1 = -2.3`` caps ``sigma`` at (0, 2). The threshold exponent is then 0
-  (THR = 1.0) while the scaled states reach about 10, so every run ends in
-  repeated overload restarts. The bank cannot be represented in the word format
-  without overload, and we report it unstable.
-* At order 8 the loop is stable up to -12 dBFS and reaches 89 dB, because its
-  80 dB stopband covers the whole band.
+* At order 6 the loop is unstable. Without a threshold its quantizer input
+  reaches about 2e6 at every level from -40 to -6 dBFS. The bank ends
+  preparation with ``PREP_ERROR``, and ``make loop-snr`` reports it as
+  overloading.
+* At order 4 the floating-point loop is bounded (state maxima of 9.2 and 63
+  for a tone of 0.5, quantizer input near 50), but the bank cannot run without
+  overload in this format. The taps ``h_t`` sum to ``SH = 93``, so the input
+  terms alone take 279 of the 384 that a base value may reach. The scales
+  ``(0, 3)`` give a threshold of 2.0 against scaled state maxima near 8, and
+  larger scales push the R constants past the 24-bit range. Fitting this bank
+  needs a threshold of 16 with these scales, so a state word of 28 bits (the
+  rule then bounds the state by about 111) and a base word of 30 bits (a base
+  bound of about 920). These widths belong to the loop core, and target 3
+  cannot be measured at this point until they change.
+* At order 8 the loop is stable up to -8 dBFS and reaches 91.5 dB, because its
+  80 dB stopband covers the whole band. The negative digit positions raised
+  its threshold from 2.0 to 4.0.
 
-Points unstable at every amplitude are reported as such and their targets
-stay. *Time-interleaved variable bandpass sigma-delta modulators*, Table 8,
-reports the inverse Chebyshev point at 0.4 unstable at order 6 and 8 for two
-and four paths. We agree at order 6. Our single-path order-8 bank is stable in
-a reduced range, and order 4 fails on the format rather than on the loop.
+*Time-interleaved variable bandpass sigma-delta modulators*, Table 8, reports
+the inverse Chebyshev point at 0.4 unstable at order 6 and 8 for two and four
+paths. We agree at order 6. Our single-path order-8 bank is stable in a
+reduced range, and order 4 fails on the word widths rather than on the loop.
 
 Note that the realized inverse Chebyshev NTF of order 4 deviates from the
 design by 0.88 in magnitude (near its peak of 9). Its poles are very sensitive
 to the feedforward words, and three-digit words cannot place them closer.
 
-Two more limits showed up while generating test banks. An elliptic bank of
-order 8 at 0.02 ends preparation with ``PREP_ERROR``, because its resonators
-near DC make some derived constants leave the 24-bit range. Banks near the
-band edges (0.02 and 0.48) overload at much lower input levels than banks in
-the middle of the band.
+Band edges
+----------
+
+Centers of 0.02 and 0.48 are the hardest banks to hold. A resonator near DC
+or Nyquist has a large gain at low frequencies, and each one in the chain
+multiplies it, so the state maxima of an order-8 chain run from about 10 to
+1e8. The table lists every family at orders 2 to 8 and bandwidths 0.01 and
+0.02, at both ends. It was written by ``make loop-edges``
+(``dv/unit/eng/edge_banks.py``, about one minute) into
+``build/loop/edge_banks.rst``. *Stable to* is the top of the range from -40
+dBFS up, in 2 dB steps, in which the floating-point loop with the bank's
+threshold runs 65536 samples without an overload restart. *Unstable* marks a
+loop whose quantizer input exceeds 100 at every level from -40 to -6 dBFS
+without a threshold, and *overloads* a bank that restarts already at -40 dBFS.
+The two centers mirror each other, and where their scales or thresholds differ
+both are given (0.02 first).
+
+.. list-table::
+   :header-rows: 1
+
+   * - family
+     - bandwidth
+     - order
+     - sigma
+     - THR
+     - stable to at 0.02 (dBFS)
+     - stable to at 0.48 (dBFS)
+   * - Butterworth
+     - 0.01
+     - 2
+     - 7
+     - 4
+     - 2
+     - 2
+   * - Butterworth
+     - 0.01
+     - 4
+     - 6, 13
+     - 4
+     - 2
+     - 2
+   * - Butterworth
+     - 0.01
+     - 6
+     - 5, 12, 21
+     - 2
+     - 0
+     - 0
+   * - Butterworth
+     - 0.01
+     - 8
+     - 5, 12, 20, 29
+     - 2
+     - 0
+     - 0
+   * - Butterworth
+     - 0.02
+     - 2
+     - 6
+     - 4
+     - 2
+     - 2
+   * - Butterworth
+     - 0.02
+     - 4
+     - 5, 12
+     - 2
+     - 2
+     - 2
+   * - Butterworth
+     - 0.02
+     - 6
+     - 5, 12, 19
+     - 2
+     - 0
+     - 0
+   * - Butterworth
+     - 0.02
+     - 8
+     - 5, 11, 18, 25
+     - 2
+     - overloads
+     - overloads
+   * - Chebyshev 0.5 dB
+     - 0.01
+     - 2
+     - 8
+     - 4
+     - 2
+     - 2
+   * - Chebyshev 0.5 dB
+     - 0.01
+     - 4
+     - 6, 14
+     - 4
+     - 2
+     - 2
+   * - Chebyshev 0.5 dB
+     - 0.01
+     - 6
+     - 5, 13, 21
+     - 4
+     - 0
+     - 0
+   * - Chebyshev 0.5 dB
+     - 0.01
+     - 8
+     - 5, 12, 19, 28
+     - 2
+     - 0
+     - 0
+   * - Chebyshev 0.5 dB
+     - 0.02
+     - 2
+     - 7
+     - 4
+     - 2
+     - 2
+   * - Chebyshev 0.5 dB
+     - 0.02
+     - 4
+     - 5, 12
+     - 2
+     - 2
+     - 2
+   * - Chebyshev 0.5 dB
+     - 0.02
+     - 6
+     - 5, 12, 19
+     - 2
+     - 0
+     - 0
+   * - Chebyshev 0.5 dB
+     - 0.02
+     - 8
+     - 5, 11, 17, 24
+     - 2
+     - -40
+     - -40
+   * - inverse Chebyshev 80 dB
+     - 0.01
+     - 2
+     - 4
+     - 4
+     - 2
+     - 2
+   * - inverse Chebyshev 80 dB
+     - 0.01
+     - 4
+     - 8, 14 / 8, 15
+     - -
+     - PREP_ERROR
+     - PREP_ERROR
+   * - inverse Chebyshev 80 dB
+     - 0.01
+     - 6
+     - 9, 11, 15
+     - -
+     - unstable
+     - unstable
+   * - inverse Chebyshev 80 dB
+     - 0.01
+     - 8
+     - 2, 7, 13, 19 / 2, 7, 13, 21
+     - 1
+     - overloads
+     - overloads
+   * - inverse Chebyshev 80 dB
+     - 0.02
+     - 2
+     - 4
+     - 2
+     - 0
+     - 0
+   * - inverse Chebyshev 80 dB
+     - 0.02
+     - 4
+     - 8, 13 / 8, 15
+     - -
+     - unstable
+     - unstable
+   * - inverse Chebyshev 80 dB
+     - 0.02
+     - 6
+     - 8, 9, 14 / 8, 9, 15
+     - -
+     - unstable
+     - unstable
+   * - inverse Chebyshev 80 dB
+     - 0.02
+     - 8
+     - 8, 10, 15, 15
+     - -
+     - unstable
+     - unstable
+   * - elliptic 1 dB, 80 dB
+     - 0.01
+     - 2
+     - 8
+     - 4
+     - 2
+     - 2
+   * - elliptic 1 dB, 80 dB
+     - 0.01
+     - 4
+     - 6, 14
+     - 4
+     - 2
+     - 2
+   * - elliptic 1 dB, 80 dB
+     - 0.01
+     - 6
+     - 5, 13, 21
+     - 4
+     - 0
+     - 0
+   * - elliptic 1 dB, 80 dB
+     - 0.01
+     - 8
+     - 5, 12, 19, 27
+     - 2
+     - 0
+     - 0
+   * - elliptic 1 dB, 80 dB
+     - 0.02
+     - 2
+     - 7
+     - 4
+     - 2
+     - 2
+   * - elliptic 1 dB, 80 dB
+     - 0.02
+     - 4
+     - 5, 12
+     - 2
+     - 2
+     - 2
+   * - elliptic 1 dB, 80 dB
+     - 0.02
+     - 6
+     - 5, 12, 19 / 5, 11, 19
+     - 2
+     - 0
+     - 0
+   * - elliptic 1 dB, 80 dB
+     - 0.02
+     - 8
+     - 5, 10, 17, 24 / 4, 11, 17, 24
+     - 2
+     - -34
+     - -2
+
+Every Butterworth, Chebyshev and elliptic bank prepares, and those up to
+order 6 and the order-8 banks at bandwidth 0.01 run up to 0 or +2 dBFS. Order
+8 at bandwidth 0.02 is the weak spot. The Butterworth bank restarts already at
+-40 dBFS, the Chebyshev bank just above it and the elliptic bank at 0.02 above
+-34 dBFS, because at low levels the realized loop wanders further than the
+design loop whose maxima set the scales. The inverse Chebyshev banks of order
+2 prepare and run, the banks of order 6 and those of order 4 and 8 at
+bandwidth 0.02 are unstable, order 4 at bandwidth 0.01 ends with
+``PREP_ERROR`` for the reason given above (``SH = 130``), and order 8 at
+bandwidth 0.01 prepares but overloads with a threshold of 1.0.
+
+``dv/model/tests/test_coef_edges.py`` designs every bank, prepares it in the
+model and in the engine reference (``dv/unit/eng/eng_ref.py``), and requires
+every bank whose floating-point loop is stable to prepare and to run at -20
+dBFS without an overload restart. It fails for the eight banks named above and
+is in the known failures. ``eng_edge_banks`` prepares all 64 banks in the RTL
+and compares every constant, the threshold and the error flag with the
+engine reference.
 
 Bit-exact model and unit tests
 ------------------------------
@@ -282,6 +601,12 @@ the expected values of each cycle before the simulation starts.
      - an input ramp to 2.2 with repeated overload restarts, then swaps placed
        on overload restarts at lane 0 (one restart with the new bank) and at
        lanes 1 to 3 (two restarts in one block)
+   * - ``loop_full_scale``
+     - full_scale
+     - every x at +2 or -2 (a clipped tone at the carrier, then at a wandering
+       frequency) with dither at level 11, on the test bank whose threshold
+       rule uses the largest share of its bound, so that the state and base
+       bounds of ``hk_lf_sva`` are checked at full-scale input
 
 Each plan starts from a reset, and Verilator randomizes the initial state of
 the first one. The bank images are in ``dv/tests/cases/loop_banks_*.txt``
@@ -308,3 +633,10 @@ Chebyshev and elliptic banks against SciPy within 0.0005 of the output rate,
 compare the bit-exact and the float loop (SNR within 1 dB at -20 dBFS), and
 check the engine against matrix powers and the restart rules by running the
 model twice with different histories.
+
+The engine has a testbench of its own in ``dv/unit/eng``. The ``eng_cset``
+tests prepare random banks, ``eng_edge_banks`` the 64 band-edge banks, and
+``eng_format`` the limits of the bank format: digit positions -8, -9 and -32,
+a reserved digit in an unused word, scale steps down of 6, 15 and 16, and
+random banks with scales up to 31 and feedforward digits at negative
+positions. Expected values come from ``dv/unit/eng/eng_ref.py``.

@@ -34,3 +34,8 @@ eng_format_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/bank_vectors.py --format --ra
 
 # Band-edge banks designed by coef.py, prepared by the model and by eng_ref.py
 PY_TESTS += py:dv/model/tests/test_coef_edges.py
+
+# Table of the band-edge banks: scales, threshold and the input range without overload
+.PHONY: loop-edges
+loop-edges:
+	$(PYTHON) dv/unit/eng/edge_banks.py --table $(BUILD)/loop/edge_banks.rst

@@ -304,8 +304,9 @@ def _rule_use(image):
 def plan_full_scale(case):
     """Every x at +2 or -2 with dither at level 11, on the bank that uses most of its bound."""
     ready = [(_rule_use(case.banks[i][1]), i) for i in case.pools["points"] + case.pools["random"]]
-    _, bank_index = max(item for item in ready if item[0] is not None)
+    share, bank_index = max(item for item in ready if item[0] is not None)
     center = bank_center(case.banks[bank_index][0])
+    print(f"full_scale: {case.banks[bank_index][0]} uses {share:.1%} of its bound")
     seg = case.add(Segment(0, 0))
     end = _swap_chain(case, seg, [bank_index], [0])
     seg.cycles = end + 6000
