@@ -35,6 +35,7 @@ SCALE_MAX = 31
 FIRST_SCALE_MAX = 15
 SCALE_STEP_DOWN = 15
 SCALE_SPAN = 8
+WIDE_SCALE_SPAN = 16
 CANDIDATES = 8
 LOW_BLOW = 1e6
 BLOW = 1e12
@@ -280,7 +281,7 @@ def wanted_scales(peak):
     return [math.floor(math.log2(value)) + 1 if value >= 1.0 else 0 for value in peak]
 
 
-def scale_candidates(design, peak):
+def scale_candidates(design, peak, span=SCALE_SPAN):
     """Scale vectors ranked by threshold headroom over the scaled state maxima.
 
     The derived constants scale exactly with sigma (F by 2^(sigma_l - sigma_i),
@@ -289,8 +290,7 @@ def scale_candidates(design, peak):
     only the best few.
     """
     wanted = wanted_scales(peak)
-    ranges = [range(max(0, min(w, SCALE_MAX) - SCALE_SPAN), min(SCALE_MAX, w + 1) + 1)
-              for w in wanted]
+    ranges = [range(max(0, min(w, SCALE_MAX) - span), min(SCALE_MAX, w + 1) + 1) for w in wanted]
     sigma = np.array(list(itertools.product(*ranges)), dtype=float)
     state_sigma = np.repeat(sigma, 2, axis=1)
 
@@ -388,7 +388,8 @@ def design_scaled(design):
     The wanted scales put every observed state maximum just below 1, capped at
     15 so that CFG bits 27:24 stay clear. We keep them when the bank prepares
     with the threshold above every scaled maximum, and otherwise take the first
-    ranked candidate that prepares.
+    ranked candidate that prepares, from a window of eight below the wanted
+    scales and then from one of sixteen.
     """
     peak = state_peaks(design)
     wanted = []
@@ -401,12 +402,15 @@ def design_scaled(design):
     first = quantize(design, wanted, peak)
     if first.headroom is not None and first.headroom >= 0:
         return first
-    for sigma in scale_candidates(design, peak)[:CANDIDATES]:
-        if sigma == wanted:
-            continue
-        realized = quantize(design, sigma, peak)
-        if not realized.prep_error:
-            return realized
+
+    # An unstable loop has huge maxima, and its usable scales lie further down
+    for span in (SCALE_SPAN, WIDE_SCALE_SPAN):
+        for sigma in scale_candidates(design, peak, span)[:CANDIDATES]:
+            if sigma == wanted:
+                continue
+            realized = quantize(design, sigma, peak)
+            if not realized.prep_error:
+                return realized
     return first
 
 
