@@ -267,9 +267,9 @@ out-of-band gain of the NTF scaled to ``NTF(inf) = 1`` falls with the order
 (9.1 at order 4, 2.3 at order 6 and 1.6 at order 8).
 
 * At order 6 the loop is unstable. Without a threshold its quantizer input
-  reaches about 2e6 at every level from -40 to -6 dBFS. The bank ends
-  preparation with ``PREP_ERROR``, and ``make loop-snr`` reports it as
-  overloading.
+  reaches about 2e6 at every level from -40 to -6 dBFS. The bank prepares with
+  a threshold of 2.0 and restarts at every level, which ``make loop-snr``
+  reports as overloading.
 * At order 4 the floating-point loop is bounded (state maxima of 9.2 and 63
   for a tone of 0.5, quantizer input near 50), but the bank cannot run without
   overload in this format. The taps ``h_t`` sum to ``SH = 93``, so the input
