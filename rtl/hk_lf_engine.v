@@ -119,11 +119,11 @@ module hk_lf_engine (
 
   // Nonzero digit at a position below HK_ENG_POS_MIN
   function digit_reserved;
-    input [HK_ENG_DIGIT_W-1:0] digit;
+    input [HK_ENG_DIGIT_W-1:0] digit_field;
     reg signed [HK_ENG_DIGIT_POS_W-1:0] position;
     begin
-      position = digit[HK_ENG_DIGIT_POS_W-1:0];
-      digit_reserved = digit[HK_ENG_DIGIT_NZ] && position < HK_ENG_POS_MIN;
+      position = digit_field[HK_ENG_DIGIT_POS_W-1:0];
+      digit_reserved = digit_field[HK_ENG_DIGIT_NZ] && position < HK_ENG_POS_MIN;
     end
   endfunction
 
