@@ -21,8 +21,10 @@ denominator, which gives 2M linear equations for the 2M feedforward
 coefficients ``alpha_i`` and ``beta_i``.
 
 The state scales come from the floating-point loop. We run it with a tone of
-amplitude 0.5 at the carrier (halving the amplitude while the states exceed
-1e6) and pick for each resonator the smallest ``sigma_i`` that keeps the
+amplitude 0.5 at the carrier, halving the amplitude while the states exceed
+1e6. If every level exceeds it, we take the run at 0.5 with a bound of 1e12,
+because the last resonators near the band edges reach 1e8 in a bounded loop.
+We then pick for each resonator the smallest ``sigma_i`` that keeps the
 observed state maximum below 1 after scaling. This first choice is capped at
 15, so that ``CFG`` bits 27:24 stay clear, and lowered where ``a_i = alpha_i
 2^sigma_i`` or ``b_i = beta_i 2^sigma_i`` would pass 896, the largest word. We
@@ -68,15 +70,15 @@ weigh 2^9 down to 2^-30. The negative positions are there for the feedforward
 words. Without them a word stops at 3.5, so an ``alpha_i`` of 2.3 caps
 ``sigma_i`` at 0 and leaves the scaled state far above 1. The word table of the
 design tool lists the encodings with positions 0 to 31 first, so a value that
-has both kinds keeps its old encoding and an existing bank reads the same.
+has both kinds is written with bit 5 clear.
 The inverse Chebyshev bank of order 8 at 0.4 uses one, ``A0 = 0xC481FF`` (the
-digits -4, +2 and -1/4, where ``0xFF`` is -4 at position -1).
+digits -4, +1 and -1/8, where ``0xFF`` is -4 at position -1).
 
 Each state scale has a fifth bit in ``CFG`` bits 27:24. The order-6 and order-8
 chains near DC or Nyquist spread their state maxima over 2^20 and more, which
 four bits cannot cover. The engine shifts ``p_(i-1)`` left by at most 15
 places into the 64-bit sum, so a scale that steps down by more than 15 is an
-error, and no design needs one.
+error, and the design tool never picks one.
 
 Threshold rule
 ~~~~~~~~~~~~~~
