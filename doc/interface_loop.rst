@@ -99,6 +99,24 @@ Scales above 15 are needed near the ends of the carrier range, where the state
 maxima of an order-8 chain span more than 2^20 from the first resonator to the
 last.
 
+Some banks of the test families cannot run in this format. Their floating-point
+loop without a threshold is unstable, with a quantizer input above 100 at every
+input level from -40 to -6 dBFS:
+
+* inverse Chebyshev 80 dB at 0.4, bandwidth 0.01, order 6 (about 2e6),
+* inverse Chebyshev 80 dB at 0.02 and 0.48, order 6 at bandwidths 0.01 and
+  0.02 (2e6 and 3e6), and orders 4 and 8 at bandwidth 0.02 (9e2 and 1e6).
+
+Others have a stable floating-point loop that the widths of this
+specification cannot hold without overload. The inverse Chebyshev 80 dB bank
+at 0.4, bandwidth 0.01 and order 4 prepares with a threshold of 2.0 and
+overloads at every level, and at 0.02 and 0.48 with bandwidth 0.01 it ends
+with ``PREP_ERROR``, because its h taps alone take most of the base bound
+(``SH`` is 93 and 130). The order-8 banks at 0.02 and 0.48 of that family at
+bandwidth 0.01, and of the Butterworth and Chebyshev families at bandwidth
+0.02, overload at low input levels. The floating-point figures are those of
+``make loop-edges`` and ``make loop-snr``.
+
 Expansion engine
 ~~~~~~~~~~~~~~~~
 

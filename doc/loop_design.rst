@@ -298,9 +298,9 @@ to the feedforward words, and three-digit words cannot place them closer.
 Band edges
 ----------
 
-Centers of 0.02 and 0.48 are the hardest banks to hold. A resonator near DC
-or Nyquist has a large gain at low frequencies, and each one in the chain
-multiplies it, so the state maxima of an order-8 chain run from about 10 to
+Centers of 0.02 and 0.48 are the hardest banks to hold. A resonator close to
+DC or Nyquist has a large gain over a wide band around its zero, and each
+resonator of the chain multiplies it, so the state maxima of an order-8 chain run from about 10 to
 1e8. The table lists every family at orders 2 to 8 and bandwidths 0.01 and
 0.02, at both ends. It was written by ``make loop-edges``
 (``dv/unit/eng/edge_banks.py``, about one minute) into
@@ -308,7 +308,8 @@ multiplies it, so the state maxima of an order-8 chain run from about 10 to
 dBFS up, in 2 dB steps, in which the floating-point loop with the bank's
 threshold runs 65536 samples without an overload restart. *Unstable* marks a
 loop whose quantizer input exceeds 100 at every level from -40 to -6 dBFS
-without a threshold, and *overloads* a bank that restarts already at -40 dBFS.
+without a threshold (the smallest of these peaks in parentheses), and
+*overloads* a bank that restarts already at -40 dBFS.
 The two centers mirror each other, and where their scales or thresholds differ
 both are given (0.02 first).
 
@@ -453,8 +454,8 @@ both are given (0.02 first).
      - 6
      - 9, 11, 15
      - -
-     - unstable
-     - unstable
+     - unstable (2e+06)
+     - unstable (2e+06)
    * - inverse Chebyshev 80 dB
      - 0.01
      - 8
@@ -474,22 +475,22 @@ both are given (0.02 first).
      - 4
      - 8, 13 / 8, 15
      - -
-     - unstable
-     - unstable
+     - unstable (9e+02)
+     - unstable (9e+02)
    * - inverse Chebyshev 80 dB
      - 0.02
      - 6
      - 8, 9, 14 / 8, 9, 15
      - -
-     - unstable
-     - unstable
+     - unstable (3e+06)
+     - unstable (3e+06)
    * - inverse Chebyshev 80 dB
      - 0.02
      - 8
      - 8, 10, 15, 15
      - -
-     - unstable
-     - unstable
+     - unstable (1e+06)
+     - unstable (1e+06)
    * - elliptic 1 dB, 80 dB
      - 0.01
      - 2

@@ -68,8 +68,9 @@ def write_table(out):
                 for center in coef.EDGE_CENTERS:
                     design = coef.band_design(family, center, bandwidth, order)
                     realized = coef.design_scaled(design)
-                    if quantizer_peak(design) > UNSTABLE_V:
-                        status = "unstable"
+                    peak = quantizer_peak(design)
+                    if peak > UNSTABLE_V:
+                        status = f"unstable ({peak:.0e})"
                     elif realized.prep_error:
                         status = "PREP_ERROR"
                     else:
