@@ -111,8 +111,8 @@ Others have a stable floating-point loop that the widths of this
 specification cannot hold without overload. The inverse Chebyshev 80 dB bank
 at 0.4, bandwidth 0.01 and order 4 prepares with a threshold of 2.0 and
 overloads at every level, and at 0.02 and 0.48 with bandwidth 0.01 it ends
-with ``PREP_ERROR``, because its h taps alone take most of the base bound
-(``SH`` is 93 and 130). The order-8 banks at 0.02 and 0.48 of that family at
+with ``PREP_ERROR``, because its h taps alone take most of the base bound.
+The order-8 banks at 0.02 and 0.48 of that family at
 bandwidth 0.01, and of the Butterworth and Chebyshev families at bandwidth
 0.02, overload at low input levels. The floating-point figures are those of
 ``make loop-edges`` and ``make loop-snr``.

@@ -274,7 +274,8 @@ out-of-band gain of the NTF scaled to ``NTF(inf) = 1`` falls with the order
   reports as overloading.
 * At order 4 the floating-point loop is bounded (state maxima of 9.2 and 63
   for a tone of 0.5, quantizer input near 50), but the bank cannot run without
-  overload in this format. The taps ``h_t`` sum to ``SH = 93``, so the input
+  overload in this format. The taps ``h_t`` that ``loop.prepare`` derives for
+  the bank in ``dv/tests/cases/snr_points.txt`` sum to ``SH = 93``, so the input
   terms alone take 279 of the 384 that a base value may reach. The scales
   ``(0, 3)`` give a threshold of 2.0 against scaled state maxima near 8, and
   larger scales push the R constants past the 24-bit range. Fitting this bank
@@ -556,7 +557,8 @@ order 6 and the order-8 banks at bandwidth 0.01 run up to 0 or +2 dBFS. Order
 design loop whose maxima set the scales. The inverse Chebyshev banks of order
 2 prepare and run, the banks of order 6 and those of order 4 and 8 at
 bandwidth 0.02 are unstable, order 4 at bandwidth 0.01 ends with
-``PREP_ERROR`` for the reason given above (``SH = 130``), and order 8 at
+``PREP_ERROR`` for the reason given above (``SH`` of 132 and 130 for the banks in
+``dv/tests/cases/loop_banks_edge.txt``), and order 8 at
 bandwidth 0.01 prepares but overloads with a threshold of 1.0.
 
 ``dv/model/tests/test_coef_edges.py`` designs every bank, prepares it in the
