@@ -12,7 +12,6 @@ sys.path.insert(0, str(HERE))
 
 import eng_ref  # noqa: E402
 
-FIELDS = 15
 CASES = ROOT / "dv" / "tests" / "cases"
 
 
