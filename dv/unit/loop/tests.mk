@@ -1,5 +1,5 @@
-# Loop unit tests (hk_lf, hk_qz, hk_stab against the bit-exact model)
-LOOPTB_SRC := $(sort $(wildcard rtl/hk_lf.v rtl/hk_lf_*.v rtl/hk_qz.v rtl/hk_qz_*.v rtl/hk_stab.v)) \
+# Loop unit tests (hk_loop against the bit-exact model)
+LOOPTB_SRC := $(sort $(wildcard rtl/hk_loop.v rtl/hk_lf.v rtl/hk_lf_*.v rtl/hk_qz.v rtl/hk_qz_*.v rtl/hk_stab.v)) \
             $(wildcard dv/checkers/hk_lf_sva.sv dv/checkers/hk_lf_bind.sv \
                        dv/checkers/hk_qz_sva.sv dv/checkers/hk_qz_bind.sv \
                        dv/checkers/hk_stab_sva.sv dv/checkers/hk_stab_bind.sv) \
@@ -31,6 +31,7 @@ $(eval $(call LOOPTB_TEST,swap_lanes,swap_lanes,1))
 $(eval $(call LOOPTB_TEST,random_1,random_banks:4$(LOOPTB_COMMA)random_banks:4,1))
 $(eval $(call LOOPTB_TEST,random_2,random_banks:4$(LOOPTB_COMMA)edge_banks,2))
 $(eval $(call LOOPTB_TEST,overload,overload$(LOOPTB_COMMA)overload_swap,1))
+$(eval $(call LOOPTB_TEST,full_scale,full_scale,1))
 
 # Twelve bank test points of the float loop, table in build/loop/snr_points.rst
 .PHONY: loop-snr
