@@ -188,7 +188,7 @@ write-only, W1S write one to start (reads zero).
      - ``BANK0_CFG``
      - RW
      - 0
-     - [1:0] order code, [11:8] ``sigma_1``, [15:12] ``sigma_2``, [19:16] ``sigma_3``, [23:20] ``sigma_4``
+     - [1:0] order code, [11:8] ``sigma_1``, [15:12] ``sigma_2``, [19:16] ``sigma_3``, [23:20] ``sigma_4`` (bits 3:0 of each scale), [27:24] bit 4 of ``sigma_1`` to ``sigma_4``
    * - 0x104, 0x108
      - ``BANK0_KC0``, ``BANK0_KC1``
      - RW

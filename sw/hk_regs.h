@@ -161,25 +161,29 @@
 #define HK_CFG_ORDER_MASK       0x00000003u
 #define HK_CFG_SIGMA_SHIFT(i)   (8u + 4u * (uint32_t)(i))
 #define HK_CFG_SIGMA_MASK(i)    (0xFu << HK_CFG_SIGMA_SHIFT(i))
+#define HK_CFG_SIGMA_HI_SHIFT(i) (24u + (uint32_t)(i))
+#define HK_CFG_SIGMA_HI_MASK(i) (1u << HK_CFG_SIGMA_HI_SHIFT(i))
 
-/* Argument words, i is the resonator 0 to 3 for sigma_(i+1) */
+/* Argument words; in HK_CFG_WORD each scale is 0 to 31, with bit 4 in bits 27:24 */
 #define HK_RETUNE_ARG1(pword, preset) \
   (((uint32_t)(pword) & HK_RETUNE_PWORD_MASK) | ((preset) ? HK_RETUNE_PRESET : 0u))
 #define HK_DITHER_ARG0(enable, level) \
   (((enable) ? HK_DITHER_ENABLE : 0u) | \
    (((uint32_t)(level) << HK_DITHER_LEVEL_SHIFT) & HK_DITHER_LEVEL_MASK))
+#define HK_CFG_SIGMA_FIELD(s, i) \
+  ((((uint32_t)(s) << HK_CFG_SIGMA_SHIFT(i)) & HK_CFG_SIGMA_MASK(i)) | \
+   ((((uint32_t)(s) >> 4) << HK_CFG_SIGMA_HI_SHIFT(i)) & HK_CFG_SIGMA_HI_MASK(i)))
 #define HK_CFG_WORD(order, s1, s2, s3, s4) \
   ((((uint32_t)(order) << HK_CFG_ORDER_SHIFT) & HK_CFG_ORDER_MASK) | \
-   (((uint32_t)(s1) << HK_CFG_SIGMA_SHIFT(0)) & HK_CFG_SIGMA_MASK(0)) | \
-   (((uint32_t)(s2) << HK_CFG_SIGMA_SHIFT(1)) & HK_CFG_SIGMA_MASK(1)) | \
-   (((uint32_t)(s3) << HK_CFG_SIGMA_SHIFT(2)) & HK_CFG_SIGMA_MASK(2)) | \
-   (((uint32_t)(s4) << HK_CFG_SIGMA_SHIFT(3)) & HK_CFG_SIGMA_MASK(3)))
+   HK_CFG_SIGMA_FIELD(s1, 0) | HK_CFG_SIGMA_FIELD(s2, 1) | \
+   HK_CFG_SIGMA_FIELD(s3, 2) | HK_CFG_SIGMA_FIELD(s4, 3))
 
 /* Three-digit coefficient words: digit fields of 8 bits at bits 7:0, 15:8
- * and 23:16, each worth (+1 or -1) * 2^(1-p) for position p 0 to 31 */
+ * and 23:16, each worth (+1 or -1) * 2^(1-p) for position p -8 to 31, held
+ * as a 6-bit two's complement number */
 #define HK_DIGIT_NONZERO        0x80u
 #define HK_DIGIT_NEGATIVE       0x40u
-#define HK_DIGIT_POS_MASK       0x1Fu
+#define HK_DIGIT_POS_MASK       0x3Fu
 #define HK_DIGIT_FIELD_MASK     0xFFu
 #define HK_DIGITS_PER_WORD      3u
 #define HK_DIGIT_SHIFT(k)       (8u * (uint32_t)(k))
@@ -194,7 +198,7 @@
   (((uint32_t)(w) >> HK_DIGIT_SHIFT(k)) & HK_DIGIT_FIELD_MASK)
 #define HK_DIGIT_IS_NONZERO(d)  (((uint32_t)(d) & HK_DIGIT_NONZERO) != 0u)
 #define HK_DIGIT_IS_NEGATIVE(d) (((uint32_t)(d) & HK_DIGIT_NEGATIVE) != 0u)
-#define HK_DIGIT_POSITION(d)    ((uint32_t)(d) & HK_DIGIT_POS_MASK)
+#define HK_DIGIT_POSITION(d)    ((int32_t)(((uint32_t)(d) & HK_DIGIT_POS_MASK) ^ 0x20u) - 32)
 
 /* 64-bit time split */
 #define HK_TIME_LO_WORD(t) ((uint32_t)((uint64_t)(t) & 0xFFFFFFFFu))

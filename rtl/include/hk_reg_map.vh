@@ -120,4 +120,4 @@ localparam integer HK_SYNC_LOAD_ALIGN = 4;
 localparam integer HK_SEED_W = 31;
 localparam integer HK_PATTERN_W = 4;
 localparam integer HK_MARKER_W = 5;
-localparam [HK_DATA_W-1:0] HK_BANK_CFG_MASK = 32'h00FF_FF03;
+localparam [HK_DATA_W-1:0] HK_BANK_CFG_MASK = 32'h0FFF_FF03;

@@ -41,7 +41,7 @@ RW_MASK = {CTRL: 0x1, IRQ_ENABLE: 0x7FF, SYNC_LOAD_LO: MASK32, SYNC_LOAD_HI: MAS
 
 
 def bank_mask(word):
-    return 0x00FFFF03 if word == 0 else 0x00FFFFFF
+    return 0x0FFFFF03 if word == 0 else 0x00FFFFFF
 
 
 def decode_bank(addr):

@@ -523,7 +523,7 @@ module tb_hk_reg;
           default: ;
         endcase
         if (reg_kind(paddr) == K_BANK)
-          m_bank[w[6]][w[5:2]] = pwdata & ((w[5:2] == 0) ? 32'h00FFFF03 : 32'h00FFFFFF);
+          m_bank[w[6]][w[5:2]] = pwdata & ((w[5:2] == 0) ? 32'h0FFFFF03 : 32'h00FFFFFF);
         if (w >= 12'h200 && w <= 12'h27C && w[5:2] == 2) m_obs_ftw[w[6]] = pwdata;
         if (w >= 12'h200 && w <= 12'h27C && w[5:2] == 3) begin
           m_obs_ratio[w[6]]  = pwdata[3:0];
@@ -851,7 +851,7 @@ module tb_hk_reg;
     wr(12'h100, 32'h1, 1);
     wr(12'h138, 32'h1, 1);
     wr(12'h140, 32'hFFFF_FFFF);
-    rd_expect(12'h140, 32'h00FF_FF03);
+    rd_expect(12'h140, 32'h0FFF_FF03);
     wr(12'h178, 32'hFFFF_FFFF);
     rd_expect(12'h178, 32'h00FF_FFFF);
 
