@@ -1,0 +1,496 @@
+OSC1 build
+----------
+
+OSC1 (``hk_osc1``) is a one-lane stimulus generator for ADC self-test. It has
+no stream input. Up to three delta-sigma oscillators (*Signal generation using
+high-order delta-sigma modulation*, sections 3.1 to 3.5) take turns on the same
+loop, one output sample each, and the one-bit output carries their tones as a
+multitone. The loop, quantizer, overload detection, sequencer, timebase,
+registers and output are the units of TX4 built with P = 1 lane, so each cycle
+of ``clk`` carries one sample and the bitstream runs at 600 MS/s.
+
+Everything in this specification that is not changed below holds for OSC1 as
+written for TX4. Where the TX4 text counts four samples to a cycle (a block,
+the stage time ``t_out + 4D``, a window of four samples), OSC1 counts one, and
+the lane is always 0.
+
+Ports
+~~~~~
+
+OSC1 has the ports of TX4 without the ``s_axis_*`` group, and a one-bit lane
+port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 8 54
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - as TX4
+   * - ``paddr``, ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - as TX4
+     - APB4, as TX4
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - as TX4
+     - APB4, as TX4
+   * - ``sync_in``
+     - in
+     - 1
+     - timebase alignment pulse, as TX4
+   * - ``out_lane``
+     - out
+     - 1
+     - bitstream, 1 means +1 and 0 means -1. Registered
+   * - ``out_marker``
+     - out
+     - 1
+     - frame marker, as TX4. Registered
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, as TX4. Registered
+
+While the block is in reset ``pready`` is low, ``out_lane`` is 1 and
+``out_marker`` and ``irq`` are low.
+
+What carries over from TX4
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These rules apply to OSC1 unchanged: clock and reset, the APB protocol and
+every register of TX4 that is not listed under Registers below, the command
+queue with its write-time checks for lead (128 samples), order, spacing (64
+samples per type) and a full queue of 32, the pre-window of eight cycles, the
+sync pulse and load rules (load cycle at edge k+4, low nibble of
+``SYNC_LOAD_LO`` zero), the bank registers and preparation with its bound of
+4096 cycles, bank swap bookkeeping, mute and dither commands, the dither
+sequence, the marker, the overload thresholds and compares, counters and
+interrupts. ``NCO_PHASE0`` can be written and read and has no effect.
+
+Timebase and stage times
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``t_out`` is the index of the sample on ``out_lane`` and advances by 1 every
+cycle. A unit D cycles ahead of the lane port sees stage time ``t_out + D`` and
+acts on a command for sample T in the cycle with ``t_out + D = T``. The depths
+are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - stage
+     - D
+     - what the stage holds
+   * - lane port register
+     - 0
+     - ``out_lane``
+   * - decision register
+     - 1
+     - quantizer decision, mute is applied here
+   * - base register
+     - 2
+     - base value, the quantizer decides
+   * - loop tree
+     - 3
+     - base value of this sample is being summed, dither of this sample
+   * - dither generator
+     - 4
+     - dither of this sample is generated, dither commands apply
+   * - loop input
+     - 7
+     - bank swaps, oscillator starts and stops and slot-count changes enter the loop
+   * - command stage (``hk_osc``)
+     - 14
+     - staged commands apply
+
+A queued command moves to staging when ``T < t_out + 22`` and applies at the
+command stage in the cycle with ``t_out + 14 = T``.
+
+After reset ``t_out`` is 0 in the first cycle, N is 1, every slot is stopped,
+the loop restarts at sample 3 with the all-zero set, and the dither origin is
+``O = 4``. After a sync load at
+V, the loop restarts at sample ``V + 3``, samples V to V + 2 carry the mute
+pattern, and the dither origin is ``O = V + 4``.
+
+A muted sample t carries bit ``t mod 4`` of ``MUTE_PATTERN``. The reset
+pattern ``4'b0101`` therefore alternates +1 and -1 as in TX4. There is no
+latency L_TX in OSC1 because nothing enters from outside.
+
+The oscillator
+~~~~~~~~~~~~~~
+
+Each slot holds one oscillator of the generalized form of section 3.1 of the
+thesis. Two integrators ``o1`` and ``o2`` form a lossless discrete resonator.
+``o2`` is the modulator input x, and the decision y closes the loop through the
+multiplexed gain ``k0``, while a second loop with gain ``k1`` bypasses the
+modulator. In one sample n of the slot
+
+::
+
+    o1(n+1) = o1(n) - k1 o2(n) - k0 y(n)
+    o2(n+1) = o2(n) + o1(n+1)
+    x(n)    = o2(n)
+
+and the modulator is the loop of the TX4 specification (Single-path loop and
+bank format) with that x. Because the loop has STF = 1, the linear model
+(section 3.2) is a resonator with total gain ``k = k0 + k1``. For ``0 < k < 4``
+it produces ``x(n) = A sin(W n + phi)`` with
+
+::
+
+    W   = arccos(1 - k/2)
+    o2(0) = A sin(phi)
+    o1(0) = A (sin(W + phi) - (1 - k) sin(phi))
+
+where n counts the slot's own samples from its start. A start at the peak of a
+cosine (``phi = 90`` degrees) needs ``o2(0) = A`` and ``o1(0) = k A / 2``.
+
+We program a tone as the thesis does (section 3.4.1). ``k1`` is a three-digit
+word close to k, and ``k0 = k - k1`` is the small remainder. The noise that the
+modulator injects into the resonator is scaled by ``k0``, so a tone stays stable
+only while ``|k0|`` is small (section 3.3.3). Amplitudes up to about 0.5 are
+safe, and the thesis reports instability from about 0.75. The modulator bank
+must place its band around the tone, at the slot rate.
+
+Example: a tone at 0.1 of the slot rate (``W = 0.2 pi``) with amplitude 0.5
+and ``phi = 90`` degrees has ``k = 0.381966``. The three-digit word ``k1 = 2^-1 - 2^-3 + 2^-7 = 0.3828125``
+is ``0x88C482``, which leaves ``k0 = -0.000846``, written as ``0xFFC88647``.
+``o2(0) = 0.5`` is ``0x20000`` and ``o1(0) = 0.095492`` is ``0x061C9``.
+
+Slots and time-division multiplexing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With N slots (1 to 3) the samples are dealt out in turn, as in the multitone
+oscillator of section 3.5.2. Sample t belongs to slot ``(t - t_sync) mod N``,
+where ``t_sync`` is the V of the last sync load, or 0 after reset. Each slot
+has its own copy of every loop register and oscillator state and runs the
+single-path loop above on its own samples only, so a slot runs at 1/N of the
+output rate. The round of sample t is ``floor((t - t_sync) / N)``, and a slot's
+samples of consecutive rounds are consecutive samples of its loop.
+
+A slot's tone at W radians per slot sample appears in the bitstream at
+``(W + 2 pi j) / N`` radians per output sample for j = 0 to N-1, each image
+with amplitude ``A / N``. With N = 1 the loop closes every cycle exactly as the
+TX4 loop closes every block.
+
+Dither, mute and the marker follow the output sample, not the slot. A slot
+that is stopped keeps running its loop with ``o1 = o2 = 0``, so its samples
+carry the idle bitstream of the modulator.
+
+``N`` is set by ``OSC_SLOTS``. A write is accepted only while every slot is
+stopped and no oscillator command is pending (``OSC_STATUS.RUNNING`` and
+``OSC_STATUS.PENDING`` both zero). An accepted write whose access phase
+begins in the cycle with ``t_out = t_w`` takes effect at sample ``t_w + 16``.
+From that sample on the slot of every sample uses the new N, and the loop
+restarts at ``t_w + 16`` with every state zero, even if the value is
+unchanged. If one of the 16 cycles after the write is a load cycle, the new N
+takes effect at the load instead, and the load's own restart is the only
+one.
+
+Oscillator commands
+~~~~~~~~~~~~~~~~~~~
+
+Command type 5 starts or stops one slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 38 40
+
+   * - type
+     - code
+     - arguments
+     - effect from sample T on
+   * - oscillator
+     - 5
+     - ``ARG0[0]`` 1 start, 0 stop. ``ARG0[5:4]`` slot s
+     - start: slot s runs, with ``o1(T) = IC1`` and ``o2(T) = IC2`` of the active bank, and loop-filter states zero at T. Stop: slot s is stopped, with every state zero at T
+
+T must be a sample of slot s, and the first oscillator sample of a started
+slot is exactly T (``x(T) = IC2``). Starting a running slot starts it again
+from its initial conditions, and stopping a stopped slot clears its states.
+Either way the command restarts slot s alone. Retune (0) and gain (1) have no
+stage in OSC1 and are refused. Oscillator commands share the spacing rule of
+their type, so two of them are at least 64 samples apart even for different
+slots.
+
+The write-time checks of TX4 gain one step, and are made in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - order
+     - check
+     - outcome when it fails
+   * - 1
+     - type is 2 to 5, dither level is at most 11, and an oscillator command
+       names a slot below ``OSC_SLOTS.N``
+     - PSLVERR, no counter
+   * - 2
+     - an oscillator command has ``(T - t_sync) mod N = s``
+     - PSLVERR, ``CNT_OSC_SLOT``, ``IRQ.CMD_REJECT``
+   * - 3 to 6
+     - lead, order, spacing and full, as checks 2 to 5 of TX4
+     - as TX4
+
+Check 2 uses ``t_sync`` of the cycle in which the push's access phase begins
+and the value of ``OSC_SLOTS`` in that cycle. ``mod`` is the non-negative
+remainder of the integer difference of the two unsigned 64-bit times.
+
+Restarts
+~~~~~~~~
+
+The loop restart of TX4 (Restart) keeps its meaning for the loop-filter
+states. In OSC1 a restart also sets the oscillator states. A restart at
+sample ρ acts on each slot at that slot's first sample at or after ρ, call it
+ρ_s. From ρ_s the slot behaves as if its loop-filter states were zero at ρ_s
+and its oscillator states were ``(IC1, IC2)`` of the bank in effect at ρ_s if
+the slot is running at ρ_s, and zero if it is stopped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - event
+     - restart
+   * - overload flagged in the cycle that decides sample n
+     - at ``n + 2``, every slot, with the bank in effect there. Running slots
+       reload their initial conditions, so the programmed tones return
+   * - bank swap at T
+     - at T, every slot, with the prepared bank, which becomes active.
+       Running slots load the initial conditions of the new bank
+   * - oscillator start or stop of slot s at T
+     - at T, slot s only
+   * - ``OSC_SLOTS`` write at ``t_w``
+     - at ``t_w + 16``, every slot, all states zero (every slot is stopped)
+   * - sync load at V
+     - at ``V + 3``, every slot, with the active bank. Running slots reload
+       their initial conditions
+   * - reset
+     - at sample 3, every slot stopped, with the all-zero set
+
+When events fall on one sample they make one restart. A bank swap wins over
+an overload as in TX4, and an oscillator command on the same sample decides
+whether its slot is running. Running state is a setting, so it persists across
+a sync load at its value at the lane port in the last cycle before the load.
+Oscillator commands that are queued, staged or in flight at a load are flushed
+and counted in ``CNT_CMD_FLUSH`` like every other command.
+
+Slot loop arithmetic
+~~~~~~~~~~~~~~~~~~~~
+
+The formats, ``rsh``, ``prod`` and the overload compares are those of the
+TX4 loop (Number formats, Block machine, Overload). Within one slot the loop is
+the block machine with one sample per block, on the slot's rounds r. The state
+vector has ten entries: the eight loop-filter states at indices 0 to 7 as in
+TX4, then ``o1`` at index 8 and ``o2`` at index 9. With the state scales of the
+bank the single-path step is
+
+::
+
+    s(n+1) = A s(n) - b y(n)
+    v(n)   = c' s(n) + d(n)
+
+where A contains the resonators of the bank, the coupling of ``o2`` into
+resonator 1 with weight ``2^-sigma_1`` and the oscillator rows with ``k1``,
+``b`` holds ``2^-sigma_1`` at index 0 and ``k0`` at indices 8 and 9, and
+``c'`` holds ``a_i``, ``b_i`` of the bank and 1 at index 9.
+
+The chain states ``S(r)`` are kept at even rounds. For even r
+
+::
+
+    S(r+2)    = sum_l prod(F[.][l], S_l(r)) - G_0 y(r) - G_1 y(r+1)
+    base(r+2) = sum_l prod(R_0[l], S_l(r)) - h_1 y(r) - h_0 y(r+1) + d(r+2)
+    base(r+3) = sum_l prod(R_1[l], S_l(r)) - h_2 y(r) - h_1 y(r+1) - h_0 y(r+2) + d(r+3)
+    y(r)      = +1 if base(r) >= 0, else -1
+
+where ``y(r)`` and ``d(r)`` belong to the slot's sample of round r, and every
+constant comes from the slot's set of the bank in effect at the target. There
+are no candidate offsets, since a block has one sample.
+
+A restart of the slot at round ρ drops every term whose source round is below
+ρ (a state product when its r is below ρ, and decisions of rounds below ρ).
+With ``g = 1`` for a running slot and 0 for a stopped one, the initial
+conditions add these terms, where ``I`` is the state vector with ``IC1`` at
+index 8, ``IC2`` at index 9 and zero elsewhere:
+
+* ρ even: ``S(ρ) = g I``, ``base(ρ) = g IC2 + d(ρ)`` and
+  ``base(ρ+1) = g Z_1 - h_0 y(ρ) + d(ρ+1)``.
+* ρ odd: ``base(ρ) = g IC2 + d(ρ)``,
+  ``base(ρ+1) = g Z_1 - h_0 y(ρ) + d(ρ+1)``,
+  ``base(ρ+2) = g Z_2 - h_1 y(ρ) - h_0 y(ρ+1) + d(ρ+2)`` and
+  ``S(ρ+1) = g L - G_1 y(ρ)``.
+
+Later words follow the normal formulas from the first chain state at or after
+ρ. ``IC1`` and ``IC2`` enter the state sign-extended to 26 bits.
+
+Overload is tested per slot, against the ``THR`` of the set that computed the
+state, on the state entries below 2M and on indices 8 and 9, and on every base
+value. A flag in the cycle that decides sample n restarts every slot at
+``n + 2``.
+
+Slot constant sets
+~~~~~~~~~~~~~~~~~~
+
+Preparation derives one constant set per slot (three sets, whatever N is)
+from the inactive bank and that bank's slot words. The engine runs as in TX4
+in the 48-bit word with 32 fraction bits, with the step extended by
+
+::
+
+    p_1' = ... + rsh(o2, sigma_1)
+    o1'  = o1 - sum over the digits of K1 of (+/- rsh(o2, p - 1))
+    o2'  = o2 + o1'
+    c's  = o2 + sum over the digits of the A_i and B_i as in TX4
+
+The runs are
+
+* for each state index l below 2M and for l = 8 and 9: start from ``e_l``,
+  record ``A^2 e_l``, ``c' A^2 e_l`` and ``c' A^3 e_l``,
+* for the decision input: start from ``b`` (``2^(32 - sigma_1)`` at index 0,
+  the ``K0`` word as it is at indices 8 and 9), record ``A^t b`` for t = 0 and
+  1 and ``c' A^t b`` for t = 0 to 2,
+* for the initial conditions: start from ``I`` with ``IC1 << 14`` at index 8
+  and ``IC2 << 14`` at index 9, record ``A I``, ``c' A I`` and ``c' A^2 I``.
+
+Every derived constant is rounded with ``rsh(w, 14)`` into 24 bits with 18
+fraction bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - constant
+     - count
+     - definition
+   * - ``F[i][l]``
+     - 10 x 10
+     - entry i of ``A^2 e_l``
+   * - ``R_k[l]``, k = 0, 1
+     - 2 x 10
+     - ``c' A^(k+2) e_l``
+   * - ``G_j[i]``, j = 0, 1
+     - 2 x 10
+     - entry i of ``A^(1-j) b``
+   * - ``h_t``, t = 0 to 2
+     - 3
+     - ``c' A^t b``
+   * - ``L[i]``
+     - 10
+     - entry i of ``A I``
+   * - ``Z_1``, ``Z_2``
+     - 2
+     - ``c' A I`` and ``c' A^2 I``
+
+The set also keeps ``IC1`` and ``IC2`` as written. The threshold of each set
+follows the TX4 rule with the sums taken over these constants (SG over j = 0
+and 1, SR over k = 0 and 1, SH over t = 0 to 2). A constant out of range or no
+qualifying e in any of the three sets ends preparation with ``PREP_ERROR``.
+The tone's amplitude must stay below ``THR``, so a bank whose threshold is
+below 1.0 (e below 0) can only carry small tones.
+
+The derived constants are rounded like every other, so ``k0`` acts with a
+resolution of 2^-18 and the tone frequency can be set in steps of about
+``2^-18 / (2 sin W)`` radians per slot sample. When ``k1`` has no digit below
+2^-9, ``k1^2`` has at most 18 fraction bits and the 2 x 2 oscillator block of F
+is exact, so the resonator itself is lossless. A finer ``k1`` leaves that block
+lossless only to about 2^-19 per chain step, and the amplitude can then drift
+slowly over long runs, as the thesis also observes for its oscillators
+(section 3.3.1). The example above has an exact block.
+
+Registers
+~~~~~~~~~
+
+The OSC1 rows below join the TX4 map. Addresses in 0x300 to 0x3FC that are not
+listed complete with PSLVERR. The slot words of a bank follow the bank rules of
+TX4: a write to the active bank, or to the inactive bank while ``PREP_BUSY`` or
+``SWAP_PENDING`` is high, completes with PSLVERR, and any other write is stored
+and clears ``READY``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 18 8 12 53
+
+   * - address
+     - register
+     - access
+     - reset
+     - fields and side effects
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - 0x00010101
+     - [7:0] lanes (1), [15:8] build (1 OSC1), [31:16] version
+   * - 0x0B4
+     - ``CNT_OSC_SLOT``
+     - RO
+     - 0
+     - oscillator commands refused because T is not on their slot
+   * - 0x300
+     - ``OSC_SLOTS``
+     - RW
+     - 1
+     - [1:0] N, 1 to 3. A write of 0, or while ``OSC_STATUS.RUNNING`` or ``OSC_STATUS.PENDING`` is nonzero, completes with PSLVERR and changes nothing. Reads return the last accepted value
+   * - 0x304
+     - ``OSC_STATUS``
+     - RO
+     - 0
+     - [2:0] ``RUNNING``, bit s set while slot s runs at the sample on the lane port. [13:8] ``PENDING``, oscillator commands accepted whose sample has not reached the lane port and that were not flushed
+   * - 0x340 + 0x10 s
+     - ``BANK0_K0``\ s
+     - RW
+     - 0
+     - ``k0`` of slot s (0 to 2), signed with 32 fraction bits
+   * - 0x344 + 0x10 s
+     - ``BANK0_K1``\ s
+     - RW
+     - 0
+     - [23:0] ``k1`` of slot s, a three-digit word
+   * - 0x348 + 0x10 s
+     - ``BANK0_IC1``\ s
+     - RW
+     - 0
+     - [19:0] ``IC1`` of slot s, signed with 18 fraction bits
+   * - 0x34C + 0x10 s
+     - ``BANK0_IC2``\ s
+     - RW
+     - 0
+     - [19:0] ``IC2`` of slot s, signed with 18 fraction bits
+   * - 0x380 to 0x3AC
+     - ``BANK1_*``\ s
+     - RW
+     - 0
+     - bank 1, same layout at offset 0x40
+
+``RUNNING`` takes its new value in the cycle in which the sample T of a start
+or stop is on the lane port, so a read in that cycle returns it. ``PENDING``
+counts a command from the cycle after its push completes until the cycle
+before its sample T is on the lane port, and returns to zero in a load cycle.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests on one sample or in one cycle
+     - outcome
+   * - start or stop of slot s and an overload restart
+     - one restart, slot s running after a start and stopped after a stop
+   * - start or stop of slot s and a bank swap
+     - one restart with the new bank. A start loads the initial conditions of the new bank
+   * - ``OSC_SLOTS`` write and an oscillator push in one cycle
+     - cannot meet, APB carries one access at a time
+   * - sync load before an accepted ``OSC_SLOTS`` write has taken effect
+     - the new N takes effect at the load
+   * - sync load and an oscillator command applied at the command stage whose sample has not reached the lane port
+     - the command is dropped and counted, and the slot keeps its running state at the lane port
