@@ -1,0 +1,447 @@
+"""Bit-exact model of the OSC1 loop: slot constant sets and the one-lane block machine."""
+
+import bisect
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import loop
+from .loop import FRAC, K_W, S_W, B_W, rsh, signed, fits
+
+SLOTS = 3
+STATES = 10
+O1, O2 = 8, 9
+WIDE_FRAC = loop.WIDE_FRAC
+IC_W = 20
+K0_W = 32
+SLOT_WORDS = ("K0", "K1", "IC1", "IC2")
+SLOT_DELAY = 16
+START_DELAY = 3
+DITHER_DELAY = 4
+
+
+# Slot words of a bank image
+
+@dataclass
+class SlotRegs:
+    k0: int = 0
+    k1: int = 0
+    ic1: int = 0
+    ic2: int = 0
+
+
+def slot_regs(image):
+    """Slot words of slots 0 to 2, from names such as K0_1 or BANK1_K0_1."""
+    fields = loop.bank_fields(image)
+    regs = []
+    for s in range(SLOTS):
+        regs.append(SlotRegs(k0=fields.get(f"K0_{s}", 0) & 0xFFFFFFFF,
+                             k1=fields.get(f"K1_{s}", 0) & 0xFFFFFF,
+                             ic1=fields.get(f"IC1_{s}", 0) & 0xFFFFF,
+                             ic2=fields.get(f"IC2_{s}", 0) & 0xFFFFF))
+    return regs
+
+
+# Expansion engine with the oscillator states
+
+@dataclass
+class SlotSet:
+    f: np.ndarray = field(default_factory=lambda: np.zeros((STATES, STATES), dtype=np.int64))
+    r: np.ndarray = field(default_factory=lambda: np.zeros((2, STATES), dtype=np.int64))
+    g: np.ndarray = field(default_factory=lambda: np.zeros((2, STATES), dtype=np.int64))
+    h: np.ndarray = field(default_factory=lambda: np.zeros(3, dtype=np.int64))
+    l: np.ndarray = field(default_factory=lambda: np.zeros(STATES, dtype=np.int64))
+    z: np.ndarray = field(default_factory=lambda: np.zeros(3, dtype=np.int64))
+    ic1: int = 0
+    ic2: int = 0
+    thr: int = loop.RESET_THR
+    mask: int = 0
+    error: bool = False
+    exponent: int = None
+
+    def __post_init__(self):
+        self.digits()
+
+    def digits(self):
+        self.fd = loop.digit_table(self.f)
+        self.rd = loop.digit_table(self.r)
+        return self
+
+    @property
+    def initial(self):
+        state = [0] * STATES
+        state[O1], state[O2] = self.ic1, self.ic2
+        return state
+
+
+def _engine_step(state, bank, k1_digits):
+    new = loop._engine_step(state[:loop.STATES], bank) + [0, 0]
+    sigma_1 = bank.sigma[0]
+    new[0] += rsh(state[O2], sigma_1)
+    o1 = state[O1]
+    for sign, position in k1_digits:
+        o1 -= sign * rsh(state[O2], position - 1)
+    new[O1] = o1
+    new[O2] = state[O2] + o1
+    return new
+
+
+def _engine_output(state, bank):
+    return state[O2] + loop._engine_output(state[:loop.STATES], bank)
+
+
+def prepare_slot(bank, regs):
+    m = bank.resonators
+    indices = list(range(2 * m)) + [O1, O2]
+    out = SlotSet(mask=sum(1 << l for l in indices))
+    out.ic1 = signed(regs.ic1, IC_W)
+    out.ic2 = signed(regs.ic2, IC_W)
+    k1_digits = loop.decode_word(regs.k1)
+    one = 1 << WIDE_FRAC
+    in_range = True
+
+    def narrow(w):
+        nonlocal in_range
+        value = rsh(w, WIDE_FRAC - FRAC)
+        if not fits(value, K_W):
+            in_range = False
+        return value
+
+    def step(state):
+        return _engine_step(state, bank, k1_digits)
+
+    # State columns
+    for l in indices:
+        state = [0] * STATES
+        state[l] = one
+        state = step(step(state))
+        for i in range(STATES):
+            out.f[i][l] = narrow(state[i])
+        out.r[0][l] = narrow(_engine_output(state, bank))
+        out.r[1][l] = narrow(_engine_output(step(state), bank))
+
+    # Decision input
+    state = [0] * STATES
+    state[0] = rsh(one, bank.sigma[0])
+    state[O1] = state[O2] = signed(regs.k0, K0_W)
+    for t in range(3):
+        if t < 2:
+            for i in range(STATES):
+                out.g[1 - t][i] = narrow(state[i])
+        out.h[t] = narrow(_engine_output(state, bank))
+        state = step(state)
+
+    # Initial conditions
+    state = [0] * STATES
+    state[O1] = out.ic1 << (WIDE_FRAC - FRAC)
+    state[O2] = out.ic2 << (WIDE_FRAC - FRAC)
+    state = step(state)
+    for i in range(STATES):
+        out.l[i] = narrow(state[i])
+    out.z[1] = narrow(_engine_output(state, bank))
+    out.z[2] = narrow(_engine_output(step(state), bank))
+
+    sf = int(np.abs(out.f).sum(axis=1).max())
+    sg = int(np.abs(out.g).sum(axis=0).max())
+    sr = int(np.abs(out.r).sum(axis=1).max())
+    sh = int(np.abs(out.h).sum())
+    out.exponent = loop._threshold_exponent(sf, sg, sr, sh)
+    out.error = not in_range or out.exponent is None
+    if not out.error:
+        out.thr = 1 << (FRAC + out.exponent)
+    return out.digits()
+
+
+def prepare(image, words=None):
+    """The three slot sets of a bank. words overrides the slot words of the image.
+
+    If any set is out of range or has no threshold, every set carries the
+    error flag, as PREP_ERROR covers the whole bank.
+    """
+    bank = loop.decode_bank(image)
+    regs = slot_regs(image) if words is None else list(words)
+    sets = [prepare_slot(bank, regs[s] if s < len(regs) and regs[s] is not None
+                         else SlotRegs()) for s in range(SLOTS)]
+    if any(cset.error for cset in sets):
+        for cset in sets:
+            cset.error = True
+    return sets
+
+
+def zero_sets():
+    return [SlotSet() for _ in range(SLOTS)]
+
+
+# Block machine of one slot
+
+def shifted(state):
+    return loop.shifted_state(np.asarray(state, dtype=np.int64))
+
+
+@dataclass
+class Restart:
+    cset: SlotSet
+    running: bool
+
+
+@dataclass
+class SampleView:
+    t: int = 0
+    slot: int = 0
+    round: int = 0
+    base: int = 0
+    dither: int = 0
+    state: list = None
+    state_flag: bool = False
+    base_flag: bool = False
+    restart: bool = False
+    valid: bool = True
+
+
+class SlotLoop:
+    """Rounds, decisions, chain states and restarts of one slot."""
+
+    def __init__(self):
+        self.y = {}
+        self.states = {}
+        self.restarts = {}
+        self.rounds = []
+
+    def restart(self, r, cset, running):
+        if r not in self.restarts:
+            bisect.insort(self.rounds, r)
+        self.restarts[r] = Restart(cset, running)
+
+    def latest(self, r):
+        i = bisect.bisect_right(self.rounds, r)
+        if i == 0:
+            return None, None
+        rho = self.rounds[i - 1]
+        return rho, self.restarts[rho]
+
+    def chain_state(self, r):
+        rho, rec = self.latest(r)
+        cs = rec.cset
+        g = 1 if rec.running else 0
+        if rho == r:
+            return [g * v for v in cs.initial], cs
+        if rho == r - 1:
+            return [g * int(cs.l[i]) - int(cs.g[1][i]) * self.y[rho] for i in range(STATES)], cs
+        prev = self.states[r - 2][1]
+        acc = np.einsum("ild,ld->i", cs.fd, prev)
+        state = [int(acc[i]) - int(cs.g[0][i]) * self.y[r - 2] - int(cs.g[1][i]) * self.y[r - 1]
+                 for i in range(STATES)]
+        return state, cs
+
+    def base(self, r, d):
+        rho, rec = self.latest(r)
+        cs = rec.cset
+        g = 1 if rec.running else 0
+        h = cs.h
+        total = d
+        source = r - 2 if r % 2 == 0 else r - 3
+        row = 0 if r % 2 == 0 else 1
+        if source >= rho:
+            total += int(np.einsum("ld,ld->", cs.rd[row], self.states[source][1]))
+        for back in range(1, 4 if r % 2 else 3):
+            if r - back >= rho:
+                total -= int(h[back - 1]) * self.y[r - back]
+        if r == rho:
+            total += g * cs.ic2
+        elif r == rho + 1:
+            total += g * int(cs.z[1])
+        elif r == rho + 2 and rho % 2:
+            total += g * int(cs.z[2])
+        return total, cs
+
+    def trim(self, r):
+        keep = r - 8
+        for table in (self.y, self.states):
+            for old in [k for k in table if k < keep]:
+                del table[old]
+        while len(self.rounds) > 1 and self.rounds[1] < keep:
+            del self.restarts[self.rounds.pop(0)]
+
+
+class OscModel:
+    """The OSC1 loop from reset, one output sample per step.
+
+    Events of a sample are given to step(): a bank swap, an oscillator start
+    or stop (start, slot) and a dither command (enable, level). The caller is
+    responsible for the write-time checks, so a start off its slot is an
+    error here. write_slots() and load() model an accepted OSC_SLOTS write and
+    an armed sync load.
+    """
+
+    def __init__(self, seed=1):
+        self.seed = seed
+        self.reset()
+
+    def reset(self):
+        self.sets = [zero_sets(), zero_sets()]
+        self.active = 0
+        self.slots = 1
+        self.running = [False] * SLOTS
+        self.dither_enable = False
+        self.dither_level = 0
+        self.overload_count = 0
+        self.slot_change = None
+        self._start(0)
+
+    def _start(self, v):
+        self.t = v
+        self.t_sync = v
+        self.dither_source = loop.DitherSource(self.seed, v + DITHER_DELAY)
+        self._clear_slots()
+        self._request(v + START_DELAY)
+        self.last = SampleView()
+
+    def _clear_slots(self):
+        self.loops = [SlotLoop() for _ in range(SLOTS)]
+        self.requests = []
+        self.previous = [None] * SLOTS
+
+    def _request(self, rho):
+        bisect.insort(self.requests, rho)
+
+    def load(self, v):
+        if v % 16:
+            raise ValueError("load value must be a multiple of 16")
+        if self.slot_change is not None:
+            self.slots = self.slot_change[1]
+            self.slot_change = None
+        self._start(v)
+
+    def write_slots(self, n):
+        """OSC_SLOTS write whose access phase begins at the current sample."""
+        if not 1 <= n <= SLOTS or any(self.running):
+            raise ValueError("OSC_SLOTS write refused")
+        self.slot_change = (self.t + SLOT_DELAY, n)
+
+    def prepare(self, image, words=None):
+        sets = prepare(image, words)
+        self.sets[1 - self.active] = sets
+        return sets
+
+    def slot_of(self, t):
+        return (t - self.t_sync) % self.slots
+
+    # One sample
+
+    def step(self, swap=False, osc=None, dither=None):
+        t = self.t
+        view = SampleView(t=t)
+
+        if self.slot_change is not None and self.slot_change[0] == t:
+            self.slots = self.slot_change[1]
+            self.slot_change = None
+            self._clear_slots()
+            self._request(t)
+
+        s = self.slot_of(t)
+        r = (t - self.t_sync) // self.slots
+        view.slot, view.round = s, r
+        slot_loop = self.loops[s]
+
+        if swap:
+            self.active = 1 - self.active
+            self._request(t)
+        restart = self._pending(s, t)
+        if osc is not None:
+            start, target = osc
+            if target != s:
+                raise ValueError(f"oscillator command for slot {target} at {t} is on slot {s}")
+            self.running[s] = bool(start)
+            restart = True
+        if restart:
+            slot_loop.restart(r, self.sets[self.active][s], self.running[s])
+        view.restart = restart
+        self.previous[s] = t
+
+        # Dither of this sample
+        if dither is not None:
+            self.dither_enable, self.dither_level = bool(dither[0]), int(dither[1])
+        value = self.dither_source.value(t)
+        d = value << self.dither_level if self.dither_enable else 0
+        view.dither = d
+
+        if slot_loop.latest(r)[0] is None:
+            view.valid = False
+            slot_loop.y[r] = 1
+            self.last = view
+            self.t += 1
+            return 1
+
+        # Chain state and base of this round
+        if r % 2 == 0:
+            state, cs = slot_loop.chain_state(r)
+            for value in state:
+                if not fits(value, S_W):
+                    raise OverflowError(f"slot {s} state {value} of round {r} wraps")
+            slot_loop.states[r] = (state, shifted(state))
+            view.state = state
+            for l in range(STATES):
+                if cs.mask >> l & 1 and (state[l] > cs.thr or state[l] < -cs.thr):
+                    view.state_flag = True
+        base, cs = slot_loop.base(r, d)
+        if not fits(base, B_W):
+            raise OverflowError(f"slot {s} base {base} of round {r} wraps")
+        view.base = base
+        view.base_flag = base >= loop.BASE_LIMIT or base < -loop.BASE_LIMIT
+        y = 1 if base >= 0 else -1
+        slot_loop.y[r] = y
+
+        if view.state_flag or view.base_flag:
+            self.overload_count += 1
+            self._request(t + 2)
+
+        slot_loop.trim(r)
+        self.last = view
+        self.t += 1
+        return y
+
+    def _pending(self, s, t):
+        """True if a restart of every slot falls on this slot's sample."""
+        low = self.previous[s]
+        i = bisect.bisect_right(self.requests, t)
+        found = i > 0 and (low is None or self.requests[i - 1] > low)
+        while len(self.requests) > 1 and self.requests[0] < t - 2 * SLOTS - 4:
+            self.requests.pop(0)
+        return found
+
+
+# Convenience runs
+
+def run(image, words, slots, count, starts=(), stops=(), swap_at=8, seed=1, dither=None):
+    """Bit-exact decisions of samples 0 to count-1 after reset.
+
+    The bank is written to bank 1 with its slot words, prepared and swapped
+    in at swap_at, N is set by an OSC_SLOTS write right after reset (it takes
+    effect at sample 16), and starts and stops are (slot, T) pairs. Samples
+    before the first start carry the idle loop. Returns the decisions and
+    the model.
+    """
+    model = OscModel(seed=seed)
+    image = dict(image)
+    for s, regs in enumerate(words):
+        if regs is not None:
+            image.update({f"K0_{s}": regs.k0, f"K1_{s}": regs.k1,
+                          f"IC1_{s}": regs.ic1, f"IC2_{s}": regs.ic2})
+    sets = model.prepare(image)
+    if sets[0].error:
+        raise ValueError("bank preparation fails")
+    if slots != 1:
+        model.write_slots(slots)
+    events = {}
+    for s, t in starts:
+        events.setdefault(t, {})["osc"] = (1, s)
+    for s, t in stops:
+        events.setdefault(t, {})["osc"] = (0, s)
+    if swap_at is not None:
+        events.setdefault(swap_at, {})["swap"] = True
+    if dither is not None:
+        events.setdefault(dither[0], {})["dither"] = dither[1:]
+    y = np.zeros(count, dtype=np.int8)
+    for t in range(count):
+        y[t] = model.step(**events.get(t, {}))
+    return y, model

@@ -1,0 +1,302 @@
+"""Floating-point OSC1 loop and the linear model of its tones and noise."""
+
+import ctypes
+import hashlib
+import math
+import subprocess
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import coef, floatloop, loop, osc
+
+MAX_SLOTS = 3
+BASE_LIMIT = loop.BASE_LIMIT / 2.0 ** loop.FRAC
+
+C_SOURCE = r"""
+#include <math.h>
+
+#define SLOTS 3
+
+static void clear_slot(double *p, double *q, double *o1, double *o2)
+{
+    for (int i = 0; i < 4; i++)
+        p[i] = q[i] = 0.0;
+    *o1 = *o2 = 0.0;
+}
+
+int hk_osc_loop(int slots, int m, const double *k, const double *a, const double *b,
+                const double *gain, const double *thr, double base_limit,
+                const double *k0, const double *k1, const double *ic1, const double *ic2,
+                const unsigned char *event, unsigned char *request, long n,
+                double *y, double *x, double *v)
+{
+    double p[SLOTS][4], q[SLOTS][4], o1[SLOTS], o2[SLOTS], np_[4];
+    int running[SLOTS] = {0};
+    int restarts = 0;
+
+    for (int s = 0; s < SLOTS; s++)
+        clear_slot(p[s], q[s], &o1[s], &o2[s]);
+
+    for (long t = 0; t < n; t++) {
+        int s = (int)(t % slots);
+        long round = t / slots;
+        int restart = 0;
+
+        /* restarts of every slot since this slot's last sample */
+        if (event[t] & 64)
+            request[t] = 1;
+        for (long back = 0; back < slots && back <= t; back++)
+            if (request[t - back])
+                restart = 1;
+
+        /* start and stop of this slot */
+        if (event[t] & (1 << s)) {
+            running[s] = 1;
+            restart = 1;
+        }
+        if (event[t] & (8 << s)) {
+            running[s] = 0;
+            restart = 1;
+        }
+        if (restart) {
+            clear_slot(p[s], q[s], &o1[s], &o2[s]);
+            if (running[s]) {
+                o1[s] = ic1[s];
+                o2[s] = ic2[s];
+            }
+        }
+
+        /* decision */
+        double acc = o2[s];
+        for (int i = 0; i < m; i++)
+            acc += a[i] * p[s][i] + b[i] * q[s][i];
+        double out = acc >= 0.0 ? 1.0 : -1.0;
+        y[t] = out;
+        x[t] = o2[s];
+        v[t] = acc;
+
+        /* overload test on chain rounds and on every base value */
+        int flag = !(fabs(acc) < base_limit);
+        if (round % 2 == 0) {
+            for (int i = 0; i < m; i++)
+                if (fabs(p[s][i]) > thr[s] || fabs(q[s][i]) > thr[s])
+                    flag = 1;
+            if (fabs(o1[s]) > thr[s] || fabs(o2[s]) > thr[s])
+                flag = 1;
+        }
+        if (flag) {
+            request[t + 2] = 1;
+            restarts++;
+        }
+
+        /* loop filter and oscillator step */
+        double u = o2[s] - out;
+        for (int i = 0; i < m; i++) {
+            double feed = i == 0 ? gain[0] * u : gain[i] * p[s][i - 1];
+            np_[i] = -k[i] * p[s][i] - q[s][i] + feed;
+        }
+        for (int i = 0; i < m; i++) {
+            q[s][i] = p[s][i];
+            p[s][i] = np_[i];
+            if (!(fabs(p[s][i]) < 1e12))
+                return -1;
+        }
+        o1[s] -= k1[s] * o2[s] + k0[s] * out;
+        o2[s] += o1[s];
+    }
+    return restarts;
+}
+"""
+
+_LIB = None
+
+
+def library():
+    global _LIB
+    if _LIB is None:
+        floatloop.BUILD.mkdir(parents=True, exist_ok=True)
+        tag = hashlib.sha1(C_SOURCE.encode()).hexdigest()[:10]
+        source = floatloop.BUILD / f"oscfloat_{tag}.c"
+        shared = floatloop.BUILD / f"oscfloat_{tag}.so"
+        if not shared.exists():
+            source.write_text(C_SOURCE)
+            subprocess.run(["gcc", "-O2", "-shared", "-fPIC", "-o", str(shared),
+                            str(source), "-lm"], check=True)
+        lib = ctypes.CDLL(str(shared))
+        double_p = ctypes.POINTER(ctypes.c_double)
+        byte_p = ctypes.POINTER(ctypes.c_ubyte)
+        lib.hk_osc_loop.argtypes = (
+            [ctypes.c_int, ctypes.c_int] + [double_p] * 5 + [ctypes.c_double]
+            + [double_p] * 4 + [byte_p, byte_p, ctypes.c_long] + [double_p] * 3)
+        lib.hk_osc_loop.restype = ctypes.c_int
+        _LIB = lib
+    return _LIB
+
+
+# Tone of one oscillator
+
+@dataclass
+class Tone:
+    freq: float
+    amplitude: float
+    phase: float
+
+
+def loop_gain(freq):
+    """Total loop gain k of a tone at freq cycles per slot sample."""
+    return 2.0 * (1.0 - math.cos(2.0 * math.pi * freq))
+
+
+def tone(k, ic1, ic2):
+    """The tone x(n) = A sin(2 pi f n + phase) that k, o1(0) and o2(0) start.
+
+    We take A and the phase from the sine and cosine parts of the thesis's
+    amplitude and phase equations rather than from an arctangent, so that the
+    quadrant comes out right.
+    """
+    omega = math.acos(1.0 - k / 2.0)
+    sine_part = ic2
+    cosine_part = ((1.0 - k - math.cos(omega)) * ic2 + ic1) / math.sin(omega)
+    return Tone(freq=omega / (2.0 * math.pi), amplitude=math.hypot(sine_part, cosine_part),
+                phase=math.atan2(sine_part, cosine_part))
+
+
+def initial_conditions(k, amplitude, phase):
+    omega = math.acos(1.0 - k / 2.0)
+    ic2 = amplitude * math.sin(phase)
+    ic1 = amplitude * (math.sin(omega + phase) - (1.0 - k) * math.sin(phase))
+    return ic1, ic2
+
+
+def bitstream_tones(slot_tone, slots):
+    """Frequencies in the bitstream (cycles per output sample) and amplitude."""
+    freqs = [(slot_tone.freq + j) / slots for j in range(slots)]
+    return [f if f <= 0.5 else 1.0 - f for f in freqs], slot_tone.amplitude / slots
+
+
+# Noise of the linear model
+
+def resonator_factor(freqs, k0, k1):
+    """The factor of NTF' that the oscillator adds to the modulator's NTF."""
+    zi = np.exp(-2j * np.pi * np.asarray(freqs, dtype=float))
+    return (1 + (k1 - 2) * zi + zi ** 2) / (1 + (k0 + k1 - 2) * zi + zi ** 2)
+
+
+def quantizer_noise(v):
+    """Effective gain kappa of the one-bit quantizer and its white error power."""
+    v = np.asarray(v, dtype=float)
+    kappa = np.mean(np.abs(v)) / np.mean(v ** 2)
+    return kappa, max(1.0 - kappa * np.mean(np.abs(v)), 0.0)
+
+
+def ntf_prime(freqs, realized, k0, k1, kappa=1.0):
+    k, a, b, sigma = realized
+    c_vec = np.concatenate([[ai, bi] for ai, bi in zip(a, b)])
+    return resonator_factor(freqs, k0, k1) * coef.ntf_response(k, c_vec, sigma, freqs, gain=kappa)
+
+
+def predicted_noise(realized, k0, k1, v, center, bandwidth, tone_freq, guard, points=4001):
+    """In-band noise power of one slot's stream with the tone bins left out.
+
+    The quantizer is linearized as in the TX4 prediction, with kappa and the
+    error power taken from the slot's quantizer inputs v. The tone sits on
+    the pole pair of NTF', whose integral does not converge, so the band
+    within guard of the tone is left out and the rest is scaled up to the
+    full bandwidth, as band_power treats the measured spectrum.
+    """
+    kappa, error_power = quantizer_noise(v)
+    freqs = np.linspace(center - bandwidth / 2, center + bandwidth / 2, points)
+    freqs = freqs[np.abs(freqs - tone_freq) > guard]
+    density = np.abs(ntf_prime(freqs, realized, k0, k1, kappa)) ** 2
+    return error_power * 2 * bandwidth * float(np.mean(density))
+
+
+# Slot words of a tone
+
+def program_tone(freq, amplitude, phase=math.pi / 2):
+    """Slot words for a tone at freq cycles per slot sample.
+
+    k1 is the three-digit word nearest to k and k0 the remainder, rounded to
+    its 32 fraction bits. The initial conditions are rounded to 18 fraction
+    bits from the realized k.
+    """
+    k = loop_gain(freq)
+    k1_value, k1_word = coef.nearest_word(k)
+    k0_word = int(round((k - k1_value) * 2.0 ** 32)) & 0xFFFFFFFF
+    k_real = k1_value + loop.signed(k0_word, 32) / 2.0 ** 32
+    ic1, ic2 = initial_conditions(k_real, amplitude, phase)
+    return osc.SlotRegs(k0=k0_word, k1=k1_word,
+                     ic1=int(round(ic1 * 2.0 ** loop.FRAC)) & 0xFFFFF,
+                     ic2=int(round(ic2 * 2.0 ** loop.FRAC)) & 0xFFFFF)
+
+
+# Float loop with oscillators
+
+@dataclass
+class Run:
+    y: np.ndarray
+    x: np.ndarray
+    v: np.ndarray
+    restarts: list = field(default_factory=list)
+    overloads: int = 0
+    blown: bool = False
+
+
+def slot_values(regs):
+    """k0, k1, IC1 and IC2 of a slot's words as real numbers."""
+    regs = regs or osc.SlotRegs()
+    return (loop.signed(regs.k0, osc.K0_W) / 2.0 ** osc.K0_W, loop.word_value(regs.k1),
+            loop.signed(regs.ic1, osc.IC_W) / 2.0 ** loop.FRAC,
+            loop.signed(regs.ic2, osc.IC_W) / 2.0 ** loop.FRAC)
+
+
+def slot_tone(regs):
+    k0, k1, ic1, ic2 = slot_values(regs)
+    return tone(k0 + k1, ic1, ic2)
+
+
+def run(image, words, slots, count, starts=(), stops=(), restart_all=()):
+    """Float OSC1 loop from t_sync = 0 for count samples.
+
+    words holds the slot words of slots 0 to 2 (None for an unused slot),
+    starts and stops are (slot, T) pairs and restart_all lists samples at
+    which every slot restarts, as at a bank swap. The loop filter uses the
+    bank as quantized, and the overload rule is that of the hardware with the
+    threshold of each slot's set.
+    """
+    k, a, b, sigma = loop.bank_values(loop.decode_bank(image))
+    m = len(k)
+    words = (list(words) + [None] * MAX_SLOTS)[:MAX_SLOTS]
+    thr = [cset.thr / 2.0 ** loop.FRAC for cset in osc.prepare(image, words)]
+    gain = [2.0 ** -sigma[0]] + [2.0 ** (sigma[i - 1] - sigma[i]) for i in range(1, m)]
+    values = [slot_values(regs) for regs in words]
+
+    event = np.zeros(count, dtype=np.uint8)
+    for s, t in starts:
+        if (t - s) % slots:
+            raise ValueError(f"start at {t} is not on slot {s}")
+        event[t] |= 1 << s
+    for s, t in stops:
+        event[t] |= 8 << s
+    for t in restart_all:
+        event[t] |= 64
+    request = np.zeros(count + 3, dtype=np.uint8)
+
+    arrays = [np.ascontiguousarray(list(v) + [0.0] * (4 - len(v)), dtype=float)
+              for v in (k, a, b, gain)]
+    arrays.append(np.ascontiguousarray(thr, dtype=float))
+    slot_arrays = [np.ascontiguousarray([row[i] for row in values], dtype=float)
+                   for i in range(4)]
+    y = np.zeros(count)
+    x = np.zeros(count)
+    v = np.zeros(count)
+    double_p = ctypes.POINTER(ctypes.c_double)
+    byte_p = ctypes.POINTER(ctypes.c_ubyte)
+    result = library().hk_osc_loop(
+        slots, m, *(array.ctypes.data_as(double_p) for array in arrays), BASE_LIMIT,
+        *(array.ctypes.data_as(double_p) for array in slot_arrays),
+        event.ctypes.data_as(byte_p), request.ctypes.data_as(byte_p), count,
+        *(array.ctypes.data_as(double_p) for array in (y, x, v)))
+    return Run(y=y, x=x, v=v, restarts=[int(t) for t in np.flatnonzero(request[:count])],
+               overloads=max(result, 0), blown=result < 0)
