@@ -445,3 +445,17 @@ def run(image, words, slots, count, starts=(), stops=(), swap_at=8, seed=1, dith
     for t in range(count):
         y[t] = model.step(**events.get(t, {}))
     return y, model
+
+
+def push_check(t, slot, t_sync, slots):
+    """Checks 1 and 2 of an oscillator push: None, 'slot' or 'off_slot'.
+
+    'slot' is refused with PSLVERR alone, 'off_slot' also counts in
+    CNT_OSC_SLOT. The remainder is that of the integer difference, not of
+    the 64-bit wrapped one, so a time below t_sync still finds its slot.
+    """
+    if not 0 <= slot < slots:
+        return "slot"
+    if (t - t_sync) % slots != slot:
+        return "off_slot"
+    return None

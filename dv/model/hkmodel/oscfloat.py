@@ -300,3 +300,25 @@ def run(image, words, slots, count, starts=(), stops=(), restart_all=()):
         *(array.ctypes.data_as(double_p) for array in (y, x, v)))
     return Run(y=y, x=x, v=v, restarts=[int(t) for t in np.flatnonzero(request[:count])],
                overloads=max(result, 0), blown=result < 0)
+
+
+# Tone measurement
+
+def demodulate(y, freq):
+    """Amplitude and phase of A sin(2 pi freq n + phase) in y, Hann-weighted."""
+    n = np.arange(len(y))
+    window = np.hanning(len(y))
+    c = 2 * np.sum(window * y * np.exp(-2j * np.pi * freq * n)) / np.sum(window)
+    return abs(c), float(np.angle(c * 1j))
+
+
+def measure_tone(y, freq_guess, span=None):
+    """Frequency, amplitude and phase of the strongest tone near freq_guess."""
+    from scipy.optimize import minimize_scalar
+
+    span = 2.0 / len(y) if span is None else span
+    found = minimize_scalar(lambda f: -demodulate(y, f)[0],
+                            bounds=(freq_guess - span, freq_guess + span),
+                            method="bounded", options={"xatol": 1e-4 / len(y)})
+    amplitude, phase = demodulate(y, found.x)
+    return Tone(freq=float(found.x), amplitude=amplitude, phase=phase)
