@@ -1,9 +1,9 @@
 // Output formatter at the lane port.
-// The decisions of the block at D = 1 are registered onto out_lane, each lane
-// replaced by its MUTE_PATTERN bit while muted. A mute tap switches the state
-// from its own lane on, and the three blocks that start at a sync load carry
-// the pattern. out_marker flags every cycle whose t_out is a multiple of
-// 2^MARKER.LOG2.
+// The decisions of the block at D = 1 are registered onto out_lane. A muted
+// sample t carries bit (t mod 4) of MUTE_PATTERN, which is bit k of lane k when
+// four lanes make a block. A mute tap switches the state from its own lane on,
+// and the three blocks that start at a sync load carry the pattern. out_marker
+// flags every cycle whose t_out is a multiple of 2^MARKER.LOG2.
 module hk_out (
     clk,
     rst_n,
@@ -26,16 +26,21 @@ module hk_out (
   `include "hk_reg_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Samples per cycle, a power of two
+  parameter integer LANES = HK_LANES;
+
+  localparam integer LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam integer PHASE_W = 2;
   localparam integer MARK_W = 31;
   localparam integer HOLD_W = 2;
   localparam [HOLD_W-1:0] HOLD_BLOCKS = HK_SYNC_MUTE_BLOCKS[HOLD_W-1:0] - 1'b1;
-  localparam [HK_LANES-1:0] LANE_RESET = HK_MUTE_PATTERN_RESET[HK_LANES-1:0];
+  localparam [LANES-1:0] LANE_RESET = HK_MUTE_PATTERN_RESET[LANES-1:0];
 
   input wire clk;
   input wire rst_n;
-  input wire [HK_LANES-1:0] qz_dec;
+  input wire [LANES-1:0] qz_dec;
   input wire seq_mute_valid;
-  input wire [HK_LANE_W-1:0] seq_mute_lane;
+  input wire [LANE_W-1:0] seq_mute_lane;
   input wire seq_mute_on;
   input wire [HK_PATTERN_W-1:0] reg_mute_pattern;
   input wire [HK_MARKER_W-1:0] reg_marker_log2;
@@ -44,24 +49,28 @@ module hk_out (
   input wire [HK_TIME_W-1:0] time_out_next;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire time_restart;
-  output reg [HK_LANES-1:0] out_lane;
+  output reg [LANES-1:0] out_lane;
   output wire out_marker;
   output reg out_muted;
 
   reg mute_q;
   reg [HOLD_W-1:0] hold_q;
 
-  // Per-lane mute of the block at D = 1
-  reg [HK_LANES-1:0] lane_mute;
+  // Per-lane mute and pattern of the block at D = 1
+  reg [LANES-1:0] lane_mute;
+  reg [LANES-1:0] lane_pattern;
+  reg [PHASE_W-1:0] pattern_bit;
   integer lane;
 
   always @(*) begin
-    for (lane = 0; lane < HK_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (seq_mute_valid && lane >= seq_mute_lane) begin
         lane_mute[lane] = seq_mute_on;
       end else begin
         lane_mute[lane] = mute_q;
       end
+      pattern_bit = time_out_next[PHASE_W-1:0] + lane[PHASE_W-1:0];
+      lane_pattern[lane] = reg_mute_pattern[pattern_bit];
     end
   end
 
@@ -85,7 +94,7 @@ module hk_out (
     if (!rst_n) begin
       mute_q <= 1'b1;
     end else if (!time_restart) begin
-      mute_q <= lane_mute[HK_LANES-1];
+      mute_q <= lane_mute[LANES-1];
     end
   end
 
@@ -95,11 +104,11 @@ module hk_out (
       out_lane  <= LANE_RESET;
       out_muted <= 1'b1;
     end else if (force_pattern) begin
-      out_lane  <= reg_mute_pattern;
+      out_lane  <= lane_pattern;
       out_muted <= 1'b1;
     end else begin
-      out_lane  <= (qz_dec & ~lane_mute) | (reg_mute_pattern & lane_mute);
-      out_muted <= lane_mute[HK_LANES-1];
+      out_lane  <= (qz_dec & ~lane_mute) | (lane_pattern & lane_mute);
+      out_muted <= lane_mute[LANES-1];
     end
   end
 

@@ -1,11 +1,8 @@
-// Timed command sequencer
-//
-// We compare a push against its lead, order and spacing limits in the cycle
-// before it arrives, so the push cycle only combines flags. An accepted
-// command enters a shift queue whose entry 0 is the head, moves to the
-// staging register of its type once due and applies at the command stage,
-// and the later taps run from small per-type countdowns. A restart drops
-// everything and reports how many commands it dropped.
+// Timed command sequencer. We compare a push against its lead, order and spacing limits in the
+// cycle before it arrives, so the push cycle only combines flags. An accepted command enters a
+// shift queue whose entry 0 is the head, moves to the staging register of its type once due and
+// applies at the command stage, and the later taps run from small per-type countdowns. A restart
+// drops everything and reports how many commands it dropped.
 module hk_seq (
     clk,
     rst_n,
@@ -53,16 +50,20 @@ module hk_seq (
   `include "hk_seq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Reduced only by the formal proof
+  // Samples per cycle, and a queue depth that only the formal proof reduces
+  parameter integer LANES = HK_LANES;
   parameter integer SEQ_QDEPTH = HK_QDEPTH;
 
+  localparam integer LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam integer LANE_SHIFT = $clog2(LANES);
+  localparam [LANE_W-1:0] LANE_MASK = LANES[LANE_W-1:0] - 1'b1;
   localparam integer SUM_W = HK_TIME_W + 1;
   localparam integer PAD_W = SUM_W - 32;
   localparam integer DITH_LEVEL_W = 4;
-  localparam [SUM_W-1:0] LEAD_AHEAD = {{PAD_W{1'b0}}, HK_MIN_LEAD + 2 * HK_LANES};
+  localparam [SUM_W-1:0] LEAD_AHEAD = {{PAD_W{1'b0}}, HK_MIN_LEAD + 2 * LANES};
   localparam [SUM_W-1:0] LEAD_PREV = {{PAD_W{1'b0}}, HK_MIN_LEAD};
-  localparam [SUM_W-1:0] POP_AHEAD = {{PAD_W{1'b0}}, HK_SEQ_POP_AHEAD + HK_LANES};
-  localparam [HK_TIME_W-1:HK_LANE_W] CMD_NEXT_BLOCKS = 2;
+  localparam [SUM_W-1:0] POP_AHEAD = {{PAD_W{1'b0}}, LANES * (HK_SEQ_POP_AHEAD_CYC + 1)};
+  localparam [HK_TIME_W-1:LANE_SHIFT] CMD_NEXT_BLOCKS = 2;
   localparam [SUM_W-1:0] SPACING = {{PAD_W{1'b0}}, HK_SPACING};
   localparam [HK_QLEVEL_W-1:0] QUEUE_FULL = SEQ_QDEPTH[HK_QLEVEL_W-1:0];
   localparam [HK_QLEVEL_W-1:0] QUEUE_ONE = 1;
@@ -83,7 +84,7 @@ module hk_seq (
   input wire clk;
   input wire rst_n;
   input wire [HK_TIME_W-1:0] time_out;
-  /* verilator lint_off UNUSEDSIGNAL */  // stage times are multiples of four
+  /* verilator lint_off UNUSEDSIGNAL */  // stage times are multiples of LANES
   input wire [HK_TIME_W-1:0] time_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire time_restart;
@@ -107,51 +108,50 @@ module hk_seq (
   output wire seq_swap_done;
   output wire [HK_QLEVEL_W-1:0] seq_flush_inc;
   output wire seq_rt_valid;
-  output reg [HK_LANE_W-1:0] seq_rt_lane;
+  output reg [LANE_W-1:0] seq_rt_lane;
   output reg [HK_FTW_W-1:0] seq_rt_ftw;
   output reg [HK_PWORD_W-1:0] seq_rt_pword;
   output reg seq_rt_preset;
   output wire seq_gain_valid;
-  output reg [HK_LANE_W-1:0] seq_gain_lane;
+  output reg [LANE_W-1:0] seq_gain_lane;
   output reg [HK_GAIN_W-1:0] seq_gain_value;
   output wire seq_swap_valid;
-  output reg [HK_LANE_W-1:0] seq_swap_lane;
+  output reg [LANE_W-1:0] seq_swap_lane;
   output wire seq_dith_valid;
-  output reg [HK_LANE_W-1:0] seq_dith_lane;
+  output reg [LANE_W-1:0] seq_dith_lane;
   output reg seq_dith_enable;
   output reg [DITH_LEVEL_W-1:0] seq_dith_level;
   output wire seq_mute_valid;
-  output reg [HK_LANE_W-1:0] seq_mute_lane;
+  output reg [LANE_W-1:0] seq_mute_lane;
   output reg seq_mute_on;
 
   integer type_index;
 
   // Stage times for the next cycle
   // Each register is one add on a time input, and each is wrong for a cycle
-  // or two after a load. The queue and staging are empty then, and pushes
-  // take the slow path. The sums keep their carry, so near the top of the
-  // timebase a push is refused rather than compared against a wrapped time.
+  // or two after a load or a reset. The queue and staging are empty then, and
+  // pushes take the slow path. The sums keep their carry, so near the top of
+  // the timebase a push is refused rather than compared against a wrapped time.
   reg [SUM_W-1:0] seq_lead_ahead;
   reg [SUM_W-1:0] seq_lead_prev;
   reg [SUM_W-1:0] seq_pop_limit;
-  reg [HK_TIME_W-1:HK_LANE_W] seq_cmd_next;
+  reg [HK_TIME_W-1:LANE_SHIFT] seq_cmd_next;
   reg seq_load_cycle;
   reg seq_load_cycle_d1;
 
-  // The first two cycles after reset are handled like those after a load.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_lead_ahead    <= {SUM_W{1'b0}};
       seq_lead_prev     <= {SUM_W{1'b0}};
       seq_pop_limit     <= {SUM_W{1'b0}};
-      seq_cmd_next      <= {(HK_TIME_W - HK_LANE_W) {1'b0}};
+      seq_cmd_next      <= {(HK_TIME_W - LANE_SHIFT) {1'b0}};
       seq_load_cycle    <= 1'b1;
       seq_load_cycle_d1 <= 1'b1;
     end else begin
       seq_lead_ahead    <= {1'b0, time_out} + LEAD_AHEAD;
       seq_lead_prev     <= {1'b0, time_out} + LEAD_PREV;
       seq_pop_limit     <= {1'b0, time_out} + POP_AHEAD;
-      seq_cmd_next      <= time_cmd[HK_TIME_W-1:HK_LANE_W] + CMD_NEXT_BLOCKS;
+      seq_cmd_next      <= time_cmd[HK_TIME_W-1:LANE_SHIFT] + CMD_NEXT_BLOCKS;
       seq_load_cycle    <= time_restart;
       seq_load_cycle_d1 <= seq_load_cycle;
     end
@@ -356,7 +356,7 @@ module hk_seq (
   always @(*) begin
     for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
       stage_match[type_index] = stage_valid[type_index] &
-          (stage_time[type_index][HK_TIME_W-1:HK_LANE_W] == seq_cmd_next[HK_TIME_W-1:HK_LANE_W]);
+          (stage_time[type_index][HK_TIME_W-1:LANE_SHIFT] == seq_cmd_next[HK_TIME_W-1:LANE_SHIFT]);
     end
   end
 
@@ -394,29 +394,29 @@ module hk_seq (
       rt_tap_q       <= 1'b0;
       gain_tap_q     <= 1'b0;
       swap_check_q   <= 1'b0;
-      seq_rt_lane    <= {HK_LANE_W{1'b0}};
+      seq_rt_lane    <= {LANE_W{1'b0}};
       seq_rt_ftw     <= {HK_FTW_W{1'b0}};
       seq_rt_pword   <= {HK_PWORD_W{1'b0}};
       seq_rt_preset  <= 1'b0;
-      seq_gain_lane  <= {HK_LANE_W{1'b0}};
+      seq_gain_lane  <= {LANE_W{1'b0}};
       seq_gain_value <= {HK_GAIN_W{1'b0}};
-      seq_swap_lane  <= {HK_LANE_W{1'b0}};
+      seq_swap_lane  <= {LANE_W{1'b0}};
     end else begin
       rt_tap_q     <= stage_match[TYPE_RETUNE] & ~time_restart;
       gain_tap_q   <= stage_match[TYPE_GAIN] & ~time_restart;
       swap_check_q <= stage_match[TYPE_SWAP] & ~time_restart;
       if (stage_match[TYPE_RETUNE]) begin
-        seq_rt_lane   <= stage_time[TYPE_RETUNE][HK_LANE_W-1:0];
+        seq_rt_lane   <= stage_time[TYPE_RETUNE][LANE_W-1:0] & LANE_MASK;
         seq_rt_ftw    <= stage_arg0[TYPE_RETUNE][HK_FTW_W-1:0];
         seq_rt_pword  <= stage_arg1[TYPE_RETUNE][HK_PWORD_W-1:0];
         seq_rt_preset <= stage_arg1[TYPE_RETUNE][HK_PWORD_W];
       end
       if (stage_match[TYPE_GAIN]) begin
-        seq_gain_lane  <= stage_time[TYPE_GAIN][HK_LANE_W-1:0];
+        seq_gain_lane  <= stage_time[TYPE_GAIN][LANE_W-1:0] & LANE_MASK;
         seq_gain_value <= stage_arg0[TYPE_GAIN][HK_GAIN_W-1:0];
       end
       if (stage_match[TYPE_SWAP]) begin
-        seq_swap_lane <= stage_time[TYPE_SWAP][HK_LANE_W-1:0];
+        seq_swap_lane <= stage_time[TYPE_SWAP][LANE_W-1:0] & LANE_MASK;
       end
     end
   end
@@ -495,12 +495,12 @@ module hk_seq (
       mute_fly_q      <= 1'b0;
       mute_count      <= COUNT_ZERO;
       mute_tap_q      <= 1'b0;
-      seq_mute_lane   <= {HK_LANE_W{1'b0}};
+      seq_mute_lane   <= {LANE_W{1'b0}};
       seq_mute_on     <= 1'b0;
       dith_fly_q      <= 1'b0;
       dith_count      <= COUNT_ZERO;
       dith_tap_q      <= 1'b0;
-      seq_dith_lane   <= {HK_LANE_W{1'b0}};
+      seq_dith_lane   <= {LANE_W{1'b0}};
       seq_dith_enable <= 1'b0;
       seq_dith_level  <= {DITH_LEVEL_W{1'b0}};
     end else if (time_restart) begin
@@ -513,7 +513,7 @@ module hk_seq (
       if (stage_match[TYPE_MUTE]) begin
         mute_fly_q    <= 1'b1;
         mute_count    <= MUTE_FLY_LOAD;
-        seq_mute_lane <= stage_time[TYPE_MUTE][HK_LANE_W-1:0];
+        seq_mute_lane <= stage_time[TYPE_MUTE][LANE_W-1:0] & LANE_MASK;
         seq_mute_on   <= stage_arg0[TYPE_MUTE][0];
       end else if (mute_fly_q & (mute_count == COUNT_ZERO)) begin
         mute_fly_q <= 1'b0;
@@ -525,7 +525,7 @@ module hk_seq (
       if (stage_match[TYPE_DITHER]) begin
         dith_fly_q      <= 1'b1;
         dith_count      <= DITH_FLY_LOAD;
-        seq_dith_lane   <= stage_time[TYPE_DITHER][HK_LANE_W-1:0];
+        seq_dith_lane   <= stage_time[TYPE_DITHER][LANE_W-1:0] & LANE_MASK;
         seq_dith_enable <= stage_arg0[TYPE_DITHER][0];
         seq_dith_level  <= stage_arg0[TYPE_DITHER][7:4];
       end else if (dith_fly_q & (dith_count == COUNT_ZERO)) begin

@@ -1,6 +1,6 @@
 // Timebase and sync load
 //
-// We count t_out in steps of four samples and keep the command and ingress
+// We count t_out in steps of LANES samples and keep the command and ingress
 // stage times as their own counters, so no consumer sees an adder in front of
 // them. An armed sync pulse captures SYNC_LOAD, and the three cycles before the
 // load prepare the three load values in halves so no 64-bit add sits in one
@@ -24,11 +24,14 @@ module hk_time (
   `include "hk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Samples per cycle
+  parameter integer LANES = HK_LANES;
+
   localparam integer HALF_W = HK_TIME_W / 2;
   localparam integer PAD_W = HK_TIME_W - 32;
-  localparam [HK_TIME_W-1:0] TIME_STEP = {{PAD_W{1'b0}}, HK_LANES};
-  localparam [HK_TIME_W-1:0] CMD_AHEAD = {{PAD_W{1'b0}}, HK_LANES * HK_D_CMD};
-  localparam [HK_TIME_W-1:0] ING_AHEAD = {{PAD_W{1'b0}}, HK_LANES * HK_D_ING};
+  localparam [HK_TIME_W-1:0] TIME_STEP = {{PAD_W{1'b0}}, LANES};
+  localparam [HK_TIME_W-1:0] CMD_AHEAD = {{PAD_W{1'b0}}, LANES * HK_D_CMD};
+  localparam [HK_TIME_W-1:0] ING_AHEAD = {{PAD_W{1'b0}}, LANES * HK_D_ING};
   localparam [HALF_W-1:0] CMD_AHEAD_LO = CMD_AHEAD[HALF_W-1:0];
   localparam [HALF_W-1:0] ING_AHEAD_LO = ING_AHEAD[HALF_W-1:0];
 

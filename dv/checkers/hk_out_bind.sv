@@ -1,2 +1,2 @@
 // Attach the output checker
-bind hk_out hk_out_sva u_sva (.*);
+bind hk_out hk_out_sva #(.LANES(LANES)) u_sva (.*);

@@ -1,5 +1,7 @@
 // Bound assertions for hk_out
-module hk_out_sva (
+module hk_out_sva #(
+    parameter int LANES = 4
+) (
     clk,
     rst_n,
     seq_mute_valid,
@@ -24,7 +26,7 @@ module hk_out_sva (
   input logic [HK_TIME_W-1:0] time_out_next;
   input logic time_restart;
   input logic mute_q;
-  input logic [HK_LANES-1:0] out_lane;
+  input logic [LANES-1:0] out_lane;
   input logic out_marker;
   input logic out_muted;
 
@@ -47,17 +49,27 @@ module hk_out_sva (
     time_prev <= time_out_next;
   end
 
+  localparam logic [LANES-1:0] LANE_RESET = HK_MUTE_PATTERN_RESET[LANES-1:0];
+
+  // Muted sample t carries pattern bit t mod 4
+  function automatic logic [LANES-1:0] lanes_of(input logic [HK_PATTERN_W-1:0] pattern,
+                                                input logic [HK_TIME_W-1:0] first);
+    for (int k = 0; k < LANES; k++) lanes_of[k] = pattern[2'(first+64'(k))];
+  endfunction
+
+  wire [LANES-1:0] expected_pattern = lanes_of(pattern_prev, time_prev);
+
   // Reset values. The first edge is skipped because a reset that is already low
   // at time zero gives the flops no negative edge to clear them on.
   bit clock_seen = 1'b0;
   always @(posedge clk) clock_seen <= 1'b1;
 
   a_reset_lane :
-  assert property (@(posedge clk) clock_seen && !rst_n |-> out_lane == 4'b0101 && !out_marker &&
+  assert property (@(posedge clk) clock_seen && !rst_n |-> out_lane == LANE_RESET && !out_marker &&
       out_muted);
   a_first_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !rst_prev |-> out_lane == 4'b0101 && out_marker && out_muted);
+      !rst_prev |-> out_lane == LANE_RESET && out_marker && out_muted);
 
   // Marker period, written as a shift round trip
   a_marker :
@@ -67,14 +79,14 @@ module hk_out_sva (
   // Muted lanes carry the pattern
   a_muted_lanes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_prev & mute_prev & !tap_prev |-> out_lane == pattern_prev && out_muted);
-  a_muted_lane3 :
+      rst_prev & mute_prev & !tap_prev |-> out_lane == expected_pattern && out_muted);
+  a_muted_last_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_prev & out_muted |-> out_lane[HK_LANES-1] == pattern_prev[HK_LANES-1]);
+      rst_prev & out_muted |-> out_lane[LANES-1] == expected_pattern[LANES-1]);
 
   // Pattern for three blocks from a load
   a_restart_pattern :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_prev & (|restart_prev) |-> out_lane == pattern_prev && out_muted);
+      rst_prev & (|restart_prev) |-> out_lane == expected_pattern && out_muted);
 
 endmodule

@@ -1,2 +1,5 @@
 // Command sequencer checker binding
-bind hk_seq hk_seq_sva u_sva (.*);
+bind hk_seq hk_seq_sva #(
+    .LANES (LANES),
+    .LANE_W(LANE_W)
+) u_sva (.*);

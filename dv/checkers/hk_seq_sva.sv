@@ -1,5 +1,8 @@
 // Command sequencer checker
-module hk_seq_sva (
+module hk_seq_sva #(
+    parameter int LANES  = 4,
+    parameter int LANE_W = 2
+) (
     input logic clk,
     input logic rst_n,
     input logic [63:0] time_out,
@@ -22,15 +25,15 @@ module hk_seq_sva (
     input logic seq_swap_done,
     input logic [5:0] seq_flush_inc,
     input logic seq_rt_valid,
-    input logic [1:0] seq_rt_lane,
+    input logic [LANE_W-1:0] seq_rt_lane,
     input logic seq_gain_valid,
-    input logic [1:0] seq_gain_lane,
+    input logic [LANE_W-1:0] seq_gain_lane,
     input logic seq_swap_valid,
-    input logic [1:0] seq_swap_lane,
+    input logic [LANE_W-1:0] seq_swap_lane,
     input logic seq_dith_valid,
-    input logic [1:0] seq_dith_lane,
+    input logic [LANE_W-1:0] seq_dith_lane,
     input logic seq_mute_valid,
-    input logic [1:0] seq_mute_lane,
+    input logic [LANE_W-1:0] seq_mute_lane,
     input logic push_accept,
     input logic push_slow_q,
     input logic swap_check_q,
@@ -55,12 +58,16 @@ module hk_seq_sva (
   endfunction
 
   function automatic logic in_window(logic [63:0] cmd_time, int depth);
-    logic [63:0] offset = cmd_time - time_out - 64'(4 * depth);
-    return offset < 64'd4;
+    logic [63:0] offset = cmd_time - time_out - 64'(LANES * depth);
+    return offset < 64'(LANES);
   endfunction
 
   function automatic logic overdue(logic [63:0] cmd_time, int depth);
-    return 65'(cmd_time) < 65'(time_out) + 65'(4 * depth);
+    return 65'(cmd_time) < 65'(time_out) + 65'(LANES * depth);
+  endfunction
+
+  function automatic logic [LANE_W-1:0] lane_of(logic [63:0] cmd_time);
+    return LANE_W'(cmd_time % 64'(LANES));
   endfunction
 
   // Accepted commands still owed a tap, per type, in acceptance order.
@@ -72,9 +79,9 @@ module hk_seq_sva (
   int owed_count;
   int push_age;
 
-  function automatic logic fire_ok(int list, logic [1:0] lane);
+  function automatic logic fire_ok(int list, logic [LANE_W-1:0] lane);
     return front_valid[list] && in_window(front_time[list], depth_of(list)) &&
-        lane == front_time[list][1:0];
+        lane == lane_of(front_time[list]);
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,7 +187,7 @@ module hk_seq_sva (
   ));
   a_swap_done :
   assert property (@(posedge clk) disable iff (!rst_n) seq_swap_done |-> fire_ok(
-      POST_SWAP, front_time[POST_SWAP][1:0]
+      POST_SWAP, lane_of(front_time[POST_SWAP])
   ));
   a_swap_check :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,2 +1,2 @@
 // Timebase checker binding
-bind hk_time hk_time_sva u_sva (.*);
+bind hk_time hk_time_sva #(.LANES(LANES)) u_sva (.*);

@@ -1,5 +1,7 @@
 // Timebase checker
-module hk_time_sva (
+module hk_time_sva #(
+    parameter int LANES = 4
+) (
     input logic clk,
     input logic rst_n,
     input logic sync_in,
@@ -16,9 +18,9 @@ module hk_time_sva (
 
   `include "hk_defs.vh"
 
-  localparam logic [63:0] STEP = 64'(HK_LANES);
-  localparam logic [63:0] CMD_AHEAD = 64'(HK_LANES * HK_D_CMD);
-  localparam logic [63:0] ING_AHEAD = 64'(HK_LANES * HK_D_ING);
+  localparam logic [63:0] STEP = 64'(LANES);
+  localparam logic [63:0] CMD_AHEAD = 64'(LANES * HK_D_CMD);
+  localparam logic [63:0] ING_AHEAD = 64'(LANES * HK_D_ING);
 
   logic [1:0] settled;
 

@@ -7,8 +7,8 @@ localparam integer HK_SEQ_ARG1_W = HK_PWORD_W + 1;
 localparam integer HK_SEQ_SWAP_W = 6;
 localparam integer HK_SEQ_COUNT_W = 4;
 
-// Stage times kept by the sequencer, in samples after t_out
-localparam integer HK_SEQ_POP_AHEAD = HK_LANES * (HK_D_CMD + HK_PREWIN_CYC);
+// Cycles from the lane port to the end of the pre-window
+localparam integer HK_SEQ_POP_AHEAD_CYC = HK_D_CMD + HK_PREWIN_CYC;
 
 // Cycles from the command stage to each later event
 localparam integer HK_SEQ_SWAP_TAP_CYC = HK_D_CMD - HK_D_XT;

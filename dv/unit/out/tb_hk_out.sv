@@ -2,26 +2,33 @@
 module tb_hk_out;
 
   `include "hk_defs.vh"
+  `include "hk_reg_map.vh"
+
+  parameter int LANES = 4;
 
   localparam int MAX_CYCLES = 400_000;
+  localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam logic [LANES-1:0] LANE_RESET = HK_MUTE_PATTERN_RESET[LANES-1:0];
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   always #5 clk = ~clk;
 
-  logic [3:0] qz_dec = '0;
+  logic [LANES-1:0] qz_dec = '0;
   logic seq_mute_valid = 1'b0;
-  logic [1:0] seq_mute_lane = '0;
+  logic [LANE_W-1:0] seq_mute_lane = '0;
   logic seq_mute_on = 1'b0;
   logic [3:0] reg_mute_pattern = 4'h5;
   logic [4:0] reg_marker_log2 = 5'd8;
   logic [63:0] time_out_next;
   logic time_restart = 1'b0;
-  wire [3:0] out_lane;
+  wire [LANES-1:0] out_lane;
   wire out_marker;
   wire out_muted;
 
-  hk_out dut (
+  hk_out #(
+      .LANES(LANES)
+  ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
       .qz_dec          (qz_dec),
@@ -55,7 +62,7 @@ module tb_hk_out;
   logic [63:0] t_out;
   logic [63:0] load_value = '0;
 
-  assign time_out_next = time_restart ? load_value : t_out + 64'd4;
+  assign time_out_next = time_restart ? load_value : t_out + 64'(LANES);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) t_out <= '0;
@@ -110,7 +117,8 @@ module tb_hk_out;
   endfunction
 
   // Values captured at the edge that loads the lane port
-  logic [3:0] cap_dec, cap_pattern;
+  logic [LANES-1:0] cap_dec;
+  logic [3:0] cap_pattern;
   logic [4:0] cap_log2;
   bit cap_valid = 0;
 
@@ -119,7 +127,7 @@ module tb_hk_out;
     #1;
     seq_mute_valid = 0;
     time_restart = 0;
-    qz_dec = 4'($urandom);
+    qz_dec = LANES'($urandom);
     if (!rst_n) begin
       cmd_valid = 0;
     end else begin
@@ -136,18 +144,18 @@ module tb_hk_out;
       end
 
       // Mute tap at D = 1
-      if (!cmd_valid) schedule(t_out + 4);
-      if (not_after(t_out + 4, cmd_time) && not_after(cmd_time, t_out + 7)) begin
+      if (!cmd_valid) schedule(t_out + LANES);
+      if (not_after(t_out + LANES, cmd_time) && not_after(cmd_time, t_out + 2 * LANES - 1)) begin
         seq_mute_valid = 1;
-        seq_mute_lane = cmd_time[1:0];
+        seq_mute_lane = LANE_W'(cmd_time % LANES);
         seq_mute_on = cmd_on;
         cmd_valid = 0;
-      end else if (!not_after(t_out + 4, cmd_time)) begin
+      end else if (!not_after(t_out + LANES, cmd_time)) begin
         cmd_valid = 0;
       end
       if (time_restart && restart_tap && !seq_mute_valid) begin
         seq_mute_valid = 1;
-        seq_mute_lane = 2'($urandom);
+        seq_mute_lane = LANE_W'($urandom_range(0, LANES - 1));
         seq_mute_on = $urandom;
       end
     end
@@ -162,7 +170,7 @@ module tb_hk_out;
       since_reset = -1;
       cap_valid   = 0;
     end else begin
-      if (seq_mute_valid) applied.push_back('{t_out + 4 + seq_mute_lane, seq_mute_on});
+      if (seq_mute_valid) applied.push_back('{t_out + LANES + seq_mute_lane, seq_mute_on});
       cap_dec = qz_dec;
       cap_pattern = reg_mute_pattern;
       cap_log2 = reg_marker_log2;
@@ -171,7 +179,7 @@ module tb_hk_out;
       if (since_load >= 0) since_load = since_load + 1;
       if (since_load > 3) since_load = -1;
       if (time_restart) begin
-        epoch_mute = muted_at(t_out + 3);
+        epoch_mute = muted_at(t_out + LANES - 1);
         applied.delete();
         since_load = 1;
         cmd_valid  = 0;
@@ -187,20 +195,20 @@ module tb_hk_out;
 
   // Compare at the middle of each cycle
   always @(negedge clk) begin
-    logic [3:0] exp_lane;
+    logic [LANES-1:0] exp_lane;
     bit exp_muted, exp_marker, forced, lane_muted;
     logic [63:0] mask;
     if (!rst_n) begin
-      if (out_lane !== 4'b0101 || out_marker !== 0 || out_muted !== 1) fail("reset values");
+      if (out_lane !== LANE_RESET || out_marker !== 0 || out_muted !== 1) fail("reset values");
     end else if (since_reset < 0) begin
-      if (out_lane !== 4'b0101 || out_marker !== 1 || out_muted !== 1)
+      if (out_lane !== LANE_RESET || out_marker !== 1 || out_muted !== 1)
         fail("first cycle after reset");
     end else if (cap_valid) begin
       forced = (since_load >= 1 && since_load <= 3);
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < LANES; k++) begin
         lane_muted  = forced || muted_at(t_out + k);
-        exp_lane[k] = lane_muted ? cap_pattern[k] : cap_dec[k];
-        if (k == 3) exp_muted = lane_muted;
+        exp_lane[k] = lane_muted ? cap_pattern[(t_out+k)%4] : cap_dec[k];
+        if (k == LANES - 1) exp_muted = lane_muted;
       end
       mask = (64'd1 << cap_log2) - 1;
       exp_marker = (t_out & mask) == 0;
@@ -321,7 +329,7 @@ module tb_hk_out;
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(5);
-    $display("%0d lane port checks", checks);
+    $display("LANES %0d, %0d lane port checks", LANES, checks);
     $display("TEST PASSED");
     $finish;
   end

@@ -2,6 +2,7 @@
 package hk_time_model_pkg;
 
   class hk_time_model;
+    int lanes;
     longint unsigned t;
     bit sample;
     bit sample_prev;
@@ -14,7 +15,8 @@ package hk_time_model_pkg;
     bit unarmed;
     bit restart;
 
-    function new();
+    function new(int lanes = 4);
+      this.lanes = lanes;
       reset();
     endfunction
 
@@ -41,7 +43,7 @@ package hk_time_model_pkg;
 
     // sync_driven is the level of sync_in during this cycle, sampled at the coming edge.
     function void step(bit sync_driven);
-      t = restart ? load_value : t + 4;
+      t = restart ? load_value : t + longint'(lanes);
       sample_prev = sample;
       sample = sync_driven;
       if (arm_clear) load_countdown = 3;

@@ -4,7 +4,11 @@
 module tb_hk_time;
   import hk_time_model_pkg::*;
 
+  parameter int LANES = 4;
+
   localparam int MAX_CYCLES = 200000;
+  localparam longint unsigned CMD_AHEAD = 14 * LANES;
+  localparam longint unsigned ING_AHEAD = 32 * LANES;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -19,7 +23,9 @@ module tb_hk_time;
   wire time_arm_clear;
   wire time_sync_unarmed;
 
-  hk_time dut (
+  hk_time #(
+      .LANES(LANES)
+  ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .sync_in(sync_in),
@@ -36,7 +42,7 @@ module tb_hk_time;
 
   always #5 clk = ~clk;
 
-  hk_time_model model = new();
+  hk_time_model model = new(LANES);
   string test_name = "directed";
   int seed = 1;
   int cycle = 0;
@@ -66,12 +72,13 @@ module tb_hk_time;
     end else begin
       model.eval(reg_sync_arm, reg_sync_load);
       if (time_out !== model.t) fail($sformatf("time_out %0d, expected %0d", time_out, model.t));
-      if (time_cmd !== model.t + 56) fail("time_cmd is not t_out + 56");
-      if (time_ing !== model.t + 128) fail("time_ing is not t_out + 128");
+      if (time_cmd !== model.t + CMD_AHEAD) fail("time_cmd is not 14 cycles ahead");
+      if (time_ing !== model.t + ING_AHEAD) fail("time_ing is not 32 cycles ahead");
       if (time_restart !== model.restart) fail("time_restart");
       if (time_arm_clear !== model.arm_clear) fail("time_arm_clear");
       if (time_sync_unarmed !== model.unarmed) fail("time_sync_unarmed");
-      if (time_out_next !== (model.restart ? model.load_value : model.t + 4)) fail("time_out_next");
+      if (time_out_next !== (model.restart ? model.load_value : model.t + LANES))
+        fail("time_out_next");
       if (time_arm_clear) arm_clear_cycle = cycle;
       if (time_restart) loads_seen++;
       if (time_sync_unarmed) unarmed_seen++;
@@ -107,7 +114,7 @@ module tb_hk_time;
     do_reset(3);
     if (time_out !== 64'd0) fail("t_out is not 0 in the first cycle after reset");
     tick();
-    if (time_out !== 64'd4) fail("t_out does not step by 4");
+    if (time_out !== 64'(LANES)) fail("t_out does not step by the lane count");
     wait_cycles(20);
   endtask
 
@@ -229,7 +236,7 @@ module tb_hk_time;
     endcase
     wait_cycles(10);
     if (test_name == "directed" && loads_seen < 5) fail("too few loads");
-    $display("loads %0d, unarmed pulses %0d", loads_seen, unarmed_seen);
+    $display("LANES %0d, loads %0d, unarmed pulses %0d", LANES, loads_seen, unarmed_seen);
     $display("TEST PASSED");
     $finish;
   end
