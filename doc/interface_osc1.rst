@@ -185,8 +185,9 @@ that is stopped keeps running its loop with ``o1 = o2 = 0``, so its samples
 carry the idle bitstream of the modulator.
 
 ``N`` is set by ``OSC_SLOTS``. A write is accepted only while every slot is
-stopped and no oscillator command is pending (``OSC_STATUS.RUNNING`` and
-``OSC_STATUS.PENDING`` both zero). An accepted write whose access phase
+stopped, no oscillator command is pending (``OSC_STATUS.RUNNING`` and
+``OSC_STATUS.PENDING`` both zero) and no write was accepted in the 8 cycles
+before. An accepted write whose access phase
 begins in the cycle with ``t_out = t_w`` takes effect at sample ``t_w + 16``.
 From that sample on the slot of every sample uses the new N, and the loop
 restarts at ``t_w + 16`` with every state zero, even if the value is
@@ -438,7 +439,7 @@ and clears ``READY``.
      - ``OSC_SLOTS``
      - RW
      - 1
-     - [1:0] N, 1 to 3. A write of 0, or while ``OSC_STATUS.RUNNING`` or ``OSC_STATUS.PENDING`` is nonzero, completes with PSLVERR and changes nothing. Reads return the last accepted value
+     - [1:0] N, 1 to 3. A write of 0, while ``OSC_STATUS.RUNNING`` or ``OSC_STATUS.PENDING`` is nonzero, or in the 8 cycles after an accepted write completes with PSLVERR and changes nothing. Reads return the last accepted value
    * - 0x304
      - ``OSC_STATUS``
      - RO

@@ -1,0 +1,36 @@
+// Oscillator constants of the OSC1 build, included after hk_defs.vh
+
+// Slots and word formats
+localparam integer HK_OSC_SLOTS = 3;
+localparam integer HK_OSC_SLOT_W = 2;
+localparam integer HK_OSC_BANKS = 2;
+localparam integer HK_OSC_K0_W = 32;
+localparam integer HK_OSC_K1_W = HK_CSD_W;
+localparam integer HK_OSC_IC_W = 20;
+localparam integer HK_OSC_PENDING_W = 6;
+
+// Depths in cycles: the command stage hands starts and stops to the loop input
+localparam integer HK_OSC_D_LOOP = HK_D_XT;
+localparam integer HK_OSC_LOOP_CYC = HK_D_CMD - HK_D_XT;
+localparam integer HK_OSC_PORT_CYC = HK_D_CMD - HK_D_OUT;
+
+// A slot-count write takes effect this many samples after its cycle
+localparam integer HK_OSC_SLOTS_DELAY = 16;
+
+// Word index within 0x300 to 0x3FC
+localparam integer HK_OSC_ADDR_W = 6;
+localparam integer HK_OSC_REG_SLOTS = 0;
+localparam integer HK_OSC_REG_STATUS = 1;
+localparam integer HK_OSC_REG_BANK0 = 16;
+localparam integer HK_OSC_REG_BANK1 = 32;
+localparam integer HK_OSC_WORD_K0 = 0;
+localparam integer HK_OSC_WORD_K1 = 1;
+localparam integer HK_OSC_WORD_IC1 = 2;
+localparam integer HK_OSC_WORD_IC2 = 3;
+
+// OSC_STATUS fields
+localparam integer HK_OSC_STATUS_PENDING_LSB = 8;
+
+// Command arguments
+localparam integer HK_OSC_ARG_START = 0;
+localparam integer HK_OSC_ARG_SLOT_LSB = 4;
