@@ -9,6 +9,7 @@ SEED       ?= 1
 RTL_INC    := rtl/include
 TX4_F      := rtl/hk_tx4.f
 TX4_TOP    := hk_tx4
+OSC1_F     := rtl/hk_osc1.f
 
 VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -I$(RTL_INC) \
@@ -67,11 +68,14 @@ list-tests:
 test:
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) $(TESTS) $(PY_TESTS)
 
+# The OSC1 top is not built yet, so its one finished unit is checked alone
 lint:
 	$(PYTHON) dv/scripts/lint.py --filelist $(TX4_F) --top $(TX4_TOP) --include $(RTL_INC) --build $(BUILD)/lint
+	$(PYTHON) dv/scripts/lint.py --filelist $(OSC1_F) --top hk_osc --include $(RTL_INC) --build $(BUILD)/lint_osc
 
 elab:
 	$(PYTHON) dv/scripts/elab.py --filelist $(TX4_F) --top $(TX4_TOP) --include $(RTL_INC) --build $(BUILD)/elab
+	$(PYTHON) dv/scripts/elab.py --filelist $(OSC1_F) --top hk_osc --include $(RTL_INC) --build $(BUILD)/elab_osc
 
 mutants:
 	$(PYTHON) dv/scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs 4

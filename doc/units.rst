@@ -332,3 +332,159 @@ Wrappers
 ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``, ``rd_data`` with
 one cycle of read latency): behavioral array in simulation, the ASAP7
 ``fakeregfile_128x64`` macro when ``HK_ASAP7`` is defined.
+
+Lane count
+----------
+
+``hk_time``, ``hk_seq`` and ``hk_out`` take the lane count as the parameter
+``LANES`` (a power of two, default ``HK_LANES``). ``hk_tx4`` leaves it at 4 and
+OSC1 sets it to 1. Stage times and windows scale with it, so ``time_cmd`` is
+``t_out + 14 LANES`` and a tap at depth D carries the block
+``t_out + D LANES`` to ``t_out + D LANES + LANES - 1``. Every lane field
+(``seq_*_lane``) is ``log2(LANES)`` bits wide and at least 1 bit, and it reads 0
+with one lane. ``qz_dec`` and ``out_lane`` are ``LANES`` bits wide. A muted
+sample t carries ``MUTE_PATTERN`` bit ``t mod 4``, so ``hk_out`` uses the two low
+bits of ``time_out_next`` to pick each lane's pattern bit.
+
+OSC1
+----
+
+``hk_osc1`` is built from ``hk_rst_sync``, ``hk_reg``, ``hk_time``, ``hk_seq``,
+``hk_osc``, ``hk_lf``, ``hk_qz``, ``hk_stab`` and ``hk_out``, every lane-counted
+unit with ``LANES = 1``. The top and the one-lane loop units are not built yet.
+The file list ``rtl/hk_osc1.f`` holds the units that exist. The connections
+that differ from ``hk_tx4`` are these:
+
+* ``hk_reg`` hands accesses to 0x300 to 0x3FC to ``hk_osc`` (``reg_osc_*``
+  below) and returns ``osc_rdata`` and ``osc_error`` in the same access cycle.
+  A write that ``hk_osc`` reports with ``osc_bank_write`` clears ``READY`` like a
+  bank write. ``CNT_OSC_SLOT`` counts ``osc_rej_slot`` and raises
+  ``IRQ.CMD_REJECT``. ``BUILD`` reads 0x00010101.
+* The push passes through ``hk_osc``. ``hk_seq`` receives ``osc_cmd_push`` and
+  ``osc_cmd_type`` in place of ``reg_cmd_push`` and ``reg_cmd_type``, and
+  ``hk_reg`` receives ``osc_push_done`` and ``osc_push_error`` in place of
+  ``seq_push_done`` and ``seq_push_error``. The reasons ``seq_rej_*`` go to
+  ``hk_reg`` directly.
+* ``hk_osc`` hands an oscillator command to ``hk_seq`` as type 0. OSC1 has no
+  NCO, and retune and gain are refused by ``hk_osc``, so type 0 only ever
+  carries oscillator commands. Its spacing rule is then the oscillator's, and
+  its command-stage tap (``seq_rt_valid`` with ``seq_rt_ftw`` holding ARG0)
+  is the oscillator tap that ``hk_osc`` takes at D = 14.
+* ``hk_lf`` takes the loop-input signals of ``hk_osc`` and the slot words of
+  the inactive bank. Preparation derives the three slot sets from
+  ``reg_prep_*`` and ``osc_prep_*``.
+
+hk_osc
+------
+
+``hk_osc`` keeps the slot words of both banks and ``OSC_SLOTS``, screens every
+push for the oscillator rules of check 1 and check 2 and answers the ones it
+refuses, and delays oscillator commands from the command stage to the loop
+input (D = 7) and to the lane port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 12 50
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``time_restart``, ``time_arm_clear``
+     - in
+     - 1
+     - from ``hk_time``
+   * - ``reg_sync_load``
+     - in
+     - TIME_W
+     - ``SYNC_LOAD``, reduced modulo 3 for ``t_sync``
+   * - ``reg_osc_sel``, ``reg_osc_write``
+     - in
+     - 1
+     - an access to 0x300 to 0x3FC in its first access cycle, and its direction
+   * - ``reg_osc_addr``, ``reg_osc_wdata``
+     - in
+     - 6, 32
+     - word index (``paddr[7:2]``) and write data
+   * - ``reg_active``, ``reg_prep_busy``, ``seq_swap_pending``
+     - in
+     - 1
+     - ``STATUS.ACTIVE``, ``STATUS.PREP_BUSY``, ``STATUS.SWAP_PENDING``
+   * - ``reg_cmd_push``, ``reg_cmd_type``, ``reg_cmd_time``, ``reg_cmd_arg0``
+     - in
+     -
+     - the push interface of ``hk_reg``
+   * - ``seq_push_done``, ``seq_push_error``
+     - in
+     - 1
+     - the answer of ``hk_seq`` to a forwarded push
+   * - ``seq_rt_valid``, ``seq_rt_ftw``
+     - in
+     - 1, 32
+     - oscillator tap at D = 14, ARG0 of the command
+   * - ``osc_rdata``, ``osc_error``
+     - out
+     - 32, 1
+     - read data and PSLVERR of the access, combinational
+   * - ``osc_bank_write``
+     - out
+     - 1
+     - the access writes a slot word of the inactive bank, combinational
+   * - ``osc_cmd_push``, ``osc_cmd_type``
+     - out
+     - 1, CMD_TYPE_W
+     - push forwarded to ``hk_seq``, with type 5 given as 0
+   * - ``osc_push_done``, ``osc_push_error``
+     - out
+     - 1
+     - answer to ``hk_reg``, from ``hk_seq`` or from the screen one cycle after the push
+   * - ``osc_rej_slot``
+     - out
+     - 1
+     - with ``osc_push_done``, the push was refused for check 2
+   * - ``osc_prep_k0``, ``osc_prep_k1``
+     - out
+     - 3 x 32, 3 x CSD_W
+     - ``K0`` and ``K1`` of the inactive bank, slot 0 in the low bits
+   * - ``osc_prep_ic1``, ``osc_prep_ic2``
+     - out
+     - 3 x 20
+     - ``IC1`` and ``IC2`` of the inactive bank, slot 0 in the low bits
+
+Toward the loop, every output is registered and describes the sample at the
+loop input, ``t_out + 7``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 12 50
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``osc_slot``
+     - out
+     - 2
+     - slot of the sample, ``(t - t_sync) mod N``
+   * - ``osc_round_odd``
+     - out
+     - 1
+     - the sample's round ``floor((t - t_sync) / N)`` is odd, so its slot keeps no chain state there
+   * - ``osc_running``
+     - out
+     - 3
+     - slots running at the sample, after any start or stop on it. A restart of every slot reloads the initial conditions of these slots
+   * - ``osc_load_valid``, ``osc_load_run``
+     - out
+     - 1
+     - a start (``run`` 1) or stop (``run`` 0) of slot ``osc_slot`` at this sample, which restarts that slot alone
+   * - ``osc_clear``
+     - out
+     - 1
+     - a slot-count change at this sample, which restarts every slot with all states zero
+
+After reset and in a load cycle the loop input holds sample ``t_out + 7``
+with ``t_sync = t_out``, so ``osc_slot`` is ``7 mod N`` and
+``osc_round_odd`` is the parity of ``floor(7 / N)``. Overload and bank-swap
+restarts are found inside the loop, which reads ``osc_running`` of the
+restart sample as it travels with the block.

@@ -1,0 +1,24 @@
+rtl/hk_lf.v
+rtl/hk_lf_core.v
+rtl/hk_lf_csa.v
+rtl/hk_lf_cset.v
+rtl/hk_lf_eng_csa.v
+rtl/hk_lf_eng_sum.v
+rtl/hk_lf_eng_thr.v
+rtl/hk_lf_engine.v
+rtl/hk_lf_prod.v
+rtl/hk_lf_seg.v
+rtl/hk_lf_tree.v
+rtl/hk_lf_xterm.v
+rtl/hk_osc.v
+rtl/hk_out.v
+rtl/hk_qz.v
+rtl/hk_qz_dither.v
+rtl/hk_qz_sign.v
+rtl/hk_reg.v
+rtl/hk_reg_bank.v
+rtl/hk_reg_cnt.v
+rtl/hk_rst_sync.v
+rtl/hk_seq.v
+rtl/hk_stab.v
+rtl/hk_time.v
