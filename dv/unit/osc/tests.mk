@@ -1,2 +1,18 @@
-# OSC1 reference model tests
+# OSC1 reference model tests and the hk_osc unit tests
 PY_TESTS += py:dv/model/tests/test_osc.py py:dv/unit/osc/test_osc_exact_tones.py
+
+OSC_SRC := rtl/hk_osc.v dv/checkers/hk_osc_sva.sv dv/checkers/hk_osc_bind.sv \
+           dv/unit/osc/tb_hk_osc.sv
+
+define OSC_TEST
+TESTS += osc_$(1)
+osc_$(1)_TOP  := tb_hk_osc
+osc_$(1)_SRC  := $$(OSC_SRC)
+osc_$(1)_ARGS := +test=$(1) +seed=$(2)
+endef
+
+$(eval $(call OSC_TEST,basic,41))
+$(eval $(call OSC_TEST,slots,42))
+$(eval $(call OSC_TEST,sync,43))
+$(eval $(call OSC_TEST,reset,44))
+$(eval $(call OSC_TEST,random,45))
