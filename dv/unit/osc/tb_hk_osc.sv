@@ -259,7 +259,9 @@ module tb_hk_osc;
         exp_load_valid = 1;
         exp_load_run = cmds[i].run;
         running_loop[cmds[i].slot] = cmds[i].run;
-        if (exp_slot != cmds[i].slot) fail("command slot differs from the slot counter");
+        if (exp_slot != cmds[i].slot)
+          fail($sformatf("command for slot %0d reached the loop input on slot %0d", cmds[i].slot,
+                         exp_slot));
       end
     end
     while (cmds.size() > 0 && cmds[0].t <= t_out) begin
@@ -405,7 +407,9 @@ module tb_hk_osc;
           quiet_prep = 0;
         end
       end
-      if (push_busy && seq_push_done && !seq_push_error && push_is_osc && !push_screened) begin
+      // A push that the screen should have refused but forwarded is failed above and
+      // then followed, so that the later checks keep their meaning.
+      if (push_busy && seq_push_done && !seq_push_error && push_is_osc) begin
         cmds.push_back(push_cmd);
         pending++;
       end
