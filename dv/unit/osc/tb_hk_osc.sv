@@ -121,7 +121,6 @@ module tb_hk_osc;
   osc_cmd_t cmds[$];
   slot_change_t changes[$];
   logic [31:0] words[2][SLOTS][4];
-  bit in_reset_cycle;
 
   // Expected registered outputs of the current cycle
   int exp_slot;
@@ -137,7 +136,6 @@ module tb_hk_osc;
   bit push_screened;
   bit push_rej_slot;
   bit push_forwarded;
-  int forward_cycle;
   int seq_answer_cycle;
   bit seq_answer_error;
   bit push_done_seen;
@@ -149,16 +147,9 @@ module tb_hk_osc;
 
   // Stimulus
 
-  int load_rate = 0;  // sync loads per 10000 cycles
-  int push_rate = 0;  // pushes per 1000 idle cycles
-  int access_rate = 0;  // register accesses per 1000 idle cycles
-  int active_rate = 0;  // bank toggles per 10000 cycles
-  int busy_rate = 0;  // PREP_BUSY or SWAP_PENDING changes per 1000 cycles
   int seq_error_rate = 10;  // percent of forwarded pushes that hk_seq refuses
   int off_slot_rate = 20;  // percent of oscillator pushes off their slot
   logic [63:0] last_osc_time = '0;
-  bit force_load = 0;
-  logic [63:0] force_value;
   int load_sequence = -1;  // cycles since time_arm_clear
 
   int cycle = 0;
@@ -208,8 +199,9 @@ module tb_hk_osc;
   function automatic bit access_error();
     int bank, slot, word;
     if (reg_osc_addr == IDX_SLOTS)
-      return reg_osc_write && (reg_osc_wdata[1:0] == 0 || running_bits(running_lane) != 0
-                               || pending != 0);
+      return reg_osc_write && (reg_osc_wdata[1:0] == 0 || running_bits(
+          running_lane
+      ) != 0 || pending != 0);
     if (reg_osc_addr == IDX_STATUS) return reg_osc_write;
     if (slot_word_index(reg_osc_addr, bank, slot, word))
       return reg_osc_write && (bank == int'(reg_active) || reg_prep_busy || seq_swap_pending);
@@ -236,7 +228,7 @@ module tb_hk_osc;
       running_lane[s] = 0;
     end
     for (int b = 0; b < 2; b++)
-      for (int s = 0; s < SLOTS; s++) for (int w = 0; w < 4; w++) words[b][s][w] = '0;
+    for (int s = 0; s < SLOTS; s++) for (int w = 0; w < 4; w++) words[b][s][w] = '0;
     quiet_prep = 0;
     loop_input(0);
   endfunction
@@ -260,8 +252,8 @@ module tb_hk_osc;
         exp_load_run = cmds[i].run;
         running_loop[cmds[i].slot] = cmds[i].run;
         if (exp_slot != cmds[i].slot)
-          fail($sformatf("command for slot %0d reached the loop input on slot %0d", cmds[i].slot,
-                         exp_slot));
+          fail($sformatf(
+               "command for slot %0d reached the loop input on slot %0d", cmds[i].slot, exp_slot));
       end
     end
     while (cmds.size() > 0 && cmds[0].t <= t_out) begin
@@ -275,7 +267,7 @@ module tb_hk_osc;
     int slot = int'(reg_cmd_arg0[5:4]);
     push_screened = 0;
     push_rej_slot = 0;
-    push_is_osc = reg_cmd_type == 5;
+    push_is_osc   = reg_cmd_type == 5;
     if (reg_cmd_type == 0 || reg_cmd_type == 1) push_screened = 1;
     else if (push_is_osc && slot >= reg_slots) push_screened = 1;
     else if (push_is_osc && int'((reg_cmd_time - t_sync) % 64'(reg_slots)) != slot) begin
@@ -294,11 +286,18 @@ module tb_hk_osc;
     if (rst_n) begin
       // Loop input
       if (osc_slot !== 2'(exp_slot))
-        fail($sformatf("osc_slot %0d, expected %0d for sample %0d (N %0d, t_sync %0d)",
-                       osc_slot, exp_slot, t_out + 7, loop_slots, t_sync));
+        fail($sformatf(
+             "osc_slot %0d, expected %0d for sample %0d (N %0d, t_sync %0d)",
+             osc_slot,
+             exp_slot,
+             t_out + 7,
+             loop_slots,
+             t_sync
+             ));
       if (osc_round_odd !== exp_round_odd)
-        fail($sformatf("osc_round_odd %b, expected %b for sample %0d", osc_round_odd,
-                       exp_round_odd, t_out + 7));
+        fail($sformatf(
+             "osc_round_odd %b, expected %b for sample %0d", osc_round_odd, exp_round_odd, t_out + 7
+             ));
       if (osc_running !== running_bits(running_loop))
         fail($sformatf("osc_running %b, expected %b", osc_running, running_bits(running_loop)));
       if (osc_load_valid !== exp_load_valid) fail($sformatf("osc_load_valid %b", osc_load_valid));
@@ -322,12 +321,21 @@ module tb_hk_osc;
           mask = field_mask(word);
         end
         if (osc_error !== exp_error)
-          fail($sformatf("osc_error %b, expected %b, index %0d write %b data %h, %0d cycles after the last N write",
-                         osc_error, exp_error, reg_osc_addr, reg_osc_write, reg_osc_wdata,
-                         cycle - last_slots_write));
+          fail($sformatf(
+               "osc_error %b, expected %b, index %0d write %b data %h",
+               osc_error,
+               exp_error,
+               reg_osc_addr,
+               reg_osc_write,
+               reg_osc_wdata
+               ));
         if (!reg_osc_write && !exp_error && (osc_rdata & mask) !== (exp_rdata & mask))
-          fail($sformatf("osc_rdata %h, expected %h, index %0d", osc_rdata & mask,
-                         exp_rdata & mask, reg_osc_addr));
+          fail($sformatf(
+               "osc_rdata %h, expected %h, index %0d",
+               osc_rdata & mask,
+               exp_rdata & mask,
+               reg_osc_addr
+               ));
         if (osc_bank_write !== (reg_osc_write && slot_word && !exp_error))
           fail($sformatf("osc_bank_write %b, index %0d", osc_bank_write, reg_osc_addr));
         checks++;
@@ -352,15 +360,20 @@ module tb_hk_osc;
       if (push_busy) begin
         if (osc_cmd_push) begin
           if (push_screened)
-            fail($sformatf("push forwarded, expected refused: type %0d, T %0d, slot %0d, N %0d, t_sync %0d",
-                           reg_cmd_type, reg_cmd_time, reg_cmd_arg0[5:4], reg_slots, t_sync));
+            fail($sformatf(
+                 "push forwarded, expected refused: type %0d, T %0d, slot %0d, N %0d, t_sync %0d",
+                 reg_cmd_type,
+                 reg_cmd_time,
+                 reg_cmd_arg0[5:4],
+                 reg_slots,
+                 t_sync
+                 ));
           if (push_forwarded) fail("push forwarded twice");
           if (cycle - push_start > 1) fail("push forwarded late");
           if (osc_cmd_type !== (push_is_osc ? HK_CMD_TYPE_W'(0) : reg_cmd_type))
             fail($sformatf("osc_cmd_type %0d for type %0d", osc_cmd_type, reg_cmd_type));
           osc_cmd_push_seen = 1;
           push_forwarded = 1;
-          forward_cycle = cycle;
         end
         if (osc_push_done) begin
           if (push_screened) begin
@@ -372,20 +385,35 @@ module tb_hk_osc;
             if (seq_answer_cycle < 0 || cycle < seq_answer_cycle || cycle > seq_answer_cycle + 1)
               fail($sformatf(
                    "push answered (error %b, rej_slot %b) without the answer of hk_seq: type %0d, T %0d, slot %0d, N %0d, t_sync %0d",
-                   osc_push_error, osc_rej_slot, reg_cmd_type, reg_cmd_time, reg_cmd_arg0[5:4],
-                   reg_slots, t_sync));
+                   osc_push_error,
+                   osc_rej_slot,
+                   reg_cmd_type,
+                   reg_cmd_time,
+                   reg_cmd_arg0[5:4],
+                   reg_slots,
+                   t_sync
+                   ));
             if (osc_push_error !== seq_answer_error) fail("osc_push_error differs from hk_seq");
             if (osc_rej_slot !== 0) fail("osc_rej_slot on a forwarded push");
           end
           if (cycle - push_start > PUSH_LIMIT) fail("push answered late");
           if (trace_pushes)
-            $display("push at t_out %0d (t_sync %0d, N %0d): type %0d, T %0d, slot %0d, error %b, rej_slot %b, forwarded %b",
-                     t_out, t_sync, reg_slots, reg_cmd_type, reg_cmd_time, reg_cmd_arg0[5:4],
-                     osc_push_error, osc_rej_slot, push_forwarded);
+            $display(
+                "push at t_out %0d (t_sync %0d, N %0d): type %0d, T %0d, slot %0d, error %b, rej_slot %b, forwarded %b",
+                t_out,
+                t_sync,
+                reg_slots,
+                reg_cmd_type,
+                reg_cmd_time,
+                reg_cmd_arg0[5:4],
+                osc_push_error,
+                osc_rej_slot,
+                push_forwarded
+            );
           push_done_seen = 1;
           checks++;
         end
-          end
+      end
     end
   end
 
@@ -393,7 +421,6 @@ module tb_hk_osc;
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
-      in_reset_cycle = 1;
     end else begin
       // Results of the cycle that ends
       if (reg_osc_sel && reg_osc_write && !access_error()) begin
@@ -420,7 +447,7 @@ module tb_hk_osc;
       // Next cycle
       quiet_prep++;
       if (time_restart) begin
-        t_out = captured_load;
+        t_out  = captured_load;
         t_sync = captured_load;
         cmds.delete();
         pending = 0;
@@ -434,7 +461,6 @@ module tb_hk_osc;
         t_out = t_out + 1;
         loop_input(0);
       end
-      in_reset_cycle = 0;
     end
   end
 
@@ -443,7 +469,7 @@ module tb_hk_osc;
   bit osc_cmd_push_seen = 0;
   always @(posedge clk) begin
     #1;
-    seq_push_done = 0;
+    seq_push_done  = 0;
     seq_push_error = 0;
     if (rst_n && push_busy) begin
       if (osc_cmd_push_seen && seq_due < 0) seq_due = cycle + $urandom_range(1, 2);
@@ -477,16 +503,16 @@ module tb_hk_osc;
   endtask
 
   // One access in the cycle after the next edge
-  task automatic access(input bit write, input logic [5:0] idx, input logic [31:0] data = '0);
+  task automatic access (input bit write, input logic [5:0] idx, input logic [31:0] data = '0);
     @(posedge clk);
     #2;
-    reg_osc_sel = 1;
+    reg_osc_sel   = 1;
     reg_osc_write = write;
-    reg_osc_addr = idx;
+    reg_osc_addr  = idx;
     reg_osc_wdata = data;
     @(posedge clk);
     #2;
-    reg_osc_sel = 0;
+    reg_osc_sel   = 0;
     reg_osc_write = 0;
   endtask
 
@@ -545,7 +571,7 @@ module tb_hk_osc;
     while (push_busy) @(posedge clk);
     @(posedge clk);
     #2;
-    reg_sync_load  = v;
+    reg_sync_load = v;
     @(posedge clk);
     #2;
     time_arm_clear = 1;
@@ -567,7 +593,7 @@ module tb_hk_osc;
   endtask
 
   task automatic write_slot_words(input int bank, input int slot);
-    for (int w = 0; w < 4; w++) access(1, 6'(16 + 16 * bank + 4 * slot + w), $urandom);
+    for (int w = 0; w < 4; w++) access (1, 6'(16 + 16 * bank + 4 * slot + w), $urandom);
   endtask
 
   task automatic do_reset();
@@ -588,13 +614,13 @@ module tb_hk_osc;
   task automatic set_slots(input int n);
     stop_all();
     if (cycle - last_slots_write < 20) wait_cycles(20);
-    access(1, IDX_SLOTS, 32'(n));
+    access (1, IDX_SLOTS, 32'(n));
   endtask
 
   task automatic test_basic();
     // Idle values and every address after reset
-    for (int i = 0; i < 64; i++) access(0, 6'(i));
-    for (int i = 0; i < 64; i++) if (i != 0) access(1, 6'(i), 32'hFFFF_FFFF);
+    for (int i = 0; i < 64; i++) access (0, 6'(i));
+    for (int i = 0; i < 64; i++) if (i != 0) access (1, 6'(i), 32'hFFFF_FFFF);
 
     // Slot words of both banks, with the busy flags and the active bank
     for (int s = 0; s < SLOTS; s++) write_slot_words(1, s);
@@ -609,16 +635,16 @@ module tb_hk_osc;
     #2 reg_active = 1;
     wait_cycles(3);
     for (int s = 0; s < SLOTS; s++) write_slot_words(0, s);
-    for (int i = 16; i < 44; i++) access(0, 6'(i));
+    for (int i = 16; i < 44; i++) access (0, 6'(i));
 
     // Refused types, slot numbers and slot counts
     push(0, t_out + 200, 0);
     push(1, t_out + 200, 0);
     push(5, t_out + 200, {26'b0, 2'd1, 4'b0001});
     push(5, t_out + 200, {26'b0, 2'd3, 4'b0001});
-    access(1, IDX_SLOTS, 0);
-    access(1, IDX_SLOTS, 32'h4);
-    access(0, IDX_SLOTS);
+    access (1, IDX_SLOTS, 0);
+    access (1, IDX_SLOTS, 32'h4);
+    access (0, IDX_SLOTS);
 
     // Starts and stops of each slot count
     for (int n = 1; n <= SLOTS; n++) begin
@@ -626,20 +652,20 @@ module tb_hk_osc;
       wait_cycles(20);
       for (int s = 0; s < n; s++) osc_push(s, 1);
       for (int s = 0; s < n; s++) if (n > 1) osc_push(s, 1, 1);
-      access(1, IDX_SLOTS, 32'(n));
+      access (1, IDX_SLOTS, 32'(n));
       repeat (40) begin
-        access(0, IDX_STATUS);
+        access (0, IDX_STATUS);
         wait_cycles($urandom_range(5, 40));
       end
       osc_push(0, 0);
       osc_push(0, 0);
       while (pending != 0) begin
-        access(0, IDX_STATUS);
-        access(1, IDX_SLOTS, 32'(n));
+        access (0, IDX_STATUS);
+        access (1, IDX_SLOTS, 32'(n));
       end
       wait_cycles(20);
-      access(1, IDX_SLOTS, 32'(n));
-      access(0, IDX_SLOTS);
+      access (1, IDX_SLOTS, 32'(n));
+      access (0, IDX_SLOTS);
       wait_cycles(20);
     end
     stop_all();
@@ -653,7 +679,7 @@ module tb_hk_osc;
   // after a write, and loads inside them
   task automatic test_slots();
     for (int round = 0; round < 40; round++) begin
-      access(1, IDX_SLOTS, 32'($urandom_range(1, 3)));
+      access (1, IDX_SLOTS, 32'($urandom_range(1, 3)));
       wait_cycles($urandom_range(17, 40));
     end
     for (int n = 1; n <= SLOTS; n++) begin
@@ -665,20 +691,20 @@ module tb_hk_osc;
       wait_cycles(20);
     end
     for (int delay = 0; delay < 20; delay++) begin
-      access(1, IDX_SLOTS, 32'($urandom_range(1, 3)));
+      access (1, IDX_SLOTS, 32'($urandom_range(1, 3)));
       wait_cycles(delay);
       sync_load({$urandom, $urandom} & 64'h0FFF_FFFF_FFFF_FFF0, 0);
       wait_cycles(30);
     end
     for (int round = 0; round < 20; round++) begin
-      access(1, IDX_SLOTS, 32'($urandom_range(1, 3)));
+      access (1, IDX_SLOTS, 32'($urandom_range(1, 3)));
       wait_cycles($urandom_range(0, 12));
       for (int s = 0; s < reg_slots; s++) osc_push(s, 1, $urandom_range(0, 1));
       stop_all();
       wait_cycles(20);
     end
     for (int round = 0; round < 40; round++) begin
-      access(1, IDX_SLOTS, 32'($urandom_range(1, 3)));
+      access (1, IDX_SLOTS, 32'($urandom_range(1, 3)));
       wait_cycles($urandom_range(0, 15));
     end
   endtask
@@ -700,7 +726,7 @@ module tb_hk_osc;
         wait_cycles(400);
       end
       for (int s = 0; s < 3; s++) begin
-        access(0, IDX_STATUS);
+        access (0, IDX_STATUS);
         osc_push(s, 1, 1);
       end
     end
@@ -718,13 +744,13 @@ module tb_hk_osc;
       wait_cycles($urandom_range(0, 300));
       do_reset();
       #1;
-      reg_osc_sel = 1;
+      reg_osc_sel   = 1;
       reg_osc_write = 0;
-      reg_osc_addr = IDX_STATUS;
+      reg_osc_addr  = IDX_STATUS;
       @(posedge clk);
       #2;
       reg_osc_sel = 0;
-      access(0, IDX_SLOTS);
+      access (0, IDX_SLOTS);
       last_osc_time = '0;
       wait_cycles(20);
     end
@@ -732,7 +758,8 @@ module tb_hk_osc;
 
   task automatic test_random();
     for (int round = 0; round < 400; round++) begin
-      case ($urandom_range(0, 9))
+      int choice = $urandom_range(0, 9);
+      case (choice)
         0: set_slots($urandom_range(1, 3));
         1: if ($urandom_range(0, 3) == 0) sync_load({$urandom, $urandom} & 64'h0FFF_FFFF_FFFF_FFF0);
         2: write_slot_words(!reg_active, $urandom_range(0, 2));
@@ -742,14 +769,21 @@ module tb_hk_osc;
           wait_cycles(3);
         end
         4: push($urandom_range(0, 4), t_out + 200 + 64'($urandom_range(0, 100)), $urandom & 32'h1);
-        5: access($urandom_range(0, 1), 6'($urandom), $urandom);
+        5: access ($urandom_range(0, 1), 6'($urandom), $urandom);
+        6: begin
+          reg_prep_busy = $urandom_range(0, 3) == 0;
+          seq_swap_pending = $urandom_range(0, 3) == 0;
+          write_slot_words(!reg_active, $urandom_range(0, 2));
+          reg_prep_busy = 0;
+          seq_swap_pending = 0;
+        end
         default: begin
           int s = $urandom_range(0, reg_slots - 1);
           osc_push(s, $urandom_range(0, 3) != 0, $urandom_range(0, 99) < off_slot_rate);
         end
       endcase
       wait_cycles($urandom_range(0, 80));
-      if ($urandom_range(0, 5) == 0) access(0, IDX_STATUS);
+      if ($urandom_range(0, 5) == 0) access (0, IDX_STATUS);
     end
   endtask
 
@@ -762,10 +796,10 @@ module tb_hk_osc;
     trace_pushes = $test$plusargs("trace_pushes");
     #1 do_reset();
     case (test_name)
-      "basic": test_basic();
-      "slots": test_slots();
-      "sync": test_sync();
-      "reset": test_reset();
+      "basic":  test_basic();
+      "slots":  test_slots();
+      "sync":   test_sync();
+      "reset":  test_reset();
       "random": test_random();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
@@ -777,8 +811,8 @@ module tb_hk_osc;
       $display("TEST FAILED: %0d mismatches", failures);
       $fatal(1, "mismatches");
     end
-    $display("%0d checks, %0d pushes (%0d refused, %0d off their slot)", checks, pushes,
-             refusals, slot_refusals);
+    $display("%0d checks, %0d pushes (%0d refused, %0d off their slot)", checks, pushes, refusals,
+             slot_refusals);
     $display("TEST PASSED");
     $finish;
   end
