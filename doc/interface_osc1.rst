@@ -287,12 +287,11 @@ and counted in ``CNT_CMD_FLUSH`` like every other command.
 Slot loop arithmetic
 ~~~~~~~~~~~~~~~~~~~~
 
-The formats, ``rsh``, ``prod`` and the overload compares are those of the
-TX4 loop (Number formats, Block machine, Overload). Within one slot the loop is
-the block machine with one sample per block, on the slot's rounds r. The state
-vector has ten entries: the eight loop-filter states at indices 0 to 7 as in
-TX4, then ``o1`` at index 8 and ``o2`` at index 9. With the state scales of the
-bank the single-path step is
+Within one slot the loop is the block machine of the TX4 loop (Block machine,
+Restart, Overload) with one sample per block, run on the slot's rounds r. The
+state vector has ten entries: the eight loop-filter states at indices 0 to 7 as
+in TX4, then ``o1`` at index 8 and ``o2`` at index 9. With the state scales of
+the bank the single-path step is
 
 ::
 
@@ -303,6 +302,43 @@ where A contains the resonators of the bank, the coupling of ``o2`` into
 resonator 1 with weight ``2^-sigma_1`` and the oscillator rows with ``k1``,
 ``b`` holds ``2^-sigma_1`` at index 0 and ``k0`` at indices 8 and 9, and
 ``c'`` holds ``a_i``, ``b_i`` of the bank and 1 at index 9.
+
+The oscillator entries are kept with more fraction bits than the loop, because
+the oscillator is a lossless resonator and any rounding of its constants shows
+as a slow drift of the tone amplitude:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 12 14 30
+
+   * - word
+     - bits
+     - fraction
+     - range
+   * - oscillator entries ``S_8``, ``S_9``
+     - 34
+     - 28
+     - -32 to 32
+   * - constants that write an oscillator entry (rows 8 and 9 of F, ``G_0``, ``G_1`` and L)
+     - 34
+     - 28
+     - -32 to 32
+   * - every other state, base value and constant
+     - as TX4
+     - 18
+     - as TX4
+
+A product of a constant c with ``f_c`` fraction bits and a state entry s with
+``f_s`` fraction bits, for a target word with ``f_t`` fraction bits, is
+
+::
+
+    prod(c, s) = sum over d of c_d * rsh(s, f_c + f_s - f_t - 2d)
+
+with the radix-4 digits ``c_d`` of the TX4 loop, 12 of them for a 24-bit
+constant and 17 for a 34-bit one. With all three at 18 this is the TX4
+product. Rows 8 and 9 of F are zero in the columns of the loop-filter states,
+so an oscillator entry only ever takes products of oscillator entries.
 
 The chain states ``S(r)`` are kept at even rounds. For even r
 
@@ -317,26 +353,33 @@ where ``y(r)`` and ``d(r)`` belong to the slot's sample of round r, and every
 constant comes from the slot's set of the bank in effect at the target. There
 are no candidate offsets, since a block has one sample.
 
+While a slot is stopped, its oscillator entries are zero in every chain
+state: ``S_8`` and ``S_9`` are set to zero instead of being computed. Its loop
+still uses the constants of its set, so the small ``k0`` terms inside ``G`` and
+``h`` stay in its loop filter, and they cannot build up a tone.
+
 A restart of the slot at round ρ drops every term whose source round is below
 ρ (a state product when its r is below ρ, and decisions of rounds below ρ).
 With ``g = 1`` for a running slot and 0 for a stopped one, the initial
-conditions add these terms, where ``I`` is the state vector with ``IC1`` at
-index 8, ``IC2`` at index 9 and zero elsewhere:
+conditions add these terms, where ``I`` is the state vector with
+``IC1 << 10`` at index 8, ``IC2 << 10`` at index 9 and zero elsewhere:
 
 * ρ even: ``S(ρ) = g I``, ``base(ρ) = g IC2 + d(ρ)`` and
   ``base(ρ+1) = g Z_1 - h_0 y(ρ) + d(ρ+1)``.
 * ρ odd: ``base(ρ) = g IC2 + d(ρ)``,
   ``base(ρ+1) = g Z_1 - h_0 y(ρ) + d(ρ+1)``,
   ``base(ρ+2) = g Z_2 - h_1 y(ρ) - h_0 y(ρ+1) + d(ρ+2)`` and
-  ``S(ρ+1) = g L - G_1 y(ρ)``.
+  ``S(ρ+1) = g L - G_1 y(ρ)``, with ``S_8`` and ``S_9`` zero for a stopped
+  slot.
 
 Later words follow the normal formulas from the first chain state at or after
-ρ. ``IC1`` and ``IC2`` enter the state sign-extended to 26 bits.
+ρ.
 
-Overload is tested per slot, against the ``THR`` of the set that computed the
-state, on the state entries below 2M and on indices 8 and 9, and on every base
-value. A flag in the cycle that decides sample n restarts every slot at
-``n + 2``.
+Overload is tested per slot on every chain state and base value. The
+loop-filter entries below 2M are compared with the ``THR`` of the set that
+computed the state, as in TX4. The oscillator entries are compared with 2.0
+(``S_8`` or ``S_9`` above ``2^29`` or below ``-2^29`` flags). A flag in the
+cycle that decides sample n restarts every slot at ``n + 2``.
 
 Slot constant sets
 ~~~~~~~~~~~~~~~~~~
@@ -362,8 +405,9 @@ The runs are
 * for the initial conditions: start from ``I`` with ``IC1 << 14`` at index 8
   and ``IC2 << 14`` at index 9, record ``A I``, ``c' A I`` and ``c' A^2 I``.
 
-Every derived constant is rounded with ``rsh(w, 14)`` into 24 bits with 18
-fraction bits:
+Every derived constant is rounded from 32 fraction bits into its word, with
+``rsh(w, 4)`` for the 34-bit constants of rows 8 and 9 and ``rsh(w, 14)`` for
+the 24-bit ones:
 
 .. list-table::
    :header-rows: 1
@@ -392,20 +436,25 @@ fraction bits:
      - ``c' A I`` and ``c' A^2 I``
 
 The set also keeps ``IC1`` and ``IC2`` as written. The threshold of each set
-follows the TX4 rule with the sums taken over these constants (SG over j = 0
-and 1, SR over k = 0 and 1, SH over t = 0 to 2). A constant out of range or no
-qualifying e in any of the three sets ends preparation with ``PREP_ERROR``.
-The tone's amplitude must stay below ``THR``, so a bank whose threshold is
-below 1.0 (e below 0) can only carry small tones.
+follows the TX4 rule, with the sums taken over the loop-filter rows i below 8
+and with the oscillator columns counted as inputs, in LSBs of 18 fraction bits:
 
-The derived constants are rounded like every other, so ``k0`` acts with a
-resolution of 2^-18 and the tone frequency can be set in steps of about
-``2^-18 / (2 sin W)`` radians per slot sample. When ``k1`` has no digit below
-2^-9, ``k1^2`` has at most 18 fraction bits and the 2 x 2 oscillator block of F
-is exact, so the resonator itself is lossless. A finer ``k1`` leaves that block
-lossless only to about 2^-19 per chain step, and the amplitude can then drift
-slowly over long runs, as the thesis also observes for its oscillators
-(section 3.3.1). The example above has an exact block.
+::
+
+    SF = max_i sum_(l<8) |F[i][l]|
+    SG = max_i (sum_j |G_j[i]| + sum_(l=8,9) |F[i][l]|)
+    SR = max_k sum_(l<8) |R_k[l]|
+    SH = sum_t |h_t| + max_k sum_(l=8,9) |R_k[l]|
+
+A constant out of its range or no qualifying e in any of the three sets ends
+preparation with ``PREP_ERROR``.
+
+Because the oscillator rows are rounded to 28 fraction bits, ``k0`` acts on
+the oscillator with a resolution of 2^-28, and the oscillator block of the
+machine is lossless to about 2^-29 per chain step. With the 24-bit constants
+of the loop the loss would be near 2^-19 per chain step, which lets the tone
+amplitude sink by a tenth of a decibel within a few ten thousand samples. The
+loop filter sees ``k0`` and the tone through 24-bit constants as in TX4.
 
 Registers
 ~~~~~~~~~
