@@ -452,8 +452,8 @@ preparation with ``PREP_ERROR``.
 Because the oscillator rows are rounded to 28 fraction bits, ``k0`` acts on
 the oscillator with a resolution of 2^-28, and the oscillator block of the
 machine is lossless to about 2^-29 per chain step. With the 24-bit constants
-of the loop the loss would be near 2^-19 per chain step, which lets the tone
-amplitude sink by a tenth of a decibel within a few ten thousand samples. The
+of the loop the loss would be near 2^-19 per chain step, enough to let the
+tone amplitude sink noticeably within one long test. The
 loop filter sees ``k0`` and the tone through 24-bit constants as in TX4.
 
 Registers
