@@ -10,7 +10,7 @@ package hk_seq_model_pkg;
   localparam int QDEPTH = 32;
   localparam longint unsigned MIN_LEAD = 128;
   localparam longint unsigned SPACING = 64;
-  localparam longint unsigned POP_AHEAD = 88;
+  localparam longint unsigned POP_AHEAD_CYC = 22;
 
   typedef enum int {
     ACCEPT,
@@ -46,13 +46,15 @@ package hk_seq_model_pkg;
     endcase
   endfunction
 
-  // The block at depth D holds samples t_out + 4D to t_out + 4D + 3.
-  function automatic bit at_depth(longint unsigned cmd_time, longint unsigned t, int depth);
-    longint unsigned offset = cmd_time - t - longint'(4 * depth);
-    return offset < 4;
+  // The block at depth D holds samples t_out + lanes D to t_out + lanes D + lanes - 1.
+  function automatic bit at_depth(longint unsigned cmd_time, longint unsigned t, int depth,
+                                  int lanes);
+    longint unsigned offset = cmd_time - t - longint'(lanes * depth);
+    return offset < longint'(lanes);
   endfunction
 
   class hk_seq_model;
+    int lanes;
     bit last_valid;
     longint unsigned last_time;
     bit next_valid[TYPES];
@@ -70,7 +72,8 @@ package hk_seq_model_pkg;
     int flush;
     int level;
 
-    function new();
+    function new(int lanes = 4);
+      this.lanes = lanes;
       reset();
     endfunction
 
@@ -128,7 +131,7 @@ package hk_seq_model_pkg;
       // A swap refused at the command stage is rejected even in a restart cycle.
       foreach (owed[index]) begin
         seq_cmd cmd = owed[index];
-        if (cmd.kind == SWAP && !cmd.checked && at_depth(cmd.t, t, 14)) begin
+        if (cmd.kind == SWAP && !cmd.checked && at_depth(cmd.t, t, 14, lanes)) begin
           cmd.checked = 1'b1;
           if (!ready) begin
             swap_reject = 1'b1;
@@ -142,7 +145,7 @@ package hk_seq_model_pkg;
       // A swap whose sample is on the lane port in the restart cycle is done
       if (restart) begin
         foreach (post[index]) begin
-          if (at_depth(post[index].t, t, 0)) swap_done = 1'b1;
+          if (at_depth(post[index].t, t, 0, lanes)) swap_done = 1'b1;
         end
       end
 
@@ -160,7 +163,7 @@ package hk_seq_model_pkg;
       // Taps due in this cycle
       foreach (owed[index]) begin
         seq_cmd cmd = owed[index];
-        if (at_depth(cmd.t, t, tap_depth(cmd.kind))) begin
+        if (at_depth(cmd.t, t, tap_depth(cmd.kind), lanes)) begin
           if (tap[cmd.kind] != null) $fatal(1, "model: two taps of one type in a cycle");
           tap[cmd.kind] = cmd;
           if (cmd.kind == SWAP) post.push_back(cmd);
@@ -172,7 +175,7 @@ package hk_seq_model_pkg;
 
       keep.delete();
       foreach (post[index]) begin
-        if (at_depth(post[index].t, t, 0)) begin
+        if (at_depth(post[index].t, t, 0, lanes)) begin
           swap_done = 1'b1;
           pending--;
         end else keep.push_back(post[index]);
@@ -181,7 +184,7 @@ package hk_seq_model_pkg;
 
       // Head leaves the queue
       if (queue.size() != 0) begin
-        if (65'(queue[0].t) < 65'(t) + 65'(POP_AHEAD)) void'(queue.pop_front());
+        if (65'(queue[0].t) < 65'(t) + 65'(POP_AHEAD_CYC * lanes)) void'(queue.pop_front());
       end
     endfunction
   endclass

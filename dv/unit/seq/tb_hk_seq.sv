@@ -5,7 +5,10 @@ module tb_hk_seq;
   import hk_time_model_pkg::*;
   import hk_seq_model_pkg::*;
 
+  parameter int LANES = 4;
+
   localparam int MAX_CYCLES = 400000;
+  localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -38,24 +41,26 @@ module tb_hk_seq;
   wire seq_swap_done;
   wire [5:0] seq_flush_inc;
   wire seq_rt_valid;
-  wire [1:0] seq_rt_lane;
+  wire [LANE_W-1:0] seq_rt_lane;
   wire [31:0] seq_rt_ftw;
   wire [15:0] seq_rt_pword;
   wire seq_rt_preset;
   wire seq_gain_valid;
-  wire [1:0] seq_gain_lane;
+  wire [LANE_W-1:0] seq_gain_lane;
   wire [15:0] seq_gain_value;
   wire seq_swap_valid;
-  wire [1:0] seq_swap_lane;
+  wire [LANE_W-1:0] seq_swap_lane;
   wire seq_dith_valid;
-  wire [1:0] seq_dith_lane;
+  wire [LANE_W-1:0] seq_dith_lane;
   wire seq_dith_enable;
   wire [3:0] seq_dith_level;
   wire seq_mute_valid;
-  wire [1:0] seq_mute_lane;
+  wire [LANE_W-1:0] seq_mute_lane;
   wire seq_mute_on;
 
-  hk_time u_time (
+  hk_time #(
+      .LANES(LANES)
+  ) u_time (
       .clk(clk),
       .rst_n(rst_n),
       .sync_in(sync_in),
@@ -70,7 +75,9 @@ module tb_hk_seq;
       .time_sync_unarmed(time_sync_unarmed)
   );
 
-  hk_seq dut (
+  hk_seq #(
+      .LANES(LANES)
+  ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .time_out(time_out),
@@ -114,8 +121,8 @@ module tb_hk_seq;
 
   always #5 clk = ~clk;
 
-  hk_time_model tmodel = new();
-  hk_seq_model smodel = new();
+  hk_time_model tmodel = new(LANES);
+  hk_seq_model smodel = new(LANES);
   string test_name = "random";
   int seed = 1;
   int cycle = 0;
@@ -151,14 +158,14 @@ module tb_hk_seq;
   int skip_pending_cycle = -1;
   outcome_e last_outcome;
 
-  function automatic void check_tap(int kind, bit valid, logic [1:0] lane);
+  function automatic void check_tap(int kind, bit valid, logic [LANE_W-1:0] lane);
     seq_cmd cmd = smodel.tap[kind];
     if (valid !== (cmd != null))
       fail($sformatf("tap of type %0d: valid %0b, expected %0b", kind, valid, cmd != null));
     if (cmd == null) return;
     taps_seen++;
-    if (lane !== cmd.t[1:0])
-      fail($sformatf("tap of type %0d on lane %0d, expected %0d", kind, lane, cmd.t[1:0]));
+    if (lane !== LANE_W'(cmd.t % LANES))
+      fail($sformatf("tap of type %0d on lane %0d, expected %0d", kind, lane, cmd.t % LANES));
     case (kind)
       RETUNE: begin
         if (seq_rt_ftw !== cmd.arg0 || seq_rt_pword !== cmd.arg1[15:0] || seq_rt_preset !== cmd.arg1[16])
@@ -315,8 +322,8 @@ module tb_hk_seq;
   // return in the cycle before the restart cycle
   task automatic sync_at(longint unsigned restart_time, longint unsigned value);
     reg_sync_load = value;
-    while (tmodel.t + 24 > restart_time) fail("sync_at: too late to arm");
-    while (tmodel.t + 24 < restart_time) tick();
+    while (tmodel.t + 6 * LANES > restart_time) fail("sync_at: too late to arm");
+    while (tmodel.t + 6 * LANES < restart_time) tick();
     arm_write = 1'b1;
     tick();
     tick();
@@ -347,9 +354,11 @@ module tb_hk_seq;
     for (int first = 0; first < TYPES; first++) begin
       for (int second = 0; second < TYPES; second++) begin
         if (first == second) continue;
+        // With one lane the queue drains four times slower
+        while (smodel.queue.size() > QDEPTH - 4) tick();
         base = next_free(first, 200);
         if (next_free(second, 200) > base) base = next_free(second, 200);
-        base = base + 4 - (base % 4) + (step++ % 4);
+        base = base + LANES - (base % LANES) + (step++ % LANES);
         push_wait(first, base);
         expect_outcome(ACCEPT, "pair first");
         push_wait(second, base);
@@ -389,10 +398,10 @@ module tb_hk_seq;
     // Lead, measured from t_out of the push cycle
     for (int kind = 0; kind < TYPES; kind++) begin
       while (!push_idle()) tick();
-      push_now(kind, tmodel.t + 4 + 127, 0);
+      push_now(kind, tmodel.t + LANES + 127, 0);
       expect_outcome(LATE, "late by one");
       while (!push_idle()) tick();
-      push_now(kind, tmodel.t + 4 + 128, 0);
+      push_now(kind, tmodel.t + LANES + 128, 0);
       expect_outcome(ACCEPT, "lead exactly 128");
     end
     wait_quiet();
@@ -401,9 +410,9 @@ module tb_hk_seq;
     for (int round = 0; round < 4; round++) begin
       longint unsigned value = tmodel.t + 64'(16 * $urandom_range(100, 1000));
       value[3:0] = 4'd0;
-      sync_at(tmodel.t + 40, value);
+      sync_at(tmodel.t + 10 * LANES, value);
       wait_cycles(1 + round / 2);
-      push_now(round % TYPES, value + 64'(4 * (round / 2)) + 127 + 64'(round % 2), 0);
+      push_now(round % TYPES, value + 64'(LANES * (round / 2)) + 127 + 64'(round % 2), 0);
       expect_outcome(round % 2 ? ACCEPT : LATE, "lead limit right after a load");
       wait_quiet();
     end
@@ -434,9 +443,9 @@ module tb_hk_seq;
     push_wait(0, base + 16 * 40);
     expect_outcome(FULL, "33rd push");
 
-    // The head leaves in the first cycle with head < t_out + 88.
+    // The head leaves in the first cycle with head < t_out + 22 LANES.
     while (!push_idle()) tick();
-    while (!(tmodel.t + 4 + 88 > head)) tick();
+    while (!(tmodel.t + LANES + 22 * LANES > head)) tick();
     if (smodel.queue.size() != 32) fail("queue drained early");
     push_now(1, base + 16 * 40, 0);
     expect_outcome(FULL, "push in the cycle the head leaves");
@@ -444,9 +453,9 @@ module tb_hk_seq;
     expect_outcome(ACCEPT, "push after the head left");
 
     // A push that is not full in a cycle the head leaves
-    while (!push_idle()) tick();
+    while (!push_idle() || smodel.queue.size() >= QDEPTH) tick();
     head = smodel.queue[0].t;
-    while (!(tmodel.t + 4 + 88 > head)) tick();
+    while (!(tmodel.t + LANES + 22 * LANES > head)) tick();
     push_now(2, base + 16 * 45, 0);
     expect_outcome(ACCEPT, "push while the head leaves");
     wait_quiet();
@@ -460,7 +469,7 @@ module tb_hk_seq;
       push_wait(SWAP, when);
       expect_outcome(ACCEPT, "swap");
       // toggle ready around the command stage cycle
-      while (tmodel.t + 56 + 4 * 3 <= when) tick();
+      while (tmodel.t + 14 * LANES + LANES * 3 <= when) tick();
       reg_ready = round[0];
       repeat (round % 5) tick();
       reg_ready = round[1];
@@ -475,15 +484,15 @@ module tb_hk_seq;
     longint unsigned when;
     longint unsigned value;
     reg_ready = 1'b1;
-    for (int offset = -160; offset <= 16; offset += 4) begin
+    for (int offset = -40 * LANES; offset <= 4 * LANES; offset += LANES) begin
       when = next_free(0, 400);
       for (int kind = 0; kind < TYPES; kind++) begin
         when = next_free(kind, 400) > when ? next_free(kind, 400) : when;
       end
-      when[1:0] = 2'd0;
+      when = when - when % LANES;
       reg_ready = $urandom_range(0, 1);
       for (int kind = 0; kind < TYPES; kind++) begin
-        push_wait(kind, when + 64'(kind > 3 ? 3 : kind));
+        push_wait(kind, when + 64'((kind > 3 ? 3 : kind) % LANES));
         expect_outcome(ACCEPT, "command before a sync");
       end
       if ($urandom_range(0, 1) != 0 && tmodel.t > 2000)
@@ -496,10 +505,10 @@ module tb_hk_seq;
       // the load, stale order and spacing state would refuse it.
       delay = $urandom_range(0, 3);
       wait_cycles(delay);
-      push_now(
-          $urandom_range(0, 4),
-          (delay == 0 ? tmodel.t + 4 : value + 64'(4 * (delay - 1))) + 128 + 64'($urandom_range(0, 3
-          )), 0);
+      push_now($urandom_range(0, 4),
+               (delay == 0 ? tmodel.t + LANES : value + 64'(LANES * (delay - 1))) + 128 +
+              64'($urandom_range(
+               0, 3)), 0);
       if (delay != 0) expect_outcome(ACCEPT, "first push after a sync");
       wait_quiet();
     end
@@ -595,6 +604,7 @@ module tb_hk_seq;
       default:  fail({"unknown test ", test_name});
     endcase
     wait_cycles(10);
+    $display("LANES %0d", LANES);
     $display("accepted %0d, invalid %0d, late %0d, order %0d, spacing %0d, full %0d",
              outcome_count[0], outcome_count[1], outcome_count[2], outcome_count[3],
              outcome_count[4], outcome_count[5]);

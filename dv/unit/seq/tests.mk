@@ -16,3 +16,9 @@ seq_flush_ARGS    := +test=flush +seed=5
 seq_reset_ARGS    := +test=reset +seed=6
 seq_random_1_ARGS := +test=random +seed=11
 seq_random_2_ARGS := +test=random +seed=12
+
+# One lane, as in OSC1
+SEQ_P1_TESTS := seq_pairs_p1 seq_limits_p1 seq_full_p1 seq_swap_p1 seq_flush_p1 seq_reset_p1 \
+                seq_random_1_p1 seq_random_2_p1
+TESTS += $(SEQ_P1_TESTS)
+$(foreach test,$(SEQ_P1_TESTS),$(eval $(test)_TOP := tb_hk_seq)$(eval $(test)_SRC := $(SEQ_TB_SRC))$(eval $(test)_VFLAGS := -GLANES=1)$(eval $(test)_ARGS := $($(test:_p1=)_ARGS)))
