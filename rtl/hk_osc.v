@@ -132,24 +132,6 @@ module hk_osc (
 
   integer index;
 
-  // Residue modulo 3 of a 64-bit time, as the sum of its base-4 digits
-  function [MOD3_W-1:0] mod3_of;
-    input [HK_TIME_W-1:0] value;
-    integer digit;
-    reg [6:0] digit_sum;
-    reg [3:0] fold;
-    begin
-      digit_sum = 7'd0;
-      for (digit = 0; digit < HK_TIME_W / 2; digit = digit + 1) begin
-        digit_sum = digit_sum + {5'd0, value[2*digit+:2]};
-      end
-      fold = {2'd0, digit_sum[1:0]} + {2'd0, digit_sum[3:2]} + {2'd0, digit_sum[5:4]} +
-          {3'd0, digit_sum[6]};
-      fold = {2'd0, fold[1:0]} + {2'd0, fold[3:2]};
-      mod3_of = (fold >= 4'd3) ? fold[1:0] - 2'd3 : fold[1:0];
-    end
-  endfunction
-
   // Slot and round parity from the sample's offset to t_sync, modulo 6 and 4
   function [SLOT_W-1:0] slot_of;
     input [PHASE6_W-1:0] mod6;
@@ -278,10 +260,18 @@ module hk_osc (
   // SYNC_LOAD is reduced every cycle, and the residue of the value taken by an
   // armed pulse is held until the load. Load values are multiples of 16, so
   // t_sync is always even and needs no residue modulo 2.
+  wire [MOD3_W-1:0] load_mod3;
   reg [MOD3_W-1:0] load_mod3_q;
   reg [MOD3_W-1:0] load_mod3_held;
   reg [MOD3_W-1:0] sync_mod3;
   reg arm_d1;
+
+  hk_osc_mod3 #(
+      .WIDTH(HK_TIME_W)
+  ) u_load_mod3 (
+      .value  (reg_sync_load),
+      .residue(load_mod3)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,7 +280,7 @@ module hk_osc (
       sync_mod3      <= {MOD3_W{1'b0}};
       arm_d1         <= 1'b0;
     end else begin
-      load_mod3_q <= mod3_of(reg_sync_load);
+      load_mod3_q <= load_mod3;
       arm_d1      <= time_arm_clear;
       if (arm_d1) load_mod3_held <= load_mod3_q;
       if (time_restart) sync_mod3 <= load_mod3_held;
@@ -301,9 +291,17 @@ module hk_osc (
   // The command time is stable from the cycle before its push, so its residue
   // is registered, and only the small slot compare sits in the push cycle. That
   // compare uses t_sync of the push cycle, also in a load cycle.
+  wire [MOD3_W-1:0] cmd_mod3;
   reg [MOD3_W-1:0] cmd_mod3_q;
   reg [SLOT_W-1:0] cmd_time_slot;
   reg screen_done_q;
+
+  hk_osc_mod3 #(
+      .WIDTH(HK_TIME_W)
+  ) u_cmd_mod3 (
+      .value  (reg_cmd_time),
+      .residue(cmd_mod3)
+  );
 
   wire [SLOT_W-1:0] cmd_slot = reg_cmd_arg0[HK_OSC_ARG_SLOT_LSB+:SLOT_W];
   wire [MOD3_W-1:0] cmd_mod3_diff = cmd_mod3_q - sync_mod3;
@@ -335,7 +333,7 @@ module hk_osc (
       screen_done_q <= 1'b0;
       osc_rej_slot  <= 1'b0;
     end else begin
-      cmd_mod3_q    <= mod3_of(reg_cmd_time);
+      cmd_mod3_q    <= cmd_mod3;
       screen_done_q <= reg_cmd_push & screen_reject;
       osc_rej_slot  <= reg_cmd_push & cmd_off_slot;
     end

@@ -11,6 +11,7 @@ rtl/hk_lf_seg.v
 rtl/hk_lf_tree.v
 rtl/hk_lf_xterm.v
 rtl/hk_osc.v
+rtl/hk_osc_mod3.v
 rtl/hk_out.v
 rtl/hk_qz.v
 rtl/hk_qz_dither.v
