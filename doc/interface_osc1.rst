@@ -70,8 +70,8 @@ samples per type) and a full queue of 32, the pre-window of eight cycles, the
 sync pulse and load rules (load cycle at edge k+4, low nibble of
 ``SYNC_LOAD_LO`` zero), the bank registers and preparation with its bound of
 4096 cycles, bank swap bookkeeping, mute and dither commands, the dither
-sequence, the marker, the overload thresholds and compares, counters and
-interrupts. ``NCO_PHASE0`` can be written and read and has no effect.
+sequence, the marker, the overload compares of loop-filter states and base
+values, counters and interrupts. ``NCO_PHASE0`` can be written and read and has no effect.
 
 Timebase and stage times
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -115,12 +115,13 @@ command stage in the cycle with ``t_out + 14 = T``.
 
 After reset ``t_out`` is 0 in the first cycle, N is 1, every slot is stopped,
 the loop restarts at sample 3 with the all-zero set, and the dither origin is
-``O = 4``. After a sync load at
-V, the loop restarts at sample ``V + 3``, samples V to V + 2 carry the mute
-pattern, and the dither origin is ``O = V + 4``.
+``O = 4``. After a sync load at V, the loop restarts at sample ``V + 3``,
+samples V to V + 2 carry the mute pattern, and the dither origin is
+``O = V + 4``.
 
-A muted sample t carries bit ``t mod 4`` of ``MUTE_PATTERN``. The reset
-pattern ``4'b0101`` therefore alternates +1 and -1 as in TX4. There is no
+A muted sample t carries bit ``t mod 4`` of ``MUTE_PATTERN``, which is the
+TX4 rule (lane k carries bit k) written per sample. The reset pattern
+``4'b0101`` therefore alternates +1 and -1 as in TX4. There is no
 latency L_TX in OSC1 because nothing enters from outside.
 
 The oscillator
@@ -160,9 +161,10 @@ safe, and the thesis reports instability from about 0.75. The modulator bank
 must place its band around the tone, at the slot rate.
 
 Example: a tone at 0.1 of the slot rate (``W = 0.2 pi``) with amplitude 0.5
-and ``phi = 90`` degrees has ``k = 0.381966``. The three-digit word ``k1 = 2^-1 - 2^-3 + 2^-7 = 0.3828125``
-is ``0x88C482``, which leaves ``k0 = -0.000846``, written as ``0xFFC88647``.
-``o2(0) = 0.5`` is ``0x20000`` and ``o1(0) = 0.095492`` is ``0x061C9``.
+and ``phi = 90`` degrees has ``k = 0.381966``. The three-digit word
+``k1 = 2^-1 - 2^-3 + 2^-7 = 0.3828125`` is ``0x88C482``, which leaves
+``k0 = -0.000846``, written as ``0xFFC88647``. ``o2(0) = 0.5`` is ``0x20000``
+and ``o1(0) = 0.095492`` is ``0x061C9``.
 
 Slots and time-division multiplexing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -187,8 +189,8 @@ carry the idle bitstream of the modulator.
 ``N`` is set by ``OSC_SLOTS``. A write is accepted only while every slot is
 stopped, no oscillator command is pending (``OSC_STATUS.RUNNING`` and
 ``OSC_STATUS.PENDING`` both zero) and no write was accepted in the 8 cycles
-before. An accepted write whose access phase
-begins in the cycle with ``t_out = t_w`` takes effect at sample ``t_w + 16``.
+before. An accepted write whose access phase begins in the cycle with
+``t_out = t_w`` takes effect at sample ``t_w + 16``.
 From that sample on the slot of every sample uses the new N, and the loop
 restarts at ``t_w + 16`` with every state zero, even if the value is
 unchanged. If one of the 16 cycles after the write is a load cycle, the new N
@@ -211,7 +213,7 @@ Command type 5 starts or stops one slot.
    * - oscillator
      - 5
      - ``ARG0[0]`` 1 start, 0 stop. ``ARG0[5:4]`` slot s
-     - start: slot s runs, with ``o1(T) = IC1`` and ``o2(T) = IC2`` of the active bank, and loop-filter states zero at T. Stop: slot s is stopped, with every state zero at T
+     - start: slot s runs, with ``o1(T) = IC1`` and ``o2(T) = IC2`` of the bank in effect at T, and loop-filter states zero at T. Stop: slot s is stopped, with every state zero at T
 
 T must be a sample of slot s, and the first oscillator sample of a started
 slot is exactly T (``x(T) = IC2``). Starting a running slot starts it again
