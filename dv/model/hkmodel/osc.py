@@ -11,10 +11,16 @@ from .loop import FRAC, K_W, S_W, B_W, rsh, signed, fits
 SLOTS = 3
 STATES = 10
 O1, O2 = 8, 9
+LOOP_STATES = loop.STATES
 WIDE_FRAC = loop.WIDE_FRAC
 IC_W = 20
 K0_W = 32
-SLOT_WORDS = ("K0", "K1", "IC1", "IC2")
+
+# Oscillator entries and the constants that write them
+OSC_FRAC = 28
+OSC_W = 34
+OSC_LIMIT = 2 << OSC_FRAC
+DIGITS = OSC_W // 2
 SLOT_DELAY = 16
 START_DELAY = 3
 DITHER_DELAY = 4
@@ -63,15 +69,35 @@ class SlotSet:
         self.digits()
 
     def digits(self):
-        self.fd = loop.digit_table(self.f)
-        self.rd = loop.digit_table(self.r)
+        self.fd = np.array([[radix4_digits(int(c), OSC_W if i >= O1 else K_W) for c in row]
+                            for i, row in enumerate(self.f)], dtype=np.int64)
+        self.rd = np.array([[radix4_digits(int(c), K_W) for c in row] for row in self.r],
+                           dtype=np.int64)
         return self
 
     @property
     def initial(self):
         state = [0] * STATES
-        state[O1], state[O2] = self.ic1, self.ic2
+        state[O1] = self.ic1 << (OSC_FRAC - FRAC)
+        state[O2] = self.ic2 << (OSC_FRAC - FRAC)
         return state
+
+
+def radix4_digits(c, width):
+    """The DIGITS signed radix-4 digits of a two's complement constant."""
+    c &= (1 << width) - 1
+    bits = [(c >> i) & 1 for i in range(width)] + [0] * (2 * DIGITS - width)
+    return [-2 * bits[2 * d + 1] + bits[2 * d] + (bits[2 * d - 1] if d else 0)
+            for d in range(width // 2)] + [0] * (DIGITS - width // 2)
+
+
+def shifted(state):
+    """rsh(S_l, f_l - 2d) for d = 0 to 16, with f_l the fraction bits of entry l."""
+    rows = []
+    for l, value in enumerate(state):
+        frac = OSC_FRAC if l >= O1 else FRAC
+        rows.append([rsh(int(value), frac - 2 * d) for d in range(DIGITS)])
+    return np.array(rows, dtype=np.int64)
 
 
 def _engine_step(state, bank, k1_digits):
@@ -93,17 +119,20 @@ def _engine_output(state, bank):
 def prepare_slot(bank, regs):
     m = bank.resonators
     indices = list(range(2 * m)) + [O1, O2]
-    out = SlotSet(mask=sum(1 << l for l in indices))
+    out = SlotSet(mask=(1 << (2 * m)) - 1)
     out.ic1 = signed(regs.ic1, IC_W)
     out.ic2 = signed(regs.ic2, IC_W)
     k1_digits = loop.decode_word(regs.k1)
     one = 1 << WIDE_FRAC
     in_range = True
 
-    def narrow(w):
+    def narrow(w, row=0):
         nonlocal in_range
-        value = rsh(w, WIDE_FRAC - FRAC)
-        if not fits(value, K_W):
+        if row >= O1:
+            value, width = rsh(w, WIDE_FRAC - OSC_FRAC), OSC_W
+        else:
+            value, width = rsh(w, WIDE_FRAC - FRAC), K_W
+        if not fits(value, width):
             in_range = False
         return value
 
@@ -116,7 +145,7 @@ def prepare_slot(bank, regs):
         state[l] = one
         state = step(step(state))
         for i in range(STATES):
-            out.f[i][l] = narrow(state[i])
+            out.f[i][l] = narrow(state[i], i)
         out.r[0][l] = narrow(_engine_output(state, bank))
         out.r[1][l] = narrow(_engine_output(step(state), bank))
 
@@ -127,7 +156,7 @@ def prepare_slot(bank, regs):
     for t in range(3):
         if t < 2:
             for i in range(STATES):
-                out.g[1 - t][i] = narrow(state[i])
+                out.g[1 - t][i] = narrow(state[i], i)
         out.h[t] = narrow(_engine_output(state, bank))
         state = step(state)
 
@@ -137,14 +166,16 @@ def prepare_slot(bank, regs):
     state[O2] = out.ic2 << (WIDE_FRAC - FRAC)
     state = step(state)
     for i in range(STATES):
-        out.l[i] = narrow(state[i])
+        out.l[i] = narrow(state[i], i)
     out.z[1] = narrow(_engine_output(state, bank))
     out.z[2] = narrow(_engine_output(step(state), bank))
 
-    sf = int(np.abs(out.f).sum(axis=1).max())
-    sg = int(np.abs(out.g).sum(axis=0).max())
-    sr = int(np.abs(out.r).sum(axis=1).max())
-    sh = int(np.abs(out.h).sum())
+    # Threshold, with the oscillator columns counted as inputs
+    loop_f = np.abs(out.f[:O1])
+    sf = int(loop_f[:, :O1].sum(axis=1).max())
+    sg = int((np.abs(out.g[:, :O1]).sum(axis=0) + loop_f[:, O1:].sum(axis=1)).max())
+    sr = int(np.abs(out.r[:, :O1]).sum(axis=1).max())
+    sh = int(np.abs(out.h).sum() + np.abs(out.r[:, O1:]).sum(axis=1).max())
     out.exponent = loop._threshold_exponent(sf, sg, sr, sh)
     out.error = not in_range or out.exponent is None
     if not out.error:
@@ -173,10 +204,6 @@ def zero_sets():
 
 
 # Block machine of one slot
-
-def shifted(state):
-    return loop.shifted_state(np.asarray(state, dtype=np.int64))
-
 
 @dataclass
 class Restart:
@@ -224,13 +251,17 @@ class SlotLoop:
         cs = rec.cset
         g = 1 if rec.running else 0
         if rho == r:
-            return [g * v for v in cs.initial], cs
-        if rho == r - 1:
-            return [g * int(cs.l[i]) - int(cs.g[1][i]) * self.y[rho] for i in range(STATES)], cs
-        prev = self.states[r - 2][1]
-        acc = np.einsum("ild,ld->i", cs.fd, prev)
-        state = [int(acc[i]) - int(cs.g[0][i]) * self.y[r - 2] - int(cs.g[1][i]) * self.y[r - 1]
-                 for i in range(STATES)]
+            state = [g * v for v in cs.initial]
+        elif rho == r - 1:
+            state = [g * int(cs.l[i]) - int(cs.g[1][i]) * self.y[rho] for i in range(STATES)]
+        else:
+            acc = np.einsum("ild,ld->i", cs.fd, self.states[r - 2][1])
+            state = [int(acc[i]) - int(cs.g[0][i]) * self.y[r - 2]
+                     - int(cs.g[1][i]) * self.y[r - 1] for i in range(STATES)]
+
+        # A stopped slot keeps its oscillator entries at zero
+        if not rec.running:
+            state[O1] = state[O2] = 0
         return state, cs
 
     def base(self, r, d):
@@ -375,13 +406,16 @@ class OscModel:
         # Chain state and base of this round
         if r % 2 == 0:
             state, cs = slot_loop.chain_state(r)
-            for value in state:
-                if not fits(value, S_W):
-                    raise OverflowError(f"slot {s} state {value} of round {r} wraps")
+            for l, value in enumerate(state):
+                if not fits(value, OSC_W if l >= O1 else S_W):
+                    raise OverflowError(f"slot {s} state {l} = {value} of round {r} wraps")
             slot_loop.states[r] = (state, shifted(state))
             view.state = state
-            for l in range(STATES):
+            for l in range(LOOP_STATES):
                 if cs.mask >> l & 1 and (state[l] > cs.thr or state[l] < -cs.thr):
+                    view.state_flag = True
+            for l in (O1, O2):
+                if state[l] > OSC_LIMIT or state[l] < -OSC_LIMIT:
                     view.state_flag = True
         base, cs = slot_loop.base(r, d)
         if not fits(base, B_W):

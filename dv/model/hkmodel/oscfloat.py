@@ -12,6 +12,7 @@ from . import coef, floatloop, loop, osc
 
 MAX_SLOTS = 3
 BASE_LIMIT = loop.BASE_LIMIT / 2.0 ** loop.FRAC
+OSC_LIMIT = osc.OSC_LIMIT / 2.0 ** osc.OSC_FRAC
 
 C_SOURCE = r"""
 #include <math.h>
@@ -26,7 +27,7 @@ static void clear_slot(double *p, double *q, double *o1, double *o2)
 }
 
 int hk_osc_loop(int slots, int m, const double *k, const double *a, const double *b,
-                const double *gain, const double *thr, double base_limit,
+                const double *gain, const double *thr, double base_limit, double osc_limit,
                 const double *k0, const double *k1, const double *ic1, const double *ic2,
                 const unsigned char *event, unsigned char *request, long n,
                 double *y, double *x, double *v)
@@ -67,6 +68,10 @@ int hk_osc_loop(int slots, int m, const double *k, const double *a, const double
             }
         }
 
+        /* a stopped slot has its oscillator zeroed at every chain round */
+        if (!running[s] && round % 2 == 0)
+            o1[s] = o2[s] = 0.0;
+
         /* decision */
         double acc = o2[s];
         for (int i = 0; i < m; i++)
@@ -82,7 +87,7 @@ int hk_osc_loop(int slots, int m, const double *k, const double *a, const double
             for (int i = 0; i < m; i++)
                 if (fabs(p[s][i]) > thr[s] || fabs(q[s][i]) > thr[s])
                     flag = 1;
-            if (fabs(o1[s]) > thr[s] || fabs(o2[s]) > thr[s])
+            if (fabs(o1[s]) > osc_limit || fabs(o2[s]) > osc_limit)
                 flag = 1;
         }
         if (flag) {
@@ -127,7 +132,7 @@ def library():
         double_p = ctypes.POINTER(ctypes.c_double)
         byte_p = ctypes.POINTER(ctypes.c_ubyte)
         lib.hk_osc_loop.argtypes = (
-            [ctypes.c_int, ctypes.c_int] + [double_p] * 5 + [ctypes.c_double]
+            [ctypes.c_int, ctypes.c_int] + [double_p] * 5 + [ctypes.c_double] * 2
             + [double_p] * 4 + [byte_p, byte_p, ctypes.c_long] + [double_p] * 3)
         lib.hk_osc_loop.restype = ctypes.c_int
         _LIB = lib
@@ -294,7 +299,7 @@ def run(image, words, slots, count, starts=(), stops=(), restart_all=()):
     double_p = ctypes.POINTER(ctypes.c_double)
     byte_p = ctypes.POINTER(ctypes.c_ubyte)
     result = library().hk_osc_loop(
-        slots, m, *(array.ctypes.data_as(double_p) for array in arrays), BASE_LIMIT,
+        slots, m, *(array.ctypes.data_as(double_p) for array in arrays), BASE_LIMIT, OSC_LIMIT,
         *(array.ctypes.data_as(double_p) for array in slot_arrays),
         event.ctypes.data_as(byte_p), request.ctypes.data_as(byte_p), count,
         *(array.ctypes.data_as(double_p) for array in (y, x, v)))

@@ -144,51 +144,78 @@ def slot_matrices(image, regs):
     return a_mat, b_vec, c_vec, initial
 
 
+def scaled(values, rows):
+    """Constants in real units, entries 8 and 9 with the oscillator's fraction bits."""
+    values = np.asarray(values, dtype=float)
+    scale = np.full(values.shape[-1], float(ONE))
+    if rows:
+        scale[osc.O1:] = 2.0 ** osc.OSC_FRAC
+    return values / scale
+
+
 def test_slot_set_matches_matrix_powers(butter6):
     words = [of.program_tone(*spec) for spec in TONES]
     sets = osc.prepare(butter6.image, words)
     tolerance = 4.0 / ONE
+    fine = 4.0 / 2 ** osc.OSC_FRAC
     power = np.linalg.matrix_power
     for regs, cset in zip(words, sets):
         assert not cset.error
         a_mat, b_vec, c_vec, initial = slot_matrices(butter6.image, regs)
-        assert np.allclose(cset.f / ONE, power(a_mat, 2), atol=tolerance)
+        f_real = scaled(cset.f.T, True).T
+        assert np.allclose(f_real, power(a_mat, 2), atol=tolerance)
+        assert np.allclose(f_real[8:], power(a_mat, 2)[8:], atol=fine)
+        assert not cset.f[8:, :8].any()
         for k in range(2):
             assert np.allclose(cset.r[k] / ONE, c_vec @ power(a_mat, k + 2), atol=tolerance)
-            assert np.allclose(cset.g[k] / ONE, power(a_mat, 1 - k) @ b_vec, atol=tolerance)
+            g_real = scaled(cset.g[k], True)
+            assert np.allclose(g_real, power(a_mat, 1 - k) @ b_vec, atol=tolerance)
+            assert np.allclose(g_real[8:], (power(a_mat, 1 - k) @ b_vec)[8:], atol=fine)
         for t in range(3):
             assert cset.h[t] / ONE == pytest.approx(c_vec @ power(a_mat, t) @ b_vec, abs=tolerance)
-        assert np.allclose(cset.l / ONE, a_mat @ initial, atol=tolerance)
+        assert np.allclose(scaled(cset.l, True), a_mat @ initial, atol=tolerance)
         assert cset.z[1] / ONE == pytest.approx(c_vec @ a_mat @ initial, abs=tolerance)
         assert cset.z[2] / ONE == pytest.approx(c_vec @ power(a_mat, 2) @ initial, abs=tolerance)
         assert (cset.ic1, cset.ic2) == (loop.signed(regs.ic1, 20), loop.signed(regs.ic2, 20))
-        assert cset.mask == 0x33F
+        assert cset.mask == 0x3F
 
 
-def test_oscillator_block_exact_for_coarse_k1(ellip6):
-    """k1 with no digit below 2^-9 gives the exact 2 x 2 block of A^2."""
-    regs = of.program_tone(0.1, 0.5)
-    assert min(position for _, position in loop.decode_word(regs.k1)) >= 0
-    assert max(position for _, position in loop.decode_word(regs.k1)) <= 10
-    cset = osc.prepare(ellip6.image, [regs])[0]
-    k1 = loop.word_value(regs.k1)
-    exact = np.array([[1 - k1, -k1 * (2 - k1)], [2 - k1, 1 - 3 * k1 + k1 * k1]])
-    assert np.array_equal(cset.f[8:, 8:], np.round(exact * ONE).astype(np.int64))
-    assert np.array_equal(exact * ONE, np.round(exact * ONE))
+def test_oscillator_loop_nearly_lossless(butter6):
+    """The oscillator loop through the decision keeps its determinant to 2^-26 per chain step."""
+    for spec in TONES:
+        regs = of.program_tone(*spec)
+        cset = osc.prepare(butter6.image, [regs])[0]
+        k0, k1, _, _ = of.slot_values(regs)
+        fine = 2.0 ** osc.OSC_FRAC
+        block = cset.f[8:, 8:] / fine
+        g0 = cset.g[0][8:] / fine
+        g1 = cset.g[1][8:] / fine
+        through = block - np.outer(g0, [0, 1]) - np.outer(g1, [1, 1 - k0 - k1])
+        assert abs(np.linalg.det(through) - 1) < 2.0 ** -26, spec
 
 
 def test_slot_threshold_rule(butter6):
     cset = osc.prepare(butter6.image, [of.program_tone(*TONES[0])])[0]
     e = cset.exponent
-    sf = np.abs(cset.f).sum(axis=1).max()
-    sg = np.abs(cset.g).sum(axis=0).max()
-    sr = np.abs(cset.r).sum(axis=1).max()
-    sh = np.abs(cset.h).sum()
+    f = np.abs(cset.f[:8])
+    sf = f[:, :8].sum(axis=1).max()
+    sg = (np.abs(cset.g[:, :8]).sum(axis=0) + f[:, 8:].sum(axis=1)).max()
+    sr = np.abs(cset.r[:, :8]).sum(axis=1).max()
+    sh = np.abs(cset.h).sum() + np.abs(cset.r[:, 8:]).sum(axis=1).max()
 
     def ok(x):
         return sf * 2.0 ** x + 2 * sg <= 2 ** 24 and sr * 2.0 ** x + 2 * sh + 2 ** 20 <= 2 ** 26
     assert ok(e) and (e == 5 or not ok(e + 1))
     assert cset.thr == 1 << (18 + e)
+
+
+def test_radix4_digits_rebuild_constants():
+    rng = np.random.default_rng(3)
+    for width in (osc.OSC_W, loop.K_W):
+        for c in rng.integers(-(1 << (width - 1)), 1 << (width - 1), 300):
+            digits = osc.radix4_digits(int(c), width)
+            assert len(digits) == osc.DIGITS
+            assert sum(d * 4 ** i for i, d in enumerate(digits)) == c
 
 
 def test_block_machine_tracks_float_loop(ellip6):

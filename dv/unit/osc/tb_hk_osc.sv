@@ -201,7 +201,7 @@ module tb_hk_osc;
     if (reg_osc_addr == IDX_SLOTS)
       return reg_osc_write && (reg_osc_wdata[1:0] == 0 || running_bits(
           running_lane
-      ) != 0 || pending != 0);
+      ) != 0 || pending != 0 || cycle - last_slots_write <= 8);
     if (reg_osc_addr == IDX_STATUS) return reg_osc_write;
     if (slot_word_index(reg_osc_addr, bank, slot, word))
       return reg_osc_write && (bank == int'(reg_active) || reg_prep_busy || seq_swap_pending);

@@ -1,8 +1,8 @@
 # OSC1 reference model tests and the hk_osc unit tests
 PY_TESTS += py:dv/model/tests/test_osc.py py:dv/unit/osc/test_osc_exact_tones.py
 
-OSC_SRC := rtl/hk_osc.v dv/checkers/hk_osc_sva.sv dv/checkers/hk_osc_bind.sv \
-           dv/unit/osc/tb_hk_osc.sv
+OSC_SRC := $(sort $(wildcard rtl/hk_osc.v rtl/hk_osc_*.v)) \
+           dv/checkers/hk_osc_sva.sv dv/checkers/hk_osc_bind.sv dv/unit/osc/tb_hk_osc.sv
 
 define OSC_TEST
 TESTS += osc_$(1)
