@@ -16,28 +16,43 @@ OSC_LIMIT = osc.OSC_LIMIT / 2.0 ** osc.OSC_FRAC
 
 C_SOURCE = r"""
 #include <math.h>
+#include <string.h>
 
 #define SLOTS 3
+#define ENTRIES 10
+#define O1 8
+#define O2 9
 
-static void clear_slot(double *p, double *q, double *o1, double *o2)
+/* One sample of a slot: loop filter p, q and oscillator o1, o2 */
+static void advance(double *st, int m, const double *k, const double *gain,
+                    double k0, double k1, double out)
 {
-    for (int i = 0; i < 4; i++)
-        p[i] = q[i] = 0.0;
-    *o1 = *o2 = 0.0;
+    double next[ENTRIES] = {0};
+    double u = st[O2] - out;
+    for (int i = 0; i < m; i++) {
+        double feed = i == 0 ? gain[0] * u : gain[i] * st[2 * i - 2];
+        next[2 * i] = -k[i] * st[2 * i] - st[2 * i + 1] + feed;
+        next[2 * i + 1] = st[2 * i];
+    }
+    next[O1] = st[O1] - k1 * st[O2] - k0 * out;
+    next[O2] = st[O2] + next[O1];
+    memcpy(st, next, sizeof next);
 }
 
+/* A stopped slot has its oscillator entries zeroed in every chain state,
+   which the block machine keeps at even rounds. The decisions of the two
+   rounds after a chain state still see the oscillator entries before the
+   zeroing, so we keep them as a shadow that evolves without input and take
+   it out of the state two rounds later. */
 int hk_osc_loop(int slots, int m, const double *k, const double *a, const double *b,
                 const double *gain, const double *thr, double base_limit, double osc_limit,
                 const double *k0, const double *k1, const double *ic1, const double *ic2,
                 const unsigned char *event, unsigned char *request, long n,
                 double *y, double *x, double *v)
 {
-    double p[SLOTS][4], q[SLOTS][4], o1[SLOTS], o2[SLOTS], np_[4];
+    double st[SLOTS][ENTRIES] = {{0}}, shadow[SLOTS][ENTRIES] = {{0}};
     int running[SLOTS] = {0};
     int restarts = 0;
-
-    for (int s = 0; s < SLOTS; s++)
-        clear_slot(p[s], q[s], &o1[s], &o2[s]);
 
     for (long t = 0; t < n; t++) {
         int s = (int)(t % slots);
@@ -61,33 +76,39 @@ int hk_osc_loop(int slots, int m, const double *k, const double *a, const double
             restart = 1;
         }
         if (restart) {
-            clear_slot(p[s], q[s], &o1[s], &o2[s]);
+            memset(st[s], 0, sizeof st[s]);
+            memset(shadow[s], 0, sizeof shadow[s]);
             if (running[s]) {
-                o1[s] = ic1[s];
-                o2[s] = ic2[s];
+                st[s][O1] = ic1[s];
+                st[s][O2] = ic2[s];
             }
         }
 
-        /* a stopped slot has its oscillator zeroed at every chain round */
-        if (!running[s] && round % 2 == 0)
-            o1[s] = o2[s] = 0.0;
+        /* chain round of a stopped slot */
+        if (!running[s] && round % 2 == 0) {
+            for (int i = 0; i < ENTRIES; i++)
+                st[s][i] -= shadow[s][i];
+            memset(shadow[s], 0, sizeof shadow[s]);
+            shadow[s][O1] = st[s][O1];
+            shadow[s][O2] = st[s][O2];
+        }
 
         /* decision */
-        double acc = o2[s];
+        double acc = st[s][O2];
         for (int i = 0; i < m; i++)
-            acc += a[i] * p[s][i] + b[i] * q[s][i];
+            acc += a[i] * st[s][2 * i] + b[i] * st[s][2 * i + 1];
         double out = acc >= 0.0 ? 1.0 : -1.0;
         y[t] = out;
-        x[t] = o2[s];
+        x[t] = st[s][O2];
         v[t] = acc;
 
         /* overload test on chain rounds and on every base value */
         int flag = !(fabs(acc) < base_limit);
         if (round % 2 == 0) {
-            for (int i = 0; i < m; i++)
-                if (fabs(p[s][i]) > thr[s] || fabs(q[s][i]) > thr[s])
+            for (int i = 0; i < 2 * m; i++)
+                if (fabs(st[s][i]) > thr[s])
                     flag = 1;
-            if (fabs(o1[s]) > osc_limit || fabs(o2[s]) > osc_limit)
+            if (running[s] && (fabs(st[s][O1]) > osc_limit || fabs(st[s][O2]) > osc_limit))
                 flag = 1;
         }
         if (flag) {
@@ -95,20 +116,12 @@ int hk_osc_loop(int slots, int m, const double *k, const double *a, const double
             restarts++;
         }
 
-        /* loop filter and oscillator step */
-        double u = o2[s] - out;
-        for (int i = 0; i < m; i++) {
-            double feed = i == 0 ? gain[0] * u : gain[i] * p[s][i - 1];
-            np_[i] = -k[i] * p[s][i] - q[s][i] + feed;
-        }
-        for (int i = 0; i < m; i++) {
-            q[s][i] = p[s][i];
-            p[s][i] = np_[i];
-            if (!(fabs(p[s][i]) < 1e12))
+        advance(st[s], m, k, gain, k0[s], k1[s], out);
+        if (!running[s])
+            advance(shadow[s], m, k, gain, 0.0, k1[s], 0.0);
+        for (int i = 0; i < 2 * m; i++)
+            if (!(fabs(st[s][i]) < 1e12))
                 return -1;
-        }
-        o1[s] -= k1[s] * o2[s] + k0[s] * out;
-        o2[s] += o1[s];
     }
     return restarts;
 }
