@@ -287,11 +287,11 @@ def test_three_tones_bit_exact_against_float(butter6):
 
 # Restarts
 
-def inject_upset(model, slot):
-    """Make the slot's next chain state one LSB beyond its threshold.
+def inject_upset(model, slot, entry=0):
+    """Make the slot's next chain state one LSB beyond its limit.
 
     The state is tested in the cycle that resolves it, so exactly one flag
-    follows, and one LSB over the threshold cannot wrap a later word.
+    follows, and one LSB over the limit cannot wrap a later word.
     """
     slot_loop = model.loops[slot]
     normal = slot_loop.chain_state
@@ -301,7 +301,7 @@ def inject_upset(model, slot):
         state, cset = normal(r)
         if r == target:
             state = list(state)
-            state[0] = cset.thr + 1
+            state[entry] = (osc.OSC_LIMIT if entry >= osc.O1 else cset.thr) + 1
         return state, cset
     slot_loop.chain_state = upset
 
@@ -334,6 +334,34 @@ def test_overload_restart_brings_tone_back(butter6, slots):
         assert np.array_equal(y[t - first::slots], y_ref[t::slots]), s
         bits = y[t - first::slots][:count].astype(float)
         check_tone(bits, of.slot_tone(words[s]), count)
+
+
+def test_oscillator_entry_limit(butter6):
+    words = [of.program_tone(*TONES[0])]
+    model, events = started_model(butter6.image, words, 1, [(0, 48)])
+    step_run(model, 300, events)
+    inject_upset(model, 0, osc.O2)
+    _, views = step_run(model, 40)
+    flags = [v.t for v in views if v.state_flag or v.base_flag]
+    assert len(flags) == 1
+    restart = [v for v in views if v.restart]
+    assert [v.t for v in restart] == [flags[0] + 2]
+    assert restart[0].base == ic2_of(words[0])
+
+
+def test_stopped_slot_keeps_no_oscillator_state(ellip6):
+    words = [of.program_tone(0.1, 0.5), of.program_tone(0.1, 0.3, 0.4)]
+    model, events = started_model(ellip6.image, words, 2, [(0, 40)], swap_at=20)
+    float_run = of.run(ellip6.image, words, 2, 400, starts=[(0, 40)], restart_all=[16, 20])
+    y, views = step_run(model, 400, events)
+    idle = [v for v in views if v.slot == 1 and v.t >= 24]
+    assert all(v.state[8] == v.state[9] == 0 for v in idle if v.state is not None)
+    assert any(v.state[9] != 0 for v in views if v.slot == 0 and v.state is not None)
+
+    # The float loop follows the idle slot, whose decisions still see k0
+    for v in idle[:40]:
+        assert y[v.t] == float_run.y[v.t]
+        assert abs(v.base / ONE - float_run.v[v.t]) < 1e-3, v.t
 
 
 def test_float_overload_reloads_initial_conditions(butter6):
