@@ -380,7 +380,9 @@ hk_osc
 ``hk_osc`` keeps the slot words of both banks and ``OSC_SLOTS``, screens every
 push for the oscillator rules of check 1 and check 2 and answers the ones it
 refuses, and delays oscillator commands from the command stage to the loop
-input (D = 7) and to the lane port.
+input (D = 7) and to the lane port. Its two residues modulo 3 (of the command
+time and of ``SYNC_LOAD``) come from ``hk_osc_mod3``, a tree of base-4 digit
+residues, and are registered.
 
 .. list-table::
    :header-rows: 1
