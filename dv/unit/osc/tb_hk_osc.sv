@@ -523,10 +523,14 @@ module tb_hk_osc;
       @(posedge clk);
       #2;
     end
-    reg_cmd_push = 1;
+    // The fields are hk_reg registers and the write data of CMD_PUSH, so they
+    // are stable from the setup cycle of the push on.
     reg_cmd_type = HK_CMD_TYPE_W'(cmd_type);
     reg_cmd_time = t;
     reg_cmd_arg0 = arg0;
+    @(posedge clk);
+    #2;
+    reg_cmd_push = 1;
     expect_push();
     push_busy = 1;
     push_start = cycle;
@@ -567,13 +571,16 @@ module tb_hk_osc;
     if (!push_screened && !seq_answer_error) last_osc_time = t;
   endtask
 
-  task automatic sync_load(input logic [63:0] v, input bit scramble = 1);
+  // A late load value reaches hk_osc in the cycle of the armed pulse, as when
+  // software rewrites SYNC_LOAD while the sync is armed.
+  task automatic sync_load(input logic [63:0] v, input bit scramble = 1, input bit late = 0);
     while (push_busy) @(posedge clk);
     @(posedge clk);
     #2;
-    reg_sync_load = v;
+    if (!late) reg_sync_load = v;
     @(posedge clk);
     #2;
+    if (late) reg_sync_load = v;
     time_arm_clear = 1;
     load_sequence  = 0;
     @(posedge clk);
@@ -733,6 +740,14 @@ module tb_hk_osc;
     sync_load(64'hFFFF_FFFF_FFFF_F000);
     for (int s = 0; s < 3; s++) osc_push(s, 1);
     wait_cycles(500);
+
+    // Load values written in the cycle before the pulse
+    for (int round = 0; round < 6; round++) begin
+      sync_load(64'(round + 1) * 64'h10, 1, 1);
+      wait_cycles(20);
+      for (int s = 0; s < 3; s++) osc_push(s, $urandom_range(0, 1));
+      wait_cycles(200);
+    end
   endtask
 
   // Reset in the middle of traffic, and an access in the first cycle after it
