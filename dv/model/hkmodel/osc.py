@@ -15,15 +15,15 @@ LOOP_STATES = loop.STATES
 WIDE_FRAC = loop.WIDE_FRAC
 IC_W = 20
 K0_W = 32
+SLOT_DELAY = 16
+START_DELAY = 3
+DITHER_DELAY = 4
 
 # Oscillator entries and the constants that write them
 OSC_FRAC = 28
 OSC_W = 34
 OSC_LIMIT = 2 << OSC_FRAC
 DIGITS = OSC_W // 2
-SLOT_DELAY = 16
-START_DELAY = 3
-DITHER_DELAY = 4
 
 
 # Slot words of a bank image

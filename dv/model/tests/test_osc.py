@@ -423,6 +423,20 @@ def test_start_on_exact_sample(butter6, slots):
         assert not views[t].restart
 
 
+def test_dither_follows_output_samples(butter6):
+    words = [of.program_tone(*spec) for spec in TONES]
+    seed = 0x2345671
+    model, events = started_model(butter6.image, words, 3, [(2, 62)], seed=seed)
+    events[30] = {"dither": (1, 6)}
+    _, views = step_run(model, 120, events)
+    source = loop.DitherSource(seed, origin=osc.DITHER_DELAY)
+    for v in views:
+        value = source.value(v.t)
+        assert v.dither == (value << 6 if v.t >= 30 else 0), v.t
+    assert views[62].base == ic2_of(words[2]) + views[62].dither
+    assert any(v.dither for v in views)
+
+
 def test_off_slot_start_is_an_error_in_the_model(butter6):
     words = [of.program_tone(*spec) for spec in TONES]
     model, events = started_model(butter6.image, words, 3, [])
