@@ -144,6 +144,9 @@ module tb_hk_osc;
   int pushes = 0;
   int refusals = 0;
   int slot_refusals = 0;
+  int loads_seen = 0;
+  int clears_seen = 0;
+  int sync_loads_seen = 0;
 
   // Stimulus
 
@@ -240,7 +243,10 @@ module tb_hk_osc;
     exp_load_valid = 0;
     exp_load_run = 0;
     while (changes.size() > 0 && changes[0].sample <= t) begin
-      if (changes[0].sample == t && !load_cycle) exp_clear = 1;
+      if (changes[0].sample == t && !load_cycle) begin
+        exp_clear = 1;
+        clears_seen++;
+      end
       loop_slots = changes[0].value;
       void'(changes.pop_front());
     end
@@ -249,6 +255,7 @@ module tb_hk_osc;
     foreach (cmds[i]) begin
       if (cmds[i].t == t) begin
         exp_load_valid = 1;
+        loads_seen++;
         exp_load_run = cmds[i].run;
         running_loop[cmds[i].slot] = cmds[i].run;
         if (exp_slot != cmds[i].slot)
@@ -456,6 +463,7 @@ module tb_hk_osc;
           loop_slots = changes[0].value;
           void'(changes.pop_front());
         end
+        sync_loads_seen++;
         loop_input(1);
       end else begin
         t_out = t_out + 1;
@@ -826,8 +834,18 @@ module tb_hk_osc;
       $display("TEST FAILED: %0d mismatches", failures);
       $fatal(1, "mismatches");
     end
-    $display("%0d checks, %0d pushes (%0d refused, %0d off their slot)", checks, pushes, refusals,
-             slot_refusals);
+    // Every test must have exercised what it is about
+    if (loads_seen == 0 || (test_name != "reset" && test_name != "sync" && clears_seen == 0) ||
+        (test_name == "sync" && sync_loads_seen == 0) ||
+        (test_name != "reset" && slot_refusals == 0)) begin
+      $display(
+          "TEST FAILED: starts %0d, slot-count changes %0d, sync loads %0d, off-slot refusals %0d",
+          loads_seen, clears_seen, sync_loads_seen, slot_refusals);
+      $fatal(1, "stimulus missed its target");
+    end
+    $display(
+        "%0d checks, %0d pushes (%0d refused, %0d off their slot), %0d starts and stops, %0d slot-count changes, %0d sync loads",
+        checks, pushes, refusals, slot_refusals, loads_seen, clears_seen, sync_loads_seen);
     $display("TEST PASSED");
     $finish;
   end
