@@ -415,7 +415,7 @@ residues, and are registered.
    * - ``reg_cmd_push``, ``reg_cmd_type``, ``reg_cmd_time``, ``reg_cmd_arg0``
      - in
      -
-     - the push interface of ``hk_reg``
+     - the push interface of ``hk_reg``. As for ``hk_seq``, the time and argument are stable from the cycle before ``reg_cmd_push``, because ``hk_osc`` registers their residue a cycle early
    * - ``seq_push_done``, ``seq_push_error``
      - in
      - 1

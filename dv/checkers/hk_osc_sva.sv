@@ -10,6 +10,8 @@ module hk_osc_sva (
     input logic reg_prep_busy,
     input logic seq_swap_pending,
     input logic reg_cmd_push,
+    input logic [63:0] reg_cmd_time,
+    input logic [31:0] reg_cmd_arg0,
     input logic seq_push_done,
     input logic seq_push_error,
     input logic osc_error,
@@ -97,7 +99,14 @@ module hk_osc_sva (
       pending
   ) == 6'd0);
 
-  // Push screen: a push is answered once, by the screen or by hk_seq
+  // Push screen: a push is answered once, by the screen or by hk_seq. The
+  // slot check uses a residue registered in the cycle before the push.
+  a_fields_early :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_prev && reg_cmd_push |-> $stable(
+      reg_cmd_time
+  ) && $stable(
+      reg_cmd_arg0
+  ));
   a_forward_needs_push :
   assert property (@(posedge clk) disable iff (!rst_n) osc_cmd_push |-> reg_cmd_push);
   a_one_answer :
