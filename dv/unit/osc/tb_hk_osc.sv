@@ -764,7 +764,8 @@ module tb_hk_osc;
       set_slots($urandom_range(1, 3));
       wait_cycles(20);
       for (int s = 0; s < reg_slots; s++) osc_push(s, 1);
-      wait_cycles($urandom_range(0, 300));
+      // Odd rounds reset while the starts are still pending, even ones after they ran
+      wait_cycles(round % 2 ? $urandom_range(0, 300) : $urandom_range(500, 800));
       do_reset();
       #1;
       reg_osc_sel   = 1;
