@@ -169,9 +169,11 @@ def loop_gain(freq):
 def tone(k, ic1, ic2):
     """The tone x(n) = A sin(2 pi f n + phase) that k, o1(0) and o2(0) start.
 
-    We take A and the phase from the sine and cosine parts of the thesis's
-    amplitude and phase equations rather than from an arctangent, so that the
-    quadrant comes out right.
+    These are the resonator equations of *Signal generation using high-order
+    delta-sigma modulation*, section 1.2.3, which section 3.2 carries over to
+    the oscillator with k = k0 + k1. We take A and the phase from their sine
+    and cosine parts rather than from the arctangent, so that the quadrant
+    comes out right.
     """
     omega = math.acos(1.0 - k / 2.0)
     sine_part = ic2
@@ -196,7 +198,12 @@ def bitstream_tones(slot_tone, slots):
 # Noise of the linear model
 
 def resonator_factor(freqs, k0, k1):
-    """The factor of NTF' that the oscillator adds to the modulator's NTF."""
+    """The factor that turns the modulator's NTF into the oscillator's NTF'.
+
+    It is the ratio of section 3.2 of *Signal generation using high-order
+    delta-sigma modulation*, a zero pair at the frequency of k1 and a pole
+    pair at the tone.
+    """
     zi = np.exp(-2j * np.pi * np.asarray(freqs, dtype=float))
     return (1 + (k1 - 2) * zi + zi ** 2) / (1 + (k0 + k1 - 2) * zi + zi ** 2)
 
@@ -245,8 +252,8 @@ def program_tone(freq, amplitude, phase=math.pi / 2):
     k_real = k1_value + loop.signed(k0_word, 32) / 2.0 ** 32
     ic1, ic2 = initial_conditions(k_real, amplitude, phase)
     return osc.SlotRegs(k0=k0_word, k1=k1_word,
-                     ic1=int(round(ic1 * 2.0 ** loop.FRAC)) & 0xFFFFF,
-                     ic2=int(round(ic2 * 2.0 ** loop.FRAC)) & 0xFFFFF)
+                        ic1=int(round(ic1 * 2.0 ** loop.FRAC)) & 0xFFFFF,
+                        ic2=int(round(ic2 * 2.0 ** loop.FRAC)) & 0xFFFFF)
 
 
 # Float loop with oscillators
