@@ -386,6 +386,28 @@ def test_bank_swap_loads_new_initial_conditions(butter6):
     check_tone(y[10:10 + 2048].astype(float), of.slot_tone(new[0]), 2048)
 
 
+def test_start_on_a_swap_loads_the_new_bank(butter6):
+    old = [of.program_tone(0.3, 0.5)]
+    new = [of.program_tone(0.3004, 0.3, 0.4)]
+    model, events = started_model(butter6.image, old, 1, [])
+    step_run(model, 100, events)
+    assert not model.prepare(with_slots(butter6.image, new))[0].error
+    t = model.t + 10
+    _, views = step_run(model, 20, {t: {"swap": True, "osc": (1, 0)}})
+    assert views[10].restart and views[10].base == ic2_of(new[0])
+
+
+def test_start_of_a_running_slot_starts_it_again(butter6):
+    words = [of.program_tone(*spec) for spec in TONES[:2]]
+    twice, events = started_model(butter6.image, words, 2, [(0, 48), (1, 49), (1, 301)])
+    once, events_once = started_model(butter6.image, words, 2, [(0, 48), (1, 301)])
+    y_twice, _ = step_run(twice, 1500, events)
+    y_once, _ = step_run(once, 1500, events_once)
+    assert np.array_equal(y_twice[301::2], y_once[301::2])
+    assert np.array_equal(y_twice[0::2], y_once[0::2])
+    assert not np.array_equal(y_twice[49:301:2], y_once[49:301:2])
+
+
 # Starts, stops and slots
 
 def test_push_check():
