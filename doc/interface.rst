@@ -4,8 +4,9 @@ Hakodate-DSM interface specification
 Hakodate-DSM turns complex baseband into a one-bit bandpass bitstream centered
 on a programmable carrier. Each cycle of ``clk`` carries four output samples
 (lanes 0 to 3, lane 0 earliest), so at 600 MHz the bitstream runs at
-2.4 GS/s. This document is the specification of the TX4 build (``hk_tx4``).
-It decides every disagreement between the RTL, the reference model and the
+2.4 GS/s. This document is the specification of the TX4 build (``hk_tx4``),
+and its last section specifies the one-lane OSC1 build (``hk_osc1``) by its
+differences from TX4. It decides every disagreement between the RTL, the reference model and the
 tests. Numbers that verification needs are given here once.
 
 Throughout, a *sample* is one output sample (one lane of one cycle), a *block*
@@ -397,20 +398,14 @@ energy only at half the output rate.
 ``2^MARKER.LOG2``. ``LOG2`` takes 2 to 31, other values are refused with
 PSLVERR.
 
-Observation path and OSC1
--------------------------
+Observation path
+----------------
 
 .. include:: interface_obs.rst
-
-The OSC1 build is specified in outline in the architecture and is not part of
-this release. Its register addresses are reserved and complete with PSLVERR.
-Two rules are fixed already: an oscillator start whose
-time is not on its slot, ``(T - t_sync) mod N``, is refused at write time and
-counted, and in OSC1 an overload or bank-swap restart clears only the
-loop-filter states and reloads the initial conditions of each running slot
-into its oscillator states, so the programmed tone returns after recovery.
 
 Registers
 ---------
 
 .. include:: interface_regs.rst
+
+.. include:: interface_osc1.rst
