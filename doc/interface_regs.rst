@@ -334,6 +334,8 @@ Requests that meet
      - the command is dropped and counted, settings are those at the lane port before the load
    * - sync pulse while commands are queued, staged or in flight
      - the load flushes all of them (see Sync)
+   * - ``CMD_PUSH`` whose access phase begins before the load cycle, and a sync load
+     - the push is checked against ``t_out`` of its first access cycle in the old timebase. If it is accepted, the load flushes it and counts it in ``CNT_CMD_FLUSH``, even when ``pready`` of the push is returned in or after the load cycle, and its time is forgotten with the other last accepted times. A push whose access phase begins in the load cycle or later is checked in the new timebase
    * - ``SYNC_ARM`` write and a pulse
      - the pulse sees ``SYNC_ARM`` as it was before the write
    * - ``TIME_LO`` read and a sync load
