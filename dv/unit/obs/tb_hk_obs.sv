@@ -103,8 +103,14 @@ module tb_hk_obs;
     if (!known || actual != expected) begin
       errors++;
       if (errors <= MaxErrors)
-        $display("cycle %0d: %s is %0h, expected %0h%s", cycle, what, actual, expected,
-                 known ? "" : " (X or Z)");
+        $display(
+            "cycle %0d: %s is %0h, expected %0h%s",
+            cycle,
+            what,
+            actual,
+            expected,
+            known ? "" : " (X or Z)"
+        );
     end
   endfunction
 
@@ -115,15 +121,8 @@ module tb_hk_obs;
     compare(cycle, "obs_aborted", obs_aborted, r.aborted, !$isunknown(obs_aborted));
     compare(cycle, "obs_end", obs_end, r.end_pulse, !$isunknown(obs_end));
     for (int ch = 0; ch < Channels; ch++)
-    compare(
-        cycle,
-        $sformatf("obs_power[%0d]", ch),
-        obs_power[64*ch+:64],
-        r.power[ch],
-        !$isunknown(
-            obs_power[64*ch+:64]
-        )
-    );
+      compare(cycle, $sformatf("obs_power[%0d]", ch), obs_power[64*ch+:64], r.power[ch],
+              !$isunknown(obs_power[64*ch+:64]));
     ends += $countones(r.end_pulse);
   endtask
 
@@ -154,8 +153,7 @@ module tb_hk_obs;
       $display("TEST FAILED: %0d of %0d checks wrong", errors, checks);
       $fatal(1);
     end
-    $display("checked %0d values in %0d cycles, %0d measurements ended", checks, rows.size(),
-             ends);
+    $display("checked %0d values in %0d cycles, %0d measurements ended", checks, rows.size(), ends);
     $display("TEST PASSED");
     $finish;
   end
