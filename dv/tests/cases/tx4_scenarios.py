@@ -861,6 +861,73 @@ def stream_after(sc, rng, cycle, slot, end_cycle, amplitude, load, value):
     return slot
 
 
+def tx4_push_sync(rng):
+    """Pushes that begin from five cycles before to two cycles after a sync load."""
+    sc = top.Scenario(100)
+    sc.write(rg.IRQ_ENABLE, 0x13)
+    start = slot_after(time_of(sc.next_apb), 600)
+    push_all(sc, [(start, sq.GAIN, 0x5000, 0), (start, sq.RETUNE, ftw(CARRIER), 1 << 16),
+                  (start + 64, sq.MUTE, 0, 0)])
+    program_bank(sc, 1, bank_image())
+    prepare(sc)
+    arguments = {
+        sq.RETUNE: [(ftw(CARRIER + 0.004), 1 << 16 | 0x2000), (ftw(CARRIER + 0.002), 1 << 16 | 0x6000),
+                    (ftw(CARRIER), 0)],
+        sq.MUTE: [(1, 0), (1, 0), (0, 0)],
+        sq.SWAP: [(0, 0), (0, 0), (0, 0)],
+    }
+    for kind in (sq.RETUNE, sq.MUTE, sq.SWAP):
+        for offset in range(-5, 3):
+            if kind == sq.SWAP and offset > -5:
+                prepare(sc)
+
+            # first load puts t_out of the check cycle at 2^32
+            begin = sc.next_apb
+            load = begin + 116
+            check = load + min(offset, -1)
+            first_pulse = begin + 32 + (check - begin - 37) % 4
+            first_load = first_pulse + 5
+            value = (1 << 32) - 4 * (check - first_load)
+            sc.write(rg.IRQ_STATUS, 0x1F, cycle=begin)
+            sc.write(rg.SYNC_LOAD_LO, value & top.MASK32)
+            sc.write(rg.SYNC_LOAD_HI, value >> 32)
+            sc.write(rg.CTRL, 0x1)
+            sc.sync(first_pulse)
+
+            # second load to zero, the push begins its access phase at load + offset
+            sc.write(rg.SYNC_LOAD_LO, 0, cycle=begin + 48)
+            sc.write(rg.SYNC_LOAD_HI, 0)
+            sc.write(rg.CTRL, 0x1)
+            sc.sync(load - 5)
+            if offset < 0:
+                time = value + 4 * (load + offset - first_load) + 200
+            else:
+                time = 4 * offset + 200
+            arg0, arg1 = arguments[kind][0]
+            sc.push(kind, time, arg0, arg1, cycle=load + offset - 33)
+
+            # queue, flush count and later pushes at small times
+            sc.burst(load + 2, 240, tone_samples(rng, 36, 0.4))
+            sc.next_apb = load + 8
+            sc.read(rg.STATUS)
+            arg0, arg1 = arguments[kind][1]
+            if kind == sq.MUTE and offset >= 0:
+                arg0 = 0
+            sc.push(kind, 336 + (offset + 5) % 4, arg0, arg1)
+            sc.read(0x094)
+            sc.read(rg.IRQ_STATUS)
+            arg0, arg1 = arguments[kind][2]
+            sc.push(kind, 560 + (offset + 6) % 4, arg0, arg1)
+            for addr in (rg.STATUS, 0x080, 0x084, 0x088, 0x090, rg.IRQ_STATUS):
+                sc.read(addr)
+            sc.next_apb = max(sc.next_apb, load + 160)
+
+    for addr in (rg.STATUS, 0x094, 0x0B0, 0x0AC, 0x098):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 100
+    return sc
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test", nargs="?")
