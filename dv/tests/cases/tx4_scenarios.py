@@ -899,6 +899,9 @@ def tx4_push_sync(rng):
             sc.write(rg.SYNC_LOAD_HI, 0)
             sc.write(rg.CTRL, 0x1)
             sc.sync(load - 5)
+
+            # A push from the load cycle on gets a small time, which the old
+            # timebase would refuse as late, so it passes only in the new one.
             if offset < 0:
                 time = value + 4 * (load + offset - first_load) + 200
             else:
