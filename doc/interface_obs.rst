@@ -35,6 +35,10 @@ The setup of the channel is read in cycle ``a``. It consists of the LO word
 ``FTW`` (``OBSc_FTW``, 32 bits), the decimation ratio ``R = 2^r`` with
 ``r = OBSc_SETUP.RATIO_LOG2`` (4 to 10, so R is 16 to 1024) and the number
 of accumulated decimated samples ``L = OBSc_SETUP.LENGTH + 1`` (1 to 65536).
+The setup registers can be written at any time, also while the channel is
+busy. Such a write changes the register but not the running measurement,
+which keeps the setup it read in cycle ``a``. The next ``START`` takes the new
+value.
 
 LO and mixer
 ^^^^^^^^^^^^
@@ -139,11 +143,17 @@ The result of the measurement is
 as a 64-bit unsigned integer. One term is below 2^47 and there are at most
 2^16 terms, so POWER is below 2^63 and never wraps.
 
-As a rough guide, ``POWER / (L * 2^45)`` is the power of the real bitstream in
-the CIC's passband around the LO frequency (a full-scale bitstream has power
-1), because mixing a real tone of amplitude A to zero frequency leaves
-``A/2``. The CIC droop, the half-step table offset and the table rounding
-are not corrected.
+As a rough guide, ``POWER / (L * 2^45)`` is the power of the real bitstream
+near the LO frequency, on a scale where a full-scale bitstream has power 1. A
+real tone of amplitude A near the LO reads ``A^2 / 2``, because mixing leaves
+``A/2`` at zero frequency. This holds for tones well away from zero and
+``fs/2``, at least ``fs/R`` from either. At zero and ``fs/2`` the tone and its
+image mix to the same frequency and the reading doubles (the example below
+reads 2.0 for an all +1 stream). Broad noise reads its one-sided power
+spectral density times the CIC's noise bandwidth, which is 0.430 to 0.431
+``fs/R`` (about -3.66 dB relative to ``fs/R``) at every ratio. A tone and noise of equal
+power in ``fs/R`` therefore do not read the same. The CIC droop and the table
+rounding are not corrected.
 
 Timing
 ^^^^^^
@@ -177,11 +187,11 @@ Events during a measurement
    * - ``START`` of the same channel
      - the running measurement is abandoned without a result or ``DONE``, and a new one starts from this write (``DONE`` and ``ABORTED`` stay clear)
    * - write to ``OBSc_FTW`` or ``OBSc_SETUP`` of the same channel
-     - PSLVERR, nothing changes, the measurement goes on
+     - the register takes the write, and the measurement goes on with the setup it read at its start
    * - sync load (the cycle before the load cycle, in which ``time_restart`` is high)
      - the measurement is aborted at the end of that cycle: ``BUSY`` clears, ``ABORTED`` sets, ``POWER`` keeps its old value and ``OBS_DONE`` is not raised
    * - ``START`` and a sync load in the same cycle
-     - the new measurement starts (``s0`` lies in the new timebase) and is not aborted
+     - the new measurement starts (``s0`` lies in the new timebase) and is not aborted, and ``ABORTED`` stays clear
    * - the channel's last busy cycle e and a ``START`` or sync load in it
      - the ``START`` or the load decides as above, the measurement does not complete
    * - retune, gain, mute, dither, bank swap, overload restart
@@ -210,3 +220,58 @@ With ``FTW = 0``, ``r = 4``, ``LENGTH = 0`` and decisions that are all +1
 ``S = 101``, ``vI = 32767`` and ``vQ = -101`` on every sample. Then
 ``c = v * 2^20``, ``uI = 8388352`` and ``uQ = -25856``, and the single term
 gives ``POWER = 70365117808640`` (``0x00003FFF_27DA0000``).
+
+Agreement with an FFT
+~~~~~~~~~~~~~~~~~~~~~
+
+The ratio of two results, such as in-band over out-of-band power, can be
+checked against an FFT of the bitstream. The two channels are started by
+separate writes and never cover the same samples, so each channel is compared
+with its own. For channel ``c`` we take the ``N = (L + 4) R`` decisions of
+samples ``s0`` to ``s0 + N - 1`` with no window (rectangular) and weight their
+periodogram by the channel's CIC response around the LO:
+
+::
+
+    Y(m) = sum_{n=0}^{N-1} y(n) exp(-j 2 pi m n / N)
+    F_c  = (1 / N^2) sum_{m=0}^{N-1} |Y(m)|^2 |H(m / N - FTW / 2^32)|^2
+    H(f) = (sin(pi f R) / (R sin(pi f)))^5,   H(0) = 1
+    P_c  = POWER / (L * 2^46)
+
+By Parseval, ``F_c`` is the mean of ``|g(n)|^2`` over all N samples, where g
+is the mixed bitstream filtered by H (circularly over the N samples). ``P_c``
+is the mean of the same ``|g|^2`` taken at the decimation instants, up to
+rounding. We use the weighted sum and not a band of ``fs/R`` because the CIC
+weights a narrow tone and broad noise differently (see the noise bandwidth
+above), and a brick-wall band reads a tone over shaped noise several dB off.
+We use no window because a window weights the samples unevenly and breaks
+the equality with the time mean. The comparison needs an LO word that is a
+multiple of 2^22, because off the grid the phase truncation spurs add power
+that H does not describe.
+
+The two ratios must agree within
+
+::
+
+    | 10 log10(P_0 / P_1) - 10 log10(F_0 / F_1) | <= 10 log10(1 + 4 sqrt(s_0^2 + s_1^2) + rho_0 + rho_1) + 0.001 dB
+
+The terms come from three effects:
+
+- Decimation phase. The register takes g at one phase of R, while ``F_c``
+  averages all R. With ``M_c(phi)`` the mean of ``|g(k R + phi)|^2`` over
+  ``k = 5 .. L + 3``, ``s_c`` is the standard deviation of ``M_c`` over
+  ``phi = 0 .. R - 1`` divided by its mean. The factor 4 covers one phase's
+  deviation from the mean at four standard deviations. This term is
+  statistical and assumes a steady input, which also makes the first 4R
+  samples (in ``F_c`` but not in ``P_c``) carry the same power as the rest.
+- Rounding of u. Each component moves by at most ``|u| + 1/4`` in ``u^2``, so
+  by Cauchy-Schwarz the relative error of POWER is at most
+  ``rho_c = sqrt(2 L / POWER) + L / (2 POWER)``.
+- Table magnitude. ``|C(p) + j S(p)|`` is within 1.5 LSB of 2^15 at every
+  phase, 0.0004 dB in power per channel, and 0.001 dB covers both.
+
+For example, with ``s_0 = 0.01``, ``s_1 = 0.02`` and ``POWER / L = 10^8`` on
+both channels, ``rho_0 + rho_1 = 0.00028`` and the tolerance is
+``10 log10(1.0897) + 0.001 = 0.374 dB``. The top-level test of this
+comparison is ``tx4_obs_tone`` (``make run-tx4_obs_tone``), with a carrier and
+the shaped noise of an order-4 loop.

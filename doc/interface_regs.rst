@@ -228,12 +228,12 @@ write-only, W1S write one to start (reads zero).
      - ``OBSc_FTW``
      - RW
      - 0
-     - LO word. A write while ``BUSY`` completes with PSLVERR and changes nothing
+     - LO word, taken by the next ``START``
    * - 0x20C + 0x40c
      - ``OBSc_SETUP``
      - RW
      - 0x4
-     - [3:0] ``RATIO_LOG2`` r, the CIC ratio is 2^r. [31:16] ``LENGTH``, decimated samples accumulated minus one. A write while ``BUSY`` or with r outside 4 to 10 completes with PSLVERR and changes nothing
+     - [3:0] ``RATIO_LOG2`` r, the CIC ratio is 2^r. [31:16] ``LENGTH``, decimated samples accumulated minus one. Taken by the next ``START``. A write with r outside 4 to 10 completes with PSLVERR and changes nothing
    * - 0x210 + 0x40c
      - ``OBSc_POWER_LO``
      - RO

@@ -364,15 +364,15 @@ the observation path is the same for every P.
    * - ``reg_obs_ftw``
      - in
      - 2 x 32
-     - ``OBSc_FTW``
+     - ``OBSc_FTW``, read in the start cycle a
    * - ``reg_obs_ratio_log2``
      - in
      - 2 x 4
-     - ``OBSc_SETUP.RATIO_LOG2``, 4 to 10
+     - ``OBSc_SETUP.RATIO_LOG2``, 4 to 10, read in cycle a
    * - ``reg_obs_length``
      - in
      - 2 x 16
-     - ``OBSc_SETUP.LENGTH``
+     - ``OBSc_SETUP.LENGTH``, read in cycle a
    * - ``obs_busy``, ``obs_done``, ``obs_aborted``
      - out
      - 2 each
