@@ -66,3 +66,4 @@ endef
 
 $(eval $(call TX4_OBS_TEST,tx4_obs_tone,20))
 $(eval $(call TX4_OBS_TEST,tx4_obs_events,21))
+$(eval $(call TX4_OBS_TEST,tx4_obs_setup,22))

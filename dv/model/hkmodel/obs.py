@@ -133,6 +133,54 @@ def decimated(decisions, ftw, ratio_log2, length):
     return u_i[WARMUP:], u_q[WARMUP:]
 
 
+# Agreement with an FFT
+
+def cic_response(freq, ratio):
+    """|H(f)|^2 of the normalized CIC, f in cycles per sample."""
+    freq = np.asarray(freq, dtype=float)
+    s = np.sin(np.pi * freq)
+    small = np.abs(s) < 1e-12
+    h = np.where(small, 1.0, np.sin(np.pi * freq * ratio) / (ratio * np.where(small, 1.0, s)))
+    return np.abs(h) ** (2 * ORDER)
+
+
+def fft_reference(decisions, ftw, ratio_log2, length):
+    """F_c and the phase spread s_c of one measurement's own N = (L + 4) R decisions."""
+    y = as_signs(decisions)[:span(ratio_log2, length)].astype(float)
+    count = y.size
+    ratio = 1 << ratio_log2
+    lo_freq = (ftw & 0xFFFFFFFF) / 2.0 ** 32
+    spectrum = np.fft.fft(y)
+    weight = cic_response(np.arange(count) / count - lo_freq, ratio)
+    band = float(np.sum(np.abs(spectrum) ** 2 * weight)) / count ** 2
+
+    # g filtered circularly, sampled at every decimation phase over k = 5 .. L + 3
+    taps = np.ones(1)
+    for _ in range(ORDER):
+        taps = np.convolve(taps, np.ones(ratio))
+    taps /= ratio ** ORDER
+    mixed = y * np.exp(-2j * np.pi * lo_freq * np.arange(count))
+    g = np.fft.ifft(np.fft.fft(mixed) * np.fft.fft(taps, count))
+    first = (WARMUP + 1) * ratio
+    phases = np.array([np.mean(np.abs(g[first + phase::ratio]) ** 2) for phase in range(ratio)])
+    return band, float(np.std(phases) / np.mean(phases))
+
+
+def register_power(result, length):
+    """P_c, the register's mean |g|^2 on the scale of F_c."""
+    return result / (length * 2.0 ** 46)
+
+
+def rounding_bound(result, length):
+    """Relative error of POWER from rounding u to 24 bits."""
+    result = max(result, 1)
+    return math.sqrt(2.0 * length / result) + length / (2.0 * result)
+
+
+def ratio_tolerance_db(spread0, spread1, rounding0, rounding1):
+    return 10 * math.log10(1 + 4 * math.hypot(spread0, spread1) + rounding0 + rounding1) + 0.001
+
+
 class Setup:
     def __init__(self, ftw=0, ratio_log2=RATIO_MIN, length=0):
         self.ftw = ftw & 0xFFFFFFFF
@@ -272,15 +320,16 @@ class ObsRegisters:
                     self.events.append((cycle, "start %d%s" % (channel, " busy" if state.busy else "")))
                 return False
             if offset in (FTW, SETUP):
+                value = access.data & 0xFFFFFFFF
+                if offset == SETUP:
+                    if not RATIO_MIN <= value & 0xF <= RATIO_MAX:
+                        return True
+                    value &= 0xFFFF000F
+
+                # accepted while busy, the running measurement keeps the setup it read
                 if state.busy:
-                    return True
-                if offset == FTW:
-                    self.pending = (channel, FTW, access.data & 0xFFFFFFFF)
-                    return False
-                ratio = access.data & 0xF
-                if not RATIO_MIN <= ratio <= RATIO_MAX:
-                    return True
-                self.pending = (channel, SETUP, access.data & 0xFFFF000F)
+                    self.events.append((cycle, "setup %d busy" % channel))
+                self.pending = (channel, offset, value)
                 return False
             return True
         if offset == CTRL:

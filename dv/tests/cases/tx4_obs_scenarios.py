@@ -7,8 +7,6 @@ import pathlib
 import random
 import sys
 
-import numpy as np
-
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "model"))
 sys.path.insert(0, str(HERE))
@@ -65,44 +63,6 @@ def order4_bank():
 
 # Band power ratio against an FFT of the bitstream
 
-def cic_response(freq, ratio):
-    """|H|^2 of the normalized fifth-order CIC at frequencies in cycles per sample."""
-    s = np.sin(np.pi * freq)
-    safe = np.where(np.abs(s) < 1e-12, 1.0, s)
-    h = np.where(np.abs(s) < 1e-12, 1.0, np.sin(np.pi * freq * ratio) / (ratio * safe))
-    return np.abs(h) ** (2 * obs.ORDER)
-
-
-def fft_band_power(bits, ftw, ratio_log2):
-    """Power of the bitstream around the LO, weighted by the channel's CIC response.
-
-    The sum over the periodogram equals the mean of |g(n)|^2 over every sample,
-    g being the mixed and filtered signal, while the register takes g at one
-    decimation phase. Returns the FFT power and the relative spread of the power
-    over the R phases.
-    """
-    y = 2.0 * np.asarray(bits, dtype=float) - 1.0
-    count = y.size
-    ratio = 1 << ratio_log2
-    lo_freq = ftw / 2.0 ** 32
-    spectrum = np.fft.fft(y)
-    freq = np.arange(count) / count
-    weight = cic_response(freq - lo_freq, ratio)
-    band = float(np.sum(np.abs(spectrum) ** 2 * weight)) / count ** 2
-
-    # the same filter in time, for the spread over decimation phases
-    taps = np.ones(1)
-    for _ in range(obs.ORDER):
-        taps = np.convolve(taps, np.ones(ratio))
-    taps /= ratio ** obs.ORDER
-    mixed = y * np.exp(-2j * np.pi * lo_freq * np.arange(count))
-    g = np.fft.ifft(np.fft.fft(mixed) * np.fft.fft(taps, count))
-    first = (obs.WARMUP + 1) * ratio
-    phases = [np.mean(np.abs(g[first + phase::ratio]) ** 2) for phase in range(ratio)]
-    spread = float(np.std(phases) / np.mean(phases))
-    return band, spread
-
-
 def check_ratio(model, label):
     """In-band over out-of-band power from the registers against the FFT, in dB."""
     runs = {}
@@ -126,19 +86,17 @@ def check_ratio(model, label):
                 print("FAILED %s: channel %d sample at cycle %d not on the lane port" % (
                     label, channel, cycle + 1))
                 return False
-        band, spread = fft_band_power(run.bits, run.ftw, run.ratio_log2)
-        register = run.result / (run.length * 2.0 ** 46)
-        results.append((run, band, spread, register))
-        print("%s channel %d: LO %.5f, r %d, L %d, POWER %d, POWER/(L 2^45) %.6g, "
-              "FFT band power x2 %.6g, phase spread %.4f" % (
+        band, spread = obs.fft_reference(run.bits, run.ftw, run.ratio_log2, run.length)
+        register = obs.register_power(run.result, run.length)
+        rounding = obs.rounding_bound(run.result, run.length)
+        results.append((band, spread, register, rounding))
+        print("%s channel %d: LO %.5f, r %d, L %d, POWER %d, P %.6g, F %.6g, "
+              "phase spread %.4f, rounding %.2g" % (
                   label, channel, run.ftw / 2.0 ** 32, run.ratio_log2, run.length, run.result,
-                  2 * register, 2 * band, spread))
+                  register, band, spread, rounding))
 
-    # The table magnitude is within 1.5 LSB of 2^15 at every phase, 0.0004 dB in power, and
-    # rounding u to 24 bits moves each term by at most |u| + 1/4 LSB^2.
-    (_, band0, spread0, reg0), (run1, band1, spread1, reg1) = results
-    rounding = 1.0 / math.sqrt(max(run1.result / run1.length, 1.0))
-    tolerance = 10 * math.log10(1 + 4 * math.hypot(spread0, spread1) + rounding) + 0.001
+    (band0, spread0, reg0, rounding0), (band1, spread1, reg1, rounding1) = results
+    tolerance = obs.ratio_tolerance_db(spread0, spread1, rounding0, rounding1)
     from_registers = 10 * math.log10(reg0 / reg1)
     from_fft = 10 * math.log10(band0 / band1)
     difference = from_registers - from_fft
@@ -158,7 +116,7 @@ def tx4_obs_tone(rng):
     swap = carrier_on(sc, order4_bank(), carrier_word)
     steady_stream(sc, rng, 40, tx4.slot_after(tx4.time_of(40), 200), 5200, 0.5)
 
-    # both channels over the same stretch, 4096 x 16 samples each
+    # 4096 x 16 samples on each channel, its own stretch from its own START
     length = 4092
     sc.next_apb = max(sc.next_apb, tx4.cycle_of(swap) + 150)
     sc.write(reg(0, obs.FTW), carrier_word)
@@ -193,8 +151,6 @@ def tx4_obs_events(rng):
     sc.write(reg(0, obs.CTRL), 1, cycle=FIRST - 1)
     sc.write(rg.IRQ_ENABLE, 0x400)
     sc.read(reg(0, obs.STATUS))
-    bad_write(reg(0, obs.FTW), 0x1234)
-    bad_write(reg(0, obs.SETUP), setup_word(5, 2))
     sc.read(reg(0, obs.SETUP))
     sc.next_apb = FIRST + obs.end_offset(4, 1) + 4
     for offset in (obs.STATUS, obs.POWER_HI, obs.POWER_LO, obs.POWER_HI):
@@ -277,6 +233,69 @@ def tx4_obs_events(rng):
     return sc
 
 
+def tx4_obs_setup(rng):
+    sc = top.Scenario(9000)
+    swap = carrier_on(sc, order4_bank(), CARRIER_STEP * GRID)
+    tx4.feed(sc, rng, 40, tx4.slot_after(tx4.time_of(40), 200), 2400, 0.45)
+    sc.next_apb = max(sc.next_apb, tx4.cycle_of(swap) + 60)
+    sc.write(rg.IRQ_ENABLE, 0x400)
+
+    # channel 0 runs on its first setup while the second is written, then starts on the second
+    sc.write(reg(0, obs.FTW), CARRIER_STEP * GRID)
+    sc.write(reg(0, obs.SETUP), setup_word(5, 40))
+    sc.write(reg(1, obs.FTW), NOISE_STEP * GRID)
+    sc.write(reg(1, obs.SETUP), setup_word(6, 12))
+    first = sc.write(reg(0, obs.CTRL), 1)
+    sc.write(reg(1, obs.CTRL), 1)
+    sc.write(reg(0, obs.FTW), rng.randrange(1024) * GRID)
+    sc.write(reg(0, obs.SETUP), setup_word(4, 8))
+    sc.read(reg(0, obs.STATUS))
+    sc.read(reg(0, obs.FTW))
+    sc.read(reg(0, obs.SETUP))
+
+    # channel 1 gets a new setup while busy and a START that restarts it on that setup
+    sc.write(reg(1, obs.FTW), rng.getrandbits(32))
+    sc.write(reg(1, obs.SETUP), setup_word(7, 3))
+    sc.wait(40)
+    restart = sc.write(reg(1, obs.CTRL), 1)
+    sc.read(reg(1, obs.STATUS))
+    sc.next_apb = max(first.cycle + 1 + obs.end_offset(5, 40),
+                      restart.cycle + 1 + obs.end_offset(7, 3)) + 2
+    for channel in (0, 1):
+        for offset in (obs.STATUS, obs.POWER_LO, obs.POWER_HI, obs.SETUP):
+            sc.read(reg(channel, offset))
+    sc.read(rg.IRQ_STATUS)
+    sc.write(rg.IRQ_STATUS, 0x400)
+    second = sc.write(reg(0, obs.CTRL), 1)
+    sc.next_apb = second.cycle + 1 + obs.end_offset(4, 8) + 2
+    for offset in (obs.STATUS, obs.POWER_LO, obs.POWER_HI):
+        sc.read(reg(0, offset))
+
+    # START in the cycle in which time_restart is high, on a channel busy for 200 cycles
+    sc.write(rg.SYNC_LOAD_LO, 0x10000000)
+    sc.write(rg.CTRL, 0x1)
+    sc.write(reg(0, obs.SETUP), setup_word(6, 60))
+    sc.write(reg(1, obs.SETUP), setup_word(8, 20))
+    sc.write(reg(0, obs.CTRL), 1)
+    sc.write(reg(1, obs.CTRL), 1)
+    sc.write(reg(0, obs.SETUP), setup_word(4, 8))
+    pulse = sc.next_apb + 200
+    sc.sync(pulse)
+    sc.write(reg(0, obs.CTRL), 1, cycle=pulse + 3)
+    sc.next_apb = pulse + 12
+    for channel in (0, 1):
+        sc.read(reg(channel, obs.STATUS))
+    sc.next_apb = pulse + 5 + obs.end_offset(4, 8) + 4
+    for offset in (obs.STATUS, obs.POWER_LO, obs.POWER_HI):
+        sc.read(reg(0, offset))
+    sc.read(reg(1, obs.STATUS))
+    sc.read(rg.IRQ_STATUS)
+    sc.cycles = sc.next_apb + 40
+    sc.obs_needs = ["setup 0 busy", "setup 1 busy", "start 1 busy", "start 0 busy with the load",
+                    "load aborts 1"]
+    return sc
+
+
 def events_seen(model, sc):
     """Names of the corner cases that the run really contains."""
     seen = set()
@@ -286,10 +305,12 @@ def events_seen(model, sc):
             if what.startswith("start") and model.epoch_of[cycle].first_cycle == cycle \
                     and model.epoch_of[cycle].kind == "reset":
                 seen.add(what.split(" busy")[0] + " in the first cycle")
-            if what == "start 0 busy":
+            if what in ("start 0 busy", "start 1 busy") or what.startswith("setup"):
                 seen.add(what)
             if what == "start 0" and cycle in loads:
                 seen.add("start 0 with the load")
+            if what == "start 0 busy" and cycle in loads:
+                seen.add("start 0 busy with the load")
         for cycle in loads:
             if any(what == "start 1" and c < cycle for c, what in unit.events):
                 seen.add("load aborts 1")

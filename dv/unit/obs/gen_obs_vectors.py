@@ -30,6 +30,7 @@ class Plan:
         self.cycle = 0
         self.sample = 0             # sample index of qz_dec in this cycle
         self.events = {}
+        self.written_busy = [False, False]
 
     def note(self, name):
         self.events[name] = self.events.get(name, 0) + 1
@@ -72,6 +73,9 @@ class Plan:
         if c in self.setup_changes:
             channel, setup = self.setup_changes[c]
             self.setups[channel] = setup
+            if not rst and self.model.channels[channel].busy:
+                self.note("setup change while busy")
+                self.written_busy[channel] = True
         decisions = self.decisions()
         self.tally(rst, start, restart)
         if rst:
@@ -106,6 +110,12 @@ class Plan:
                 self.note("start in the end cycle")
             if start[index] and restart:
                 self.note("start and load together")
+            if start[index] and restart and channel.busy:
+                self.note("start and load on a busy channel")
+            if start[index] and self.written_busy[index]:
+                self.note("start on a setup written while busy")
+            if start[index]:
+                self.written_busy[index] = False
             if restart and channel.busy and not start[index]:
                 self.note("load aborts")
             if restart and end:
@@ -240,6 +250,9 @@ REQUIRED = {
                 "load aborts", "load in the end cycle"],
     "reset": ["reset while busy", "start in the first cycle after reset", "load aborts"],
     "random": ["start while busy", "load aborts", "reset while busy"],
+    "load_start": ["start and load on a busy channel", "load aborts", "load in the end cycle"],
+    "setup": ["setup change while busy", "start on a setup written while busy",
+              "start while busy"],
 }
 
 
@@ -291,8 +304,81 @@ def case_long(rng, cycles, lanes):
     return plan
 
 
+def long_setup(rng, shortest=200, longest=800):
+    ratio_log2 = rng.randint(obs.RATIO_MIN, obs.RATIO_MAX)
+    cycles = rng.randint(shortest, longest)
+    length = max(1, (cycles * 4 >> ratio_log2) - obs.WARMUP)
+    return obs.Setup(rng.randrange(1024) * GRID, ratio_log2, length - 1)
+
+
+def run_until_idle(plan, cycles):
+    while plan.cycle < cycles and (
+            any(channel.busy for channel in plan.model.channels)
+            or any(c >= plan.cycle for c in plan.starts)):
+        plan.step()
+
+
+def case_load_start(rng, cycles, lanes):
+    # A start in the cycle in which time_restart is high, on a channel that is busy.
+    # The load aborts the other channel if it is busy, and the started one runs to its end.
+    plan = Plan(rng, lanes)
+    turn = 0
+    while plan.cycle < cycles:
+        channel = turn % 2
+        other = 1 - channel
+        c = plan.cycle
+        setup = long_setup(rng)
+        plan.setup_changes[c + 1] = (channel, setup)
+        plan.setup_changes[c + 2] = (other, long_setup(rng))
+        first = c + 3
+        plan.starts[first] = {channel}
+        if turn % 3 != 2:
+            plan.starts[first + 1] = {other}
+        end = first + obs.end_offset(setup.ratio_log2, setup.length + 1, lanes)
+        choice = turn % 4
+        if choice == 0:
+            load = first + 101
+        elif choice == 1:
+            load = end
+        elif choice == 2:
+            load = first + 2
+        else:
+            load = rng.randint(first + 2, end)
+        plan.starts.setdefault(load, set()).add(channel)
+        plan.restarts.add(load)
+        plan.setup_changes[load - 1] = (channel, long_setup(rng, 40, 300))
+        run_until_idle(plan, cycles)
+        plan.mode = rng.choice(["random", "biased", "quarter"])
+        turn += 1
+    return plan
+
+
+def case_setup(rng, cycles, lanes):
+    # The setup changes while a channel is busy: the running measurement keeps the setup
+    # of its start, and the next start, sometimes one while busy, takes the new one.
+    plan = Plan(rng, lanes)
+    plan.setups = [long_setup(rng, 40, 400), long_setup(rng, 40, 400)]
+    turn = 0
+    while plan.cycle < cycles:
+        channel = turn % 2
+        first = plan.cycle + 2
+        plan.starts[first] = {channel}
+        setup = plan.setups[channel]
+        end = first + obs.end_offset(setup.ratio_log2, setup.length + 1, lanes)
+        plan.setup_changes[first + 1] = (channel, long_setup(rng, 40, 400))
+        change = rng.randint(first + 2, end)
+        plan.setup_changes[change] = (channel, long_setup(rng, 40, 400))
+        if turn % 3 == 1 and change < end:
+            plan.starts[rng.randint(change + 1, end)] = {channel}
+        run_until_idle(plan, cycles)
+        plan.mode = rng.choice(["random", "biased", "ones", "track"])
+        turn += 1
+    return plan
+
+
 CASES = {"ratios": case_ratios, "restart": case_restart, "reset": case_reset,
-         "random": case_random, "long": case_long}
+         "random": case_random, "long": case_long, "load_start": case_load_start,
+         "setup": case_setup}
 
 
 def main():

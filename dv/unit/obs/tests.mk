@@ -22,5 +22,7 @@ $(eval $(call OBS_TEST,random_1,random,11,60000,4))
 $(eval $(call OBS_TEST,random_2,random,12,60000,4))
 $(eval $(call OBS_TEST,lanes1,random,13,60000,1))
 $(eval $(call OBS_TEST,lanes2,random,14,40000,2))
+$(eval $(call OBS_TEST,load_start,load_start,15,40000,4))
+$(eval $(call OBS_TEST,setup,setup,16,40000,4))
 
 PY_TESTS += py:dv/model/tests/test_obs.py
