@@ -178,3 +178,107 @@ def test_start_in_the_end_cycle_leaves_no_result():
     assert seen[end][0][3] == 0
     assert seen[end + 1][0][:3] == (1, 0, 0)
     assert model.finished[0][1].start_cycle == end
+
+
+def test_start_with_a_load_on_a_busy_channel_leaves_aborted_clear():
+    model = obs.ObsModel()
+    end = 111 + obs.end_offset(6, 21)
+    seen = run_cycles(model, end + 5, starts={(10, 0), (111, 0)}, restarts={111},
+                      setups=[obs.Setup(0, 6, 20), obs.Setup()])
+    assert all(outputs[0][0] for outputs in seen[11:112])
+    assert all(outputs[0][:3] == (1, 0, 0) for outputs in seen[112:end + 1])
+    assert seen[end + 1][0][:3] == (0, 1, 0)
+    assert model.finished[0][1].start_cycle == 111
+
+
+# Registers
+
+class Write:
+    def __init__(self, addr, data):
+        self.write = True
+        self.addr = addr
+        self.data = data
+        self.strobe = 0xF
+
+
+def test_setup_written_while_busy_waits_for_the_next_start():
+    regs = obs.ObsRegisters()
+    setup = obs.BASE + obs.SETUP
+    ftw = obs.BASE + obs.FTW
+    assert not regs.access(Write(setup, 6 | 20 << 16), 0)
+    regs.step(0, False)
+    assert not regs.access(Write(obs.BASE + obs.CTRL, 1), 1)
+    regs.step(1, False)
+    assert regs.unit.channels[0].busy
+
+    # accepted while busy, the running measurement keeps r 6 and L 21
+    assert not regs.access(Write(setup, 4 | 2 << 16), 2)
+    regs.step(2, False)
+    assert not regs.access(Write(ftw, 5 << 22), 3)
+    regs.step(3, False)
+    assert regs.access(Write(setup, 11), 4)
+    regs.step(4, False)
+    run = regs.unit.channels[0].run
+    assert (run.ftw, run.ratio_log2, run.length) == (0, 6, 21)
+    assert (regs.setup[0], regs.ftw[0]) == (4 | 2 << 16, 5 << 22)
+
+    # a START while busy restarts on the new setup
+    assert not regs.access(Write(obs.BASE + obs.CTRL, 1), 5)
+    regs.step(5, False)
+    run = regs.unit.channels[0].run
+    assert (run.start_cycle, run.ftw, run.ratio_log2, run.length) == (5, 5 << 22, 4, 3)
+
+
+# Rough guide and the FFT tolerance
+
+def test_all_ones_at_zero_reads_twice_the_stream_power():
+    assert obs.power([1] * obs.span(4, 1), 0, 4, 1) / 2 ** 45 == pytest.approx(2.0, rel=1e-3)
+
+
+@pytest.mark.parametrize("ratio_log2", range(obs.RATIO_MIN, obs.RATIO_MAX + 1))
+def test_cic_noise_bandwidth(ratio_log2):
+    ratio = 1 << ratio_log2
+    taps = np.ones(1)
+    for _ in range(obs.ORDER):
+        taps = np.convolve(taps, np.ones(ratio))
+    bandwidth = float(np.sum(taps ** 2) / np.sum(taps) ** 2 * ratio)
+    assert round(bandwidth, 3) in (0.430, 0.431)
+
+
+def test_tolerance_example_of_the_specification():
+    rounding = obs.rounding_bound(10 ** 8, 1)
+    assert 2 * rounding == pytest.approx(0.00028, abs=5e-6)
+    assert obs.ratio_tolerance_db(0.01, 0.02, rounding, rounding) == pytest.approx(0.374, abs=5e-4)
+
+
+def test_fft_reference_equals_the_time_mean():
+    # Parseval: F is the mean of |g|^2 over every sample of the circular filter output
+    rng = np.random.default_rng(3)
+    ratio_log2, length = 5, 12
+    y = rng.integers(0, 2, size=obs.span(ratio_log2, length))
+    band, spread = obs.fft_reference(y, 300 << 22, ratio_log2, length)
+    count = y.size
+    taps = np.ones(1)
+    for _ in range(obs.ORDER):
+        taps = np.convolve(taps, np.ones(1 << ratio_log2))
+    taps /= taps.sum()
+    mixed = (2.0 * y - 1) * np.exp(-2j * np.pi * (300 / 1024) * np.arange(count))
+    g = [sum(taps[i] * mixed[(n - i) % count] for i in range(taps.size)) for n in range(count)]
+    assert band == pytest.approx(float(np.mean(np.abs(g) ** 2)), rel=1e-9)
+    assert 0 <= spread < 1
+
+
+def test_register_matches_its_own_decimation_phase():
+    # P is |g|^2 at n = (k + 1) R - 1 for k = 4 .. L + 3, up to the rounding of u
+    rng = np.random.default_rng(4)
+    ratio_log2, length = 4, 40
+    ratio = 1 << ratio_log2
+    y = rng.integers(0, 2, size=obs.span(ratio_log2, length))
+    result = obs.power(y, 100 << 22, ratio_log2, length)
+    u_i, u_q = obs.decimated(y, 100 << 22, ratio_log2, length)
+    v_i, v_q = obs.mix(y, 100 << 22)
+    exact = [obs.cic_direct(v, ratio_log2, length + obs.WARMUP)[obs.WARMUP:] for v in (v_i, v_q)]
+    scale = 2.0 ** (obs.ORDER * ratio_log2 + 15)
+    mean = sum((a / scale) ** 2 + (b / scale) ** 2 for a, b in zip(*exact)) / length
+    assert obs.register_power(result, length) == pytest.approx(mean, rel=3 * obs.rounding_bound(result, length))
+    assert len(u_i) == length and ratio == 16

@@ -26,3 +26,4 @@ $(eval $(call OBS_TEST,load_start,load_start,15,40000,4))
 $(eval $(call OBS_TEST,setup,setup,16,40000,4))
 
 PY_TESTS += py:dv/model/tests/test_obs.py
+PY_TESTS += py:dv/unit/obs/test_obs_fft.py
