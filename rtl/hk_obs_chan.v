@@ -2,7 +2,8 @@
 // A start marks the next block at the decision register, and the mark travels
 // with the data so that every stage forgets its history when it passes. The
 // end of a measurement is counted from the start, independent of the data
-// pipeline, and the result is taken from the accumulator at that cycle.
+// pipeline, and the result is taken from the accumulator at that cycle. The
+// setup is held from the start, so software may rewrite it meanwhile.
 module hk_obs_chan (
     clk,
     rst_n,
@@ -48,6 +49,28 @@ module hk_obs_chan (
   output wire chan_end;
   output reg [HK_OBS_POWER_W-1:0] chan_power;
 
+  // Setup of the running measurement
+  reg [HK_OBS_FTW_W-1:0] run_ftw_q;
+  reg [HK_OBS_RATIO_W-1:0] run_ratio_q;
+  reg [HK_OBS_LENGTH_W-1:0] run_length_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_ftw_q <= {HK_OBS_FTW_W{1'b0}};
+      run_ratio_q <= HK_OBS_RATIO_RESET;
+      run_length_q <= {HK_OBS_LENGTH_W{1'b0}};
+    end else if (chan_start) begin
+      run_ftw_q <= chan_ftw;
+      run_ratio_q <= chan_ratio_log2;
+      run_length_q <= chan_length;
+    end
+  end
+
+  // Straight from the registers in the start cycle
+  wire [HK_OBS_FTW_W-1:0] run_ftw = chan_start ? chan_ftw : run_ftw_q;
+  wire [HK_OBS_RATIO_W-1:0] run_ratio = chan_start ? chan_ratio_log2 : run_ratio_q;
+  wire [HK_OBS_LENGTH_W-1:0] run_length = chan_start ? chan_length : run_length_q;
+
   // Mixer
   wire [LANES*HK_OBS_MIX_W-1:0] mix_i;
   wire [LANES*HK_OBS_MIX_W-1:0] mix_q;
@@ -59,7 +82,7 @@ module hk_obs_chan (
       .clk      (clk),
       .rst_n    (rst_n),
       .mix_start(chan_start),
-      .mix_ftw  (chan_ftw),
+      .mix_ftw  (run_ftw),
       .qz_dec   (qz_dec),
       .mix_i    (mix_i),
       .mix_q    (mix_q),
@@ -119,7 +142,7 @@ module hk_obs_chan (
       .rst_n         (rst_n),
       .cic_in        (presum_i),
       .cic_in_first  (presum_first),
-      .cic_ratio_log2(chan_ratio_log2),
+      .cic_ratio_log2(run_ratio),
       .cic_u         (u_i),
       .cic_valid     (u_valid),
       .cic_first     (u_first)
@@ -133,7 +156,7 @@ module hk_obs_chan (
       .rst_n         (rst_n),
       .cic_in        (presum_q),
       .cic_in_first  (presum_first_q),
-      .cic_ratio_log2(chan_ratio_log2),
+      .cic_ratio_log2(run_ratio),
       .cic_u         (u_q),
       .cic_valid     (u_valid_q),
       .cic_first     (u_first_q)
@@ -150,7 +173,7 @@ module hk_obs_chan (
       .clk          (clk),
       .rst_n        (rst_n),
       .power_start  (chan_start),
-      .power_length (chan_length),
+      .power_length (run_length),
       .power_i      (u_i),
       .power_q      (u_q),
       .power_valid  (u_valid),

@@ -274,11 +274,10 @@ module hk_reg (
   wire marker_refused = pwdata[HK_MARKER_W-1:0] < MARKER_MIN;
   wire [HK_OBS_RATIO_W-1:0] obs_ratio_wr = pwdata[HK_OBS_SETUP_RATIO_LSB+:HK_OBS_RATIO_W];
   wire obs_ratio_refused = (obs_ratio_wr < OBS_RATIO_MIN) | (obs_ratio_wr > OBS_RATIO_MAX);
-  wire obs_setup_refused = (sel_obs_ftw | sel_obs_setup) & obs_busy[obs_channel];
 
   wire wr_refused = (sel_ctrl & ctrl_refused) | (sel_sync_load_lo & sync_lo_refused) |
       (sel_dither_seed & seed_refused) | (sel_marker & marker_refused) |
-      (sel_bank & bank_locked) | obs_setup_refused | (sel_obs_setup & obs_ratio_refused);
+      (sel_bank & bank_locked) | (sel_obs_setup & obs_ratio_refused);
   wire wr_ok = wr_access & strb_ok & sel_rw & ~wr_refused;
   wire wr_error = ~strb_ok | ~(sel_rw | sel_cmd_push) | wr_refused;
   wire rd_error = ~(sel_rw | sel_ro | sel_cmd_push);

@@ -9,6 +9,12 @@ module hk_obs_sva (
     chan_aborted,
     chan_end,
     chan_power,
+    chan_ftw,
+    chan_ratio_log2,
+    chan_length,
+    run_ftw_q,
+    run_ratio_q,
+    run_length_q,
     power_settled
 );
 
@@ -23,17 +29,34 @@ module hk_obs_sva (
   input logic chan_aborted;
   input logic chan_end;
   input logic [HK_OBS_POWER_W-1:0] chan_power;
+  input logic [HK_OBS_FTW_W-1:0] chan_ftw;
+  input logic [HK_OBS_RATIO_W-1:0] chan_ratio_log2;
+  input logic [HK_OBS_LENGTH_W-1:0] chan_length;
+  input logic [HK_OBS_FTW_W-1:0] run_ftw_q;
+  input logic [HK_OBS_RATIO_W-1:0] run_ratio_q;
+  input logic [HK_OBS_LENGTH_W-1:0] run_length_q;
   input logic power_settled;
+
+  localparam integer SETUP_W = HK_OBS_FTW_W + HK_OBS_RATIO_W + HK_OBS_LENGTH_W;
+
+  wire [SETUP_W-1:0] setup = {chan_ftw, chan_ratio_log2, chan_length};
+  wire [SETUP_W-1:0] run_setup = {run_ftw_q, run_ratio_q, run_length_q};
 
   // Previous-cycle copies
   logic rst_prev;
   logic end_prev;
   logic [HK_OBS_POWER_W-1:0] power_prev;
+  logic start_prev;
+  logic [SETUP_W-1:0] setup_prev;
+  logic [SETUP_W-1:0] run_setup_prev;
 
   always @(posedge clk) begin
-    rst_prev   <= rst_n;
-    end_prev   <= chan_end;
+    rst_prev <= rst_n;
+    end_prev <= chan_end;
     power_prev <= chan_power;
+    start_prev <= chan_start;
+    setup_prev <= setup;
+    run_setup_prev <= run_setup;
   end
 
   // Status bits exclude each other
@@ -60,6 +83,14 @@ module hk_obs_sva (
   // The data pipeline has finished when the fixed latency runs out
   a_end_settled :
   assert property (@(posedge clk) disable iff (!rst_n) chan_end |-> power_settled);
+
+  // The running setup is taken at a start and held until the next
+  a_setup_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev && start_prev |-> run_setup == setup_prev);
+  a_setup_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev && !start_prev |-> run_setup == run_setup_prev);
 
   // The result changes only at the end of a measurement
   a_power_held :

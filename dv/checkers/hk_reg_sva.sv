@@ -27,7 +27,10 @@ module hk_reg_sva (
     irq,
     cnt_clear,
     cnt_value,
-    reg_obs_start
+    reg_obs_start,
+    reg_obs_ftw,
+    reg_obs_ratio_log2,
+    reg_obs_length
 );
 
   `include "hk_defs.vh"
@@ -62,6 +65,9 @@ module hk_reg_sva (
   input logic cnt_clear;
   input logic [HK_CNT_NUM*HK_CNT_W-1:0] cnt_value;
   input logic [HK_OBS_CHANNELS-1:0] reg_obs_start;
+  input logic [HK_OBS_CHANNELS*HK_OBS_FTW_W-1:0] reg_obs_ftw;
+  input logic [HK_OBS_CHANNELS*HK_OBS_RATIO_W-1:0] reg_obs_ratio_log2;
+  input logic [HK_OBS_CHANNELS*HK_OBS_LENGTH_W-1:0] reg_obs_length;
 
   wire access = psel & penable;
   wire push_write = access & pwrite & (pstrb == 4'hF) &&
@@ -157,6 +163,42 @@ module hk_reg_sva (
   a_obs_start_channel :
   assert property (@(posedge clk) disable iff (!rst_n)
       |reg_obs_start |-> reg_obs_start == (2'b01 << paddr[6]));
+
+  // Observation setup writes, accepted also while a measurement runs
+  wire obs_addr = (word_addr[HK_ADDR_W-1:7] == HK_REG_OBS_BASE[HK_ADDR_W-1:7]);
+  wire obs_ftw_addr = obs_addr && (word_addr[5:2] == HK_OBS_FTW[3:0]);
+  wire obs_setup_addr = obs_addr && (word_addr[5:2] == HK_OBS_SETUP[3:0]);
+  wire [HK_OBS_RATIO_W-1:0] obs_ratio_wr = pwdata[HK_OBS_SETUP_RATIO_LSB+:HK_OBS_RATIO_W];
+  wire obs_ratio_ok = (obs_ratio_wr >= HK_OBS_RATIO_MIN) && (obs_ratio_wr <= HK_OBS_RATIO_MAX);
+  wire obs_setup_write = access & pwrite & (pstrb == 4'hF) &
+      (obs_ftw_addr | (obs_setup_addr & obs_ratio_ok));
+
+  logic obs_setup_write_prev;
+  logic obs_ftw_addr_prev;
+  logic obs_channel_prev;
+
+  always @(posedge clk) begin
+    obs_setup_write_prev <= obs_setup_write;
+    obs_ftw_addr_prev <= obs_ftw_addr;
+    obs_channel_prev <= paddr[6];
+  end
+
+  wire [HK_OBS_FTW_W-1:0] obs_ftw_now = reg_obs_ftw[obs_channel_prev*HK_OBS_FTW_W+:HK_OBS_FTW_W];
+  wire [HK_OBS_RATIO_W-1:0] obs_ratio_now =
+      reg_obs_ratio_log2[obs_channel_prev*HK_OBS_RATIO_W+:HK_OBS_RATIO_W];
+  wire [HK_OBS_LENGTH_W-1:0] obs_length_now =
+      reg_obs_length[obs_channel_prev*HK_OBS_LENGTH_W+:HK_OBS_LENGTH_W];
+
+  a_obs_setup_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) obs_setup_write |-> !pslverr);
+  a_obs_ftw_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev & obs_setup_write_prev & obs_ftw_addr_prev |-> obs_ftw_now == pwdata_prev);
+  a_obs_setup_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev & obs_setup_write_prev & !obs_ftw_addr_prev |->
+          obs_ratio_now == pwdata_prev[HK_OBS_SETUP_RATIO_LSB+:HK_OBS_RATIO_W] &&
+          obs_length_now == pwdata_prev[HK_OBS_SETUP_LENGTH_LSB+:HK_OBS_LENGTH_W]);
 
   // Preparation and banks
   a_prep_start_pulse :
