@@ -391,7 +391,9 @@ Inside, each channel is an ``hk_obs_chan`` made of the LO and mixer
 and the power accumulator (``hk_obs_power``). The CIC is split in two. The
 ratio-P section (``hk_obs_presum``) is a cascade of pair sums on the lanes of
 a block, and ``hk_obs_cic`` holds the integrators at the cycle rate, the
-combs at the decimated rate and the normalization. A start marks its first
+combs at the decimated rate and the normalization. The channel copies the
+setup ports in the start cycle and runs on the copy, so software can rewrite
+the registers while it is busy. A start marks its first
 block, and the mark travels down the pipeline with the data, so that each
 stage clears its own history when the mark reaches it. The end of a
 measurement is counted from the start and does not depend on the data
