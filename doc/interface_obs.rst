@@ -238,10 +238,17 @@ periodogram by the channel's CIC response around the LO:
     H(f) = (sin(pi f R) / (R sin(pi f)))^5,   H(0) = 1
     P_c  = POWER / (L * 2^46)
 
-By Parseval, ``F_c`` is the mean of ``|g(n)|^2`` over all N samples, where g
-is the mixed bitstream filtered by H (circularly over the N samples). ``P_c``
-is the mean of the same ``|g|^2`` taken at the decimation instants, up to
-rounding. We use the weighted sum and not a band of ``fs/R`` because the CIC
+By Parseval, ``F_c`` is the mean of ``|g(n)|^2`` over ``n = 0 .. N-1``,
+where g is the mixed bitstream filtered by H circularly over the block:
+
+::
+
+    g(n) = R^-5 sum_{i=0}^{5(R-1)} h_i y((n - i) mod N) exp(-j 2 pi (n - i) FTW / 2^32)
+
+The LO phase ``(n - i) FTW`` is not reduced modulo N, and g differs from the
+register's filter only for ``n < 5(R-1)``, where the block wraps. ``P_c`` is
+the mean of ``|g|^2`` at the decimation instants ``n = (k+1) R - 1``, up to
+rounding and the table. We use the weighted sum and not a band of ``fs/R`` because the CIC
 weights a narrow tone and broad noise differently (see the noise bandwidth
 above), and a brick-wall band reads a tone over shaped noise several dB off.
 We use no window because a window weights the samples unevenly and breaks
@@ -253,25 +260,38 @@ The two ratios must agree within
 
 ::
 
-    | 10 log10(P_0 / P_1) - 10 log10(F_0 / F_1) | <= 10 log10(1 + 4 sqrt(s_0^2 + s_1^2) + rho_0 + rho_1) + 0.001 dB
+    | 10 log10(P_0 / P_1) - 10 log10(F_0 / F_1) | <= 10 log10(1 + delta) + 0.001 dB
+    delta = 4 sqrt(s_0^2 + s_1^2 + w_0^2 + w_1^2) + rho_0 + rho_1,   w_c = 5 / (L_c + 4)
 
-The terms come from three effects:
+for ``L >= 16`` on both channels. The terms come from four effects:
 
-- Decimation phase. The register takes g at one phase of R, while ``F_c``
-  averages all R. With ``M_c(phi)`` the mean of ``|g(k R + phi)|^2`` over
-  ``k = 5 .. L + 3``, ``s_c`` is the standard deviation of ``M_c`` over
-  ``phi = 0 .. R - 1`` divided by its mean. The factor 4 covers one phase's
-  deviation from the mean at four standard deviations. This term is
-  statistical and assumes a steady input, which also makes the first 4R
-  samples (in ``F_c`` but not in ``P_c``) carry the same power as the rest.
+- Decimation phase. ``POWER`` takes g at one phase of R, while ``F_c``
+  averages all R. With g as above, we form
+  ``P_c(phi) = (1/L) sum_{k=4}^{L+3} |g((k+1) R - 1 - phi)|^2`` for
+  ``phi = 0 .. R-1``, so ``P_c(0)`` is the register's own phase. ``s_c`` is
+  the standard deviation of ``P_c(phi)`` over phi divided by its mean.
+- Warm-up. ``F_c`` also averages the first 4R samples, which ``POWER`` does
+  not use and where the circular filter mixes the end of the block into its
+  start. They carry a weight of ``4 / (L + 4)``. Their mean power lies between
+  zero and the steady power for a tone, and for noise it is the mean of about
+  three independent CIC outputs, which exceeds six times the average with a
+  probability near 10^-5. We allow it anywhere from zero to six times the
+  average, so ``4 w_c`` bounds this term.
 - Rounding of u. Each component moves by at most ``|u| + 1/4`` in ``u^2``, so
-  by Cauchy-Schwarz the relative error of POWER is at most
+  by Cauchy-Schwarz the relative error of ``POWER`` is at most
   ``rho_c = sqrt(2 L / POWER) + L / (2 POWER)``.
 - Table magnitude. ``|C(p) + j S(p)|`` is within 1.5 LSB of 2^15 at every
   phase, 0.0004 dB in power per channel, and 0.001 dB covers both.
 
-For example, with ``s_0 = 0.01``, ``s_1 = 0.02`` and ``POWER / L = 10^8`` on
-both channels, ``rho_0 + rho_1 = 0.00028`` and the tolerance is
-``10 log10(1.0897) + 0.001 = 0.374 dB``. The top-level test of this
-comparison is ``tx4_obs_tone`` (``make run-tx4_obs_tone``), with a carrier and
-the shaped noise of an order-4 loop.
+The phase and warm-up terms are statistical and assume a steady input (a
+tone, noise that is smooth across the CIC passband, or both), and they are
+added as independent errors at four standard deviations. Below ``L = 16`` the
+warm-up samples are too large a share of the FFT for a useful bound, and the
+comparison is not defined.
+
+For example, with ``L = 64`` on both channels, ``s_0 = 0``, ``s_1 = 0.005``
+and ``POWER / L = 10^8``, we get ``w_c = 0.0735``, ``delta = 0.417`` and a
+tolerance of 1.51 dB. At ``L = 4096`` and ``s_1 = 0.0005`` it is 0.033 dB. The
+top-level test of this comparison is ``tx4_obs_tone``
+(``make run-tx4_obs_tone``), with a carrier and the shaped noise of an order-4
+loop.
