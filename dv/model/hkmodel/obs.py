@@ -144,25 +144,42 @@ def cic_response(freq, ratio):
     return np.abs(h) ** (2 * ORDER)
 
 
+FFT_LENGTH_MIN = 16
+
+
+def cic_taps(ratio_log2):
+    taps = np.ones(1)
+    for _ in range(ORDER):
+        taps = np.convolve(taps, np.ones(1 << ratio_log2))
+    return taps
+
+
+def filtered(decisions, ftw, ratio_log2, length):
+    """g(n) over the block, the CIC filter run circularly with the LO phase not reduced mod N."""
+    y = as_signs(decisions)[:span(ratio_log2, length)].astype(float)
+    count = y.size
+    lo_freq = (ftw & 0xFFFFFFFF) / 2.0 ** 32
+    taps = cic_taps(ratio_log2)
+    taps = taps / taps.sum() * np.exp(2j * np.pi * lo_freq * np.arange(taps.size))
+    g = np.fft.ifft(np.fft.fft(y) * np.fft.fft(taps, count))
+    return g * np.exp(-2j * np.pi * lo_freq * np.arange(count))
+
+
 def fft_reference(decisions, ftw, ratio_log2, length):
     """F_c and the phase spread s_c of one measurement's own N = (L + 4) R decisions."""
+    if length < FFT_LENGTH_MIN:
+        raise ValueError("the FFT comparison needs L >= %d, got %d" % (FFT_LENGTH_MIN, length))
     y = as_signs(decisions)[:span(ratio_log2, length)].astype(float)
     count = y.size
     ratio = 1 << ratio_log2
     lo_freq = (ftw & 0xFFFFFFFF) / 2.0 ** 32
-    spectrum = np.fft.fft(y)
     weight = cic_response(np.arange(count) / count - lo_freq, ratio)
-    band = float(np.sum(np.abs(spectrum) ** 2 * weight)) / count ** 2
+    band = float(np.sum(np.abs(np.fft.fft(y)) ** 2 * weight)) / count ** 2
 
-    # g filtered circularly, sampled at every decimation phase over k = 5 .. L + 3
-    taps = np.ones(1)
-    for _ in range(ORDER):
-        taps = np.convolve(taps, np.ones(ratio))
-    taps /= ratio ** ORDER
-    mixed = y * np.exp(-2j * np.pi * lo_freq * np.arange(count))
-    g = np.fft.ifft(np.fft.fft(mixed) * np.fft.fft(taps, count))
-    first = (WARMUP + 1) * ratio
-    phases = np.array([np.mean(np.abs(g[first + phase::ratio]) ** 2) for phase in range(ratio)])
+    # P_c(phi) at n = (k + 1) R - 1 - phi for k = 4 .. L + 3, phi = 0 is the register's phase
+    power_of = np.abs(filtered(decisions, ftw, ratio_log2, length)) ** 2
+    instants = (np.arange(WARMUP, length + WARMUP) + 1) * ratio - 1
+    phases = np.array([np.mean(power_of[instants - phase]) for phase in range(ratio)])
     return band, float(np.std(phases) / np.mean(phases))
 
 
@@ -177,8 +194,15 @@ def rounding_bound(result, length):
     return math.sqrt(2.0 * length / result) + length / (2.0 * result)
 
 
-def ratio_tolerance_db(spread0, spread1, rounding0, rounding1):
-    return 10 * math.log10(1 + 4 * math.hypot(spread0, spread1) + rounding0 + rounding1) + 0.001
+def warmup_weight(length):
+    return 5.0 / (length + WARMUP)
+
+
+def ratio_tolerance_db(spreads, roundings, lengths):
+    """Allowed difference between the register and FFT ratios of two channels, in dB."""
+    statistical = math.sqrt(sum(s * s for s in spreads)
+                            + sum(warmup_weight(length) ** 2 for length in lengths))
+    return 10 * math.log10(1 + 4 * statistical + sum(roundings)) + 0.001
 
 
 class Setup:

@@ -245,26 +245,39 @@ def test_cic_noise_bandwidth(ratio_log2):
     assert round(bandwidth, 3) in (0.430, 0.431)
 
 
-def test_tolerance_example_of_the_specification():
-    rounding = obs.rounding_bound(10 ** 8, 1)
+def test_tolerance_examples_of_the_specification():
+    rounding = obs.rounding_bound(10 ** 8 * 64, 64)
     assert 2 * rounding == pytest.approx(0.00028, abs=5e-6)
-    assert obs.ratio_tolerance_db(0.01, 0.02, rounding, rounding) == pytest.approx(0.374, abs=5e-4)
+    assert obs.warmup_weight(64) == pytest.approx(0.0735, abs=5e-5)
+    tolerance = obs.ratio_tolerance_db((0, 0.005), (rounding, rounding), (64, 64))
+    assert tolerance == pytest.approx(1.51, abs=5e-3)
+    rounding = obs.rounding_bound(10 ** 8 * 4096, 4096)
+    tolerance = obs.ratio_tolerance_db((0, 0.0005), (rounding, rounding), (4096, 4096))
+    assert tolerance == pytest.approx(0.033, abs=5e-4)
 
 
-def test_fft_reference_equals_the_time_mean():
-    # Parseval: F is the mean of |g|^2 over every sample of the circular filter output
-    rng = np.random.default_rng(3)
-    ratio_log2, length = 5, 12
+def test_fft_comparison_is_not_defined_below_16():
+    with pytest.raises(ValueError):
+        obs.fft_reference([1] * obs.span(4, 15), 0, 4, 15)
+
+
+@pytest.mark.parametrize("step", [300, 307])
+def test_fft_reference_equals_the_time_mean(step):
+    # Parseval: F is the mean of |g|^2 over the block, g written out as the sum it is.
+    # With step 307 and N = 20 x 32 the LO does not close on the block.
+    rng = np.random.default_rng(step)
+    ratio_log2, length = 5, 16
+    ftw = step << 22
     y = rng.integers(0, 2, size=obs.span(ratio_log2, length))
-    band, spread = obs.fft_reference(y, 300 << 22, ratio_log2, length)
+    band, spread = obs.fft_reference(y, ftw, ratio_log2, length)
     count = y.size
-    taps = np.ones(1)
-    for _ in range(obs.ORDER):
-        taps = np.convolve(taps, np.ones(1 << ratio_log2))
-    taps /= taps.sum()
-    mixed = (2.0 * y - 1) * np.exp(-2j * np.pi * (300 / 1024) * np.arange(count))
-    g = [sum(taps[i] * mixed[(n - i) % count] for i in range(taps.size)) for n in range(count)]
+    taps = obs.cic_taps(ratio_log2) / 2.0 ** (obs.ORDER * ratio_log2)
+    signs = 2.0 * y - 1
+    g = np.array([sum(taps[i] * signs[(n - i) % count]
+                      * np.exp(-2j * np.pi * (n - i) * ftw / 2.0 ** 32)
+                      for i in range(taps.size)) for n in range(count)])
     assert band == pytest.approx(float(np.mean(np.abs(g) ** 2)), rel=1e-9)
+    assert np.allclose(obs.filtered(y, ftw, ratio_log2, length), g, atol=1e-12)
     assert 0 <= spread < 1
 
 

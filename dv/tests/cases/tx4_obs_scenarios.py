@@ -96,7 +96,8 @@ def check_ratio(model, label):
                   register, band, spread, rounding))
 
     (band0, spread0, reg0, rounding0), (band1, spread1, reg1, rounding1) = results
-    tolerance = obs.ratio_tolerance_db(spread0, spread1, rounding0, rounding1)
+    tolerance = obs.ratio_tolerance_db((spread0, spread1), (rounding0, rounding1),
+                                       (runs[0].length, runs[1].length))
     from_registers = 10 * math.log10(reg0 / reg1)
     from_fft = 10 * math.log10(band0 / band1)
     difference = from_registers - from_fft

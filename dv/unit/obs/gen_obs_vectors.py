@@ -251,6 +251,7 @@ REQUIRED = {
     "reset": ["reset while busy", "start in the first cycle after reset", "load aborts"],
     "random": ["start while busy", "load aborts", "reset while busy"],
     "load_start": ["start and load on a busy channel", "load aborts", "load in the end cycle"],
+    "last_sample": ["start in the end cycle", "load in the end cycle", "load aborts"],
     "setup": ["setup change while busy", "start on a setup written while busy",
               "start while busy"],
 }
@@ -376,9 +377,38 @@ def case_setup(rng, cycles, lanes):
     return plan
 
 
+def case_last_sample(rng, cycles, lanes):
+    # Every offset of a start, a load, the other channel's start or the other channel's
+    # end cycle from a few cycles before the last decimated sample to past the end
+    plan = Plan(rng, lanes)
+    kinds = ["start", "load", "other start", "other end"]
+    combos = [(ratio_log2, length, kind, offset)
+              for ratio_log2 in (4, 6) for length in (1, 2) for kind in kinds
+              for offset in range(-(1 << ratio_log2) // lanes - 4, obs.LAT + 6)]
+    for ratio_log2, length, kind, offset in combos:
+        setup = obs.Setup(rng.randrange(1024) * GRID, ratio_log2, length - 1)
+        plan.setups[0] = setup
+        first = plan.cycle + 100
+        last = first + obs.span(ratio_log2, length) // lanes
+        target = last + offset
+        plan.starts[first] = {0}
+        if kind == "start":
+            plan.starts[target] = {0}
+        elif kind == "load":
+            plan.restarts.add(target)
+        else:
+            other = obs.Setup(rng.randrange(1024) * GRID, 4, 0)
+            plan.setups[1] = other
+            begin = target if kind == "other start" else target - obs.end_offset(4, 1, lanes)
+            plan.starts.setdefault(begin, set()).add(1)
+        run_until_idle(plan, 1 << 30)
+        plan.mode = rng.choice(["random", "biased", "track"])
+    return plan
+
+
 CASES = {"ratios": case_ratios, "restart": case_restart, "reset": case_reset,
          "random": case_random, "long": case_long, "load_start": case_load_start,
-         "setup": case_setup}
+         "setup": case_setup, "last_sample": case_last_sample}
 
 
 def main():

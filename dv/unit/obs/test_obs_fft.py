@@ -58,7 +58,8 @@ def test_ratio_agrees_with_the_fft(length):
         reg0, band0, spread0, rounding0 = channel(y[SETTLE:SETTLE + count], TONE_STEP, length)
         start = SETTLE + gap
         reg1, band1, spread1, rounding1 = channel(y[start:start + count], NOISE_STEP, length)
-        tolerance = obs.ratio_tolerance_db(spread0, spread1, rounding0, rounding1)
+        tolerance = obs.ratio_tolerance_db((spread0, spread1), (rounding0, rounding1),
+                                           (length, length))
         from_registers = 10 * math.log10(reg0 / reg1)
         difference = from_registers - 10 * math.log10(band0 / band1)
         print("L %d phase %d: registers %.3f dB, difference %.3f dB, tolerance %.3f dB, "
