@@ -151,9 +151,9 @@ real tone of amplitude A near the LO reads ``A^2 / 2``, because mixing leaves
 image mix to the same frequency and the reading doubles (the example below
 reads 2.0 for an all +1 stream). Broad noise reads its one-sided power
 spectral density times the CIC's noise bandwidth, which is 0.430 to 0.431
-``fs/R`` (about -3.66 dB relative to ``fs/R``) at every ratio. A tone and noise of equal
-power in ``fs/R`` therefore do not read the same. The CIC droop and the table
-rounding are not corrected.
+``fs/R`` (about -3.66 dB relative to ``fs/R``) at every ratio. A tone and
+noise of equal power in ``fs/R`` therefore do not read the same. The CIC droop
+and the table rounding are not corrected.
 
 Timing
 ^^^^^^
@@ -248,13 +248,15 @@ where g is the mixed bitstream filtered by H circularly over the block:
 The LO phase ``(n - i) FTW`` is not reduced modulo N, and g differs from the
 register's filter only for ``n < 5(R-1)``, where the block wraps. ``P_c`` is
 the mean of ``|g|^2`` at the decimation instants ``n = (k+1) R - 1``, up to
-rounding and the table. We use the weighted sum and not a band of ``fs/R`` because the CIC
-weights a narrow tone and broad noise differently (see the noise bandwidth
-above), and a brick-wall band reads a tone over shaped noise several dB off.
-We use no window because a window weights the samples unevenly and breaks
-the equality with the time mean. The comparison needs an LO word that is a
-multiple of 2^22, because off the grid the phase truncation spurs add power
-that H does not describe.
+rounding and the table.
+
+We use the weighted sum and not a band of ``fs/R`` because the CIC weights a
+narrow tone and broad noise differently (see the noise bandwidth above), and
+a brick-wall band reads a tone over shaped noise several dB off. We use no
+window because a window weights the samples unevenly and breaks the equality
+with the time mean. The comparison needs an LO word that is a multiple of
+2^22, because off the grid the phase truncation spurs add power that H does
+not describe.
 
 The two ratios must agree within
 
