@@ -35,6 +35,10 @@ The setup of the channel is read in cycle ``a``. It consists of the LO word
 ``FTW`` (``OBSc_FTW``, 32 bits), the decimation ratio ``R = 2^r`` with
 ``r = OBSc_SETUP.RATIO_LOG2`` (4 to 10, so R is 16 to 1024) and the number
 of accumulated decimated samples ``L = OBSc_SETUP.LENGTH + 1`` (1 to 65536).
+The setup registers can be written at any time, also while the channel is
+busy. Such a write changes the register but not the running measurement,
+which keeps the setup it read in cycle ``a``. The next ``START`` takes the new
+value.
 
 LO and mixer
 ^^^^^^^^^^^^
@@ -139,11 +143,17 @@ The result of the measurement is
 as a 64-bit unsigned integer. One term is below 2^47 and there are at most
 2^16 terms, so POWER is below 2^63 and never wraps.
 
-As a rough guide, ``POWER / (L * 2^45)`` is the power of the real bitstream in
-the CIC's passband around the LO frequency (a full-scale bitstream has power
-1), because mixing a real tone of amplitude A to zero frequency leaves
-``A/2``. The CIC droop, the half-step table offset and the table rounding
-are not corrected.
+As a rough guide, ``POWER / (L * 2^45)`` is the power of the real bitstream
+near the LO frequency, on a scale where a full-scale bitstream has power 1. A
+real tone of amplitude A near the LO reads ``A^2 / 2``, because mixing leaves
+``A/2`` at zero frequency. This holds for tones well away from zero and
+``fs/2``, at least ``fs/R`` from either. At zero and ``fs/2`` the tone and its
+image mix to the same frequency and the reading doubles (the example below
+reads 2.0 for an all +1 stream). Broad noise reads its one-sided power
+spectral density times the CIC's noise bandwidth, which is 0.430 to 0.431
+``fs/R`` (about -3.66 dB relative to ``fs/R``) at every ratio. A tone and
+noise of equal power in ``fs/R`` therefore do not read the same. The CIC droop
+and the table rounding are not corrected.
 
 Timing
 ^^^^^^
@@ -177,11 +187,11 @@ Events during a measurement
    * - ``START`` of the same channel
      - the running measurement is abandoned without a result or ``DONE``, and a new one starts from this write (``DONE`` and ``ABORTED`` stay clear)
    * - write to ``OBSc_FTW`` or ``OBSc_SETUP`` of the same channel
-     - PSLVERR, nothing changes, the measurement goes on
+     - the register takes the write, and the measurement goes on with the setup it read at its start
    * - sync load (the cycle before the load cycle, in which ``time_restart`` is high)
      - the measurement is aborted at the end of that cycle: ``BUSY`` clears, ``ABORTED`` sets, ``POWER`` keeps its old value and ``OBS_DONE`` is not raised
    * - ``START`` and a sync load in the same cycle
-     - the new measurement starts (``s0`` lies in the new timebase) and is not aborted
+     - the new measurement starts (``s0`` lies in the new timebase) and is not aborted, and ``ABORTED`` stays clear
    * - the channel's last busy cycle e and a ``START`` or sync load in it
      - the ``START`` or the load decides as above, the measurement does not complete
    * - retune, gain, mute, dither, bank swap, overload restart
@@ -210,3 +220,80 @@ With ``FTW = 0``, ``r = 4``, ``LENGTH = 0`` and decisions that are all +1
 ``S = 101``, ``vI = 32767`` and ``vQ = -101`` on every sample. Then
 ``c = v * 2^20``, ``uI = 8388352`` and ``uQ = -25856``, and the single term
 gives ``POWER = 70365117808640`` (``0x00003FFF_27DA0000``).
+
+Agreement with an FFT
+~~~~~~~~~~~~~~~~~~~~~
+
+The ratio of two results, such as in-band over out-of-band power, can be
+checked against an FFT of the bitstream. The two channels are started by
+separate writes and never cover the same samples, so each channel is compared
+with its own. For channel ``c`` we take the ``N = (L + 4) R`` decisions of
+samples ``s0`` to ``s0 + N - 1`` with no window (rectangular) and weight their
+periodogram by the channel's CIC response around the LO:
+
+::
+
+    Y(m) = sum_{n=0}^{N-1} y(n) exp(-j 2 pi m n / N)
+    F_c  = (1 / N^2) sum_{m=0}^{N-1} |Y(m)|^2 |H(m / N - FTW / 2^32)|^2
+    H(f) = (sin(pi f R) / (R sin(pi f)))^5,   H(0) = 1
+    P_c  = POWER / (L * 2^46)
+
+By Parseval, ``F_c`` is the mean of ``|g(n)|^2`` over ``n = 0 .. N-1``,
+where g is the mixed bitstream filtered by H circularly over the block:
+
+::
+
+    g(n) = R^-5 sum_{i=0}^{5(R-1)} h_i y((n - i) mod N) exp(-j 2 pi (n - i) FTW / 2^32)
+
+The LO phase ``(n - i) FTW`` is not reduced modulo N, and g differs from the
+register's filter only for ``n < 5(R-1)``, where the block wraps. ``P_c`` is
+the mean of ``|g|^2`` at the decimation instants ``n = (k+1) R - 1``, up to
+rounding and the table.
+
+We use the weighted sum and not a band of ``fs/R`` because the CIC weights a
+narrow tone and broad noise differently (see the noise bandwidth above), and
+a brick-wall band reads a tone over shaped noise several dB off. We use no
+window because a window weights the samples unevenly and breaks the equality
+with the time mean. The comparison needs an LO word that is a multiple of
+2^22, because off the grid the phase truncation spurs add power that H does
+not describe.
+
+The two ratios must agree within
+
+::
+
+    | 10 log10(P_0 / P_1) - 10 log10(F_0 / F_1) | <= 10 log10(1 + delta) + 0.001 dB
+    delta = 4 sqrt(s_0^2 + s_1^2 + w_0^2 + w_1^2) + rho_0 + rho_1,   w_c = 5 / (L_c + 4)
+
+for ``L >= 16`` on both channels. The terms come from four effects:
+
+- Decimation phase. ``POWER`` takes g at one phase of R, while ``F_c``
+  averages all R. With g as above, we form
+  ``P_c(phi) = (1/L) sum_{k=4}^{L+3} |g((k+1) R - 1 - phi)|^2`` for
+  ``phi = 0 .. R-1``, so ``P_c(0)`` is the register's own phase. ``s_c`` is
+  the standard deviation of ``P_c(phi)`` over phi divided by its mean.
+- Warm-up. ``F_c`` also averages the first 4R samples, which ``POWER`` does
+  not use and where the circular filter mixes the end of the block into its
+  start. They carry a weight of ``4 / (L + 4)``. Their mean power lies between
+  zero and the steady power for a tone, and for noise it is the mean of about
+  three independent CIC outputs, which exceeds six times the average with a
+  probability near 10^-5. We allow it anywhere from zero to six times the
+  average, so ``4 w_c`` bounds this term.
+- Rounding of u. Each component moves by at most ``|u| + 1/4`` in ``u^2``, so
+  by Cauchy-Schwarz the relative error of ``POWER`` is at most
+  ``rho_c = sqrt(2 L / POWER) + L / (2 POWER)``.
+- Table magnitude. ``|C(p) + j S(p)|`` is within 1.5 LSB of 2^15 at every
+  phase, 0.0004 dB in power per channel, and 0.001 dB covers both.
+
+The phase and warm-up terms are statistical and assume a steady input (a
+tone, noise that is smooth across the CIC passband, or both), and they are
+added as independent errors at four standard deviations. Below ``L = 16`` the
+warm-up samples are too large a share of the FFT for a useful bound, and the
+comparison is not defined.
+
+For example, with ``L = 64`` on both channels, ``s_0 = 0``, ``s_1 = 0.005``
+and ``POWER / L = 10^8``, we get ``w_c = 0.0735``, ``delta = 0.417`` and a
+tolerance of 1.51 dB. At ``L = 4096`` and ``s_1 = 0.0005`` it is 0.033 dB. The
+top-level test of this comparison is ``tx4_obs_tone``
+(``make run-tx4_obs_tone``), with a carrier and the shaped noise of an order-4
+loop.

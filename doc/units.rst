@@ -364,15 +364,15 @@ the observation path is the same for every P.
    * - ``reg_obs_ftw``
      - in
      - 2 x 32
-     - ``OBSc_FTW``
+     - ``OBSc_FTW``, read in the start cycle a
    * - ``reg_obs_ratio_log2``
      - in
      - 2 x 4
-     - ``OBSc_SETUP.RATIO_LOG2``, 4 to 10
+     - ``OBSc_SETUP.RATIO_LOG2``, 4 to 10, read in cycle a
    * - ``reg_obs_length``
      - in
      - 2 x 16
-     - ``OBSc_SETUP.LENGTH``
+     - ``OBSc_SETUP.LENGTH``, read in cycle a
    * - ``obs_busy``, ``obs_done``, ``obs_aborted``
      - out
      - 2 each
@@ -391,7 +391,9 @@ Inside, each channel is an ``hk_obs_chan`` made of the LO and mixer
 and the power accumulator (``hk_obs_power``). The CIC is split in two. The
 ratio-P section (``hk_obs_presum``) is a cascade of pair sums on the lanes of
 a block, and ``hk_obs_cic`` holds the integrators at the cycle rate, the
-combs at the decimated rate and the normalization. A start marks its first
+combs at the decimated rate and the normalization. The channel copies the
+setup ports in the start cycle and runs on the copy, so software can rewrite
+the registers while it is busy. A start marks its first
 block, and the mark travels down the pipeline with the data, so that each
 stage clears its own history when the mark reaches it. The end of a
 measurement is counted from the start and does not depend on the data

@@ -133,6 +133,78 @@ def decimated(decisions, ftw, ratio_log2, length):
     return u_i[WARMUP:], u_q[WARMUP:]
 
 
+# Agreement with an FFT
+
+def cic_response(freq, ratio):
+    """|H(f)|^2 of the normalized CIC, f in cycles per sample."""
+    freq = np.asarray(freq, dtype=float)
+    s = np.sin(np.pi * freq)
+    small = np.abs(s) < 1e-12
+    h = np.where(small, 1.0, np.sin(np.pi * freq * ratio) / (ratio * np.where(small, 1.0, s)))
+    return np.abs(h) ** (2 * ORDER)
+
+
+FFT_LENGTH_MIN = 16
+
+
+def cic_taps(ratio_log2):
+    taps = np.ones(1)
+    for _ in range(ORDER):
+        taps = np.convolve(taps, np.ones(1 << ratio_log2))
+    return taps
+
+
+def filtered(decisions, ftw, ratio_log2, length):
+    """g(n) over the block, the CIC filter run circularly with the LO phase not reduced mod N."""
+    y = as_signs(decisions)[:span(ratio_log2, length)].astype(float)
+    count = y.size
+    lo_freq = (ftw & 0xFFFFFFFF) / 2.0 ** 32
+    taps = cic_taps(ratio_log2)
+    taps = taps / taps.sum() * np.exp(2j * np.pi * lo_freq * np.arange(taps.size))
+    g = np.fft.ifft(np.fft.fft(y) * np.fft.fft(taps, count))
+    return g * np.exp(-2j * np.pi * lo_freq * np.arange(count))
+
+
+def fft_reference(decisions, ftw, ratio_log2, length):
+    """F_c and the phase spread s_c of one measurement's own N = (L + 4) R decisions."""
+    if length < FFT_LENGTH_MIN:
+        raise ValueError("the FFT comparison needs L >= %d, got %d" % (FFT_LENGTH_MIN, length))
+    y = as_signs(decisions)[:span(ratio_log2, length)].astype(float)
+    count = y.size
+    ratio = 1 << ratio_log2
+    lo_freq = (ftw & 0xFFFFFFFF) / 2.0 ** 32
+    weight = cic_response(np.arange(count) / count - lo_freq, ratio)
+    band = float(np.sum(np.abs(np.fft.fft(y)) ** 2 * weight)) / count ** 2
+
+    # P_c(phi) at n = (k + 1) R - 1 - phi for k = 4 .. L + 3, phi = 0 is the register's phase
+    power_of = np.abs(filtered(decisions, ftw, ratio_log2, length)) ** 2
+    instants = (np.arange(WARMUP, length + WARMUP) + 1) * ratio - 1
+    phases = np.array([np.mean(power_of[instants - phase]) for phase in range(ratio)])
+    return band, float(np.std(phases) / np.mean(phases))
+
+
+def register_power(result, length):
+    """P_c, the register's mean |g|^2 on the scale of F_c."""
+    return result / (length * 2.0 ** 46)
+
+
+def rounding_bound(result, length):
+    """Relative error of POWER from rounding u to 24 bits."""
+    result = max(result, 1)
+    return math.sqrt(2.0 * length / result) + length / (2.0 * result)
+
+
+def warmup_weight(length):
+    return 5.0 / (length + WARMUP)
+
+
+def ratio_tolerance_db(spreads, roundings, lengths):
+    """Allowed difference between the register and FFT ratios of two channels, in dB."""
+    statistical = math.sqrt(sum(s * s for s in spreads)
+                            + sum(warmup_weight(length) ** 2 for length in lengths))
+    return 10 * math.log10(1 + 4 * statistical + sum(roundings)) + 0.001
+
+
 class Setup:
     def __init__(self, ftw=0, ratio_log2=RATIO_MIN, length=0):
         self.ftw = ftw & 0xFFFFFFFF
@@ -272,15 +344,16 @@ class ObsRegisters:
                     self.events.append((cycle, "start %d%s" % (channel, " busy" if state.busy else "")))
                 return False
             if offset in (FTW, SETUP):
+                value = access.data & 0xFFFFFFFF
+                if offset == SETUP:
+                    if not RATIO_MIN <= value & 0xF <= RATIO_MAX:
+                        return True
+                    value &= 0xFFFF000F
+
+                # accepted while busy, the running measurement keeps the setup it read
                 if state.busy:
-                    return True
-                if offset == FTW:
-                    self.pending = (channel, FTW, access.data & 0xFFFFFFFF)
-                    return False
-                ratio = access.data & 0xF
-                if not RATIO_MIN <= ratio <= RATIO_MAX:
-                    return True
-                self.pending = (channel, SETUP, access.data & 0xFFFF000F)
+                    self.events.append((cycle, "setup %d busy" % channel))
+                self.pending = (channel, offset, value)
                 return False
             return True
         if offset == CTRL:
