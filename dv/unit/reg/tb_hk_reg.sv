@@ -316,7 +316,6 @@ module tb_hk_reg;
     if (w == 12'h02C) return d[30:0] == 0;
     if (w == 12'h034) return d[4:0] < 2;
     if (reg_kind(a) == K_BANK) return (w[6] == m_active) || m_prep_busy() || seq_swap_pending;
-    if (w >= 12'h200 && w <= 12'h27C && (w[5:2] == 2 || w[5:2] == 3) && obs_busy[w[6]]) return 1;
     if (w >= 12'h200 && w <= 12'h27C && w[5:2] == 3) return d[3:0] < 4 || d[3:0] > 10;
     return 0;
   endfunction
@@ -833,19 +832,22 @@ module tb_hk_reg;
     wr(12'h034, 32'h1F);
     rd_expect(12'h034, 32'h1F);
 
-    // Observation setup is refused while its channel is busy or out of range
+    // Observation setup is refused out of range, and accepted while its channel is busy
     for (int r = 0; r < 16; r++) wr(12'h24C, 32'h0003_0000 | r, r < 4 || r > 10);
     rd_expect(12'h24C, 32'h0003_000A);
     @(negedge clk) obs_busy = 2'b10;
-    wr(12'h248, 32'h5, 1);
-    wr(12'h24C, 32'h5, 1);
+    wr(12'h248, 32'h5);
+    wr(12'h24C, 32'h5);
+    wr(12'h24C, 32'h3, 1);
     wr(12'h20C, 32'h5);
     wr(12'h208, 32'h5);
     wr(12'h240, 32'h1);
-    rd_expect(12'h248, 32'h0);
-    rd_expect(12'h24C, 32'h0003_000A);
+    rd_expect(12'h248, 32'h5);
+    rd_expect(12'h24C, 32'h5);
     @(negedge clk) obs_busy = 2'b00;
-    wr(12'h248, 32'h5);
+    wr(12'h248, 32'h6);
+    wr(12'h24C, 32'h0003_000A);
+    rd_expect(12'h248, 32'h6);
 
     // Bank 0 is active, bank 1 is inactive
     wr(12'h100, 32'h1, 1);
