@@ -44,13 +44,28 @@ static void advance(double *st, int m, const double *k, const double *gain,
    rounds after a chain state still see the oscillator entries before the
    zeroing, so we keep them as a shadow that evolves without input and take
    it out of the state two rounds later. */
+/* Amplitude of the tone that o1 and o2 carry, from the resonator invariant */
+static double envelope_of(const double *st, double k)
+{
+    double w = acos(1.0 - k / 2.0);
+    return hypot(st[O2], (st[O1] - k / 2.0 * st[O2]) / sin(w));
+}
+
+/* y, x and v may be NULL for long runs, which then keep only the envelope:
+   the amplitude of each slot at every stride-th round, and at its last round.
+   With rows given, a running slot's oscillator entries at even rounds come
+   from the two-round block of rows 8 and 9 (F, G_0, G_1 of each slot, in
+   that order, as real numbers), so the drift of rounded constants shows. */
 int hk_osc_loop(int slots, int m, const double *k, const double *a, const double *b,
                 const double *gain, const double *thr, double base_limit, double osc_limit,
                 const double *k0, const double *k1, const double *ic1, const double *ic2,
                 const unsigned char *event, unsigned char *request, long n,
-                double *y, double *x, double *v)
+                double *y, double *x, double *v,
+                long stride, double *envelope, const double *rows)
 {
     double st[SLOTS][ENTRIES] = {{0}}, shadow[SLOTS][ENTRIES] = {{0}};
+    double chain[SLOTS][2] = {{0}}, past[SLOTS][2] = {{0}};
+    long since[SLOTS] = {0};
     int running[SLOTS] = {0};
     int restarts = 0;
 
@@ -82,7 +97,21 @@ int hk_osc_loop(int slots, int m, const double *k, const double *a, const double
                 st[s][O1] = ic1[s];
                 st[s][O2] = ic2[s];
             }
+            since[s] = round;
         }
+
+        /* rounded oscillator block */
+        if (rows && running[s] && round % 2 == 0) {
+            const double *f = rows + 8 * s, *g0 = f + 4, *g1 = f + 6;
+            if (round >= since[s] + 2) {
+                st[s][O1] = f[0] * chain[s][0] + f[1] * chain[s][1] - g0[0] * past[s][0] - g1[0] * past[s][1];
+                st[s][O2] = f[2] * chain[s][0] + f[3] * chain[s][1] - g0[1] * past[s][0] - g1[1] * past[s][1];
+            }
+            chain[s][0] = st[s][O1];
+            chain[s][1] = st[s][O2];
+        }
+        if (envelope && (round % stride == 0 || t + slots >= n))
+            envelope[(round / stride + (round % stride != 0)) * SLOTS + s] = envelope_of(st[s], k0[s] + k1[s]);
 
         /* chain round of a stopped slot */
         if (!running[s] && round % 2 == 0) {
@@ -98,9 +127,13 @@ int hk_osc_loop(int slots, int m, const double *k, const double *a, const double
         for (int i = 0; i < m; i++)
             acc += a[i] * st[s][2 * i] + b[i] * st[s][2 * i + 1];
         double out = acc >= 0.0 ? 1.0 : -1.0;
-        y[t] = out;
-        x[t] = st[s][O2];
-        v[t] = acc;
+        if (y) {
+            y[t] = out;
+            x[t] = st[s][O2];
+            v[t] = acc;
+        }
+        if (rows)
+            past[s][round % 2] = out;
 
         /* overload test on chain rounds and on every base value */
         int flag = !(fabs(acc) < base_limit);
@@ -146,7 +179,8 @@ def library():
         byte_p = ctypes.POINTER(ctypes.c_ubyte)
         lib.hk_osc_loop.argtypes = (
             [ctypes.c_int, ctypes.c_int] + [double_p] * 5 + [ctypes.c_double] * 2
-            + [double_p] * 4 + [byte_p, byte_p, ctypes.c_long] + [double_p] * 3)
+            + [double_p] * 4 + [byte_p, byte_p, ctypes.c_long] + [double_p] * 3
+            + [ctypes.c_long, double_p, double_p])
         lib.hk_osc_loop.restype = ctypes.c_int
         _LIB = lib
     return _LIB
@@ -266,6 +300,7 @@ class Run:
     restarts: list = field(default_factory=list)
     overloads: int = 0
     blown: bool = False
+    envelope: np.ndarray = None
 
 
 def slot_values(regs):
@@ -281,7 +316,7 @@ def slot_tone(regs):
     return tone(k0 + k1, ic1, ic2)
 
 
-def run(image, words, slots, count, starts=(), stops=(), restart_all=()):
+def run(image, words, slots, count, starts=(), stops=(), restart_all=(), stride=0, rows=None):
     """Float OSC1 loop from t_sync = 0 for count samples.
 
     words holds the slot words of slots 0 to 2 (None for an unused slot),
@@ -289,6 +324,10 @@ def run(image, words, slots, count, starts=(), stops=(), restart_all=()):
     which every slot restarts, as at a bank swap. The loop filter uses the
     bank as quantized, and the overload rule is that of the hardware with the
     threshold of each slot's set.
+
+    With stride set, the run keeps no samples, only the envelope of each
+    slot (rounds 0, stride, 2 stride and so on, then the last round). rows
+    takes the oscillator block of each slot's set (see block_rows).
     """
     k, a, b, sigma = loop.bank_values(loop.decode_bank(image))
     m = len(k)
@@ -313,18 +352,57 @@ def run(image, words, slots, count, starts=(), stops=(), restart_all=()):
     arrays.append(np.ascontiguousarray(thr, dtype=float))
     slot_arrays = [np.ascontiguousarray([row[i] for row in values], dtype=float)
                    for i in range(4)]
-    y = np.zeros(count)
-    x = np.zeros(count)
-    v = np.zeros(count)
     double_p = ctypes.POINTER(ctypes.c_double)
     byte_p = ctypes.POINTER(ctypes.c_ubyte)
+    if stride:
+        outputs = [None] * 3
+        envelope = np.full(((count // slots) // stride + 2, MAX_SLOTS), np.nan)
+        envelope_p = envelope.ctypes.data_as(double_p)
+    else:
+        outputs = [np.zeros(count) for _ in range(3)]
+        envelope, envelope_p = None, None
+    rows_p = None
+    if rows is not None:
+        rows = np.ascontiguousarray(rows, dtype=float).reshape(MAX_SLOTS * 8)
+        rows_p = rows.ctypes.data_as(double_p)
     result = library().hk_osc_loop(
         slots, m, *(array.ctypes.data_as(double_p) for array in arrays), BASE_LIMIT, OSC_LIMIT,
         *(array.ctypes.data_as(double_p) for array in slot_arrays),
         event.ctypes.data_as(byte_p), request.ctypes.data_as(byte_p), count,
-        *(array.ctypes.data_as(double_p) for array in (y, x, v)))
-    return Run(y=y, x=x, v=v, restarts=[int(t) for t in np.flatnonzero(request[:count])],
-               overloads=max(result, 0), blown=result < 0)
+        *(None if array is None else array.ctypes.data_as(double_p) for array in outputs),
+        max(stride, 1), envelope_p, rows_p)
+    y, x, v = outputs
+    restarts = [int(t) for t in np.flatnonzero(request[:count])]
+    return Run(y=y, x=x, v=v, restarts=restarts, overloads=max(result, 0), blown=result < 0,
+               envelope=envelope)
+
+
+def block_rows(cset):
+    """Rows 8 and 9 of F, G_0 and G_1 of a slot set in the oscillator columns, as real numbers."""
+    scale = 2.0 ** osc.OSC_FRAC
+    f = cset.f[osc.O1:, osc.O1:] / scale
+    return np.concatenate([f.reshape(4), cset.g[0][osc.O1:] / scale, cset.g[1][osc.O1:] / scale])
+
+
+def envelope_drift(envelope, slot, stride, slots, span):
+    """Relative amplitude change of a slot's envelope, scaled to span samples.
+
+    A straight line through the envelope after its first tenth gives the
+    drift per round, which we extrapolate. The tone's own noise averages out
+    over the many points of the line.
+    """
+    values = envelope[:, slot]
+    values = values[~np.isnan(values)]
+    rounds = np.arange(len(values), dtype=float) * stride
+    keep = rounds >= rounds[-1] / 10
+    slope, offset = np.polyfit(rounds[keep], values[keep], 1)
+    return slope * (span / slots) / (offset + slope * rounds[keep][0])
+
+
+def envelope_end(envelope, slot, points=20):
+    """Mean amplitude of a slot over the last points of its envelope."""
+    values = envelope[:, slot]
+    return float(np.mean(values[~np.isnan(values)][-points:]))
 
 
 # Tone measurement
