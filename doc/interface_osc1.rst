@@ -153,29 +153,47 @@ it produces ``x(n) = A sin(W n + phi)`` with
 where n counts the slot's own samples from its start. A start at the peak of a
 cosine (``phi = 90`` degrees) needs ``o2(0) = A`` and ``o1(0) = k A / 2``.
 
-We program a tone as the thesis does (section 3.4.1). ``k1`` is a three-digit
-word close to k, and ``k0 = k - k1`` is the small remainder. The noise that the
-modulator injects into the resonator is scaled by ``k0``, so a tone stays stable
-only while ``|k0|`` is small (section 3.3.3). Amplitudes up to about 0.5 are
-safe, and the thesis reports instability from about 0.75. The modulator bank
-must place its band around the tone, at the slot rate.
+We program a tone as the thesis does (section 3.4.1), with a coarse ``k1``
+close to k and the small remainder ``k0 = k - k1``. ``K1`` is an unsigned word
+with 16 fraction bits and ``K0`` a signed word with 28 fraction bits, so k can
+be set in steps of 2^-28. The noise that the modulator injects into the
+resonator is scaled by ``k0``, so a tone stays stable only while ``|k0|`` is
+small (section 3.3.3). ``|k0|`` must not exceed 5e-5 (section 3.4.2). Taking
+``k1`` as k rounded to 16 fraction bits always meets this bound, because it
+leaves ``|k0| <= 2^-17`` (about 7.6e-6). The hardware does not check the bound.
+
+The stable amplitude depends on the loop order. At order 4 and an
+oversampling ratio of 128 per slot, amplitudes up to 0.5 are stable, and the
+thesis reports instability from about 0.75 (Table 3.4). At order 6 the limit is
+0.25, because A = 0.5 is unstable there even with ``k0 = 1e-6`` (Table 3.6).
+Order 8, and order 6 above 0.25, have no such figure, so a bank for them must
+first pass a stability sweep of the floating-point model at the intended
+amplitude and tone frequencies. The modulator bank must place its band around
+the tone, at the slot rate.
 
 Example: a tone at 0.1 of the slot rate (``W = 0.2 pi``) with amplitude 0.5
-and ``phi = 90`` degrees has ``k = 0.381966``. The three-digit word
-``k1 = 2^-1 - 2^-3 + 2^-7 = 0.3828125`` is ``0x88C482``, which leaves
-``k0 = -0.000846``, written as ``0xFFC88647``. ``o2(0) = 0.5`` is ``0x20000``
-and ``o1(0) = 0.095492`` is ``0x061C9``.
+and ``phi = 90`` degrees has ``k = 0.38196601``. Rounded to 16 fraction bits,
+``k1 = 25033 / 2^16 = 0.38197327`` is ``0x061C9``. The remainder
+``k0 = -7.2554e-6`` becomes ``-1948 / 2^28`` and is written as ``0xFFFFF864``,
+well inside the bound. The programmed tone is then at 0.0999999998 of the slot
+rate. ``o2(0) = 0.5`` is ``0x20000`` and ``o1(0) = k A / 2 = 0.0954933`` is
+``0x061C9``.
 
 Slots and time-division multiplexing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With N slots (1 to 3) the samples are dealt out in turn, as in the multitone
-oscillator of section 3.5.2. Sample t belongs to slot ``(t - t_sync) mod N``,
-where ``t_sync`` is the V of the last sync load, or 0 after reset. Each slot
-has its own copy of every loop register and oscillator state and runs the
-single-path loop above on its own samples only, so a slot runs at 1/N of the
-output rate. The round of sample t is ``floor((t - t_sync) / N)``, and a slot's
-samples of consecutive rounds are consecutive samples of its loop.
+oscillator of section 3.5.2. Let ``u = (t - t_sync) mod 2^64`` be the number of
+samples from the last sync load to sample t, where ``t_sync`` is the V of that
+load, or 0 after reset. Sample t belongs to slot ``u mod N`` and round
+``floor(u / N)``. Each slot has its own copy of every loop register and
+oscillator state and runs the single-path loop above on its own samples only,
+so a slot runs at 1/N of the output rate, and a slot's samples of consecutive
+rounds are consecutive samples of its loop.
+
+The difference is taken modulo 2^64 because ``t_out`` wraps there, and 2^64 is
+not a multiple of 3. For example, after a load at ``V = 2^64 - 2^20`` with
+N = 3, sample ``2^64 - 1`` is slot 0 and sample 0, which follows it, is slot 1.
 
 A slot's tone at W radians per slot sample appears in the bitstream at
 ``(W + 2 pi j) / N`` radians per output sample for j = 0 to N-1, each image
@@ -183,8 +201,9 @@ with amplitude ``A / N``. With N = 1 the loop closes every cycle exactly as the
 TX4 loop closes every block.
 
 Dither, mute and the marker follow the output sample, not the slot. A slot
-that is stopped keeps running its loop with ``o1 = o2 = 0``, so its samples
-carry the idle bitstream of the modulator.
+that is stopped keeps running its loop with ``o1 = o2 = 0`` and ``k0 = 0``, so
+its samples carry the idle bitstream of the modulator, bit for bit that of the
+loop with x = 0.
 
 ``N`` is set by ``OSC_SLOTS``. A write is accepted only while every slot is
 stopped, no oscillator command is pending (``OSC_STATUS.RUNNING`` and
@@ -195,7 +214,10 @@ From that sample on the slot of every sample uses the new N, and the loop
 restarts at ``t_w + 16`` with every state zero, even if the value is
 unchanged. If one of the 16 cycles after the write is a load cycle, the new N
 takes effect at the load instead, and the load's own restart is the only
-one.
+one. When two accepted writes both have the load within their 16 cycles, the
+later write decides N. For example, with N = 2 written at ``t_w``, N = 3
+written at ``t_w + 9`` and a load cycle at ``t_w + 12``, the loop runs with
+N = 3 from the load.
 
 Oscillator commands
 ~~~~~~~~~~~~~~~~~~~
@@ -237,15 +259,18 @@ The write-time checks of TX4 gain one step, and are made in this order:
        names a slot below ``OSC_SLOTS.N``
      - PSLVERR, no counter
    * - 2
-     - an oscillator command has ``(T - t_sync) mod N = s``
+     - an oscillator command has ``((T - t_sync) mod 2^64) mod N = s``
      - PSLVERR, ``CNT_OSC_SLOT``, ``IRQ.CMD_REJECT``
    * - 3 to 6
      - lead, order, spacing and full, as checks 2 to 5 of TX4
      - as TX4
 
-Check 2 uses ``t_sync`` of the cycle in which the push's access phase begins
-and the value of ``OSC_SLOTS`` in that cycle. ``mod`` is the non-negative
-remainder of the integer difference of the two unsigned 64-bit times.
+Check 2 uses ``t_sync`` and the value of ``OSC_SLOTS`` of the cycle in which
+the access phase of the push begins. A push whose access phase begins before
+a load cycle is therefore checked with the old ``t_sync`` and N even when its
+answer comes in or after the load cycle. If it is accepted, the load flushes
+it and counts it in ``CNT_CMD_FLUSH`` as in TX4. A push whose access phase
+begins in the load cycle or later is checked with the new ``t_sync``.
 
 Restarts
 ~~~~~~~~
@@ -303,11 +328,15 @@ the bank the single-path step is
 where A contains the resonators of the bank, the coupling of ``o2`` into
 resonator 1 with weight ``2^-sigma_1`` and the oscillator rows with ``k1``,
 ``b`` holds ``2^-sigma_1`` at index 0 and ``k0`` at indices 8 and 9, and
-``c'`` holds ``a_i``, ``b_i`` of the bank and 1 at index 9.
+``c'`` holds ``a_i``, ``b_i`` of the bank and 1 at index 9. A stopped slot
+uses ``k0 = 0`` in ``b``.
 
-The oscillator entries are kept with more fraction bits than the loop, because
-the oscillator is a lossless resonator and any rounding of its constants shows
-as a slow drift of the tone amplitude:
+The oscillator is a lossless resonator, and any rounding of the constants that
+write its entries moves the closed-loop eigenvalues off the unit circle, which
+shows as a slow drift of the tone amplitude. Rounded to 28 fraction bits, these
+constants already move the eigenvalues by about 1e-9, a few percent of
+amplitude per 10^8 samples at N = 1. We therefore keep them exact, with the
+oscillator entries wide enough to take them:
 
 .. list-table::
    :header-rows: 1
@@ -318,12 +347,16 @@ as a slow drift of the tone amplitude:
      - fraction
      - range
    * - oscillator entries ``S_8``, ``S_9``
-     - 34
-     - 28
+     - 50
+     - 44
      - -32 to 32
-   * - constants that write an oscillator entry (rows 8 and 9 of F, ``G_0``, ``G_1`` and L)
-     - 34
-     - 28
+   * - rows 8 and 9 of F, columns 8 and 9
+     - 38
+     - 32
+     - -32 to 32
+   * - rows 8 and 9 of ``G_0``, ``G_1`` and L
+     - 50
+     - 44
      - -32 to 32
    * - every other state, base value and constant
      - as TX4
@@ -338,9 +371,8 @@ A product of a constant c with ``f_c`` fraction bits and a state entry s with
     prod(c, s) = sum over d of c_d * rsh(s, f_c + f_s - f_t - 2d)
 
 with the radix-4 digits ``c_d`` of the TX4 loop, 12 of them for a 24-bit
-constant and 17 for a 34-bit one. With all three at 18 this is the TX4
-product. Rows 8 and 9 of F are zero in the columns of the loop-filter states,
-so an oscillator entry only ever takes products of oscillator entries.
+constant and 19 for a 38-bit one. With all three at 18 this is the TX4
+product. An oscillator entry only takes products of oscillator entries.
 
 The chain states ``S(r)`` are kept at even rounds. For even r
 
@@ -351,20 +383,22 @@ The chain states ``S(r)`` are kept at even rounds. For even r
     base(r+3) = sum_l prod(R_1[l], S_l(r)) - h_2 y(r) - h_1 y(r+1) - h_0 y(r+2) + d(r+3)
     y(r)      = +1 if base(r) >= 0, else -1
 
-where ``y(r)`` and ``d(r)`` belong to the slot's sample of round r, and every
-constant comes from the slot's set of the bank in effect at the target. There
-are no candidate offsets, since a block has one sample.
+where ``y(r)`` and ``d(r)`` belong to the slot's sample of round r. Every
+constant comes from the slot's set of the bank in effect at the target, in the
+running or the stopped variant that matches the slot at the target. There are
+no candidate offsets, since a block has one sample.
 
 While a slot is stopped, its oscillator entries are zero in every chain
-state: ``S_8`` and ``S_9`` are set to zero instead of being computed. Its loop
-still uses the constants of its set, so the small ``k0`` terms inside ``G`` and
-``h`` stay in its loop filter, and they cannot build up a tone.
+state, because ``S_8`` and ``S_9`` are set to zero instead of being computed.
+Its loop takes ``G_0``, ``G_1`` and ``h_t`` from the stopped variant, which is
+derived with ``k0 = 0``. A stopped slot therefore runs exactly the loop with
+x = 0, whatever ``K0`` its bank holds.
 
 A restart of the slot at round ρ drops every term whose source round is below
 ρ (a state product when its r is below ρ, and decisions of rounds below ρ).
 With ``g = 1`` for a running slot and 0 for a stopped one, the initial
 conditions add these terms, where ``I`` is the state vector with
-``IC1 << 10`` at index 8, ``IC2 << 10`` at index 9 and zero elsewhere:
+``IC1 << 26`` at index 8, ``IC2 << 26`` at index 9 and zero elsewhere:
 
 * ρ even: ``S(ρ) = g I``, ``base(ρ) = g IC2 + d(ρ)`` and
   ``base(ρ+1) = g Z_1 - h_0 y(ρ) + d(ρ+1)``.
@@ -380,7 +414,7 @@ Later words follow the normal formulas from the first chain state at or after
 Overload is tested per slot on every chain state and base value. The
 loop-filter entries below 2M are compared with the ``THR`` of the set that
 computed the state, as in TX4. The oscillator entries are compared with 2.0
-(``S_8`` or ``S_9`` above ``2^29`` or below ``-2^29`` flags). A flag in the
+(``S_8`` or ``S_9`` above ``2^45`` or below ``-2^45`` flags). A flag in the
 cycle that decides sample n restarts every slot at ``n + 2``.
 
 Slot constant sets
@@ -393,23 +427,24 @@ in the 48-bit word with 32 fraction bits, with the step extended by
 ::
 
     p_1' = ... + rsh(o2, sigma_1)
-    o1'  = o1 - sum over the digits of K1 of (+/- rsh(o2, p - 1))
+    o1'  = o1 - sum over d of k_d * rsh(o2, 16 - 2d)
     o2'  = o2 + o1'
     c's  = o2 + sum over the digits of the A_i and B_i as in TX4
 
-The runs are
+where ``k_d`` are the radix-4 digits of ``K1`` for d = 0 to 9, with ``K1``
+taken as a 20-bit word whose bits 19:18 are zero. The runs are
 
 * for each state index l below 2M and for l = 8 and 9: start from ``e_l``,
   record ``A^2 e_l``, ``c' A^2 e_l`` and ``c' A^3 e_l``,
 * for the decision input: start from ``b`` (``2^(32 - sigma_1)`` at index 0,
-  the ``K0`` word as it is at indices 8 and 9), record ``A^t b`` for t = 0 and
-  1 and ``c' A^t b`` for t = 0 to 2,
+  ``K0 << 4`` at indices 8 and 9), record ``A^t b`` for t = 0 and 1 and
+  ``c' A^t b`` for t = 0 to 2, then the same from ``b`` with zero at indices 8
+  and 9 for the stopped variant,
 * for the initial conditions: start from ``I`` with ``IC1 << 14`` at index 8
   and ``IC2 << 14`` at index 9, record ``A I``, ``c' A I`` and ``c' A^2 I``.
 
-Every derived constant is rounded from 32 fraction bits into its word, with
-``rsh(w, 4)`` for the 34-bit constants of rows 8 and 9 and ``rsh(w, 14)`` for
-the 24-bit ones:
+The constants of rows 0 to 7 and the output constants are rounded from 32 to
+18 fraction bits with ``rsh(w, 14)``:
 
 .. list-table::
    :header-rows: 1
@@ -418,24 +453,53 @@ the 24-bit ones:
    * - constant
      - count
      - definition
-   * - ``F[i][l]``
-     - 10 x 10
+   * - ``F[i][l]``, i below 8
+     - 8 x 10
      - entry i of ``A^2 e_l``
    * - ``R_k[l]``, k = 0, 1
      - 2 x 10
      - ``c' A^(k+2) e_l``
-   * - ``G_j[i]``, j = 0, 1
-     - 2 x 10
-     - entry i of ``A^(1-j) b``
+   * - ``G_j[i]``, j = 0, 1, i below 8
+     - 2 x 8
+     - entry i of ``A^(1-j) b``, running variant
    * - ``h_t``, t = 0 to 2
      - 3
-     - ``c' A^t b``
-   * - ``L[i]``
-     - 10
+     - ``c' A^t b``, running variant
+   * - stopped ``G_j[i]`` and ``h_t``
+     - 2 x 8 and 3
+     - as above, from ``b`` with ``k0 = 0``
+   * - ``L[i]``, i below 8
+     - 8
      - entry i of ``A I``
    * - ``Z_1``, ``Z_2``
      - 2
      - ``c' A I`` and ``c' A^2 I``
+
+Rows 8 and 9 are not taken from the engine. Preparation writes their exact
+values, which are the entries of ``A^2``, ``A b``, ``b`` and ``A I`` in the
+oscillator block:
+
+::
+
+    F[8][8] = 1 - k1             F[8][9] = -k1 (2 - k1)
+    F[9][8] = 2 - k1             F[9][9] = 1 - 3 k1 + k1^2
+    G_0[8]  = k0 (1 - k1)        G_0[9]  = k0 (2 - k1)
+    G_1[8]  = k0                 G_1[9]  = k0
+    L[8]    = IC1 - k1 IC2       L[9]    = IC1 + (1 - k1) IC2
+
+with zero in the other columns of F and in the stopped variant of ``G_0`` and
+``G_1``. With ``k1`` on 16 fraction bits, ``k0`` on 28 and ``IC1``, ``IC2`` on
+18, ``k1^2`` needs 32 fraction bits, ``k0 k1`` needs 44 and ``k1 IC2`` needs
+34, so every value fits its word of the table above exactly, for every value
+of the slot words. For the example tone above, ``F[9][9] = -1.6223e-5`` and
+``G_0[9] = -1.1742e-5``.
+
+With ``y = o2`` (STF = 1) the oscillator block of two rounds is then exactly
+the square of ``[[1, -k], [1, 1 - k]]`` with ``k = k1 + k0``, whose
+determinant is 1, so the block neither gains nor loses amplitude. What is left
+is the rounding inside the products, a noise of at most half an LSB of 2^-44
+per digit. The loop filter sees ``k0`` and the tone through 24-bit constants as
+in TX4.
 
 The set also keeps ``IC1`` and ``IC2`` as written. The threshold of each set
 follows the TX4 rule, with the sums taken over the loop-filter rows i below 8
@@ -448,15 +512,9 @@ and with the oscillator columns counted as inputs, in LSBs of 18 fraction bits:
     SR = max_k sum_(l<8) |R_k[l]|
     SH = sum_t |h_t| + max_k sum_(l=8,9) |R_k[l]|
 
-A constant out of its range or no qualifying e in any of the three sets ends
-preparation with ``PREP_ERROR``.
-
-Because the oscillator rows are rounded to 28 fraction bits, ``k0`` acts on
-the oscillator with a resolution of 2^-28, and the oscillator block of the
-machine is lossless to about 2^-29 per chain step. With the 24-bit constants
-of the loop the loss would be near 2^-19 per chain step, enough to let the
-tone amplitude sink noticeably within one long test. The
-loop filter sees ``k0`` and the tone through 24-bit constants as in TX4.
+where ``SG`` and ``SH`` take the larger of the running and the stopped
+variant. A constant out of its range or no qualifying e in any of the three
+sets ends preparation with ``PREP_ERROR``.
 
 Registers
 ~~~~~~~~~
@@ -500,12 +558,12 @@ and clears ``READY``.
      - ``BANK0_K0``\ s
      - RW
      - 0
-     - ``k0`` of slot s (0 to 2), signed with 32 fraction bits
+     - ``k0`` of slot s (0 to 2), signed with 28 fraction bits
    * - 0x344 + 0x10 s
      - ``BANK0_K1``\ s
      - RW
      - 0
-     - [23:0] ``k1`` of slot s, a three-digit word
+     - [17:0] ``k1`` of slot s, unsigned with 16 fraction bits
    * - 0x348 + 0x10 s
      - ``BANK0_IC1``\ s
      - RW
@@ -543,6 +601,8 @@ Requests that meet
    * - ``OSC_SLOTS`` write and an oscillator push in one cycle
      - cannot meet, APB carries one access at a time
    * - sync load before an accepted ``OSC_SLOTS`` write has taken effect
-     - the new N takes effect at the load
+     - the new N takes effect at the load. With two such writes, the value of the later one
+   * - oscillator push whose access phase begins before the load cycle, and a sync load
+     - check 2 uses the old ``t_sync`` and N. If accepted, the command is flushed and counted
    * - sync load and an oscillator command applied at the command stage whose sample has not reached the lane port
      - the command is dropped and counted, and the slot keeps its running state at the lane port

@@ -459,6 +459,20 @@ input (D = 7) and to the lane port. Its two residues modulo 3 (of the command
 time and of ``SYNC_LOAD``) come from ``hk_osc_mod3``, a tree of base-4 digit
 residues, and are registered.
 
+Check 1 is split between two units. ``hk_osc`` refuses retune and gain and an
+oscillator command whose slot is not below N. Types 6 and 7 and dither levels
+above 11 pass through to ``hk_seq``, which refuses them as in TX4. Both answer
+with ``osc_push_error`` and count nothing. For check 2, ``hk_osc`` keeps the
+full ``t_sync`` as well as its residue, because the difference is taken modulo
+2^64 and 2^64 is 1 modulo 3. The slot of T is
+``(T mod 3 - t_sync mod 3 + c) mod 3``, where c is 1 when ``T < t_sync``.
+
+``osc_cmd_push`` follows ``reg_cmd_push`` in the same cycle, and
+``osc_push_done`` follows ``seq_push_done`` in the same cycle. A push that the
+screen refuses is answered one cycle after ``reg_cmd_push``. ``hk_seq``
+answers a forwarded push one cycle after it, or two cycles after it when the
+push falls in a load cycle or the cycle after one.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 8 12 50
@@ -474,7 +488,7 @@ residues, and are registered.
    * - ``reg_sync_load``
      - in
      - TIME_W
-     - ``SYNC_LOAD``, reduced modulo 3 for ``t_sync``
+     - ``SYNC_LOAD``, taken with an armed pulse as the next ``t_sync``
    * - ``reg_osc_sel``, ``reg_osc_write``
      - in
      - 1
@@ -521,7 +535,7 @@ residues, and are registered.
      - with ``osc_push_done``, the push was refused for check 2
    * - ``osc_prep_k0``, ``osc_prep_k1``
      - out
-     - 3 x 32, 3 x CSD_W
+     - 3 x 32, 3 x 18
      - ``K0`` and ``K1`` of the inactive bank, slot 0 in the low bits
    * - ``osc_prep_ic1``, ``osc_prep_ic2``
      - out
@@ -542,15 +556,15 @@ loop input, ``t_out + 7``:
    * - ``osc_slot``
      - out
      - 2
-     - slot of the sample, ``(t - t_sync) mod N``
+     - slot of the sample, ``u mod N`` with ``u = (t - t_sync) mod 2^64``
    * - ``osc_round_odd``
      - out
      - 1
-     - the sample's round ``floor((t - t_sync) / N)`` is odd, so its slot keeps no chain state there
+     - the sample's round ``floor(u / N)`` is odd, so its slot keeps no chain state there
    * - ``osc_running``
      - out
      - 3
-     - slots running at the sample, after any start or stop on it. A restart of every slot reloads the initial conditions of these slots
+     - slots running at the sample, after any start or stop on it. A restart of every slot reloads the initial conditions of these slots, and the loop takes the running or the stopped constants of each slot from it
    * - ``osc_load_valid``, ``osc_load_run``
      - out
      - 1
