@@ -15,15 +15,21 @@ LOOP_STATES = loop.STATES
 WIDE_FRAC = loop.WIDE_FRAC
 IC_W = 20
 K0_W = 32
+K0_FRAC = 28
+K1_W = 18
+K1_FRAC = 16
+K1_DIGITS = 10
 SLOT_DELAY = 16
 START_DELAY = 3
 DITHER_DELAY = 4
 
-# Oscillator entries and the constants that write them
-OSC_FRAC = 28
-OSC_W = 34
+# Oscillator entries, the constants that write them, and the oscillator block of F
+OSC_FRAC = 44
+OSC_W = 50
+BLOCK_FRAC = 32
+BLOCK_W = 38
 OSC_LIMIT = 2 << OSC_FRAC
-DIGITS = OSC_W // 2
+DIGITS = BLOCK_W // 2
 
 
 # Slot words of a bank image
@@ -42,7 +48,7 @@ def slot_regs(image):
     regs = []
     for s in range(SLOTS):
         regs.append(SlotRegs(k0=fields.get(f"K0_{s}", 0) & 0xFFFFFFFF,
-                             k1=fields.get(f"K1_{s}", 0) & 0xFFFFFF,
+                             k1=fields.get(f"K1_{s}", 0) & ((1 << K1_W) - 1),
                              ic1=fields.get(f"IC1_{s}", 0) & 0xFFFFF,
                              ic2=fields.get(f"IC2_{s}", 0) & 0xFFFFF))
     return regs
@@ -56,6 +62,8 @@ class SlotSet:
     r: np.ndarray = field(default_factory=lambda: np.zeros((2, STATES), dtype=np.int64))
     g: np.ndarray = field(default_factory=lambda: np.zeros((2, STATES), dtype=np.int64))
     h: np.ndarray = field(default_factory=lambda: np.zeros(3, dtype=np.int64))
+    g_stop: np.ndarray = field(default_factory=lambda: np.zeros((2, STATES), dtype=np.int64))
+    h_stop: np.ndarray = field(default_factory=lambda: np.zeros(3, dtype=np.int64))
     l: np.ndarray = field(default_factory=lambda: np.zeros(STATES, dtype=np.int64))
     z: np.ndarray = field(default_factory=lambda: np.zeros(3, dtype=np.int64))
     ic1: int = 0
@@ -69,11 +77,15 @@ class SlotSet:
         self.digits()
 
     def digits(self):
-        self.fd = np.array([[radix4_digits(int(c), OSC_W if i >= O1 else K_W) for c in row]
+        self.fd = np.array([[radix4_digits(int(c), BLOCK_W if i >= O1 else K_W) for c in row]
                             for i, row in enumerate(self.f)], dtype=np.int64)
         self.rd = np.array([[radix4_digits(int(c), K_W) for c in row] for row in self.r],
                            dtype=np.int64)
         return self
+
+    def variant(self, running):
+        """G and h of the running slot, or of the stopped one (k0 = 0)."""
+        return (self.g, self.h) if running else (self.g_stop, self.h_stop)
 
     @property
     def initial(self):
@@ -92,7 +104,11 @@ def radix4_digits(c, width):
 
 
 def shifted(state):
-    """rsh(S_l, f_l - 2d) for d = 0 to 16, with f_l the fraction bits of entry l."""
+    """rsh(S_l, f_l - 2d) for d = 0 to DIGITS-1, with f_l the fraction bits of entry l.
+
+    These are the digit terms of a product into an 18-bit target with an
+    18-bit constant.
+    """
     rows = []
     for l, value in enumerate(state):
         frac = OSC_FRAC if l >= O1 else FRAC
@@ -100,13 +116,21 @@ def shifted(state):
     return np.array(rows, dtype=np.int64)
 
 
+def block_shifted(state):
+    """rsh(S_l, BLOCK_FRAC - 2d) of the oscillator entries, for products into rows 8 and 9."""
+    rows = np.zeros((STATES, DIGITS), dtype=np.int64)
+    for l in (O1, O2):
+        rows[l] = [rsh(int(state[l]), BLOCK_FRAC - 2 * d) for d in range(DIGITS)]
+    return rows
+
+
 def _engine_step(state, bank, k1_digits):
     new = loop._engine_step(state[:loop.STATES], bank) + [0, 0]
     sigma_1 = bank.sigma[0]
     new[0] += rsh(state[O2], sigma_1)
     o1 = state[O1]
-    for sign, position in k1_digits:
-        o1 -= sign * rsh(state[O2], position - 1)
+    for d, digit in enumerate(k1_digits):
+        o1 -= digit * rsh(state[O2], K1_FRAC - 2 * d)
     new[O1] = o1
     new[O2] = state[O2] + o1
     return new
@@ -116,66 +140,92 @@ def _engine_output(state, bank):
     return state[O2] + loop._engine_output(state[:loop.STATES], bank)
 
 
+def oscillator_rows(k0, k1, ic1, ic2):
+    """Exact rows 8 and 9 of F (32 fraction bits), G_0, G_1 and L (44 fraction bits).
+
+    k0 has 28 fraction bits, k1 16 and the initial conditions 18, so every
+    product below is exact in its word.
+    """
+    one = 1 << K1_FRAC
+    f = [[(one - k1) << 16, -k1 * (2 * one - k1)],
+         [(2 * one - k1) << 16, (one << 16) - 3 * (k1 << 16) + k1 * k1]]
+    g0 = [k0 * (one - k1), k0 * (2 * one - k1)]
+    g1 = [k0 << 16, k0 << 16]
+    l = [(ic1 << 26) - ((k1 * ic2) << 10), ((ic1 + ic2) << 26) - ((k1 * ic2) << 10)]
+    return f, g0, g1, l
+
+
 def prepare_slot(bank, regs):
     m = bank.resonators
     indices = list(range(2 * m)) + [O1, O2]
     out = SlotSet(mask=(1 << (2 * m)) - 1)
     out.ic1 = signed(regs.ic1, IC_W)
     out.ic2 = signed(regs.ic2, IC_W)
-    k1_digits = loop.decode_word(regs.k1)
+    k0 = signed(regs.k0, K0_W)
+    k1 = regs.k1 & ((1 << K1_W) - 1)
+    k1_digits = radix4_digits(k1, 2 * K1_DIGITS)[:K1_DIGITS]
     one = 1 << WIDE_FRAC
     in_range = True
 
-    def narrow(w, row=0):
+    def narrow(w):
         nonlocal in_range
-        if row >= O1:
-            value, width = rsh(w, WIDE_FRAC - OSC_FRAC), OSC_W
-        else:
-            value, width = rsh(w, WIDE_FRAC - FRAC), K_W
-        if not fits(value, width):
+        value = rsh(w, WIDE_FRAC - FRAC)
+        if not fits(value, K_W):
             in_range = False
         return value
 
     def step(state):
         return _engine_step(state, bank, k1_digits)
 
-    # State columns
+    # State columns, loop-filter rows and outputs
     for l in indices:
         state = [0] * STATES
         state[l] = one
         state = step(step(state))
-        for i in range(STATES):
-            out.f[i][l] = narrow(state[i], i)
+        for i in range(O1):
+            out.f[i][l] = narrow(state[i])
         out.r[0][l] = narrow(_engine_output(state, bank))
         out.r[1][l] = narrow(_engine_output(step(state), bank))
 
-    # Decision input
-    state = [0] * STATES
-    state[0] = rsh(one, bank.sigma[0])
-    state[O1] = state[O2] = signed(regs.k0, K0_W)
-    for t in range(3):
-        if t < 2:
-            for i in range(STATES):
-                out.g[1 - t][i] = narrow(state[i], i)
-        out.h[t] = narrow(_engine_output(state, bank))
-        state = step(state)
+    # Decision input, running and stopped
+    for g, h, k0_entry in ((out.g, out.h, k0 << (WIDE_FRAC - K0_FRAC)), (out.g_stop, out.h_stop, 0)):
+        state = [0] * STATES
+        state[0] = rsh(one, bank.sigma[0])
+        state[O1] = state[O2] = k0_entry
+        for t in range(3):
+            if t < 2:
+                for i in range(O1):
+                    g[1 - t][i] = narrow(state[i])
+            h[t] = narrow(_engine_output(state, bank))
+            state = step(state)
 
     # Initial conditions
     state = [0] * STATES
     state[O1] = out.ic1 << (WIDE_FRAC - FRAC)
     state[O2] = out.ic2 << (WIDE_FRAC - FRAC)
     state = step(state)
-    for i in range(STATES):
-        out.l[i] = narrow(state[i], i)
+    for i in range(O1):
+        out.l[i] = narrow(state[i])
     out.z[1] = narrow(_engine_output(state, bank))
     out.z[2] = narrow(_engine_output(step(state), bank))
+
+    # Oscillator rows
+    f, g0, g1, l = oscillator_rows(k0, k1, out.ic1, out.ic2)
+    for i in range(2):
+        for j in range(2):
+            out.f[O1 + i][O1 + j] = f[i][j]
+            in_range &= fits(f[i][j], BLOCK_W)
+        out.g[0][O1 + i], out.g[1][O1 + i], out.l[O1 + i] = g0[i], g1[i], l[i]
+        in_range &= all(fits(value, OSC_W) for value in (g0[i], g1[i], l[i]))
 
     # Threshold, with the oscillator columns counted as inputs
     loop_f = np.abs(out.f[:O1])
     sf = int(loop_f[:, :O1].sum(axis=1).max())
-    sg = int((np.abs(out.g[:, :O1]).sum(axis=0) + loop_f[:, O1:].sum(axis=1)).max())
+    sg = max(int((np.abs(g[:, :O1]).sum(axis=0) + loop_f[:, O1:].sum(axis=1)).max())
+             for g in (out.g, out.g_stop))
     sr = int(np.abs(out.r[:, :O1]).sum(axis=1).max())
-    sh = int(np.abs(out.h).sum() + np.abs(out.r[:, O1:]).sum(axis=1).max())
+    sh = max(int(np.abs(h).sum()) for h in (out.h, out.h_stop)) \
+        + int(np.abs(out.r[:, O1:]).sum(axis=1).max())
     out.exponent = loop._threshold_exponent(sf, sg, sr, sh)
     out.error = not in_range or out.exponent is None
     if not out.error:
@@ -250,14 +300,17 @@ class SlotLoop:
         rho, rec = self.latest(r)
         cs = rec.cset
         g = 1 if rec.running else 0
+        gain, _ = cs.variant(rec.running)
         if rho == r:
             state = [g * v for v in cs.initial]
         elif rho == r - 1:
-            state = [g * int(cs.l[i]) - int(cs.g[1][i]) * self.y[rho] for i in range(STATES)]
+            state = [g * int(cs.l[i]) - int(gain[1][i]) * self.y[rho] for i in range(STATES)]
         else:
-            acc = np.einsum("ild,ld->i", cs.fd, self.states[r - 2][1])
-            state = [int(acc[i]) - int(cs.g[0][i]) * self.y[r - 2]
-                     - int(cs.g[1][i]) * self.y[r - 1] for i in range(STATES)]
+            terms, block_terms = self.states[r - 2][1:]
+            acc = np.concatenate([np.einsum("ild,ld->i", cs.fd[:O1], terms),
+                                  np.einsum("ild,ld->i", cs.fd[O1:], block_terms)])
+            state = [int(acc[i]) - int(gain[0][i]) * self.y[r - 2]
+                     - int(gain[1][i]) * self.y[r - 1] for i in range(STATES)]
 
         # A stopped slot keeps its oscillator entries at zero
         if not rec.running:
@@ -268,7 +321,7 @@ class SlotLoop:
         rho, rec = self.latest(r)
         cs = rec.cset
         g = 1 if rec.running else 0
-        h = cs.h
+        _, h = cs.variant(rec.running)
         total = d
         source = r - 2 if r % 2 == 0 else r - 3
         row = 0 if r % 2 == 0 else 1
@@ -355,7 +408,10 @@ class OscModel:
         return sets
 
     def slot_of(self, t):
-        return (t - self.t_sync) % self.slots
+        return self.distance(t) % self.slots
+
+    def distance(self, t):
+        return (t - self.t_sync) % (1 << 64)
 
     # One sample
 
@@ -370,7 +426,7 @@ class OscModel:
             self._request(t)
 
         s = self.slot_of(t)
-        r = (t - self.t_sync) // self.slots
+        r = self.distance(t) // self.slots
         view.slot, view.round = s, r
         slot_loop = self.loops[s]
 
@@ -409,7 +465,7 @@ class OscModel:
             for l, value in enumerate(state):
                 if not fits(value, OSC_W if l >= O1 else S_W):
                     raise OverflowError(f"slot {s} state {l} = {value} of round {r} wraps")
-            slot_loop.states[r] = (state, shifted(state))
+            slot_loop.states[r] = (state, shifted(state), block_shifted(state))
             view.state = state
             for l in range(LOOP_STATES):
                 if cs.mask >> l & 1 and (state[l] > cs.thr or state[l] < -cs.thr):
@@ -485,11 +541,11 @@ def push_check(t, slot, t_sync, slots):
     """Checks 1 and 2 of an oscillator push: None, 'slot' or 'off_slot'.
 
     'slot' is refused with PSLVERR alone, 'off_slot' also counts in
-    CNT_OSC_SLOT. The remainder is that of the integer difference, not of
-    the 64-bit wrapped one, so a time below t_sync still finds its slot.
+    CNT_OSC_SLOT. The difference of the two times is taken modulo 2^64, as
+    t_out wraps there.
     """
     if not 0 <= slot < slots:
         return "slot"
-    if (t - t_sync) % slots != slot:
+    if ((t - t_sync) % (1 << 64)) % slots != slot:
         return "off_slot"
     return None

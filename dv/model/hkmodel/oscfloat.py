@@ -39,11 +39,6 @@ static void advance(double *st, int m, const double *k, const double *gain,
     memcpy(st, next, sizeof next);
 }
 
-/* A stopped slot has its oscillator entries zeroed in every chain state,
-   which the block machine keeps at even rounds. The decisions of the two
-   rounds after a chain state still see the oscillator entries before the
-   zeroing, so we keep them as a shadow that evolves without input and take
-   it out of the state two rounds later. */
 /* Amplitude of the tone that o1 and o2 carry, from the resonator invariant */
 static double envelope_of(const double *st, double k)
 {
@@ -63,7 +58,7 @@ int hk_osc_loop(int slots, int m, const double *k, const double *a, const double
                 double *y, double *x, double *v,
                 long stride, double *envelope, const double *rows)
 {
-    double st[SLOTS][ENTRIES] = {{0}}, shadow[SLOTS][ENTRIES] = {{0}};
+    double st[SLOTS][ENTRIES] = {{0}};
     double chain[SLOTS][2] = {{0}}, past[SLOTS][2] = {{0}};
     long since[SLOTS] = {0};
     int running[SLOTS] = {0};
@@ -92,7 +87,6 @@ int hk_osc_loop(int slots, int m, const double *k, const double *a, const double
         }
         if (restart) {
             memset(st[s], 0, sizeof st[s]);
-            memset(shadow[s], 0, sizeof shadow[s]);
             if (running[s]) {
                 st[s][O1] = ic1[s];
                 st[s][O2] = ic2[s];
@@ -112,15 +106,6 @@ int hk_osc_loop(int slots, int m, const double *k, const double *a, const double
         }
         if (envelope && (round % stride == 0 || t + slots >= n))
             envelope[(round / stride + (round % stride != 0)) * SLOTS + s] = envelope_of(st[s], k0[s] + k1[s]);
-
-        /* chain round of a stopped slot */
-        if (!running[s] && round % 2 == 0) {
-            for (int i = 0; i < ENTRIES; i++)
-                st[s][i] -= shadow[s][i];
-            memset(shadow[s], 0, sizeof shadow[s]);
-            shadow[s][O1] = st[s][O1];
-            shadow[s][O2] = st[s][O2];
-        }
 
         /* decision */
         double acc = st[s][O2];
@@ -149,9 +134,8 @@ int hk_osc_loop(int slots, int m, const double *k, const double *a, const double
             restarts++;
         }
 
-        advance(st[s], m, k, gain, k0[s], k1[s], out);
-        if (!running[s])
-            advance(shadow[s], m, k, gain, 0.0, k1[s], 0.0);
+        /* a stopped slot has k0 = 0, so its oscillator entries stay zero */
+        advance(st[s], m, k, gain, running[s] ? k0[s] : 0.0, k1[s], out);
         for (int i = 0; i < 2 * m; i++)
             if (!(fabs(st[s][i]) < 1e12))
                 return -1;
@@ -276,14 +260,14 @@ def predicted_noise(realized, k0, k1, v, center, bandwidth, tone_freq, guard, po
 def program_tone(freq, amplitude, phase=math.pi / 2):
     """Slot words for a tone at freq cycles per slot sample.
 
-    k1 is the three-digit word nearest to k and k0 the remainder, rounded to
-    its 32 fraction bits. The initial conditions are rounded to 18 fraction
+    k1 is k rounded to its 16 fraction bits and k0 the remainder, rounded to
+    its 28 fraction bits. The initial conditions are rounded to 18 fraction
     bits from the realized k.
     """
     k = loop_gain(freq)
-    k1_value, k1_word = coef.nearest_word(k)
-    k0_word = int(round((k - k1_value) * 2.0 ** 32)) & 0xFFFFFFFF
-    k_real = k1_value + loop.signed(k0_word, 32) / 2.0 ** 32
+    k1_word = int(round(k * 2.0 ** osc.K1_FRAC))
+    k0_word = int(round((k - k1_word / 2.0 ** osc.K1_FRAC) * 2.0 ** osc.K0_FRAC)) & 0xFFFFFFFF
+    k_real = k1_word / 2.0 ** osc.K1_FRAC + loop.signed(k0_word, 32) / 2.0 ** osc.K0_FRAC
     ic1, ic2 = initial_conditions(k_real, amplitude, phase)
     return osc.SlotRegs(k0=k0_word, k1=k1_word,
                         ic1=int(round(ic1 * 2.0 ** loop.FRAC)) & 0xFFFFF,
@@ -306,7 +290,8 @@ class Run:
 def slot_values(regs):
     """k0, k1, IC1 and IC2 of a slot's words as real numbers."""
     regs = regs or osc.SlotRegs()
-    return (loop.signed(regs.k0, osc.K0_W) / 2.0 ** osc.K0_W, loop.word_value(regs.k1),
+    return (loop.signed(regs.k0, osc.K0_W) / 2.0 ** osc.K0_FRAC,
+            (regs.k1 & ((1 << osc.K1_W) - 1)) / 2.0 ** osc.K1_FRAC,
             loop.signed(regs.ic1, osc.IC_W) / 2.0 ** loop.FRAC,
             loop.signed(regs.ic2, osc.IC_W) / 2.0 ** loop.FRAC)
 
@@ -379,8 +364,8 @@ def run(image, words, slots, count, starts=(), stops=(), restart_all=(), stride=
 
 def block_rows(cset):
     """Rows 8 and 9 of F, G_0 and G_1 of a slot set in the oscillator columns, as real numbers."""
+    f = cset.f[osc.O1:, osc.O1:] / 2.0 ** osc.BLOCK_FRAC
     scale = 2.0 ** osc.OSC_FRAC
-    f = cset.f[osc.O1:, osc.O1:] / scale
     return np.concatenate([f.reshape(4), cset.g[0][osc.O1:] / scale, cset.g[1][osc.O1:] / scale])
 
 

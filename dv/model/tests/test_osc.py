@@ -98,13 +98,28 @@ def test_resonator_equations(freq, amplitude, phase):
 
 def test_example_slot_words():
     regs = of.program_tone(0.1, 0.5)
-    assert regs.k1 == 0x88C482
-    assert regs.k0 == 0xFFC88647
+    assert regs.k1 == 0x061C9
+    assert regs.k0 == 0xFFFFF864
     assert regs.ic2 == 0x20000
     assert regs.ic1 == 0x061C9
     k0, k1, ic1, ic2 = of.slot_values(regs)
-    assert k0 + k1 == pytest.approx(0.381966, abs=1e-6)
-    assert ic1 == pytest.approx(0.095492, abs=1e-5)
+    assert k1 == pytest.approx(0.38197327, abs=1e-8)
+    assert of.loop_gain(0.1) - k1 == pytest.approx(-7.2554e-6, abs=1e-9)
+    assert k0 == -1948 / 2.0 ** 28
+    assert abs(k0) <= 5e-5
+    assert k0 + k1 == pytest.approx(0.38196601, abs=1e-8)
+    assert ic1 == pytest.approx(0.0954933, abs=1e-6)
+    assert of.slot_tone(regs).freq == pytest.approx(0.0999999998, abs=1e-10)
+
+    cset = osc.prepare(coef.design_bank("ellip", 0.1, 0.01, 6).image, [regs])[0]
+    assert cset.f[9][9] / 2.0 ** osc.BLOCK_FRAC == pytest.approx(-1.6223e-5, abs=1e-9)
+    assert cset.g[0][9] / 2.0 ** osc.OSC_FRAC == pytest.approx(-1.1742e-5, abs=1e-8)
+
+
+@pytest.mark.parametrize("freq", np.linspace(0.001, 0.499, 199))
+def test_k0_bound(freq):
+    k0, _, _, _ = of.slot_values(of.program_tone(freq, 0.5))
+    assert abs(k0) <= 2.0 ** -17
 
 
 def test_ntf_prime_zero_and_pole():
@@ -144,12 +159,11 @@ def slot_matrices(image, regs):
     return a_mat, b_vec, c_vec, initial
 
 
-def scaled(values, rows):
-    """Constants in real units, entries 8 and 9 with the oscillator's fraction bits."""
+def scaled(values, fine):
+    """Constants in real units, entries 8 and 9 with fine fraction bits."""
     values = np.asarray(values, dtype=float)
     scale = np.full(values.shape[-1], float(ONE))
-    if rows:
-        scale[osc.O1:] = 2.0 ** osc.OSC_FRAC
+    scale[osc.O1:] = 2.0 ** fine
     return values / scale
 
 
@@ -157,41 +171,52 @@ def test_slot_set_matches_matrix_powers(butter6):
     words = [of.program_tone(*spec) for spec in TONES]
     sets = osc.prepare(butter6.image, words)
     tolerance = 4.0 / ONE
-    fine = 4.0 / 2 ** osc.OSC_FRAC
+    exact = 2.0 ** -40
     power = np.linalg.matrix_power
     for regs, cset in zip(words, sets):
         assert not cset.error
         a_mat, b_vec, c_vec, initial = slot_matrices(butter6.image, regs)
-        f_real = scaled(cset.f.T, True).T
+        f_real = scaled(cset.f.T, osc.BLOCK_FRAC).T
         assert np.allclose(f_real, power(a_mat, 2), atol=tolerance)
-        assert np.allclose(f_real[8:], power(a_mat, 2)[8:], atol=fine)
+        assert np.allclose(f_real[8:], power(a_mat, 2)[8:], rtol=0, atol=exact)
         assert not cset.f[8:, :8].any()
         for k in range(2):
             assert np.allclose(cset.r[k] / ONE, c_vec @ power(a_mat, k + 2), atol=tolerance)
-            g_real = scaled(cset.g[k], True)
+            g_real = scaled(cset.g[k], osc.OSC_FRAC)
             assert np.allclose(g_real, power(a_mat, 1 - k) @ b_vec, atol=tolerance)
-            assert np.allclose(g_real[8:], (power(a_mat, 1 - k) @ b_vec)[8:], atol=fine)
+            assert np.allclose(g_real[8:], (power(a_mat, 1 - k) @ b_vec)[8:], rtol=0, atol=exact)
         for t in range(3):
             assert cset.h[t] / ONE == pytest.approx(c_vec @ power(a_mat, t) @ b_vec, abs=tolerance)
-        assert np.allclose(scaled(cset.l, True), a_mat @ initial, atol=tolerance)
+        l_real = scaled(cset.l, osc.OSC_FRAC)
+        assert np.allclose(l_real, a_mat @ initial, atol=tolerance)
+        assert np.allclose(l_real[8:], (a_mat @ initial)[8:], rtol=0, atol=exact)
         assert cset.z[1] / ONE == pytest.approx(c_vec @ a_mat @ initial, abs=tolerance)
         assert cset.z[2] / ONE == pytest.approx(c_vec @ power(a_mat, 2) @ initial, abs=tolerance)
         assert (cset.ic1, cset.ic2) == (loop.signed(regs.ic1, 20), loop.signed(regs.ic2, 20))
         assert cset.mask == 0x3F
 
+        # Stopped variant, from b with k0 = 0
+        b_vec[8:] = 0
+        for k in range(2):
+            g_real = scaled(cset.g_stop[k], osc.OSC_FRAC)
+            assert np.allclose(g_real, power(a_mat, 1 - k) @ b_vec, atol=tolerance)
+            assert not cset.g_stop[k][8:].any()
+        for t in range(3):
+            assert cset.h_stop[t] / ONE == pytest.approx(c_vec @ power(a_mat, t) @ b_vec,
+                                                         abs=tolerance)
 
-def test_oscillator_loop_nearly_lossless(butter6):
-    """The oscillator loop through the decision keeps its determinant to 2^-26 per chain step."""
+
+def test_oscillator_loop_lossless(butter6):
+    """The oscillator loop through the decision keeps its determinant at 1 within 2^-40."""
     for spec in TONES:
         regs = of.program_tone(*spec)
         cset = osc.prepare(butter6.image, [regs])[0]
         k0, k1, _, _ = of.slot_values(regs)
-        fine = 2.0 ** osc.OSC_FRAC
-        block = cset.f[8:, 8:] / fine
-        g0 = cset.g[0][8:] / fine
-        g1 = cset.g[1][8:] / fine
+        block = cset.f[8:, 8:] / 2.0 ** osc.BLOCK_FRAC
+        g0 = cset.g[0][8:] / 2.0 ** osc.OSC_FRAC
+        g1 = cset.g[1][8:] / 2.0 ** osc.OSC_FRAC
         through = block - np.outer(g0, [0, 1]) - np.outer(g1, [1, 1 - k0 - k1])
-        assert abs(np.linalg.det(through) - 1) < 2.0 ** -26, spec
+        assert abs(np.linalg.det(through) - 1) < 2.0 ** -40, spec
 
 
 def test_slot_threshold_rule(butter6):
@@ -211,7 +236,7 @@ def test_slot_threshold_rule(butter6):
 
 def test_radix4_digits_rebuild_constants():
     rng = np.random.default_rng(3)
-    for width in (osc.OSC_W, loop.K_W):
+    for width in (osc.BLOCK_W, loop.K_W, 2 * osc.K1_DIGITS):
         for c in rng.integers(-(1 << (width - 1)), 1 << (width - 1), 300):
             digits = osc.radix4_digits(int(c), width)
             assert len(digits) == osc.DIGITS
@@ -358,7 +383,7 @@ def test_stopped_slot_keeps_no_oscillator_state(ellip6):
     assert all(v.state[8] == v.state[9] == 0 for v in idle if v.state is not None)
     assert any(v.state[9] != 0 for v in views if v.slot == 0 and v.state is not None)
 
-    # The float loop follows the idle slot, whose decisions still see k0
+    # The float loop follows the idle slot
     for v in idle[:40]:
         assert y[v.t] == float_run.y[v.t]
         assert abs(v.base / ONE - float_run.v[v.t]) < 1e-3, v.t
@@ -420,12 +445,29 @@ def test_push_check():
     assert osc.push_check(100, 1, 0, 1) == "slot"
     assert osc.push_check(5, 0, 0, 1) is None
 
-    # Integer difference, not the 64-bit wrapped one
+    # The difference is taken modulo 2^64
     t_sync = (1 << 64) - 16
     assert osc.push_check(t_sync + 2, 2, t_sync, 3) is None
-    assert osc.push_check(t_sync - 1, 2, t_sync, 3) is None
-    assert osc.push_check(t_sync - 1, 1, t_sync, 3) == "off_slot"
-    assert ((t_sync - 1 - t_sync) % (1 << 64)) % 3 != 2
+    assert osc.push_check(t_sync - 1, 2, t_sync, 3) == "off_slot"
+    assert osc.push_check(t_sync - 1, ((1 << 64) - 1) % 3, t_sync, 3) is None
+    t_sync = (1 << 64) - (1 << 20)
+    assert osc.push_check((1 << 64) - 1, 0, t_sync, 3) is None
+    assert osc.push_check(0, 1, t_sync, 3) is None
+    assert osc.push_check(0, 0, t_sync, 3) == "off_slot"
+
+
+def test_slots_across_the_wrap():
+    model = osc.OscModel()
+    model.write_slots(3)
+    for _ in range(20):
+        model.step()
+    v = (1 << 64) - 32
+    model.load(v)
+    _, views = step_run(model, 64)
+    for n, w in enumerate(views):
+        assert (w.slot, w.round) == (n % 3, n // 3)
+    assert views[31].t == (1 << 64) - 1 and views[31].slot == 1
+    assert views[32].slot == 2 and ((0 - v) % 3) != 2
 
 
 @pytest.mark.parametrize("slots", [1, 2, 3])

@@ -24,10 +24,10 @@ def butter6():
 
 
 def fixed_words(k1, k0, amplitude=0.5, phase=math.pi / 2):
-    """Slot words for a given k1 and k0, with k1 taken as the nearest word."""
-    k1_value, k1_word = coef.nearest_word(k1)
-    k0_word = int(round(k0 * 2.0 ** 32)) & 0xFFFFFFFF
-    k = k1_value + loop.signed(k0_word, 32) / 2.0 ** 32
+    """Slot words for a given k1 and k0, each rounded to its word."""
+    k1_word = int(round(k1 * 2.0 ** osc.K1_FRAC))
+    k0_word = int(round(k0 * 2.0 ** osc.K0_FRAC)) & 0xFFFFFFFF
+    k = k1_word / 2.0 ** osc.K1_FRAC + loop.signed(k0_word, 32) / 2.0 ** osc.K0_FRAC
     ic1, ic2 = of.initial_conditions(k, amplitude, phase)
     return osc.SlotRegs(k0=k0_word, k1=k1_word, ic1=int(round(ic1 * 2.0 ** 18)) & 0xFFFFF,
                         ic2=int(round(ic2 * 2.0 ** 18)) & 0xFFFFF)
@@ -53,9 +53,9 @@ def closed_loop(cset, regs):
     y(r+1) = o1(r) + (1 - k) o2(r).
     """
     scale = Fraction(1, 1 << osc.OSC_FRAC)
-    k0 = Fraction(loop.signed(regs.k0, osc.K0_W), 1 << osc.K0_W)
-    k1 = sum(Fraction(sign) * Fraction(2) ** (1 - position)
-             for sign, position in loop.decode_word(regs.k1))
+    block_scale = Fraction(1, 1 << osc.BLOCK_FRAC)
+    k0 = Fraction(loop.signed(regs.k0, osc.K0_W), 1 << osc.K0_FRAC)
+    k1 = Fraction(regs.k1, 1 << osc.K1_FRAC)
     next_y = [Fraction(1), 1 - k0 - k1]
     matrix = [[0, 0], [0, 0]]
     for i in range(2):
@@ -63,7 +63,7 @@ def closed_loop(cset, regs):
         g0 = int(cset.g[0][row]) * scale
         g1 = int(cset.g[1][row]) * scale
         for j in range(2):
-            matrix[i][j] = (int(cset.f[row][osc.O1 + j]) * scale
+            matrix[i][j] = (int(cset.f[row][osc.O1 + j]) * block_scale
                             - g0 * (1 if j == 1 else 0) - g1 * next_y[j])
     return matrix
 
