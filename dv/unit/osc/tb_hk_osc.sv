@@ -6,6 +6,7 @@ module tb_hk_osc;
   localparam int MAX_CYCLES = 2_000_000;
   localparam int SLOTS = 3;
   localparam int PUSH_LIMIT = 3;
+  localparam int K1_W = 18;
   localparam logic [5:0] IDX_SLOTS = 6'd0;
   localparam logic [5:0] IDX_STATUS = 6'd1;
 
@@ -43,7 +44,7 @@ module tb_hk_osc;
   wire osc_push_error;
   wire osc_rej_slot;
   wire [3*32-1:0] osc_prep_k0;
-  wire [3*HK_CSD_W-1:0] osc_prep_k1;
+  wire [3*K1_W-1:0] osc_prep_k1;
   wire [3*20-1:0] osc_prep_ic1;
   wire [3*20-1:0] osc_prep_ic2;
   wire [1:0] osc_slot;
@@ -141,7 +142,9 @@ module tb_hk_osc;
   bit push_done_seen;
   osc_cmd_t push_cmd;
   bit push_is_osc;
+  bit push_flushed;
   int pushes = 0;
+  int flushed_pushes = 0;
   int refusals = 0;
   int slot_refusals = 0;
   int loads_seen = 0;
@@ -182,7 +185,7 @@ module tb_hk_osc;
   function automatic logic [31:0] field_mask(input int word);
     case (word)
       0: return 32'hFFFF_FFFF;
-      1: return 32'(1 << HK_CSD_W) - 1;
+      1: return 32'(1 << K1_W) - 1;
       default: return 32'h000F_FFFF;
     endcase
   endfunction
@@ -354,8 +357,7 @@ module tb_hk_osc;
       if (quiet_prep >= 2) begin
         for (int s = 0; s < SLOTS; s++) begin
           if (osc_prep_k0[32*s+:32] !== words[!reg_active][s][0]) fail("osc_prep_k0");
-          if (osc_prep_k1[HK_CSD_W*s+:HK_CSD_W] !== HK_CSD_W'(words[!reg_active][s][1]))
-            fail("osc_prep_k1");
+          if (osc_prep_k1[K1_W*s+:K1_W] !== K1_W'(words[!reg_active][s][1])) fail("osc_prep_k1");
           if (osc_prep_ic1[20*s+:20] !== 20'(words[!reg_active][s][2])) fail("osc_prep_ic1");
           if (osc_prep_ic2[20*s+:20] !== 20'(words[!reg_active][s][3])) fail("osc_prep_ic2");
         end
@@ -376,7 +378,7 @@ module tb_hk_osc;
                  t_sync
                  ));
           if (push_forwarded) fail("push forwarded twice");
-          if (cycle - push_start > 1) fail("push forwarded late");
+          if (cycle != push_start) fail("osc_cmd_push not in the cycle of reg_cmd_push");
           if (osc_cmd_type !== (push_is_osc ? HK_CMD_TYPE_W'(0) : reg_cmd_type))
             fail($sformatf("osc_cmd_type %0d for type %0d", osc_cmd_type, reg_cmd_type));
           osc_cmd_push_seen = 1;
@@ -389,7 +391,7 @@ module tb_hk_osc;
             if (osc_rej_slot !== push_rej_slot)
               fail($sformatf("osc_rej_slot %b, expected %b", osc_rej_slot, push_rej_slot));
           end else begin
-            if (seq_answer_cycle < 0 || cycle < seq_answer_cycle || cycle > seq_answer_cycle + 1)
+            if (seq_answer_cycle < 0 || cycle != seq_answer_cycle)
               fail($sformatf(
                    "push answered (error %b, rej_slot %b) without the answer of hk_seq: type %0d, T %0d, slot %0d, N %0d, t_sync %0d",
                    osc_push_error,
@@ -443,7 +445,13 @@ module tb_hk_osc;
       end
       // A push that the screen should have refused but forwarded is failed above and
       // then followed, so that the later checks keep their meaning.
-      if (push_busy && seq_push_done && !seq_push_error && push_is_osc) begin
+      // A push whose access phase began before the load cycle is flushed by the load,
+      // even when hk_seq accepts it in or after that cycle.
+      if (push_busy && time_restart && cycle >= push_start && !push_flushed) begin
+        push_flushed = 1;
+        if (push_is_osc && !push_screened) flushed_pushes++;
+      end
+      if (push_busy && seq_push_done && !seq_push_error && push_is_osc && !push_flushed) begin
         cmds.push_back(push_cmd);
         pending++;
       end
@@ -464,6 +472,7 @@ module tb_hk_osc;
           void'(changes.pop_front());
         end
         sync_loads_seen++;
+        last_load_cycle = cycle + 1;
         loop_input(1);
       end else begin
         t_out = t_out + 1;
@@ -472,15 +481,18 @@ module tb_hk_osc;
     end
   end
 
-  // Fake hk_seq: answers a forwarded push one or two cycles later
+  // Fake hk_seq: answers a forwarded push one cycle later, or two when the push
+  // falls in a load cycle or the cycle after one
   int seq_due = -1;
+  int last_load_cycle = -10;
   bit osc_cmd_push_seen = 0;
   always @(posedge clk) begin
     #1;
     seq_push_done  = 0;
     seq_push_error = 0;
     if (rst_n && push_busy) begin
-      if (osc_cmd_push_seen && seq_due < 0) seq_due = cycle + $urandom_range(1, 2);
+      if (osc_cmd_push_seen && seq_due < 0)
+        seq_due = push_start + (push_start - last_load_cycle inside {0, 1} ? 2 : 1);
       if (seq_due == cycle) begin
         seq_push_done = 1;
         seq_push_error = $urandom_range(0, 99) < seq_error_rate;
@@ -531,18 +543,32 @@ module tb_hk_osc;
       @(posedge clk);
       #2;
     end
-    // The fields are hk_reg registers and the write data of CMD_PUSH, so they
-    // are stable from the setup cycle of the push on.
+    push_at(cycle + 1, cmd_type, t, arg0);
+  endtask
+
+  task automatic to_cycle(input int target);
+    while (cycle < target) begin
+      @(posedge clk);
+      #2;
+    end
+  endtask
+
+  // A push whose access phase begins in cycle first. The fields are hk_reg
+  // registers and the write data of CMD_PUSH, so they are stable from the
+  // setup cycle of the push on.
+  task automatic push_at(input int first, input int cmd_type, input logic [63:0] t,
+                         input logic [31:0] arg0);
+    to_cycle(first - 1);
     reg_cmd_type = HK_CMD_TYPE_W'(cmd_type);
     reg_cmd_time = t;
     reg_cmd_arg0 = arg0;
-    @(posedge clk);
-    #2;
+    to_cycle(first);
     reg_cmd_push = 1;
     expect_push();
     push_busy = 1;
     push_start = cycle;
     push_forwarded = 0;
+    push_flushed = 0;
     osc_cmd_push_seen = 0;
     seq_due = -1;
     seq_answer_cycle = -1;
@@ -562,6 +588,35 @@ module tb_hk_osc;
       end
     end
     push_busy = 0;
+  endtask
+
+  // An armed sync whose load cycle is the given one
+  task automatic load_at(input int load_cycle, input logic [63:0] v);
+    to_cycle(load_cycle - 5);
+    reg_sync_load = v;
+    to_cycle(load_cycle - 4);
+    time_arm_clear = 1;
+    load_sequence  = 0;
+    to_cycle(load_cycle - 3);
+    time_arm_clear = 0;
+    to_cycle(load_cycle - 1);
+    time_restart = 1;
+    to_cycle(load_cycle);
+    time_restart  = 0;
+    load_sequence = -1;
+    last_osc_time = '0;
+  endtask
+
+  // One access in the current cycle
+  task automatic access_now(input bit write, input logic [5:0] idx, input logic [31:0] data);
+    reg_osc_sel   = 1;
+    reg_osc_write = write;
+    reg_osc_addr  = idx;
+    reg_osc_wdata = data;
+    @(posedge clk);
+    #2;
+    reg_osc_sel   = 0;
+    reg_osc_write = 0;
   endtask
 
   // An oscillator command for slot s on its own slot, at least lead samples ahead
@@ -657,6 +712,9 @@ module tb_hk_osc;
     push(1, t_out + 200, 0);
     push(5, t_out + 200, {26'b0, 2'd1, 4'b0001});
     push(5, t_out + 200, {26'b0, 2'd3, 4'b0001});
+    push(6, t_out + 200, 0);
+    push(7, t_out + 200, 0);
+    push(4, t_out + 300, 32'h0000_000F);
     access (1, IDX_SLOTS, 0);
     access (1, IDX_SLOTS, 32'h4);
     access (0, IDX_SLOTS);
@@ -792,7 +850,7 @@ module tb_hk_osc;
           #2 reg_active = !reg_active;
           wait_cycles(3);
         end
-        4: push($urandom_range(0, 4), t_out + 200 + 64'($urandom_range(0, 100)), $urandom & 32'h1);
+        4: push($urandom_range(0, 7), t_out + 200 + 64'($urandom_range(0, 100)), $urandom & 32'h1);
         5: access ($urandom_range(0, 1), 6'($urandom), $urandom);
         6: begin
           reg_prep_busy = $urandom_range(0, 3) == 0;
@@ -811,6 +869,87 @@ module tb_hk_osc;
     end
   endtask
 
+  // Loads just before the 64-bit wrap of t_out, with starts on every slot on both
+  // sides of it, and pushes that the integer difference would put on another slot
+  task automatic test_wrap();
+    logic [63:0] v, t;
+    int wrong;
+    seq_error_rate = 0;
+    set_slots(3);
+    wait_cycles(20);
+    for (int round = 0; round < 3; round++) begin
+      v = 64'hFFFF_FFFF_FFFF_FC00 - 64'(16 * round);
+      sync_load(v, 0);
+      for (int side = 0; side < 2; side++) begin
+        for (int s = 0; s < 3; s++) begin
+          t = v + 64'(side ? 1100 + 70 * s : 300 + 70 * s);
+          while (int'((t - t_sync) % 64'd3) != s) t++;
+          wrong = side ? (s + 2) % 3 : s;
+          if (wrong != s) push(5, t, {26'b0, 2'(wrong), 3'b0, 1'b1});
+          push(5, t, {26'b0, 2'(s), 3'b0, 1'b1});
+        end
+      end
+      while (t_out >= v || t_out < 64'd1400) begin
+        access (0, IDX_STATUS);
+        wait_cycles(25);
+      end
+    end
+  endtask
+
+  // A start pushed in every cycle from four before the load cycle to two after it,
+  // for each residue of T, with old and new t_sync on different residues
+  task automatic test_push_load();
+    logic [63:0] v, t;
+    int load_cycle;
+    seq_error_rate = 0;
+    set_slots(3);
+    wait_cycles(20);
+    for (int offset = -4; offset <= 2; offset++) begin
+      for (int residue = 0; residue < 3; residue++) begin
+        v = t_sync + 64'h1_0000 + 64'(16 * (residue + 1));
+        t = v + 64'(130 + residue);
+        load_cycle = cycle + 14;
+        fork
+          load_at(load_cycle, v);
+          push_at(load_cycle + offset, 5, t, {26'b0, 2'd0, 3'b0, 1'b1});
+        join
+        repeat (4) access (0, IDX_STATUS);
+        wait_cycles(160);
+      end
+    end
+    wait_cycles(600);
+    access (0, IDX_STATUS);
+  endtask
+
+  // OSC_SLOTS written to 2 and 9 cycles later to 3, with the load cycle swept
+  // across both writes
+  task automatic test_slots_load();
+    int first;
+    set_slots(1);
+    wait_cycles(30);
+    for (int delay = 1; delay <= 30; delay++) begin
+      // A load in the cycle of a write is left out, as its order is not specified
+      if (delay == 9) continue;
+      first = cycle + 10;
+      fork
+        begin
+          to_cycle(first);
+          access_now(1, IDX_SLOTS, 32'd2);
+          to_cycle(first + 9);
+          access_now(1, IDX_SLOTS, 32'd3);
+        end
+        load_at(first + delay, {$urandom, $urandom} & 64'h0FFF_FFFF_FFFF_FFF0);
+      join
+      wait_cycles(40);
+      access (0, IDX_SLOTS);
+      for (int s = 0; s < reg_slots; s++) osc_push(s, 1);
+      stop_all();
+      wait_cycles(10);
+      access (1, IDX_SLOTS, 32'd1);
+      wait_cycles(30);
+    end
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -820,11 +959,14 @@ module tb_hk_osc;
     trace_pushes = $test$plusargs("trace_pushes");
     #1 do_reset();
     case (test_name)
-      "basic":  test_basic();
-      "slots":  test_slots();
-      "sync":   test_sync();
-      "reset":  test_reset();
+      "basic": test_basic();
+      "slots": test_slots();
+      "sync": test_sync();
+      "reset": test_reset();
       "random": test_random();
+      "wrap": test_wrap();
+      "push_load": test_push_load();
+      "slots_load": test_slots_load();
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $fatal(1, "unknown test");
@@ -836,17 +978,22 @@ module tb_hk_osc;
       $fatal(1, "mismatches");
     end
     // Every test must have exercised what it is about
-    if (loads_seen == 0 || (test_name != "reset" && test_name != "sync" && clears_seen == 0) ||
+    if (loads_seen == 0 ||
+        (test_name != "reset" && test_name != "sync" && test_name != "wrap" && clears_seen == 0) ||
         (test_name == "sync" && sync_loads_seen == 0) ||
-        (test_name != "reset" && slot_refusals == 0)) begin
+        (test_name != "reset" && test_name != "slots_load" && slot_refusals == 0) ||
+        (test_name == "wrap" && (sync_loads_seen < 3 || loads_seen < 18)) ||
+        (test_name == "push_load" && (sync_loads_seen < 21 || flushed_pushes == 0 || loads_seen < 3)) ||
+        (test_name == "slots_load" && sync_loads_seen < 29)) begin
       $display(
           "TEST FAILED: starts %0d, slot-count changes %0d, sync loads %0d, off-slot refusals %0d",
           loads_seen, clears_seen, sync_loads_seen, slot_refusals);
       $fatal(1, "stimulus missed its target");
     end
     $display(
-        "%0d checks, %0d pushes (%0d refused, %0d off their slot), %0d starts and stops, %0d slot-count changes, %0d sync loads",
-        checks, pushes, refusals, slot_refusals, loads_seen, clears_seen, sync_loads_seen);
+        "%0d checks, %0d pushes (%0d refused, %0d off their slot, %0d flushed), %0d starts and stops, %0d slot-count changes, %0d sync loads",
+        checks, pushes, refusals, slot_refusals, flushed_pushes, loads_seen, clears_seen,
+        sync_loads_seen);
     $display("TEST PASSED");
     $finish;
   end
