@@ -256,43 +256,49 @@ module hk_osc (
     end
   endgenerate
 
-  // t_sync modulo 3
-  // SYNC_LOAD is reduced every cycle, and the residue of the value taken by an
-  // armed pulse is held until the load. Load values are multiples of 16, so
-  // t_sync is always even and needs no residue modulo 2.
+  // t_sync and its residue modulo 3
+  // The value taken by an armed pulse is held, and its residue is ready two
+  // cycles later, one cycle ahead of the restart. Load values are multiples of
+  // 16, so t_sync is always even and needs no residue modulo 2.
   wire [MOD3_W-1:0] load_mod3;
   reg [MOD3_W-1:0] load_mod3_q;
-  reg [MOD3_W-1:0] load_mod3_held;
   reg [MOD3_W-1:0] sync_mod3;
-  reg arm_d1;
+  reg [HK_TIME_W-1:0] sync_held;
+  reg [HK_TIME_W-1:0] sync_time;
 
   hk_osc_mod3 #(
       .WIDTH(HK_TIME_W)
   ) u_load_mod3 (
-      .value  (reg_sync_load),
+      .value  (sync_held),
       .residue(load_mod3)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_mod3_q    <= {MOD3_W{1'b0}};
-      load_mod3_held <= {MOD3_W{1'b0}};
-      sync_mod3      <= {MOD3_W{1'b0}};
-      arm_d1         <= 1'b0;
+      sync_held   <= {HK_TIME_W{1'b0}};
+      sync_time   <= {HK_TIME_W{1'b0}};
+      load_mod3_q <= {MOD3_W{1'b0}};
+      sync_mod3   <= {MOD3_W{1'b0}};
     end else begin
       load_mod3_q <= load_mod3;
-      arm_d1      <= time_arm_clear;
-      if (arm_d1) load_mod3_held <= load_mod3_q;
-      if (time_restart) sync_mod3 <= load_mod3_held;
+      if (time_arm_clear) sync_held <= reg_sync_load;
+      if (time_restart) begin
+        sync_time <= sync_held;
+        sync_mod3 <= load_mod3_q;
+      end
     end
   end
 
   // Push screen
   // The command time is stable from the cycle before its push, so its residue
-  // is registered, and only the small slot compare sits in the push cycle. That
-  // compare uses t_sync of the push cycle, also in a load cycle.
+  // and its compare with t_sync are registered, and only the small slot compare
+  // sits in the push cycle. Both use t_sync of the push cycle, also in a load
+  // cycle. A time below t_sync has wrapped past 2^64, which is 1 modulo 3, so
+  // its slot is one further on.
   wire [MOD3_W-1:0] cmd_mod3;
   reg [MOD3_W-1:0] cmd_mod3_q;
+  reg cmd_wrap_q;
+  reg [SLOT_W-1:0] cmd_unwrapped;
   reg [SLOT_W-1:0] cmd_time_slot;
   reg screen_done_q;
 
@@ -306,9 +312,16 @@ module hk_osc (
   wire [SLOT_W-1:0] cmd_slot = reg_cmd_arg0[HK_OSC_ARG_SLOT_LSB+:SLOT_W];
   wire [MOD3_W-1:0] cmd_mod3_diff = cmd_mod3_q - sync_mod3;
 
+  wire [HK_TIME_W-1:0] sync_time_next = time_restart ? sync_held : sync_time;
+
   always @(*) begin
+    cmd_unwrapped = (cmd_mod3_q >= sync_mod3) ? cmd_mod3_diff : cmd_mod3_diff + 2'd3;
     if (slots_reg == SLOTS_THREE) begin
-      cmd_time_slot = (cmd_mod3_q >= sync_mod3) ? cmd_mod3_diff : cmd_mod3_diff + 2'd3;
+      if (!cmd_wrap_q) begin
+        cmd_time_slot = cmd_unwrapped;
+      end else begin
+        cmd_time_slot = (cmd_unwrapped == SLOTS_TWO) ? {SLOT_W{1'b0}} : cmd_unwrapped + 2'd1;
+      end
     end else if (slots_reg == SLOTS_TWO) begin
       cmd_time_slot = {1'b0, reg_cmd_time[0]};
     end else begin
@@ -330,10 +343,12 @@ module hk_osc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_mod3_q    <= {MOD3_W{1'b0}};
+      cmd_wrap_q    <= 1'b0;
       screen_done_q <= 1'b0;
       osc_rej_slot  <= 1'b0;
     end else begin
       cmd_mod3_q    <= cmd_mod3;
+      cmd_wrap_q    <= reg_cmd_time < sync_time_next;
       screen_done_q <= reg_cmd_push & screen_reject;
       osc_rej_slot  <= reg_cmd_push & cmd_off_slot;
     end

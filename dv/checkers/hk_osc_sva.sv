@@ -3,6 +3,8 @@ module hk_osc_sva (
     input logic clk,
     input logic rst_n,
     input logic time_restart,
+    input logic time_arm_clear,
+    input logic [63:0] reg_sync_load,
     input logic reg_osc_sel,
     input logic reg_osc_write,
     input logic [5:0] reg_osc_addr,
@@ -31,6 +33,8 @@ module hk_osc_sva (
     input logic [5:0] pending,
     input logic [1:0] sync_mod3,
     input logic [1:0] cmd_mod3_q,
+    input logic [63:0] sync_time,
+    input logic [1:0] cmd_time_slot,
     input logic screen_done_q,
     input logic osc_accepted,
     input logic port_valid,
@@ -45,12 +49,25 @@ module hk_osc_sva (
   logic [1:0] slot_prev;
   logic round_prev;
   logic [1:0] slots_now_prev;
+  logic [63:0] expect_held;
+  logic [63:0] expect_sync;
 
   always_ff @(posedge clk) begin
     rst_prev <= rst_n;
     slot_prev <= osc_slot;
     round_prev <= osc_round_odd;
     slots_now_prev <= slots_now;
+  end
+
+  // t_sync as the timebase defines it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_held <= '0;
+      expect_sync <= '0;
+    end else begin
+      if (time_arm_clear) expect_held <= reg_sync_load;
+      if (time_restart) expect_sync <= expect_held;
+    end
   end
 
   function automatic logic [1:0] slot_after(logic [1:0] slot, logic [1:0] slots);
@@ -85,6 +102,10 @@ module hk_osc_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (osc_running >> slots_now) == 3'd0);
   a_port_below_slots :
   assert property (@(posedge clk) disable iff (!rst_n) (run_port >> slots_reg) == 3'd0);
+  a_load_takes_last_write :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_prev && $past(
+      time_restart
+  ) |-> slots_now == slots_reg);
   a_clear_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       osc_clear |-> osc_running == 3'd0 && !osc_load_valid);
@@ -129,9 +150,14 @@ module hk_osc_sva (
   a_line_counted :
   assert property (@(posedge clk) disable iff (!rst_n) 32'($countones(line_valid)) <= 32'(pending));
 
-  // Residues
+  // Residues and the slot of a command time, with the difference taken modulo 2^64
   a_residues :
   assert property (@(posedge clk) disable iff (!rst_n) sync_mod3 != 2'd3 && cmd_mod3_q != 2'd3);
+  a_sync_time :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_time == expect_sync);
+  a_command_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_prev && reg_cmd_push && slots_reg != 2'd0
+      |-> 64'(cmd_time_slot) == (reg_cmd_time - expect_sync) % 64'(slots_reg));
 
   // Register access
   a_status_read_only :
