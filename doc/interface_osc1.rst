@@ -153,14 +153,20 @@ it produces ``x(n) = A sin(W n + phi)`` with
 where n counts the slot's own samples from its start. A start at the peak of a
 cosine (``phi = 90`` degrees) needs ``o2(0) = A`` and ``o1(0) = k A / 2``.
 
-We program a tone as the thesis does (section 3.4.1), with a coarse ``k1``
-close to k and the small remainder ``k0 = k - k1``. ``K1`` is an unsigned word
-with 16 fraction bits and ``K0`` a signed word with 28 fraction bits, so k can
-be set in steps of 2^-28. The noise that the modulator injects into the
-resonator is scaled by ``k0``, so a tone stays stable only while ``|k0|`` is
-small (section 3.3.3). ``|k0|`` must not exceed 5e-5 (section 3.4.2). Taking
-``k1`` as k rounded to 16 fraction bits always meets this bound, because it
-leaves ``|k0| <= 2^-17`` (about 7.6e-6). The hardware does not check the bound.
+The thesis programs a tone with a coarse ``k1`` close to k and a small
+remainder ``k0 = k - k1`` (section 3.4.1). Here ``K1`` is an unsigned word and
+``K0`` a signed word, both with 28 fraction bits, so ``k1`` alone can place a
+tone to 2^-28 and ``k0`` may be zero. We program ``k1 = k`` rounded to 28
+fraction bits and ``k0 = 0`` by default, because that is the setting in which
+the tone holds its amplitude.
+
+A nonzero ``k0`` feeds the decision back into the resonator. The modulator
+noise it carries limits stability, so ``|k0|`` must not exceed 5e-5 (sections
+3.3.3 and 3.4.2). The signal it carries has the phase of the loop at the tone,
+which is zero only at the NTF zeros, so elsewhere the amplitude grows or decays
+at a rate proportional to ``k0``. Near the band edges this rate is large even
+for ``|k0|`` below 1e-5, so a nonzero ``k0`` must be checked for the bank and
+tone in the floating-point model before use. The hardware checks neither rule.
 
 The stable amplitude depends on the loop order. At order 4 and an
 oversampling ratio of 128 per slot, amplitudes up to 0.5 are stable, and the
@@ -172,11 +178,10 @@ amplitude and tone frequencies. The modulator bank must place its band around
 the tone, at the slot rate.
 
 Example: a tone at 0.1 of the slot rate (``W = 0.2 pi``) with amplitude 0.5
-and ``phi = 90`` degrees has ``k = 0.38196601``. Rounded to 16 fraction bits,
-``k1 = 25033 / 2^16 = 0.38197327`` is ``0x061C9``. The remainder
-``k0 = -7.2554e-6`` becomes ``-1948 / 2^28`` and is written as ``0xFFFFF864``,
-well inside the bound. The programmed tone is then at 0.0999999998 of the slot
-rate. ``o2(0) = 0.5`` is ``0x20000`` and ``o1(0) = k A / 2 = 0.0954933`` is
+and ``phi = 90`` degrees has ``k = 0.3819660113``. Rounded to 28 fraction
+bits, ``k1 = 102533220 / 2^28`` is written as ``0x061C8864``, and ``K0`` is
+zero. The programmed tone is then at 0.0999999998 of the slot rate.
+``o2(0) = 0.5`` is ``0x20000`` and ``o1(0) = k A / 2 = 0.0954915`` is
 ``0x061C9``.
 
 Slots and time-division multiplexing
@@ -347,16 +352,12 @@ oscillator entries wide enough to take them:
      - fraction
      - range
    * - oscillator entries ``S_8``, ``S_9``
-     - 50
-     - 44
+     - 62
+     - 56
      - -32 to 32
-   * - rows 8 and 9 of F, columns 8 and 9
-     - 38
-     - 32
-     - -32 to 32
-   * - rows 8 and 9 of ``G_0``, ``G_1`` and L
-     - 50
-     - 44
+   * - rows 8 and 9 of F (columns 8 and 9), ``G_0``, ``G_1`` and L
+     - 62
+     - 56
      - -32 to 32
    * - every other state, base value and constant
      - as TX4
@@ -371,7 +372,7 @@ A product of a constant c with ``f_c`` fraction bits and a state entry s with
     prod(c, s) = sum over d of c_d * rsh(s, f_c + f_s - f_t - 2d)
 
 with the radix-4 digits ``c_d`` of the TX4 loop, 12 of them for a 24-bit
-constant and 19 for a 38-bit one. With all three at 18 this is the TX4
+constant and 31 for a 62-bit one. With all three at 18 this is the TX4
 product. An oscillator entry only takes products of oscillator entries.
 
 The chain states ``S(r)`` are kept at even rounds. For even r
@@ -398,7 +399,7 @@ A restart of the slot at round ρ drops every term whose source round is below
 ρ (a state product when its r is below ρ, and decisions of rounds below ρ).
 With ``g = 1`` for a running slot and 0 for a stopped one, the initial
 conditions add these terms, where ``I`` is the state vector with
-``IC1 << 26`` at index 8, ``IC2 << 26`` at index 9 and zero elsewhere:
+``IC1 << 38`` at index 8, ``IC2 << 38`` at index 9 and zero elsewhere:
 
 * ρ even: ``S(ρ) = g I``, ``base(ρ) = g IC2 + d(ρ)`` and
   ``base(ρ+1) = g Z_1 - h_0 y(ρ) + d(ρ+1)``.
@@ -414,7 +415,7 @@ Later words follow the normal formulas from the first chain state at or after
 Overload is tested per slot on every chain state and base value. The
 loop-filter entries below 2M are compared with the ``THR`` of the set that
 computed the state, as in TX4. The oscillator entries are compared with 2.0
-(``S_8`` or ``S_9`` above ``2^45`` or below ``-2^45`` flags). A flag in the
+(``S_8`` or ``S_9`` above ``2^57`` or below ``-2^57`` flags). A flag in the
 cycle that decides sample n restarts every slot at ``n + 2``.
 
 Slot constant sets
@@ -427,12 +428,12 @@ in the 48-bit word with 32 fraction bits, with the step extended by
 ::
 
     p_1' = ... + rsh(o2, sigma_1)
-    o1'  = o1 - sum over d of k_d * rsh(o2, 16 - 2d)
+    o1'  = o1 - sum over d of k_d * rsh(o2, 28 - 2d)
     o2'  = o2 + o1'
     c's  = o2 + sum over the digits of the A_i and B_i as in TX4
 
-where ``k_d`` are the radix-4 digits of ``K1`` for d = 0 to 9, with ``K1``
-taken as a 20-bit word whose bits 19:18 are zero. The runs are
+where ``k_d`` are the radix-4 digits of ``K1`` for d = 0 to 15, with ``K1``
+taken as a 32-bit word whose bits 31:30 are zero. The runs are
 
 * for each state index l below 2M and for l = 8 and 9: start from ``e_l``,
   record ``A^2 e_l``, ``c' A^2 e_l`` and ``c' A^3 e_l``,
@@ -488,16 +489,16 @@ oscillator block:
     L[8]    = IC1 - k1 IC2       L[9]    = IC1 + (1 - k1) IC2
 
 with zero in the other columns of F and in the stopped variant of ``G_0`` and
-``G_1``. With ``k1`` on 16 fraction bits, ``k0`` on 28 and ``IC1``, ``IC2`` on
-18, ``k1^2`` needs 32 fraction bits, ``k0 k1`` needs 44 and ``k1 IC2`` needs
-34, so every value fits its word of the table above exactly, for every value
-of the slot words. For the example tone above, ``F[9][9] = -1.6223e-5`` and
-``G_0[9] = -1.1742e-5``.
+``G_1``. With ``k1`` and ``k0`` on 28 fraction bits and ``IC1``, ``IC2`` on 18,
+``k1^2`` and ``k0 k1`` need 56 fraction bits and ``k1 IC2`` needs 46, so every
+value fits its word of the table above exactly, for every value of the slot
+words. For the example tone above, ``F[9][9] = 1 - 3 k1 + k1^2`` is
+``3.3855e-9``.
 
 With ``y = o2`` (STF = 1) the oscillator block of two rounds is then exactly
 the square of ``[[1, -k], [1, 1 - k]]`` with ``k = k1 + k0``, whose
 determinant is 1, so the block neither gains nor loses amplitude. What is left
-is the rounding inside the products, a noise of at most half an LSB of 2^-44
+is the rounding inside the products, a noise of at most half an LSB of 2^-56
 per digit. The loop filter sees ``k0`` and the tone through 24-bit constants as
 in TX4.
 
@@ -563,7 +564,7 @@ and clears ``READY``.
      - ``BANK0_K1``\ s
      - RW
      - 0
-     - [17:0] ``k1`` of slot s, unsigned with 16 fraction bits
+     - [29:0] ``k1`` of slot s, unsigned with 28 fraction bits
    * - 0x348 + 0x10 s
      - ``BANK0_IC1``\ s
      - RW

@@ -535,7 +535,7 @@ push falls in a load cycle or the cycle after one.
      - with ``osc_push_done``, the push was refused for check 2
    * - ``osc_prep_k0``, ``osc_prep_k1``
      - out
-     - 3 x 32, 3 x 18
+     - 3 x 32, 3 x 30
      - ``K0`` and ``K1`` of the inactive bank, slot 0 in the low bits
    * - ``osc_prep_ic1``, ``osc_prep_ic2``
      - out
