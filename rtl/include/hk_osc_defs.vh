@@ -5,7 +5,7 @@ localparam integer HK_OSC_SLOTS = 3;
 localparam integer HK_OSC_SLOT_W = 2;
 localparam integer HK_OSC_BANKS = 2;
 localparam integer HK_OSC_K0_W = 32;
-localparam integer HK_OSC_K1_W = 18;
+localparam integer HK_OSC_K1_W = 30;
 localparam integer HK_OSC_IC_W = 20;
 localparam integer HK_OSC_PENDING_W = 6;
 
