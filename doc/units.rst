@@ -464,8 +464,10 @@ oscillator command whose slot is not below N. Types 6 and 7 and dither levels
 above 11 pass through to ``hk_seq``, which refuses them as in TX4. Both answer
 with ``osc_push_error`` and count nothing. For check 2, ``hk_osc`` keeps the
 full ``t_sync`` as well as its residue, because the difference is taken modulo
-2^64 and 2^64 is 1 modulo 3. The slot of T is
-``(T mod 3 - t_sync mod 3 + c) mod 3``, where c is 1 when ``T < t_sync``.
+2^64 and 2^64 is 1 modulo 3. At N = 3 the slot of T is
+``(T mod 3 - t_sync mod 3 + c) mod 3``, where c is 1 when ``T < t_sync``. The
+slot counter at the loop input counts samples from the load, so it follows
+``u`` below with no such correction.
 
 ``osc_cmd_push`` follows ``reg_cmd_push`` in the same cycle, and
 ``osc_push_done`` follows ``seq_push_done`` in the same cycle. A push that the
