@@ -16,20 +16,19 @@ WIDE_FRAC = loop.WIDE_FRAC
 IC_W = 20
 K0_W = 32
 K0_FRAC = 28
-K1_W = 18
-K1_FRAC = 16
-K1_DIGITS = 10
+K1_W = 30
+K1_FRAC = 28
+K1_DIGITS = 16
 SLOT_DELAY = 16
 START_DELAY = 3
 DITHER_DELAY = 4
 
-# Oscillator entries, the constants that write them, and the oscillator block of F
-OSC_FRAC = 44
-OSC_W = 50
-BLOCK_FRAC = 32
-BLOCK_W = 38
+# Oscillator entries and the constants that write them
+OSC_FRAC = 56
+OSC_W = 62
 OSC_LIMIT = 2 << OSC_FRAC
-DIGITS = BLOCK_W // 2
+DIGITS = K_W // 2
+BLOCK_DIGITS = OSC_W // 2
 
 
 # Slot words of a bank image
@@ -77,10 +76,12 @@ class SlotSet:
         self.digits()
 
     def digits(self):
-        self.fd = np.array([[radix4_digits(int(c), BLOCK_W if i >= O1 else K_W) for c in row]
-                            for i, row in enumerate(self.f)], dtype=np.int64)
+        self.fd = np.array([[radix4_digits(int(c), K_W) for c in row] for row in self.f[:O1]],
+                           dtype=np.int64)
         self.rd = np.array([[radix4_digits(int(c), K_W) for c in row] for row in self.r],
                            dtype=np.int64)
+        self.block = [[radix4_digits(int(self.f[O1 + i][O1 + j]), OSC_W, BLOCK_DIGITS)
+                       for j in range(2)] for i in range(2)]
         return self
 
     def variant(self, running):
@@ -95,12 +96,12 @@ class SlotSet:
         return state
 
 
-def radix4_digits(c, width):
-    """The DIGITS signed radix-4 digits of a two's complement constant."""
+def radix4_digits(c, width, count=DIGITS):
+    """The count signed radix-4 digits of a two's complement constant."""
     c &= (1 << width) - 1
-    bits = [(c >> i) & 1 for i in range(width)] + [0] * (2 * DIGITS - width)
+    bits = [(c >> i) & 1 for i in range(width)] + [0] * (2 * count - width)
     return [-2 * bits[2 * d + 1] + bits[2 * d] + (bits[2 * d - 1] if d else 0)
-            for d in range(width // 2)] + [0] * (DIGITS - width // 2)
+            for d in range(width // 2)] + [0] * (count - width // 2)
 
 
 def shifted(state):
@@ -116,12 +117,16 @@ def shifted(state):
     return np.array(rows, dtype=np.int64)
 
 
-def block_shifted(state):
-    """rsh(S_l, BLOCK_FRAC - 2d) of the oscillator entries, for products into rows 8 and 9."""
-    rows = np.zeros((STATES, DIGITS), dtype=np.int64)
-    for l in (O1, O2):
-        rows[l] = [rsh(int(state[l]), BLOCK_FRAC - 2 * d) for d in range(DIGITS)]
-    return rows
+def block_products(block, state):
+    """Rows 8 and 9 of the chain step from the oscillator entries, in exact integers.
+
+    The terms rsh(S_l, 56 - 2d) of the last digits are shifted left and pass
+    64 bits, so this part stays out of numpy.
+    """
+    terms = [[rsh(int(state[l]), OSC_FRAC - 2 * d) for d in range(BLOCK_DIGITS)]
+             for l in (O1, O2)]
+    return [sum(c * term for j in range(2) for c, term in zip(block[i][j], terms[j]))
+            for i in range(2)]
 
 
 def _engine_step(state, bank, k1_digits):
@@ -141,17 +146,17 @@ def _engine_output(state, bank):
 
 
 def oscillator_rows(k0, k1, ic1, ic2):
-    """Exact rows 8 and 9 of F (32 fraction bits), G_0, G_1 and L (44 fraction bits).
+    """Exact rows 8 and 9 of F, G_0, G_1 and L, with 56 fraction bits.
 
-    k0 has 28 fraction bits, k1 16 and the initial conditions 18, so every
+    k0 and k1 have 28 fraction bits and the initial conditions 18, so every
     product below is exact in its word.
     """
     one = 1 << K1_FRAC
-    f = [[(one - k1) << 16, -k1 * (2 * one - k1)],
-         [(2 * one - k1) << 16, (one << 16) - 3 * (k1 << 16) + k1 * k1]]
+    f = [[(one - k1) << 28, -k1 * (2 * one - k1)],
+         [(2 * one - k1) << 28, (one << 28) - 3 * (k1 << 28) + k1 * k1]]
     g0 = [k0 * (one - k1), k0 * (2 * one - k1)]
-    g1 = [k0 << 16, k0 << 16]
-    l = [(ic1 << 26) - ((k1 * ic2) << 10), ((ic1 + ic2) << 26) - ((k1 * ic2) << 10)]
+    g1 = [k0 << 28, k0 << 28]
+    l = [(ic1 << 38) - ((k1 * ic2) << 10), ((ic1 + ic2) << 38) - ((k1 * ic2) << 10)]
     return f, g0, g1, l
 
 
@@ -163,7 +168,7 @@ def prepare_slot(bank, regs):
     out.ic2 = signed(regs.ic2, IC_W)
     k0 = signed(regs.k0, K0_W)
     k1 = regs.k1 & ((1 << K1_W) - 1)
-    k1_digits = radix4_digits(k1, 2 * K1_DIGITS)[:K1_DIGITS]
+    k1_digits = radix4_digits(k1, 2 * K1_DIGITS, K1_DIGITS)
     one = 1 << WIDE_FRAC
     in_range = True
 
@@ -212,11 +217,11 @@ def prepare_slot(bank, regs):
     # Oscillator rows
     f, g0, g1, l = oscillator_rows(k0, k1, out.ic1, out.ic2)
     for i in range(2):
-        for j in range(2):
-            out.f[O1 + i][O1 + j] = f[i][j]
-            in_range &= fits(f[i][j], BLOCK_W)
+        if not all(fits(value, OSC_W) for value in (f[i][0], f[i][1], g0[i], g1[i], l[i])):
+            in_range = False
+            continue
+        out.f[O1 + i][O1:] = f[i]
         out.g[0][O1 + i], out.g[1][O1 + i], out.l[O1 + i] = g0[i], g1[i], l[i]
-        in_range &= all(fits(value, OSC_W) for value in (g0[i], g1[i], l[i]))
 
     # Threshold, with the oscillator columns counted as inputs
     loop_f = np.abs(out.f[:O1])
@@ -306,9 +311,9 @@ class SlotLoop:
         elif rho == r - 1:
             state = [g * int(cs.l[i]) - int(gain[1][i]) * self.y[rho] for i in range(STATES)]
         else:
-            terms, block_terms = self.states[r - 2][1:]
-            acc = np.concatenate([np.einsum("ild,ld->i", cs.fd[:O1], terms),
-                                  np.einsum("ild,ld->i", cs.fd[O1:], block_terms)])
+            previous, terms = self.states[r - 2]
+            acc = [int(v) for v in np.einsum("ild,ld->i", cs.fd, terms)]
+            acc += block_products(cs.block, previous)
             state = [int(acc[i]) - int(gain[0][i]) * self.y[r - 2]
                      - int(gain[1][i]) * self.y[r - 1] for i in range(STATES)]
 
@@ -465,7 +470,7 @@ class OscModel:
             for l, value in enumerate(state):
                 if not fits(value, OSC_W if l >= O1 else S_W):
                     raise OverflowError(f"slot {s} state {l} = {value} of round {r} wraps")
-            slot_loop.states[r] = (state, shifted(state), block_shifted(state))
+            slot_loop.states[r] = (state, shifted(state))
             view.state = state
             for l in range(LOOP_STATES):
                 if cs.mask >> l & 1 and (state[l] > cs.thr or state[l] < -cs.thr):

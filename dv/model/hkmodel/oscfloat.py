@@ -257,17 +257,18 @@ def predicted_noise(realized, k0, k1, v, center, bandwidth, tone_freq, guard, po
 
 # Slot words of a tone
 
-def program_tone(freq, amplitude, phase=math.pi / 2):
+def program_tone(freq, amplitude, phase=math.pi / 2, k0=0.0):
     """Slot words for a tone at freq cycles per slot sample.
 
-    k1 is k rounded to its 16 fraction bits and k0 the remainder, rounded to
-    its 28 fraction bits. The initial conditions are rounded to 18 fraction
-    bits from the realized k.
+    k1 is k - k0 rounded to its 28 fraction bits, and k0 is zero unless
+    given. The initial conditions are rounded to 18 fraction bits from the
+    realized k.
     """
     k = loop_gain(freq)
-    k1_word = int(round(k * 2.0 ** osc.K1_FRAC))
-    k0_word = int(round((k - k1_word / 2.0 ** osc.K1_FRAC) * 2.0 ** osc.K0_FRAC)) & 0xFFFFFFFF
-    k_real = k1_word / 2.0 ** osc.K1_FRAC + loop.signed(k0_word, 32) / 2.0 ** osc.K0_FRAC
+    k0_word = int(round(k0 * 2.0 ** osc.K0_FRAC)) & 0xFFFFFFFF
+    k0_real = loop.signed(k0_word, 32) / 2.0 ** osc.K0_FRAC
+    k1_word = int(round((k - k0_real) * 2.0 ** osc.K1_FRAC))
+    k_real = k1_word / 2.0 ** osc.K1_FRAC + k0_real
     ic1, ic2 = initial_conditions(k_real, amplitude, phase)
     return osc.SlotRegs(k0=k0_word, k1=k1_word,
                         ic1=int(round(ic1 * 2.0 ** loop.FRAC)) & 0xFFFFF,
@@ -364,8 +365,8 @@ def run(image, words, slots, count, starts=(), stops=(), restart_all=(), stride=
 
 def block_rows(cset):
     """Rows 8 and 9 of F, G_0 and G_1 of a slot set in the oscillator columns, as real numbers."""
-    f = cset.f[osc.O1:, osc.O1:] / 2.0 ** osc.BLOCK_FRAC
     scale = 2.0 ** osc.OSC_FRAC
+    f = cset.f[osc.O1:, osc.O1:] / scale
     return np.concatenate([f.reshape(4), cset.g[0][osc.O1:] / scale, cset.g[1][osc.O1:] / scale])
 
 

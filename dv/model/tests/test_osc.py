@@ -98,28 +98,26 @@ def test_resonator_equations(freq, amplitude, phase):
 
 def test_example_slot_words():
     regs = of.program_tone(0.1, 0.5)
-    assert regs.k1 == 0x061C9
-    assert regs.k0 == 0xFFFFF864
+    assert regs.k1 == 0x061C8864 == 102533220
+    assert regs.k0 == 0
     assert regs.ic2 == 0x20000
     assert regs.ic1 == 0x061C9
     k0, k1, ic1, ic2 = of.slot_values(regs)
-    assert k1 == pytest.approx(0.38197327, abs=1e-8)
-    assert of.loop_gain(0.1) - k1 == pytest.approx(-7.2554e-6, abs=1e-9)
-    assert k0 == -1948 / 2.0 ** 28
-    assert abs(k0) <= 5e-5
-    assert k0 + k1 == pytest.approx(0.38196601, abs=1e-8)
-    assert ic1 == pytest.approx(0.0954933, abs=1e-6)
+    assert k1 == pytest.approx(0.3819660113, abs=2.0 ** -29)
+    assert ic1 == pytest.approx(0.0954915, abs=2.0 ** -19)
     assert of.slot_tone(regs).freq == pytest.approx(0.0999999998, abs=1e-10)
 
     cset = osc.prepare(coef.design_bank("ellip", 0.1, 0.01, 6).image, [regs])[0]
-    assert cset.f[9][9] / 2.0 ** osc.BLOCK_FRAC == pytest.approx(-1.6223e-5, abs=1e-9)
-    assert cset.g[0][9] / 2.0 ** osc.OSC_FRAC == pytest.approx(-1.1742e-5, abs=1e-8)
+    assert cset.f[9][9] / 2.0 ** osc.OSC_FRAC == pytest.approx(3.3855e-9, abs=1e-13)
+    assert not cset.g[0][8:].any() and not cset.g[1][8:].any()
 
 
 @pytest.mark.parametrize("freq", np.linspace(0.001, 0.499, 199))
-def test_k0_bound(freq):
-    k0, _, _, _ = of.slot_values(of.program_tone(freq, 0.5))
-    assert abs(k0) <= 2.0 ** -17
+def test_k1_places_the_tone(freq):
+    regs = of.program_tone(freq, 0.5)
+    k0, k1, _, _ = of.slot_values(regs)
+    assert k0 == 0
+    assert abs(k1 - of.loop_gain(freq)) <= 2.0 ** -29
 
 
 def test_ntf_prime_zero_and_pole():
@@ -176,7 +174,7 @@ def test_slot_set_matches_matrix_powers(butter6):
     for regs, cset in zip(words, sets):
         assert not cset.error
         a_mat, b_vec, c_vec, initial = slot_matrices(butter6.image, regs)
-        f_real = scaled(cset.f.T, osc.BLOCK_FRAC).T
+        f_real = scaled(cset.f.T, osc.OSC_FRAC).T
         assert np.allclose(f_real, power(a_mat, 2), atol=tolerance)
         assert np.allclose(f_real[8:], power(a_mat, 2)[8:], rtol=0, atol=exact)
         assert not cset.f[8:, :8].any()
@@ -212,7 +210,7 @@ def test_oscillator_loop_lossless(butter6):
         regs = of.program_tone(*spec)
         cset = osc.prepare(butter6.image, [regs])[0]
         k0, k1, _, _ = of.slot_values(regs)
-        block = cset.f[8:, 8:] / 2.0 ** osc.BLOCK_FRAC
+        block = cset.f[8:, 8:] / 2.0 ** osc.OSC_FRAC
         g0 = cset.g[0][8:] / 2.0 ** osc.OSC_FRAC
         g1 = cset.g[1][8:] / 2.0 ** osc.OSC_FRAC
         through = block - np.outer(g0, [0, 1]) - np.outer(g1, [1, 1 - k0 - k1])
@@ -236,10 +234,11 @@ def test_slot_threshold_rule(butter6):
 
 def test_radix4_digits_rebuild_constants():
     rng = np.random.default_rng(3)
-    for width in (osc.BLOCK_W, loop.K_W, 2 * osc.K1_DIGITS):
+    for width, count in ((osc.OSC_W, osc.BLOCK_DIGITS), (loop.K_W, osc.DIGITS),
+                         (2 * osc.K1_DIGITS, osc.K1_DIGITS)):
         for c in rng.integers(-(1 << (width - 1)), 1 << (width - 1), 300):
-            digits = osc.radix4_digits(int(c), width)
-            assert len(digits) == osc.DIGITS
+            digits = osc.radix4_digits(int(c), width, count)
+            assert len(digits) == count
             assert sum(d * 4 ** i for i, d in enumerate(digits)) == c
 
 

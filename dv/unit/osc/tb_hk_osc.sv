@@ -6,7 +6,7 @@ module tb_hk_osc;
   localparam int MAX_CYCLES = 2_000_000;
   localparam int SLOTS = 3;
   localparam int PUSH_LIMIT = 3;
-  localparam int K1_W = 18;
+  localparam int K1_W = 30;
   localparam logic [5:0] IDX_SLOTS = 6'd0;
   localparam logic [5:0] IDX_STATUS = 6'd1;
 
@@ -266,7 +266,8 @@ module tb_hk_osc;
                "command for slot %0d reached the loop input on slot %0d", cmds[i].slot, exp_slot));
       end
     end
-    while (cmds.size() > 0 && cmds[0].t <= t_out) begin
+    // Compared as distances from the load, as T may lie past the 64-bit wrap
+    while (cmds.size() > 0 && cmds[0].t - t_sync <= t_out - t_sync) begin
       running_lane[cmds[0].slot] = cmds[0].run;
       pending--;
       void'(cmds.pop_front());
@@ -872,26 +873,32 @@ module tb_hk_osc;
   // Loads just before the 64-bit wrap of t_out, with starts on every slot on both
   // sides of it, and pushes that the integer difference would put on another slot
   task automatic test_wrap();
-    logic [63:0] v, t;
+    logic [63:0] v, t, to_wrap;
     int wrong;
     seq_error_rate = 0;
     set_slots(3);
     wait_cycles(20);
-    for (int round = 0; round < 3; round++) begin
-      v = 64'hFFFF_FFFF_FFFF_FC00 - 64'(16 * round);
+    for (int round = 0; round < 4; round++) begin
+      // The last round is the example of the specification, V = 2^64 - 2^20
+      to_wrap = round < 3 ? 64'(1024 + 16 * round) : 64'h10_0000;
+      v = -to_wrap;
       sync_load(v, 0);
       for (int side = 0; side < 2; side++) begin
         for (int s = 0; s < 3; s++) begin
-          t = v + 64'(side ? 1100 + 70 * s : 300 + 70 * s);
+          t = v + to_wrap + 64'(side ? 40 + 70 * s : -250 + 70 * s);
           while (int'((t - t_sync) % 64'd3) != s) t++;
           wrong = side ? (s + 2) % 3 : s;
           if (wrong != s) push(5, t, {26'b0, 2'(wrong), 3'b0, 1'b1});
           push(5, t, {26'b0, 2'(s), 3'b0, 1'b1});
         end
       end
-      while (t_out >= v || t_out < 64'd1400) begin
-        access (0, IDX_STATUS);
-        wait_cycles(25);
+      while (t_out >= v || t_out < 64'd400) begin
+        if (t_out >= v && -t_out > 64'd1400) begin
+          wait_cycles(1000);
+        end else begin
+          access (0, IDX_STATUS);
+          wait_cycles(25);
+        end
       end
     end
   endtask
@@ -982,7 +989,7 @@ module tb_hk_osc;
         (test_name != "reset" && test_name != "sync" && test_name != "wrap" && clears_seen == 0) ||
         (test_name == "sync" && sync_loads_seen == 0) ||
         (test_name != "reset" && test_name != "slots_load" && slot_refusals == 0) ||
-        (test_name == "wrap" && (sync_loads_seen < 3 || loads_seen < 18)) ||
+        (test_name == "wrap" && (sync_loads_seen < 4 || loads_seen < 24)) ||
         (test_name == "push_load" && (sync_loads_seen < 21 || flushed_pushes == 0 || loads_seen < 3)) ||
         (test_name == "slots_load" && sync_loads_seen < 29)) begin
       $display(

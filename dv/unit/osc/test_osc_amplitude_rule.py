@@ -13,8 +13,8 @@ BANDWIDTH = 1 / 256
 POINTS = 5
 
 
-# The safe amplitudes of the oscillator: 0.5 at order 4 and 0.25 at order 6, both
-# at OSR 128 (thesis Tables 3.4 to 3.6)
+# Safe amplitudes at OSR 128: 0.5 at order 4 and 0.25 at order 6 (*Signal
+# generation using high-order delta-sigma modulation*, section 3.3.3)
 @pytest.mark.parametrize("order,amplitude", [(4, 0.5), (6, 0.25)])
 def test_safe_amplitude_by_order(order, amplitude):
     bank = coef.design_bank("butter", CENTER, BANDWIDTH, order)

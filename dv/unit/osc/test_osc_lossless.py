@@ -33,13 +33,15 @@ def fixed_words(k1, k0, amplitude=0.5, phase=math.pi / 2):
                         ic2=int(round(ic2 * 2.0 ** 18)) & 0xFFFFF)
 
 
-# The example tone, three tones in the Butterworth band, thesis Table 3.7
-# (k1 = 2^-12 - 2^-15, k0 = 1e-5) and a high k1
+# The example tone, tones in the Butterworth band with and without k0, the
+# setting of Table 3.7 of *Signal generation using high-order delta-sigma
+# modulation* (k1 = 2^-12 - 2^-15, k0 = 1e-5) and a high k1
 CASES = {
     "example": of.program_tone(0.1, 0.5),
     "band_low": of.program_tone(0.3, 0.5),
     "band_mid": of.program_tone(0.3004, 0.3, 0.4),
     "band_high": of.program_tone(0.3008, 0.25, -2.0),
+    "band_k0": of.program_tone(0.3004, 0.3, 0.4, k0=1e-5),
     "table_3_7": fixed_words(2.0 ** -12 - 2.0 ** -15, 1e-5),
     "k1_3_5": fixed_words(3.5, 1e-4),
 }
@@ -53,7 +55,6 @@ def closed_loop(cset, regs):
     y(r+1) = o1(r) + (1 - k) o2(r).
     """
     scale = Fraction(1, 1 << osc.OSC_FRAC)
-    block_scale = Fraction(1, 1 << osc.BLOCK_FRAC)
     k0 = Fraction(loop.signed(regs.k0, osc.K0_W), 1 << osc.K0_FRAC)
     k1 = Fraction(regs.k1, 1 << osc.K1_FRAC)
     next_y = [Fraction(1), 1 - k0 - k1]
@@ -63,7 +64,7 @@ def closed_loop(cset, regs):
         g0 = int(cset.g[0][row]) * scale
         g1 = int(cset.g[1][row]) * scale
         for j in range(2):
-            matrix[i][j] = (int(cset.f[row][osc.O1 + j]) * block_scale
+            matrix[i][j] = (int(cset.f[row][osc.O1 + j]) * scale
                             - g0 * (1 if j == 1 else 0) - g1 * next_y[j])
     return matrix
 
@@ -95,15 +96,15 @@ def test_rounded_block_drift(butter6):
 
     The bit-exact model runs too slowly for 1e8 samples, so the float loop
     computes the oscillator entries at every chain round from the slot's
-    rounded rows 8 and 9 of F, G_0 and G_1. We run 2e7 samples and extrapolate
-    a straight-line fit of the envelope to 1e8 samples, against the
-    1 % that the thesis reports after 1e8 samples (*Signal generation using
-    high-order delta-sigma modulation*, section 3.4). The same run with the
-    exact oscillator equations is the reference, so the drift of the tone's
-    own k0 terms cancels.
+    rows 8 and 9 of F, G_0 and G_1. We run 2e7 samples and extrapolate a
+    straight-line fit of the envelope to 1e8 samples, the span of the
+    stability runs of *Signal generation using high-order delta-sigma
+    modulation*, section 3.3.2, and allow 1 % over it. The same run with the
+    exact oscillator equations is the reference, so the drift that a nonzero
+    k0 causes by itself cancels.
     """
     errors = []
-    for name in ("band_low", "band_mid"):
+    for name in ("band_low", "band_k0"):
         regs = CASES[name]
         cset = osc.prepare(butter6.image, [regs])[0]
         rows = np.zeros((3, 8))
