@@ -94,7 +94,7 @@ int hk_osc_loop(int slots, int m, const double *k, const double *a, const double
             since[s] = round;
         }
 
-        /* rounded oscillator block */
+        /* oscillator block from the rows of the set */
         if (rows && running[s] && round % 2 == 0) {
             const double *f = rows + 8 * s, *g0 = f + 4, *g1 = f + 6;
             if (round >= since[s] + 2) {

@@ -119,3 +119,35 @@ def test_rounded_block_drift(butter6):
         if abs(drift) > DRIFT_LIMIT:
             errors.append(f"{name}: {100 * drift:+.2f} % per 1e8 samples")
     assert not errors, "; ".join(errors)
+
+
+@pytest.mark.parametrize("name", ["band_low", "band_k0"])
+def test_bit_exact_oscillator_follows_resonator(butter6, name):
+    """The chain states of the bit-exact model keep o1 and o2 of the exact resonator.
+
+    The reference runs o1(n+1) = o1(n) - k1 o2(n) - k0 y(n), o2(n+1) = o2(n) +
+    o1(n+1) in floating point on the model's own decisions, so only the
+    rounding inside the products of the machine can separate the two.
+    """
+    regs = CASES[name]
+    start, count = 48, 20000
+    model = osc.OscModel()
+    image = dict(butter6.image)
+    image.update({"K0_0": regs.k0, "K1_0": regs.k1, "IC1_0": regs.ic1, "IC2_0": regs.ic2})
+    assert not model.prepare(image)[0].error
+    k0, k1, ic1, ic2 = of.slot_values(regs)
+    o1 = o2 = 0.0
+    worst = 0.0
+    for t in range(count):
+        y = model.step(swap=t == 20, osc=(1, 0) if t == start else None)
+        view = model.last
+        if t == start:
+            o1, o2 = ic1, ic2
+        if t >= start and view.state is not None:
+            scale = 2.0 ** osc.OSC_FRAC
+            worst = max(worst, abs(view.state[osc.O1] / scale - o1),
+                        abs(view.state[osc.O2] / scale - o2))
+        o1 = o1 - k1 * o2 - k0 * y
+        o2 = o2 + o1
+    assert model.overload_count == 0
+    assert worst < 1e-10, worst
