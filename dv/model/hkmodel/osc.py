@@ -374,7 +374,7 @@ class OscModel:
         self.dither_enable = False
         self.dither_level = 0
         self.overload_count = 0
-        self.slot_change = None
+        self.slot_changes = []
         self._start(0)
 
     def _start(self, v):
@@ -396,16 +396,16 @@ class OscModel:
     def load(self, v):
         if v % 16:
             raise ValueError("load value must be a multiple of 16")
-        if self.slot_change is not None:
-            self.slots = self.slot_change[1]
-            self.slot_change = None
+        if self.slot_changes:
+            self.slots = self.slot_changes[-1][1]
+            self.slot_changes = []
         self._start(v)
 
     def write_slots(self, n):
         """OSC_SLOTS write whose access phase begins at the current sample."""
         if not 1 <= n <= SLOTS or any(self.running):
             raise ValueError("OSC_SLOTS write refused")
-        self.slot_change = (self.t + SLOT_DELAY, n)
+        self.slot_changes.append((self.t + SLOT_DELAY, n))
 
     def prepare(self, image, words=None):
         sets = prepare(image, words)
@@ -424,9 +424,8 @@ class OscModel:
         t = self.t
         view = SampleView(t=t)
 
-        if self.slot_change is not None and self.slot_change[0] == t:
-            self.slots = self.slot_change[1]
-            self.slot_change = None
+        if self.slot_changes and self.slot_changes[0][0] == t:
+            self.slots = self.slot_changes.pop(0)[1]
             self._clear_slots()
             self._request(t)
 

@@ -568,6 +568,34 @@ def test_slot_count_change_meets_a_load():
         model.write_slots(0)
 
 
+@pytest.mark.parametrize("delay", [d for d in range(1, 31) if d != 9])
+def test_two_slot_writes_meet_a_load(delay):
+    """N = 2 written at t_w and N = 3 at t_w + 9, with the load cycle at t_w + delay."""
+    model = osc.OscModel()
+    for _ in range(20):
+        model.step()
+    v = 1 << 40
+    for n in range(delay):
+        if n == 0:
+            model.write_slots(2)
+        if n == 9:
+            model.write_slots(3)
+        model.step()
+        view = model.last
+        slots = 1 if n < 16 else 2 if n < 25 else 3
+        assert view.slot == view.t % slots, n
+    model.load(v)
+    views = []
+    for n in range(40):
+        if delay < 9 and n == 9 - delay:
+            model.write_slots(3)
+        model.step()
+        views.append(model.last)
+    for w in views:
+        slots = 3 if delay > 9 or w.t >= v + 9 - delay + 16 else 2
+        assert w.slot == (w.t - v) % slots, (delay, w.t - v)
+
+
 def test_running_slot_refuses_slot_count_write(butter6):
     words = [of.program_tone(*TONES[0])]
     model, events = started_model(butter6.image, words, 1, [(0, 48)])
