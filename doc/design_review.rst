@@ -8,6 +8,10 @@ each finding with its fix and the test or run that covers it. The last column
 names make targets and tests of this repository, and says plainly where a run
 is still missing.
 
+A third round reviewed the later specification work in the same way: the
+observation path, the registered read data and the revised bank format and
+threshold rule (rows D1 to D6), and the OSC1 specification (rows S1 to S7).
+
 .. list-table::
    :header-rows: 1
    :widths: 5 34 12 27 22
@@ -51,7 +55,7 @@ is still missing.
      - An OSC1 start off its oscillator's slot had no defined outcome, and the slot phase after a sync depended on history.
      - breaks exact-sample commands in OSC1
      - Slot = (t - t_sync) mod N from a counter cleared at reset and sync. Off-slot starts are refused at write and counted.
-     - rule in the specification. OSC1 is not built in this release, no test yet
+     - ``py:dv/model/tests/test_osc.py`` (the tone returns after an overload restart in the bit-exact OSC1 model). The OSC1 top and its one-lane loop are not built, so no RTL test yet
    * - R8
      - In OSC1 the oscillator's next output depends on the latest decision, but it was fed from a section ahead of the loop, so its terms were missing or a cycle late.
      - breaks OSC1
@@ -91,7 +95,7 @@ is still missing.
      - In OSC1 an overload or bank-swap restart zeroes the oscillator integrators, so the programmed tone is lost until software starts it again.
      - breaks OSC1
      - In OSC1 these restarts clear only the loop-filter states and reload the initial conditions of each running slot.
-     - rule in the specification. OSC1 is not built in this release, no test yet
+     - ``py:dv/model/tests/test_osc.py`` (the tone returns after an overload restart in the bit-exact OSC1 model). The OSC1 top and its one-lane loop are not built, so no RTL test yet
    * - C4
      - A retune applied at the NCO stage survives a sync while the bank swap for the same sample is flushed in flight, so the carrier leaves the noise notch and two chips disagree.
      - breaks target 1
@@ -102,3 +106,68 @@ is still missing.
      - breaks bit-exactness at the limit
      - The two halves of a base value are added in full before the compare, in the cycle after the base register.
      - ``lf_core_r1``
+   * - D1
+     - The observation path stated no tolerance for its in-band to out-of-band ratio against an FFT, and did not define the FFT side. Summing a Hann FFT over a band of fs/R reads 3.5 to 4.1 dB high (Chebyshev order 8 at 0.4, tone at -10 dBFS, r = 7), because the CIC weights a narrow tone and broad noise differently (noise bandwidth 0.43 fs/R).
+     - requirement cannot be verified
+     - The reference is the periodogram of each channel's own samples weighted by the CIC response around its LO, which equals the mean power of the circularly filtered stream. The tolerance is derived from the decimation phase, the warm-up samples, the rounding of u and the table, and is defined for L of 16 or more.
+     - ``tx4_obs_tone`` (L = 4092, 0.000 dB against a tolerance of 0.031 dB), ``py:dv/unit/obs/test_obs_fft.py`` (the review's order-8 case at L = 16, 64 and 512 over eight tone phases)
+   * - D2
+     - A ``CMD_PUSH`` whose access phase begins just before a sync load had no defined outcome. With the old ``t_out`` at 2^32, a retune for 2^32 + 200 passes its checks, and if the queue write landed after the flush the command would run 1.79 s late and block every earlier push as out of order.
+     - breaks exact-sample commands
+     - A push that begins before the load cycle is checked in the old timebase and, if accepted, flushed and counted. A push that begins in the load cycle or later is checked in the new timebase. The RTL already behaved so.
+     - ``tx4_push_sync`` (retune, mute and swap pushes at every offset from five cycles before to two after the load, queue level, flush counter and every output bit)
+   * - D3
+     - The revised threshold rule is sound, but it caps the inverse-Chebyshev order-4 bank (0.4, 0.01, 80 dB) at THR = 2.0: the base inequality fails at e = 2 (SR 39.8, SH 93.0), so the loop restarts 409 to 818 times in 32,768 samples at every level, while its floating-point loop is stable (largest state 24 at 0 dBFS) and *Time-interleaved variable bandpass sigma-delta modulators*, Table 8 reports order 4 as stable.
+     - breaks target 3 at one test point
+     - Not fixed in this release. The fix is a 29-bit base word with a matching overload limit and a state bound at half the state range instead of a quarter, which lets e = 4 qualify. It widens the quantizer's sign tree, so it waits for the loop timing work.
+     - ``make loop-snr`` reports the point as overloading at every level; listed in the known issues
+   * - D4
+     - When START and a sync load meet on a busy observation channel, the START rule keeps ABORTED clear and the load rule sets it.
+     - minor
+     - ABORTED stays clear, the new measurement starts.
+     - ``obs_load_start``, ``tx4_obs_setup``
+   * - D5
+     - A busy observation channel could not be reconfigured or stopped: with R = 1024 and L = 65536 setup writes were refused for 28 ms, and START restarted with the old setup.
+     - minor
+     - Setup writes are accepted while busy. The running measurement keeps the setup read at its START, and the next START takes the new one.
+     - ``obs_setup``, ``tx4_obs_setup``, ``reg_refused``
+   * - D6
+     - The rough power guide of the observation path was 3 dB off at an LO word of 0 or 2^31, where a tone's image falls on itself, and ignored the CIC noise bandwidth.
+     - minor
+     - The guide is limited to tones at least fs/R from 0 and fs/2 and gives the noise bandwidth.
+     - ``py:dv/model/tests/test_obs.py``
+   * - S1
+     - A three-digit k1 cannot keep k0 small. The specification's own example (tone at 0.1 of the slot rate, A = 0.5) left k0 = -8.5e-4, and a floating-point loop at order 4 grew the amplitude from 0.5 to 1.2 in 3e6 samples. Over all three-digit words only 3.5 % of tones between 0.09 and 0.11 reach the thesis bound of 5e-5.
+     - breaks OSC1 tone accuracy
+     - k1 is an unsigned word with 28 fraction bits, k0 a signed word with 28 fraction bits that defaults to 0. A nonzero k0 must be checked in the floating-point model for the bank and tone first. This departs from the three-digit k1 of the plan, because k1 is folded into the derived constants and no loop hardware multiplies by it.
+     - ``py:dv/unit/osc/test_osc_tone_sweep.py`` (tones across the band at A = 0.25 and 0.5, N = 1 and 3, amplitude within 1 % after 1e7 samples)
+   * - S2
+     - Rounding the oscillator rows of F, G and L to 28 fraction bits each leaves the closed two-round matrix off the unit circle by up to 2e-9, which moves the tone amplitude by up to 9 % in 1e8 samples.
+     - costs OSC1 tone accuracy
+     - Rows 8 and 9 are exact closed forms in k1 and k0, in 62-bit words with 56 fraction bits, written by preparation.
+     - ``py:dv/unit/osc/test_osc_lossless.py`` (eigenvalue modulus within 2^-40 for every slot set, drift run of 2e7 samples extrapolated to 1e8)
+   * - S3
+     - The slot rule took ``(t - t_sync) mod N`` on the integer difference, but the timebase wraps. After a load at 2^64 - 2^20 with N = 3, sample 0 is slot 0 by the rule and slot 1 by the counter.
+     - breaks exact-sample starts
+     - Slot, round and check 2 use ``((t - t_sync) mod 2^64) mod N``.
+     - ``osc_wrap``, ``py:dv/model/tests/test_osc.py``
+   * - S4
+     - A push in progress at a sync load had no defined slot check in OSC1 (see D2).
+     - breaks exact-sample starts
+     - Check 2 of such a push uses the old t_sync and N, and the load flushes it if it was accepted.
+     - ``osc_push_load`` (push swept from k to k + 6 around the load at N = 3)
+   * - S5
+     - The amplitude guidance of 0.5 contradicts *Signal generation using high-order delta-sigma modulation*, Tables 3.5 and 3.6, at order 6.
+     - minor
+     - 0.5 at order 4 and 0.25 at order 6. Other orders need a stability sweep of the floating-point model first.
+     - ``py:dv/unit/osc/test_osc_amplitude_rule.py``
+   * - S6
+     - A stopped slot still saw k0 through h and G, so with K0 = 0.25 in the bank it was not the idle modulator the text described.
+     - minor
+     - Each slot set also holds G and h derived with k0 = 0, used while the slot is stopped.
+     - ``py:dv/unit/osc/test_osc_stopped_slot.py``
+   * - S7
+     - Two ``OSC_SLOTS`` writes pending at one load did not say which takes effect.
+     - minor
+     - The last accepted value takes effect at the load.
+     - ``osc_slots_load``
