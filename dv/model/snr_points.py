@@ -23,6 +23,7 @@ ORDERS = (4, 6, 8)
 AMPLITUDES_DB = np.arange(-40.0, 2.01, 2.0)
 SAMPLES = 1 << 16
 PREDICTION_LIMIT_DB = 2.0
+DIVERGED = 1000.0
 
 
 def tone(center, samples):
@@ -44,11 +45,14 @@ def sweep(realized, center, bandwidth, samples=SAMPLES):
 
 
 def unstable_cause(realized, center, level_db):
-    """"overloads" when the loop only fails its threshold, "unstable" when it diverges."""
-    tone_bin, carrier = tone(center, SAMPLES)
+    """"unstable" when the loop fails without a threshold, "overloads" when only the threshold stops it."""
+    _, carrier = tone(center, SAMPLES)
     k, a, b, sigma = realized.k, realized.a, realized.b, realized.sigma
     run = floatloop.run_real(k, a, b, sigma, 10 ** (level_db / 20) * carrier)
-    return "unstable" if run.blown else "overloads"
+
+    # A quantizer input a thousand times the decision size means the noise
+    # shaping is gone, even when the scaled states stay below the blow-up limit
+    return "unstable" if run.blown or np.max(np.abs(run.v)) > DIVERGED else "overloads"
 
 
 def summarize(realized, rows, center, bandwidth):
