@@ -22,37 +22,61 @@ POINTS = [
 ORDERS = (4, 6, 8)
 AMPLITUDES_DB = np.arange(-40.0, 2.01, 2.0)
 SAMPLES = 1 << 16
+PHASES = 4
 PREDICTION_LIMIT_DB = 2.0
 DIVERGED = 1000.0
 
 
-def tone(center, samples):
+def tone(center, samples, phase=0.0):
     tone_bin = int(round(center * samples)) | 1
     n = np.arange(samples)
-    return tone_bin, np.cos(2 * np.pi * tone_bin * n / samples)
+    return tone_bin, np.cos(2 * np.pi * tone_bin * n / samples + phase)
+
+
+def tone_phases(count=PHASES):
+    return [2 * np.pi * i / count for i in range(count)]
 
 
 def sweep(realized, center, bandwidth, samples=SAMPLES):
-    tone_bin, carrier = tone(center, samples)
+    """Mean SNR over the tone phases at each level, which is stable only when every phase is."""
     rows = []
     for level_db in AMPLITUDES_DB:
         amplitude = 10 ** (level_db / 20)
-        run = floatloop.run_bank(realized.image, amplitude * carrier)
-        stable = run.restarts == 0 and not run.blown
-        snr = floatloop.snr_db(run.y, center, bandwidth, tone_bin) if stable else None
-        rows.append((level_db, stable, snr, run))
+        runs = []
+        snrs = []
+        for phase in tone_phases():
+            tone_bin, carrier = tone(center, samples, phase)
+            runs.append(floatloop.run_bank(realized.image, amplitude * carrier))
+            snrs.append(floatloop.snr_db(runs[-1].y, center, bandwidth, tone_bin))
+        stable = all(run.restarts == 0 and not run.blown for run in runs)
+        rows.append((level_db, stable, float(np.mean(snrs)) if stable else None, runs[0]))
     return rows
 
 
-def unstable_cause(realized, center, level_db):
+def free_sweep(realized, center, bandwidth, samples=SAMPLES):
+    """The float loop without a threshold at every level of the sweep, phase 0."""
+    tone_bin, carrier = tone(center, samples)
+    rows = []
+    for level_db in AMPLITUDES_DB:
+        run = floatloop.run_real(realized.k, realized.a, realized.b, realized.sigma,
+                                 10 ** (level_db / 20) * carrier)
+        snr = floatloop.snr_db(run.y, center, bandwidth, tone_bin)
+        rows.append((level_db, run, snr))
+    return rows
+
+
+def unstable_cause(realized, center, bandwidth):
     """"unstable" when the loop fails without a threshold, "overloads" when only the threshold stops it."""
-    _, carrier = tone(center, SAMPLES)
-    k, a, b, sigma = realized.k, realized.a, realized.b, realized.sigma
-    run = floatloop.run_real(k, a, b, sigma, 10 ** (level_db / 20) * carrier)
+    rows = free_sweep(realized, center, bandwidth)
 
     # A quantizer input a thousand times the decision size means the noise
     # shaping is gone, even when the scaled states stay below the blow-up limit
-    return "unstable" if run.blown or np.max(np.abs(run.v)) > DIVERGED else "overloads"
+    _, lowest, _ = rows[0]
+    if lowest.blown or np.max(np.abs(lowest.v)) > DIVERGED:
+        return "unstable", None
+    level_db, _, snr = max(rows, key=lambda row: row[2])
+    state_max = max(float(np.max(row[1].state_max)) for row in rows if row[0] <= 0)
+    return "overloads", (level_db, snr, state_max)
 
 
 def summarize(realized, rows, center, bandwidth):
@@ -64,7 +88,7 @@ def summarize(realized, rows, center, bandwidth):
     result = {"stable_top": stable_top, "peak_db": None, "peak_snr": None,
               "snr_10": None, "prediction": None, "cause": None}
     if stable_top is None:
-        result["cause"] = unstable_cause(realized, center, rows[0][0])
+        result["cause"], result["free"] = unstable_cause(realized, center, bandwidth)
         return result
 
     good = [row for row in rows if row[1] and row[0] <= stable_top]
@@ -126,6 +150,12 @@ def main():
                   f" zero error {realized.zero_error:.2e}"
                   f" NTF deviation {realized.ntf_deviation:.3f}"
                   f" stable to {res['stable_top']} peak {res['peak_snr']}", flush=True)
+            if res.get("free"):
+                level_db, snr, state_max = res["free"]
+                print(f"        overloads at every level, but without a threshold the loop is "
+                      f"stable with a peak SNR of {snr:.1f} dB at {level_db:.0f} dBFS and scaled "
+                      f"states up to {state_max:.1f} from -40 to 0 dBFS, against THR "
+                      f"{realized.thr / 2 ** 18:g}", flush=True)
 
     text = table(results)
     out = pathlib.Path(args.out)

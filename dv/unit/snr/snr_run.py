@@ -13,6 +13,7 @@ import numpy as np
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
+import snr_points  # noqa: E402
 from hkmodel import floatloop, loop  # noqa: E402
 
 CASES = ROOT / "dv" / "tests" / "cases" / "snr_points.txt"
@@ -21,7 +22,7 @@ TESTS = ("points", "points_long", "shape", "quarter", "recovery")
 SAMPLES = 1 << 16
 RECOVERY_SAMPLES = 1 << 15
 POINT_SAMPLES = 1 << 16
-POINT_PHASES = 4
+POINT_PHASES = snr_points.PHASES
 LONG_SAMPLES = 1 << 18
 LONG_PHASES = 8
 X_ONE = 1 << 18
@@ -97,10 +98,6 @@ def level_amplitude(level_db):
     return 10 ** (level_db / 20)
 
 
-def tone_phases(count):
-    return [2 * np.pi * i / count for i in range(count)]
-
-
 def plan_points(samples=POINT_SAMPLES, phases=POINT_PHASES):
     runs = []
     for case in points():
@@ -109,7 +106,7 @@ def plan_points(samples=POINT_SAMPLES, phases=POINT_PHASES):
         tone_bin = center_bin(case.center, samples)
         for offset in (0.0, -10.0):
             level = case.peak_db + offset
-            for phase in tone_phases(phases):
+            for phase in snr_points.tone_phases(phases):
                 runs.append(dict(case=case.label, level_db=level, tone_bin=tone_bin,
                                  dither=False, phase=phase,
                                  x=tone_x(level_amplitude(level), tone_bin, samples, phase)))
@@ -321,8 +318,11 @@ def check_points(runs, results):
 def check_shape(runs, results):
     failures = []
     widths = " ".join(f"{w}B".rjust(12) for w in SHAPE_WIDTHS)
-    print(f"{'point':10} {'dither':>6} {'level':>6} {widths}   RTL noise minus prediction "
-          f"(float model), target |diff| <= {SHAPE_LIMIT_DB} dB")
+    print(f"{'point':10} {'dither':>6} {'level':>6} {widths}  {'kappa':>5} {'e in':>5} "
+          f"{'lines':>5} {'SNR':>5}")
+    print(f"RTL noise minus prediction (float model in parentheses), target |diff| <= "
+          f"{SHAPE_LIMIT_DB} dB. From the float run: quantizer gain kappa, in-band density of "
+          f"e = y - kappa v over its mean (dB), the share of e in carrier harmonics (%), and the RTL SNR")
     for run, (y, events) in zip(runs, results):
         case = case_by_label(run["case"])
         dither = dither_values(events["swap"], len(y)) if run["dither"] else None
@@ -339,11 +339,31 @@ def check_shape(runs, results):
             ok = ok and abs(diff) <= SHAPE_LIMIT_DB
             cells.append(f"{diff:+5.1f} ({db(ref_noise) - db(predicted):+5.1f})")
         state = "on" if run["dither"] else "off"
+        kappa, density, lines = error_whiteness(ref, case, run["tone_bin"])
+        snr = floatloop.snr_db(y, case.center, case.bandwidth, run["tone_bin"])
         print(f"{run['case']:10} {state:>6} {run['level_db']:6.0f} {' '.join(cells)}  "
-              f"{'ok' if ok else 'FAIL'}")
+              f"{kappa:5.1f} {density:+5.1f} {lines:5.1f} {snr:5.1f}  {'ok' if ok else 'FAIL'}")
         if not ok:
             failures.append(f"{run['case']} dither {state}")
     return failures
+
+
+def error_whiteness(run, case, tone_bin, harmonics=11):
+    """Gain kappa, in-band density of e over its mean in dB, and its share in carrier harmonics."""
+    v = run.v
+    kappa = np.mean(np.abs(v)) / np.mean(v ** 2)
+    power = periodogram(run.y - kappa * v)
+    n = len(v)
+    low = int(math.ceil((case.center - case.bandwidth / 2) * n))
+    high = int(math.floor((case.center + case.bandwidth / 2) * n))
+    band = [b for b in range(low, high + 1) if abs(b - tone_bin) > 3]
+    lines = set()
+    for k in range(2, harmonics + 1):
+        folded = k * tone_bin % n
+        folded = min(folded, n - folded)
+        lines.update(b for b in range(folded - 3, folded + 4) if 0 <= b <= n // 2)
+    share = 100 * np.sum(power[sorted(lines)]) / np.sum(power)
+    return kappa, db(np.mean(power[band]) / np.mean(power)), share
 
 
 def spur_figures(y, case, tone_bin):
@@ -368,7 +388,7 @@ def check_quarter(runs, results):
     failures = []
     notes = []
     case = quarter_case()
-    print(f"{'dither':6} {'level':>6} {'RTL SNR':>8} {'float':>8} {'diff':>6} {'fs/4':>6} "
+    print(f"{'dither':6} {'level':>6} {'RTL SNR':>8} {'float':>8} {'diff':>6} {'fs/4':>13} "
           f"{'0':>13} {'fs/2':>13}  targets |diff| <= {SNR_LIMIT_DB} dB, "
           f"fs/4 <= {SPUR_MARGIN_DB} dB over the in-band floor")
     for run, (y, events) in zip(runs, results):
@@ -386,9 +406,9 @@ def check_quarter(runs, results):
             ok = ok and differ == 0
             notes.append(f"dither on at {run['level_db']:.0f} dBFS: {differ} samples differ "
                          f"from the bit-exact model")
-        outside = " ".join(f"{s:5.1f} ({r:5.1f})" for s, r in zip(spurs[1:], ref_spurs[1:]))
+        figures = " ".join(f"{s:5.1f} ({r:5.1f})" for s, r in zip(spurs, ref_spurs))
         print(f"{'on' if run['dither'] else 'off':6} {run['level_db']:6.0f} {rtl_snr:8.1f} "
-              f"{ref_snr:8.1f} {diff:+6.1f} {spurs[0]:6.1f} {outside}  {'ok' if ok else 'FAIL'}")
+              f"{ref_snr:8.1f} {diff:+6.1f} {figures}  {'ok' if ok else 'FAIL'}")
         if not ok:
             failures.append(f"dither {'on' if run['dither'] else 'off'} at {run['level_db']:.0f} dBFS")
     print("spurs in dB over the floor, float model in parentheses")
