@@ -1,6 +1,7 @@
 import pathlib
 import random
 import sys
+from types import SimpleNamespace
 
 import numpy as np
 import pytest
@@ -258,3 +259,19 @@ def test_snr_bit_exact_vs_float(ellip6):
     exact = floatloop.snr_db(y[16:].astype(float), 0.1, 0.01, tone_bin)
     real = floatloop.snr_db(float_run.y, 0.1, 0.01, tone_bin)
     assert abs(exact - real) < 1.0, (exact, real)
+
+
+def test_prediction_counts_dither(ellip6):
+    """Dither enters at the quantizer input, so it adds kappa^2 E[d^2] to the white source."""
+    count = 1 << 14
+    x = tone(0.1, 0.1013, count) / ONE
+    dither = np.random.default_rng(3).uniform(-1 / 16, 1 / 16, count)
+    k, a, b, sigma = loop.bank_values(loop.decode_bank(ellip6.image))
+    bank = SimpleNamespace(k=k, a=a, b=b, sigma=sigma)
+    run = floatloop.run_bank(ellip6.image, x, dither=dither)
+    plain, kappa = floatloop.predicted_noise(bank, run, 0.1, 0.01)
+    zero, _ = floatloop.predicted_noise(bank, run, 0.1, 0.01, dither=np.zeros(count))
+    with_dither, _ = floatloop.predicted_noise(bank, run, 0.1, 0.01, dither=dither)
+    source = 1.0 - kappa * np.mean(np.abs(run.v))
+    assert zero == pytest.approx(plain)
+    assert with_dither / plain == pytest.approx(1 + kappa ** 2 * np.mean(dither ** 2) / source)
