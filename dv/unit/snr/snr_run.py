@@ -309,6 +309,12 @@ def check_points(runs, results):
               f"{rtl_restarts:4d}/{ref_restarts:<3d}  {'ok' if ok else 'FAIL'}")
         if not ok:
             failures.append(f"{label} at {level_db:.0f} dBFS")
+
+            # A miss is only an RTL fault if the RTL leaves the bit-exact model
+            differ = sum(int(np.sum(y != model_bits(case.image, run["x"], events["swap"])[0]))
+                         for run, (y, events) in group)
+            print(f"{'':10} {'':6} RTL samples unlike the bit-exact model in these "
+                  f"{len(group)} runs: {differ}")
     for case in points():
         if case.peak_db is None:
             print(f"{case.label:10} unmeasurable: {case.reason}")
