@@ -51,9 +51,9 @@ CITATION = "Time-interleaved variable bandpass sigma-delta modulators, Table 8"
 
 UNMEASURABLE = {
     "unstable": f"the float loop diverges at every amplitude, as {CITATION} reports",
-    "overloads": ("the float loop is stable without a threshold, but the bank format limits "
-                  "the state scales and every amplitude overloads, while "
-                  f"{CITATION} gives SNRs at this order"),
+    "overloads": ("the float loop is stable without a threshold, but the threshold rule gives "
+                  "the bank a threshold below its state maxima and every amplitude overloads, "
+                  f"while {CITATION} gives SNRs at this order"),
 }
 
 
