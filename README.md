@@ -92,10 +92,10 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | command timing | every type at every lane on its exact sample, retune on lane 3, sync while commands are queued, staged and in flight | exact sample | `run-tx4_cmd_timing` |
 | bitstream against the model, order 2 at the top level | every bit, tready and irq equal | every bit | `run-tx4_e2e_order2` |
 | loop against the bit-exact model, orders 2 to 8 | every decision bit, swaps at every lane, about 4,100 overload restarts | every bit | `run-loop_basic`, `run-loop_swap_lanes`, `run-loop_random_1`, `run-loop_random_2`, `run-loop_overload` |
-| SNR against the floating-point model | 17 of 20 runs within 1 dB, worst difference 1.2 dB | within 1 dB | `run-snr_points` |
-| in-band noise against the linear prediction | 7 of 10 points within 2 dB, worst 3.1 dB | within 2 dB | `run-snr_shape` |
+| SNR against the floating-point model, mean of four tone phases | 19 of 20 levels within 1 dB, worst -1.00 dB (inverse Chebyshev order 8 at -24 dBFS) | within 1 dB | `run-snr_points` |
+| in-band noise against the linear prediction | without dither 8 of 10 points within 2 dB, worst 3.1 dB. With dither 10 of 10, worst 1.2 dB | within 2 dB | `run-snr_shape` |
 | recovery after overload | 0 samples to match the model again (27 overloads) | at most 64 samples | `run-snr_recovery` |
-| tones at multiples of fs/4, center 0.25 | none above the limit, SNR within 0.5 dB of the floating-point model | no quarter-rate tones | `run-snr_quarter` |
+| tones at multiples of fs/4, center 0.25 | none above the limit (fs/4 at least 45 dB below the in-band floor), SNR within 0.3 dB of the floating-point model | no quarter-rate tones | `run-snr_quarter` |
 | interpolator passband ripple over +-10 MHz, images | 0.015 dB, highest image 115.8 dB down | 0.05 dB, 70 dB | `py:dv/unit/int/test_int_taps.py` in `make test` |
 | front-end arithmetic error | -120.4 dBFS in 20 MHz, largest spur -116.0 dBc, 18.7 dB below the modulator's in-band noise at the tightest test point | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
@@ -112,22 +112,24 @@ in about 7 minutes on 8 cores.
 
 Each line is also in `dv/known_failures.txt` when it is a failing test.
 
-* `snr_points`: 3 of the 20 runs differ from the floating-point model by
-  more than 1 dB (Butterworth order 8 at -2 dBFS by 1.1 dB, Chebyshev order 6
-  at 0 dBFS by 1.2 dB, elliptic order 4 at 0 dBFS by just over 1.0 dB). The RTL
-  equals the bit-exact model in every sample, and one 65,536-sample run
-  scatters by 0.3 to 0.7 dB with the tone phase (`make snr-scatter`). Longer
-  runs were not made.
-* `snr_shape`: the linear noise prediction misses the measured in-band noise by
-  up to 3.1 dB at Chebyshev orders 4 and 6 and elliptic order 4. The
-  floating-point model misses it by the same amount, so the prediction, not the
-  RTL, is off there.
-* The inverse-Chebyshev test point (0.4, 0.01, 80 dB) is unstable at every
-  amplitude at order 6, as *Time-interleaved variable bandpass sigma-delta
-  modulators*, Table 8 reports, and overloads at every amplitude at order 4
-  because the state range limits its threshold to 1.0. Target 3 cannot be
-  measured at these two points. At order 8 it is stable up to -12 dBFS, where
-  the same table reports instability for two and four paths.
+* `snr_points`: the inverse-Chebyshev bank of order 8 at -24 dBFS differs
+  from the floating-point model by -1.00 dB on the mean of four tone phases.
+  The RTL equals the bit-exact model in every sample of these runs, so the loss
+  belongs to the rounding of the fixed-point loop at an SNR near 80 dB. The
+  other 19 levels are within 0.61 dB.
+* `snr_shape`: without dither, the Chebyshev and elliptic banks of order 4
+  have up to 3.1 dB less in-band noise than the linear prediction, and the
+  floating-point model shows the same. Their quantization error is not white
+  (its in-band density is 2.4 and 1.9 dB below its mean, at a quantizer gain
+  near 20). With dither every point tracks within 1.2 dB.
+* The inverse-Chebyshev test point (0.4, 0.01, 80 dB) is unstable at order 6,
+  as *Time-interleaved variable bandpass sigma-delta modulators*, Table 8
+  reports. At order 4 the loop is stable without a threshold (peak SNR
+  52.5 dB), but the threshold rule gives the bank only 2.0 while its scaled
+  states reach 8.5 to 21, so it overloads at every amplitude. Target 3 cannot
+  be measured at these two points. At order 8 it is stable at every tone phase
+  up to -14 dBFS, where the same table reports instability for two and four
+  paths.
 * The loop misses 600 MHz. Hierarchical synthesis of the loop slice gives a
   worst setup slack of -1054.4 ps at the slow corner, from the restart segment
   register to the chain state register (2,680.8 ps), and -578.6 ps from the
