@@ -126,7 +126,7 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   as *Time-interleaved variable bandpass sigma-delta modulators*, Table 8
   reports. At order 4 the loop is stable without a threshold (peak SNR
   52.5 dB), but the threshold rule gives the bank only 2.0 while its scaled
-  states reach 8.5 to 21, so it overloads at every amplitude. Target 3 cannot
+  states reach 21, so it overloads at every amplitude. Target 3 cannot
   be measured at these two points. At order 8 it is stable at every tone phase
   up to -14 dBFS, where the same table reports instability for two and four
   paths.
