@@ -21,6 +21,8 @@ module hk_lf (
     lf_base_carry,
     lf_offset,
     lf_state,
+    lf_state_sum,
+    lf_state_carry,
     lf_state_valid,
     lf_state_thr,
     lf_state_mask,
@@ -61,6 +63,8 @@ module hk_lf (
   output wire [BBLOCK_W-1:0] lf_base_carry;
   output wire [HK_OFFSETS*HK_B_W-1:0] lf_offset;
   output wire [SBLOCK_W-1:0] lf_state;
+  output wire [SBLOCK_W-1:0] lf_state_sum;
+  output wire [SBLOCK_W-1:0] lf_state_carry;
   output wire lf_state_valid;
   output wire [HK_S_W-1:0] lf_state_thr;
   output wire [HK_STATES-1:0] lf_state_mask;
@@ -108,7 +112,6 @@ module hk_lf (
   wire [HK_LANES-1:0] seg_rv_d3;
   wire [HK_LANES-1:0] seg_rv_d2;
   wire [HK_LANES-1:0] seg_rv_d1;
-  wire [HK_LANES-1:0] seg_rv_d0;
   wire seg_set_d2;
 
   hk_lf_seg u_seg (
@@ -129,7 +132,6 @@ module hk_lf (
       .seg_rv_d3     (seg_rv_d3),
       .seg_rv_d2     (seg_rv_d2),
       .seg_rv_d1     (seg_rv_d1),
-      .seg_rv_d0     (seg_rv_d0),
       .seg_set_d2    (seg_set_d2)
   );
 
@@ -166,8 +168,8 @@ module hk_lf (
   hk_lf_core u_core (
       .clk           (clk),
       .rst_n         (rst_n),
-      .time_phase    (time_phase),
       .time_restart  (time_restart),
+      .stab_restart  (stab_restart),
       .qz_y          (qz_y),
       .qz_dither     (qz_dither),
       .cset_f        (cset_f),
@@ -185,7 +187,6 @@ module hk_lf (
       .seg_rv_d3     (seg_rv_d3),
       .seg_rv_d2     (seg_rv_d2),
       .seg_rv_d1     (seg_rv_d1),
-      .seg_rv_d0     (seg_rv_d0),
       .seg_set_d2    (seg_set_d2),
       .xt_x_d3       (xt_x_d3),
       .xt_own_d3     (xt_own_d3),
@@ -198,6 +199,8 @@ module hk_lf (
       .lf_base_carry (lf_base_carry),
       .lf_offset     (lf_offset),
       .lf_state      (lf_state),
+      .lf_state_sum  (lf_state_sum),
+      .lf_state_carry(lf_state_carry),
       .lf_state_valid(lf_state_valid),
       .lf_state_thr  (lf_state_thr),
       .lf_state_mask (lf_state_mask)

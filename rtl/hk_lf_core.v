@@ -1,14 +1,14 @@
 // Loop core: the base and state trees of the block at D = 3, its candidate
 // offsets, and stage A, which resolves the chain state every second cycle.
-// Constants are selected by set and parity one cycle ahead and held as
-// radix-4 digits. Restart masks come from the restart lanes of the blocks at
-// D = 3 down to D = 0, and the decisions of the block at D = 2 enter only
-// through the last compressor level.
+// Constants, restart masks and the block parity are all registered one cycle
+// ahead, so the trees start from flops. Only the overload restart, which is
+// known just at the start of the tree cycle, gates the registered masks there.
+// The decisions of the block at D = 2 enter through the last compressor level.
 module hk_lf_core (
     clk,
     rst_n,
-    time_phase,
     time_restart,
+    stab_restart,
     qz_y,
     qz_dither,
     cset_f,
@@ -26,7 +26,6 @@ module hk_lf_core (
     seg_rv_d3,
     seg_rv_d2,
     seg_rv_d1,
-    seg_rv_d0,
     seg_set_d2,
     xt_x_d3,
     xt_own_d3,
@@ -39,6 +38,8 @@ module hk_lf_core (
     lf_base_carry,
     lf_offset,
     lf_state,
+    lf_state_sum,
+    lf_state_carry,
     lf_state_valid,
     lf_state_thr,
     lf_state_mask
@@ -59,11 +60,13 @@ module hk_lf_core (
   localparam integer FIXED_TERMS = HK_STATES * (LF_DIGITS - LF_ROUNDED);
   localparam integer BASE_DECISIONS = 2 * HK_LANES;
   localparam integer STATE_WORDS = 3;
+  localparam integer HALF_COMBOS = LF_COMBOS / 2;
+  localparam integer EARLY_LANES = HK_LANES - 1;
 
   input wire clk;
   input wire rst_n;
-  input wire time_phase;
   input wire time_restart;
+  input wire stab_restart;
   input wire [HK_LANES-1:0] qz_y;
   input wire [HK_LANES*HK_DITH_W-1:0] qz_dither;
   input wire [2*SET_BUS_W-1:0] cset_f;
@@ -81,7 +84,6 @@ module hk_lf_core (
   input wire [HK_LANES-1:0] seg_rv_d3;
   input wire [HK_LANES-1:0] seg_rv_d2;
   input wire [HK_LANES-1:0] seg_rv_d1;
-  input wire [HK_LANES-1:0] seg_rv_d0;
   input wire seg_set_d2;
   input wire [XBLOCK_W-1:0] xt_x_d3;
   input wire [BBLOCK_W-1:0] xt_own_d3;
@@ -94,6 +96,8 @@ module hk_lf_core (
   output reg [BBLOCK_W-1:0] lf_base_carry;
   output reg [HK_OFFSETS*HK_B_W-1:0] lf_offset;
   output wire [SBLOCK_W-1:0] lf_state;
+  output wire [SBLOCK_W-1:0] lf_state_sum;
+  output wire [SBLOCK_W-1:0] lf_state_carry;
   output wire lf_state_valid;
   output wire [HK_S_W-1:0] lf_state_thr;
   output wire [HK_STATES-1:0] lf_state_mask;
@@ -181,6 +185,70 @@ module hk_lf_core (
     end
   endgenerate
 
+  // Restart lanes and parity of the next tree cycle
+  // The next block at D = 3 restarts at its swap lane, or at lane 0 in the
+  // load cycle. The blocks below it move down one depth, and a load clears
+  // them. An overload restart of the next cycle is not known yet and is
+  // applied in the tree cycle itself.
+  wire [HK_LANES-1:0] swap_onehot_next = {{(HK_LANES - 1) {1'b0}}, 1'b1} << seg_sel_lane;
+  wire [HK_LANES-1:0] rv3_next = (seg_sel_swap ? swap_onehot_next : {HK_LANES{1'b0}}) |
+      {{(HK_LANES - 1) {1'b0}}, time_restart};
+  wire [HK_LANES-1:0] rv2_next = time_restart ? {HK_LANES{1'b0}} : seg_rv_d3;
+  wire [HK_LANES-1:0] rv1_next = time_restart ? {HK_LANES{1'b0}} : seg_rv_d2;
+  wire [HK_LANES-1:0] rv0_next = time_restart ? {HK_LANES{1'b0}} : seg_rv_d1;
+  wire any2_next = |rv2_next;
+  wire any1_next = |rv1_next;
+  wire any0_next = |rv0_next;
+  wire even_next = ~seg_sel_odd;
+  wire odd_next = seg_sel_odd;
+  wire lane0_next = rv3_next[0];
+
+  // Base tree masks per lane
+  wire [HK_LANES-1:0] keep_state_next;
+  wire [HK_LANES-1:0] keep_t1_next;
+  wire [HK_LANES-1:0] keep_t2_next;
+  wire [HK_LANES-1:0] keep_t3_next;
+  wire [HK_LANES*BASE_DECISIONS-1:0] dec_inc_next;
+  wire [HK_LANES*HK_LANES-1:0] last_inc_next;
+
+  generate
+    for (k = 0; k < HK_LANES; k = k + 1) begin : mask_lane
+      localparam [HK_LANES-1:0] UPTO = (2 << k) - 1;
+      wire upto = |(rv3_next & UPTO);
+      assign keep_state_next[k] = ~any1_next & ~any2_next & ~upto & (even_next | ~any0_next);
+      assign keep_t1_next[k] = ~upto;
+      assign keep_t2_next[k] = ~any2_next & ~upto;
+      assign keep_t3_next[k] = odd_next & ~any1_next & ~any2_next & ~upto;
+      for (i = 0; i < HK_LANES; i = i + 1) begin : mask_dec
+        localparam integer ABOVE_ALL = ((1 << HK_LANES) - 1) & ~((2 << i) - 1);
+        localparam [HK_LANES-1:0] ABOVE = ABOVE_ALL[HK_LANES-1:0];
+        assign dec_inc_next[k*BASE_DECISIONS+i] = ~|(rv1_next & ABOVE) & ~any2_next & ~upto;
+        assign dec_inc_next[k*BASE_DECISIONS+HK_LANES+i] = odd_next & ~|(rv0_next & ABOVE) &
+            ~any1_next & ~any2_next & ~upto;
+        assign last_inc_next[k*HK_LANES+i] = ~|(rv2_next & ABOVE) & ~upto;
+      end
+    end
+  endgenerate
+
+  // State tree masks
+  // Resonator i only sees resonators up to i, so F[i][l] is zero for l
+  // above its own pair and those products are left out.
+  wire keep_f_next = ~any1_next & ~any2_next & ~lane0_next;
+  wire keep_st1_next = ~any2_next & ~lane0_next;
+  wire keep_st2_next = ~lane0_next;
+  wire [HK_LANES-1:0] state_dec_inc_next;
+  wire [HK_LANES-1:0] state_last_inc_next;
+
+  generate
+    for (j = 0; j < HK_LANES; j = j + 1) begin : mask_state
+      localparam integer ABOVE_ALL = ((1 << HK_LANES) - 1) & ~((2 << j) - 1);
+      localparam [HK_LANES-1:0] ABOVE = ABOVE_ALL[HK_LANES-1:0];
+      assign state_dec_inc_next[j]  = ~|(rv1_next & ABOVE) & ~any2_next & ~lane0_next;
+      assign state_last_inc_next[j] = ~|(rv2_next & ABOVE) & ~lane0_next;
+    end
+  endgenerate
+
+  // Negation ones of the shifted-left digits
   wire [ HK_LANES*LF_FIXED_W-1:0] base_fixed_next;
   wire [HK_STATES*LF_FIXED_W-1:0] state_fixed_next;
 
@@ -216,6 +284,10 @@ module hk_lf_core (
     end
   endgenerate
 
+  // Registers of the tree cycle
+  // A dropped state product has its digits and negation ones cleared here
+  // rather than its state word masked, which keeps the mask gate off the
+  // resolved state path. All-zero digits give exactly the zero product.
   reg [HK_LANES*LF_FIXED_W-1:0] base_fixed_d3;
   reg [HK_STATES*LF_FIXED_W-1:0] state_fixed_d3;
   reg [HK_LANES*HK_STATES*LF_DSEL_W-1:0] r_digits_d3;
@@ -226,24 +298,72 @@ module hk_lf_core (
   reg [HK_STATES*HK_STATES*LF_DSEL_W-1:0] f_digits_d3;
   reg [HK_LANES*H_BUS_W-1:0] h_d3;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg tree_even;
+  reg [HK_LANES-1:0] keep_t1_d3;
+  reg [HK_LANES-1:0] keep_t2_d3;
+  reg [HK_LANES-1:0] keep_t3_d3;
+  reg [HK_LANES*BASE_DECISIONS-1:0] dec_inc_d3;
+  reg [HK_LANES*HK_LANES-1:0] last_inc_d3;
+  reg keep_st1_d3;
+  reg keep_st2_d3;
+  reg [HK_LANES-1:0] state_dec_inc_d3;
+  reg [HK_LANES-1:0] state_last_inc_d3;
+
+  wire [HK_LANES*HK_STATES*LF_DSEL_W-1:0] r_digits_kept;
+  wire [HK_LANES*LF_FIXED_W-1:0] base_fixed_kept;
+
+  generate
+    for (k = 0; k < HK_LANES; k = k + 1) begin : keep_lane
+      localparam integer DIGITS_W = HK_STATES * LF_DSEL_W;
+      assign r_digits_kept[k*DIGITS_W+:DIGITS_W] = keep_state_next[k] ?
+          r_digits_next[k*DIGITS_W+:DIGITS_W] : {DIGITS_W{1'b0}};
+      assign base_fixed_kept[k*LF_FIXED_W+:LF_FIXED_W] = keep_state_next[k] ?
+          base_fixed_next[k*LF_FIXED_W+:LF_FIXED_W] : {LF_FIXED_W{1'b0}};
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_fixed_d3  <= {HK_LANES * LF_FIXED_W{1'b0}};
-      state_fixed_d3 <= {HK_STATES * LF_FIXED_W{1'b0}};
-      r_digits_d3    <= {HK_LANES * HK_STATES * LF_DSEL_W{1'b0}};
-      f_digits_d3    <= {HK_STATES * HK_STATES * LF_DSEL_W{1'b0}};
-      g_d3           <= {LF_SET_WORDS * HK_K_W{1'b0}};
-      h_d3           <= {HK_LANES * H_BUS_W{1'b0}};
+      base_fixed_d3     <= {HK_LANES * LF_FIXED_W{1'b0}};
+      state_fixed_d3    <= {HK_STATES * LF_FIXED_W{1'b0}};
+      r_digits_d3       <= {HK_LANES * HK_STATES * LF_DSEL_W{1'b0}};
+      f_digits_d3       <= {HK_STATES * HK_STATES * LF_DSEL_W{1'b0}};
+      g_d3              <= {LF_SET_WORDS * HK_K_W{1'b0}};
+      h_d3              <= {HK_LANES * H_BUS_W{1'b0}};
+      tree_even         <= 1'b0;
+      keep_t1_d3        <= {HK_LANES{1'b0}};
+      keep_t2_d3        <= {HK_LANES{1'b0}};
+      keep_t3_d3        <= {HK_LANES{1'b0}};
+      dec_inc_d3        <= {HK_LANES * BASE_DECISIONS{1'b0}};
+      last_inc_d3       <= {HK_LANES * HK_LANES{1'b0}};
+      keep_st1_d3       <= 1'b0;
+      keep_st2_d3       <= 1'b0;
+      state_dec_inc_d3  <= {HK_LANES{1'b0}};
+      state_last_inc_d3 <= {HK_LANES{1'b0}};
     end else begin
-      base_fixed_d3  <= base_fixed_next;
-      state_fixed_d3 <= state_fixed_next;
-      r_digits_d3    <= r_digits_next;
-      f_digits_d3    <= f_digits_next;
-      g_d3           <= g_next;
-      h_d3           <= h_next;
+      base_fixed_d3     <= base_fixed_kept;
+      state_fixed_d3    <= keep_f_next ? state_fixed_next : {HK_STATES * LF_FIXED_W{1'b0}};
+      r_digits_d3       <= r_digits_kept;
+      f_digits_d3       <= keep_f_next ? f_digits_next : {HK_STATES * HK_STATES * LF_DSEL_W{1'b0}};
+      g_d3              <= g_next;
+      h_d3              <= h_next;
+      tree_even         <= even_next;
+      keep_t1_d3        <= keep_t1_next;
+      keep_t2_d3        <= keep_t2_next;
+      keep_t3_d3        <= keep_t3_next;
+      dec_inc_d3        <= dec_inc_next;
+      last_inc_d3       <= last_inc_next;
+      keep_st1_d3       <= keep_st1_next;
+      keep_st2_d3       <= keep_st2_next;
+      state_dec_inc_d3  <= state_dec_inc_next;
+      state_last_inc_d3 <= state_last_inc_next;
     end
   end
+
+  // Overload restart at lane 0 of the block at D = 3
+  // Every mask above already holds the lane-0 term of a swap or load, so an
+  // overload restart only has to clear them all.
+  wire live = ~stab_restart;
 
   // Decision history and resolved state
   reg [HK_LANES-1:0] y_d1;
@@ -265,15 +385,13 @@ module hk_lf_core (
     end
   end
 
-  // Tree block parity: time_phase high means the block at D = 3 is even
-  wire tree_even = time_phase;
-  wire tree_odd = ~time_phase;
-
-  // Restart masks
-  wire any_d2 = |seg_rv_d2;
-  wire any_d1 = |seg_rv_d1;
-  wire any_d0 = |seg_rv_d0;
-  wire lane0_d3 = seg_rv_d3[0];
+  // Decision word of the block at D = 2
+  // The sixteen sign patterns come in negated pairs, so we form the eight
+  // with y_3 = 0 and take the other half as ~w + 1. The late y_3 picks the
+  // half in the last mux level, and its +1 goes into the free low bit of the
+  // carry word.
+  wire [EARLY_LANES-1:0] y_low = qz_y[EARLY_LANES-1:0];
+  wire [EARLY_LANES-1:0] y_flip = ~qz_y[EARLY_LANES-1:0];
 
   // Base trees
   wire [BBLOCK_W-1:0] base_sum_next;
@@ -281,15 +399,12 @@ module hk_lf_core (
 
   generate
     for (k = 0; k < HK_LANES; k = k + 1) begin : base
-      localparam [HK_LANES-1:0] UPTO = (2 << k) - 1;
-      wire upto = |(seg_rv_d3 & UPTO);
-      wire keep_state = ~any_d1 & ~any_d2 & ~upto & (tree_even | ~any_d0);
-      wire keep_t1 = ~upto;
-      wire keep_t2 = ~any_d2 & ~upto;
-      wire keep_t3 = tree_odd & ~any_d1 & ~any_d2 & ~upto;
       /* verilator lint_off UNUSEDSIGNAL */
       wire [H_BUS_W-1:0] h = h_d3[k*H_BUS_W+:H_BUS_W];
       /* verilator lint_on UNUSEDSIGNAL */
+      wire keep_t1 = keep_t1_d3[k] & live;
+      wire keep_t2 = keep_t2_d3[k] & live;
+      wire keep_t3 = keep_t3_d3[k] & live;
       wire [HK_B_W-1:0] t1 = xt_t1_d2[k*HK_B_W+:HK_B_W];
       wire [HK_B_W-1:0] t2 = xt_t2_d1[k*HK_B_W+:HK_B_W];
       wire [HK_B_W-1:0] t3 = xt_t3_d0[k*HK_B_W+:HK_B_W];
@@ -297,7 +412,7 @@ module hk_lf_core (
       wire [HK_DITH_W-1:0] dither = qz_dither[k*HK_DITH_W+:HK_DITH_W];
       wire [HK_B_W-1:0] x_word = {{(HK_B_W - HK_X_W) {x[HK_X_W-1]}}, x};
       wire [HK_B_W-1:0] dither_word = {{(HK_B_W - HK_DITH_W) {dither[HK_DITH_W-1]}}, dither};
-      wire [LF_FIXED_W-1:0] fixed = base_fixed_d3[k*LF_FIXED_W+:LF_FIXED_W];
+      wire [LF_FIXED_W-1:0] fixed = base_fixed_d3[k*LF_FIXED_W+:LF_FIXED_W] & {LF_FIXED_W{live}};
       wire [BASE_WORDS*HK_B_W-1:0] words = {
         {{(HK_B_W - LF_FIXED_W) {1'b0}}, fixed},
         dither_word,
@@ -310,25 +425,17 @@ module hk_lf_core (
 
       // Decision rows of the two blocks before the one at D = 2
       wire [BASE_DECISIONS*HK_K_W-1:0] dec_const;
-      wire [BASE_DECISIONS-1:0] dec_inc;
+      wire [BASE_DECISIONS-1:0] dec_inc = dec_inc_d3[k*BASE_DECISIONS+:BASE_DECISIONS] &
+          {BASE_DECISIONS{live}};
       for (i = 0; i < HK_LANES; i = i + 1) begin : dec
-        localparam integer ABOVE_ALL = ((1 << HK_LANES) - 1) & ~((2 << i) - 1);
-        localparam [HK_LANES-1:0] ABOVE = ABOVE_ALL[HK_LANES-1:0];
         assign dec_const[i*HK_K_W+:HK_K_W] = h[(7+k-i)*HK_K_W+:HK_K_W];
         assign dec_const[(HK_LANES+i)*HK_K_W+:HK_K_W] = h[(11+k-i)*HK_K_W+:HK_K_W];
-        assign dec_inc[i] = ~|(seg_rv_d1 & ABOVE) & ~any_d2 & ~upto;
-        assign dec_inc[HK_LANES+i] = tree_odd & ~|(seg_rv_d0 & ABOVE) & ~any_d1 & ~any_d2 & ~upto;
       end
 
-      // Decision word of the block at D = 2 for every combination
-      wire [LF_COMBOS*HK_B_W-1:0] combos;
-      wire [HK_LANES-1:0] last_inc;
-      for (i = 0; i < HK_LANES; i = i + 1) begin : last
-        localparam integer ABOVE_ALL = ((1 << HK_LANES) - 1) & ~((2 << i) - 1);
-        localparam [HK_LANES-1:0] ABOVE = ABOVE_ALL[HK_LANES-1:0];
-        assign last_inc[i] = ~|(seg_rv_d2 & ABOVE) & ~upto;
-      end
-      for (c = 0; c < LF_COMBOS; c = c + 1) begin : combo
+      // Half of the decision words of the block at D = 2
+      wire [HK_LANES-1:0] last_inc = last_inc_d3[k*HK_LANES+:HK_LANES] & {HK_LANES{live}};
+      wire [HALF_COMBOS*HK_B_W-1:0] combos;
+      for (c = 0; c < HALF_COMBOS; c = c + 1) begin : combo
         wire [(HK_LANES+1)*HK_B_W-1:0] terms;
         wire [HK_LANES-1:0] negated;
         wire [HK_B_W-1:0] sum;
@@ -351,9 +458,8 @@ module hk_lf_core (
         );
         assign combos[c*HK_B_W+:HK_B_W] = sum + carry;
       end
-      wire [  HK_B_W-1:0] last_word = combos[qz_y*HK_B_W+:HK_B_W];
-
-      wire [SBLOCK_W-1:0] state_in = keep_state ? state_res : {SBLOCK_W{1'b0}};
+      wire [HK_B_W-1:0] last_word = qz_y[HK_LANES-1] ? ~combos[y_flip*HK_B_W+:HK_B_W] :
+          combos[y_low*HK_B_W+:HK_B_W];
 
       hk_lf_tree #(
           .W        (HK_B_W),
@@ -361,25 +467,26 @@ module hk_lf_core (
           .WORDS    (BASE_WORDS),
           .DECISIONS(BASE_DECISIONS)
       ) u_tree (
-          .tree_digits   (r_digits_d3[k*HK_STATES*LF_DSEL_W+:HK_STATES*LF_DSEL_W]),
-          .tree_state    (state_in),
-          .tree_words    (words),
+          .tree_digits   (r_digits_d3[k*HK_STATES*LF_DSEL_W+:HK_STATES*LF_DSEL_W] &
+                          {HK_STATES * LF_DSEL_W{live}}),
+          .tree_state(state_res),
+          .tree_words(words),
           .tree_dec_const(dec_const),
-          .tree_dec_y    ({y_d2, y_d1}),
-          .tree_dec_inc  (dec_inc),
-          .tree_last     (last_word),
-          .tree_sum      (base_sum_next[k*HK_B_W+:HK_B_W]),
-          .tree_carry    (base_carry_next[k*HK_B_W+:HK_B_W])
+          .tree_dec_y({y_d2, y_d1}),
+          .tree_dec_inc(dec_inc),
+          .tree_last(last_word),
+          .tree_last_one(qz_y[HK_LANES-1]),
+          .tree_sum(base_sum_next[k*HK_B_W+:HK_B_W]),
+          .tree_carry(base_carry_next[k*HK_B_W+:HK_B_W])
       );
     end
   endgenerate
 
   // State trees
-  // Resonator i only sees resonators up to i, so F[i][l] is zero for l
-  // above its own pair and those products are left out.
-  wire keep_f = ~any_d1 & ~any_d2 & ~lane0_d3;
-  wire keep_st1 = ~any_d2 & ~lane0_d3;
-  wire keep_st2 = ~lane0_d3;
+  wire keep_st1 = keep_st1_d3 & live;
+  wire keep_st2 = keep_st2_d3 & live;
+  wire [HK_LANES-1:0] state_dec_inc = state_dec_inc_d3 & {HK_LANES{live}};
+  wire [HK_LANES-1:0] state_last_inc = state_last_inc_d3 & {HK_LANES{live}};
   wire [SBLOCK_W-1:0] state_sum_next;
   wire [SBLOCK_W-1:0] state_carry_next;
 
@@ -388,7 +495,7 @@ module hk_lf_core (
       localparam integer PRODUCTS = (i / RES_STATES + 1) * RES_STATES;
       wire [HK_S_W-1:0] st1 = xt_st_d1[i*HK_S_W+:HK_S_W];
       wire [HK_S_W-1:0] st2 = xt_st_d2[i*HK_S_W+:HK_S_W];
-      wire [LF_FIXED_W-1:0] fixed = state_fixed_d3[i*LF_FIXED_W+:LF_FIXED_W];
+      wire [LF_FIXED_W-1:0] fixed = state_fixed_d3[i*LF_FIXED_W+:LF_FIXED_W] & {LF_FIXED_W{live}};
       wire [STATE_WORDS*HK_S_W-1:0] words = {
         {{(HK_S_W - LF_FIXED_W) {1'b0}}, fixed},
         keep_st2 ? st2 : {HK_S_W{1'b0}},
@@ -396,18 +503,12 @@ module hk_lf_core (
       };
 
       wire [HK_LANES*HK_K_W-1:0] dec_const;
-      wire [HK_LANES-1:0] dec_inc;
-      wire [HK_LANES-1:0] last_inc;
       for (j = 0; j < HK_LANES; j = j + 1) begin : dec
-        localparam integer ABOVE_ALL = ((1 << HK_LANES) - 1) & ~((2 << j) - 1);
-        localparam [HK_LANES-1:0] ABOVE = ABOVE_ALL[HK_LANES-1:0];
         assign dec_const[j*HK_K_W+:HK_K_W] = g_d3[(HK_STATES*j+i)*HK_K_W+:HK_K_W];
-        assign dec_inc[j] = ~|(seg_rv_d1 & ABOVE) & ~any_d2 & ~lane0_d3;
-        assign last_inc[j] = ~|(seg_rv_d2 & ABOVE) & ~lane0_d3;
       end
 
-      wire [LF_COMBOS*HK_S_W-1:0] combos;
-      for (c = 0; c < LF_COMBOS; c = c + 1) begin : combo
+      wire [HALF_COMBOS*HK_S_W-1:0] combos;
+      for (c = 0; c < HALF_COMBOS; c = c + 1) begin : combo
         wire [(HK_LANES+1)*HK_S_W-1:0] terms;
         wire [HK_LANES-1:0] negated;
         wire [HK_S_W-1:0] sum;
@@ -416,8 +517,9 @@ module hk_lf_core (
           localparam integer NEGATE = (c >> j) & 1;
           wire [HK_K_W-1:0] gc = g_d3[(HK_STATES*(j+HK_LANES)+i)*HK_K_W+:HK_K_W];
           wire [HK_S_W-1:0] gw = {{(HK_S_W - HK_K_W) {gc[HK_K_W-1]}}, gc};
-          assign negated[j] = (NEGATE != 0) & last_inc[j];
-          assign terms[j*HK_S_W+:HK_S_W] = last_inc[j] ? ((NEGATE != 0) ? ~gw : gw) : {HK_S_W{1'b0}};
+          assign negated[j] = (NEGATE != 0) & state_last_inc[j];
+          assign terms[j*HK_S_W+:HK_S_W] = state_last_inc[j] ?
+              ((NEGATE != 0) ? ~gw : gw) : {HK_S_W{1'b0}};
         end
         assign terms[HK_LANES*HK_S_W+:HK_S_W] = {{(HK_S_W - 3) {1'b0}}, count_ones(negated)};
         hk_lf_csa #(
@@ -430,10 +532,8 @@ module hk_lf_core (
         );
         assign combos[c*HK_S_W+:HK_S_W] = sum + carry;
       end
-      wire [HK_S_W-1:0] last_word = combos[qz_y*HK_S_W+:HK_S_W];
-
-      wire [PRODUCTS*HK_S_W-1:0] state_in = keep_f ? state_res[0+:PRODUCTS*HK_S_W] :
-          {PRODUCTS * HK_S_W{1'b0}};
+      wire [HK_S_W-1:0] last_word = qz_y[HK_LANES-1] ? ~combos[y_flip*HK_S_W+:HK_S_W] :
+          combos[y_low*HK_S_W+:HK_S_W];
 
       hk_lf_tree #(
           .W        (HK_S_W),
@@ -441,15 +541,17 @@ module hk_lf_core (
           .WORDS    (STATE_WORDS),
           .DECISIONS(HK_LANES)
       ) u_tree (
-          .tree_digits   (f_digits_d3[i*HK_STATES*LF_DSEL_W+:PRODUCTS*LF_DSEL_W]),
-          .tree_state    (state_in),
-          .tree_words    (words),
+          .tree_digits   (f_digits_d3[i*HK_STATES*LF_DSEL_W+:PRODUCTS*LF_DSEL_W] &
+                          {PRODUCTS * LF_DSEL_W{live}}),
+          .tree_state(state_res[0+:PRODUCTS*HK_S_W]),
+          .tree_words(words),
           .tree_dec_const(dec_const),
-          .tree_dec_y    (y_d1),
-          .tree_dec_inc  (dec_inc),
-          .tree_last     (last_word),
-          .tree_sum      (state_sum_next[i*HK_S_W+:HK_S_W]),
-          .tree_carry    (state_carry_next[i*HK_S_W+:HK_S_W])
+          .tree_dec_y(y_d1),
+          .tree_dec_inc(state_dec_inc),
+          .tree_last(last_word),
+          .tree_last_one(qz_y[HK_LANES-1]),
+          .tree_sum(state_sum_next[i*HK_S_W+:HK_S_W]),
+          .tree_carry(state_carry_next[i*HK_S_W+:HK_S_W])
       );
     end
   endgenerate
@@ -513,7 +615,9 @@ module hk_lf_core (
     end
   end
 
-  // Chain state pair, written when the tree block is even
+  // Chain state pair
+  // We write it every cycle, although only the one after an even tree block
+  // is read, because a write enable would add a mux to stage B.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_sum   <= {SBLOCK_W{1'b0}};
@@ -521,11 +625,14 @@ module hk_lf_core (
     end else if (time_restart) begin
       state_sum   <= {SBLOCK_W{1'b0}};
       state_carry <= {SBLOCK_W{1'b0}};
-    end else if (tree_even) begin
+    end else begin
       state_sum   <= state_sum_next;
       state_carry <= state_carry_next;
     end
   end
+
+  assign lf_state_sum   = state_sum;
+  assign lf_state_carry = state_carry;
 
   // Stage A
   generate
@@ -534,7 +641,7 @@ module hk_lf_core (
     end
   endgenerate
 
-  assign lf_state_valid = tree_odd;
+  assign lf_state_valid = ~tree_even;
 
   // The resolved register still feeds this cycle's trees, so it is written at the edge
   always @(posedge clk or negedge rst_n) begin

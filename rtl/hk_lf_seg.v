@@ -2,7 +2,7 @@
 // the x-term input down to the lane port keeps the set in effect before its
 // block and the swap that block carries, so a swap toggles the set as it
 // passes each stage. We also keep the restart lanes of the blocks at D = 3
-// down to D = 0 for the tree masks.
+// down to D = 1, from which the loop core registers its tree masks.
 module hk_lf_seg (
     clk,
     rst_n,
@@ -21,7 +21,6 @@ module hk_lf_seg (
     seg_rv_d3,
     seg_rv_d2,
     seg_rv_d1,
-    seg_rv_d0,
     seg_set_d2
 );
 
@@ -48,7 +47,6 @@ module hk_lf_seg (
   output wire [HK_LANES-1:0] seg_rv_d3;
   output reg [HK_LANES-1:0] seg_rv_d2;
   output reg [HK_LANES-1:0] seg_rv_d1;
-  output reg [HK_LANES-1:0] seg_rv_d0;
   output wire seg_set_d2;
 
   // Per depth, index 0 is the lane port
@@ -108,15 +106,12 @@ module hk_lf_seg (
     if (!rst_n) begin
       seg_rv_d2 <= {HK_LANES{1'b0}};
       seg_rv_d1 <= {HK_LANES{1'b0}};
-      seg_rv_d0 <= {HK_LANES{1'b0}};
     end else if (time_restart) begin
       seg_rv_d2 <= {HK_LANES{1'b0}};
       seg_rv_d1 <= {HK_LANES{1'b0}};
-      seg_rv_d0 <= {HK_LANES{1'b0}};
     end else begin
       seg_rv_d2 <= seg_rv_d3;
       seg_rv_d1 <= seg_rv_d2;
-      seg_rv_d0 <= seg_rv_d1;
     end
   end
 

@@ -1,6 +1,7 @@
 // Loop tree for one target word: products, plain words and decision rows in
 // the early levels, then the decision word of the block at D = 2 in the last
 // 3:2 level so the quantizer loop sees only one compressor before the register.
+// The +1 of a negated decision word takes the free low bit of the carry word.
 module hk_lf_tree (
     tree_digits,
     tree_state,
@@ -9,6 +10,7 @@ module hk_lf_tree (
     tree_dec_y,
     tree_dec_inc,
     tree_last,
+    tree_last_one,
     tree_sum,
     tree_carry
 );
@@ -33,6 +35,7 @@ module hk_lf_tree (
   input wire [DECISIONS-1:0] tree_dec_y;
   input wire [DECISIONS-1:0] tree_dec_inc;
   input wire [W-1:0] tree_last;
+  input wire tree_last_one;
   output wire [W-1:0] tree_sum;
   output wire [W-1:0] tree_carry;
 
@@ -84,6 +87,6 @@ module hk_lf_tree (
       (early_sum[W-2:0] & tree_last[W-2:0]) | (early_carry[W-2:0] & tree_last[W-2:0]);
 
   assign tree_sum   = early_sum ^ early_carry ^ tree_last;
-  assign tree_carry = {majority, 1'b0};
+  assign tree_carry = {majority, tree_last_one};
 
 endmodule

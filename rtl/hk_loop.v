@@ -59,7 +59,12 @@ module hk_loop (
   wire [HK_LANES*HK_B_W-1:0] lf_base_sum;
   wire [HK_LANES*HK_B_W-1:0] lf_base_carry;
   wire [HK_OFFSETS*HK_B_W-1:0] lf_offset;
+  // The resolved state is read only by the checkers and testbenches
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [HK_STATES*HK_S_W-1:0] lf_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HK_STATES*HK_S_W-1:0] lf_state_sum;
+  wire [HK_STATES*HK_S_W-1:0] lf_state_carry;
   wire lf_state_valid;
   wire [HK_S_W-1:0] lf_state_thr;
   wire [HK_STATES-1:0] lf_state_mask;
@@ -89,6 +94,8 @@ module hk_loop (
       .lf_base_carry (lf_base_carry),
       .lf_offset     (lf_offset),
       .lf_state      (lf_state),
+      .lf_state_sum  (lf_state_sum),
+      .lf_state_carry(lf_state_carry),
       .lf_state_valid(lf_state_valid),
       .lf_state_thr  (lf_state_thr),
       .lf_state_mask (lf_state_mask),
@@ -117,7 +124,8 @@ module hk_loop (
   hk_stab u_stab (
       .clk           (clk),
       .rst_n         (rst_n),
-      .lf_state      (lf_state),
+      .lf_state_sum  (lf_state_sum),
+      .lf_state_carry(lf_state_carry),
       .lf_state_valid(lf_state_valid),
       .lf_state_thr  (lf_state_thr),
       .lf_state_mask (lf_state_mask),

@@ -1,4 +1,4 @@
-// Sign of a + b + c for three B_W-bit words (1 means negative)
+// Sign of a + b + c for three W-bit words, modulo 2^W (1 means negative)
 module hk_qz_sign (
     sign_a,
     sign_b,
@@ -12,17 +12,19 @@ module hk_qz_sign (
   `include "hk_qz_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer LOW_W = HK_B_W - 1;
+  parameter integer W = HK_B_W;
 
-  input wire [HK_B_W-1:0] sign_a;
-  input wire [HK_B_W-1:0] sign_b;
-  input wire [HK_B_W-1:0] sign_c;
+  localparam integer LOW_W = W - 1;
+
+  input wire [W-1:0] sign_a;
+  input wire [W-1:0] sign_b;
+  input wire [W-1:0] sign_c;
   output wire sign_neg;
 
   // 3:2 level
-  wire [HK_B_W-1:0] csa_sum;
-  wire [ LOW_W-1:0] csa_major;
-  wire [HK_B_W-1:0] csa_carry;
+  wire [W-1:0] csa_sum;
+  wire [LOW_W-1:0] csa_major;
+  wire [W-1:0] csa_carry;
 
   assign csa_sum = sign_a ^ sign_b ^ sign_c;
   assign csa_major = (sign_a[LOW_W-1:0] & sign_b[LOW_W-1:0]) |

@@ -1,11 +1,13 @@
-// Overload detector. Each resolved state entry in use is compared with the
-// threshold of the bank that computed it, and each base value of the block at
-// D = 2 is checked after a full add of its carry-save halves. A flag restarts
-// the loop one cycle later at lane 0 of the block then at D = 3.
+// Overload detector. Each chain state entry in use is compared with the
+// threshold of the bank that computed it, straight from its carry-save pair,
+// and each base value of the block at D = 2 is checked after a full add of
+// its halves. A flag restarts the loop one cycle later at lane 0 of the block
+// then at D = 3.
 module hk_stab (
     clk,
     rst_n,
-    lf_state,
+    lf_state_sum,
+    lf_state_carry,
     lf_state_valid,
     lf_state_thr,
     lf_state_mask,
@@ -25,7 +27,8 @@ module hk_stab (
 
   input wire clk;
   input wire rst_n;
-  input wire [SBLOCK_W-1:0] lf_state;
+  input wire [SBLOCK_W-1:0] lf_state_sum;
+  input wire [SBLOCK_W-1:0] lf_state_carry;
   input wire lf_state_valid;
   input wire [HK_S_W-1:0] lf_state_thr;
   input wire [HK_STATES-1:0] lf_state_mask;
@@ -36,15 +39,38 @@ module hk_stab (
   output wire stab_overload;
 
   // State entries against +-THR
-  wire signed [HK_S_W-1:0] thr = lf_state_thr;
-  wire signed [HK_S_W-1:0] thr_neg = -thr;
+  // S > THR is the sign of S - THR - 1 = sum + carry + ~THR, and S < -THR the
+  // sign of sum + carry + THR, each a 3:2 level and a carry tree instead of a
+  // full add and a compare. Both are taken modulo 2^26. Because THR is below
+  // 2^24, one of the two can wrap only when the other one already flags, so
+  // the result equals the compare of the resolved value.
   wire [HK_STATES-1:0] state_over;
 
   genvar i;
   generate
     for (i = 0; i < HK_STATES; i = i + 1) begin : state
-      wire signed [HK_S_W-1:0] value = lf_state[i*HK_S_W+:HK_S_W];
-      assign state_over[i] = lf_state_mask[i] && (value > thr || value < thr_neg);
+      wire above_neg;
+      wire below_neg;
+
+      hk_qz_sign #(
+          .W(HK_S_W)
+      ) u_above (
+          .sign_a  (lf_state_sum[i*HK_S_W+:HK_S_W]),
+          .sign_b  (lf_state_carry[i*HK_S_W+:HK_S_W]),
+          .sign_c  (~lf_state_thr),
+          .sign_neg(above_neg)
+      );
+
+      hk_qz_sign #(
+          .W(HK_S_W)
+      ) u_below (
+          .sign_a  (lf_state_sum[i*HK_S_W+:HK_S_W]),
+          .sign_b  (lf_state_carry[i*HK_S_W+:HK_S_W]),
+          .sign_c  (lf_state_thr),
+          .sign_neg(below_neg)
+      );
+
+      assign state_over[i] = lf_state_mask[i] & (~above_neg | below_neg);
     end
   endgenerate
 

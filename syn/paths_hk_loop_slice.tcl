@@ -45,12 +45,23 @@ if {[llength $flag] == 0} {
   # stab_overload is the same flop under its output name
   set flag [registers u_loop.u_stab stab_overload]
 }
+set restart {}
+foreach name {set_pre swap load_d3 seg_rv_d} {
+  set restart [concat $restart [registers u_loop.u_lf.u_seg $name]]
+}
+set masks {}
+foreach name {tree_even keep_ dec_inc_d3 last_inc_d3 state_dec_inc_d3 state_last_inc_d3 \
+  r_digits_d3 f_digits_d3 base_fixed_d3 state_fixed_d3} {
+  set masks [concat $masks [registers u_loop.u_lf.u_core $name]]
+}
 set decisions [unit_pins u_loop.u_qz qz_y]
 puts "\nloop registers: base [llength $base], state [llength $state],\
-  resolved [llength $resolved], flag [llength $flag], decision nets [llength $decisions]"
+  resolved [llength $resolved], flag [llength $flag], restart [llength $restart],\
+  masks [llength $masks], decision nets [llength $decisions]"
 
 # A missing register group would drop its paths from the report unnoticed
-foreach {label cells} [list base $base state $state resolved $resolved flag $flag] {
+foreach {label cells} [list base $base state $state resolved $resolved flag $flag \
+  restart $restart masks $masks] {
   if {[llength $cells] == 0} {
     puts "error: no $label registers in the netlist"
     exit 1
@@ -70,7 +81,10 @@ set loop_paths [list \
   "stage A to resolved state" [list -from $state -to $resolved] \
   "stage B to state" [list -from $resolved -to $state] \
   "stage B to base" [list -from $resolved -to $base] \
-  "base to flag" [list -from $base -to $flag]]
+  "base to flag" [list -from $base -to $flag] \
+  "restart control to masks" [list -from $restart -to $masks] \
+  "restart control to trees" [list -from [concat $restart $masks] -to [concat $base $state]] \
+  "overload restart to trees" [list -from $flag -to [concat $base $state]]]
 
 foreach {name selection} $loop_paths {
   puts "\n==== $name, setup at WC"

@@ -79,6 +79,10 @@ module hk_lf_sva (
     return 1'b1;
   endfunction
 
+  // The registered tree parity follows the timebase
+  a_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) lf_state_valid == !time_phase);
+
   // An overload restart sits at lane 0 of the block at D = 3
   a_restart_lane0 :
   assert property (@(posedge clk) disable iff (!rst_n) stab_restart |-> seg_rv_d3[0]);

@@ -2,7 +2,8 @@
 module hk_stab_sva (
     clk,
     rst_n,
-    lf_state,
+    lf_state_sum,
+    lf_state_carry,
     lf_state_valid,
     lf_state_thr,
     lf_state_mask,
@@ -19,7 +20,8 @@ module hk_stab_sva (
 
   input logic clk;
   input logic rst_n;
-  input logic [HK_STATES*HK_S_W-1:0] lf_state;
+  input logic [HK_STATES*HK_S_W-1:0] lf_state_sum;
+  input logic [HK_STATES*HK_S_W-1:0] lf_state_carry;
   input logic lf_state_valid;
   input logic [HK_S_W-1:0] lf_state_thr;
   input logic [HK_STATES-1:0] lf_state_mask;
@@ -43,12 +45,18 @@ module hk_stab_sva (
     if (lf_state_valid) begin
       for (int i = 0; i < HK_STATES; i++) begin
         longint value;
-        value = longint'($signed(lf_state[i*HK_S_W+:HK_S_W]));
+        logic [HK_S_W-1:0] resolved;
+        resolved = lf_state_sum[i*HK_S_W+:HK_S_W] + lf_state_carry[i*HK_S_W+:HK_S_W];
+        value = longint'($signed(resolved));
         if (lf_state_mask[i] && (value > thr || value < -thr)) return 1'b1;
       end
     end
     return 1'b0;
   endfunction
+
+  // The carry-save compare is exact only for thresholds below 2^24
+  a_thr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) lf_state_thr < (HK_S_W'(1) << 24));
 
   // The restart lands exactly one cycle after the flag
   a_restart_after_flag :

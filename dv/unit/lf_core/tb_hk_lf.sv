@@ -33,6 +33,8 @@ module tb_hk_lf;
   wire [LANES*B_W-1:0] lf_base_carry;
   wire [OFFSETS*B_W-1:0] lf_offset;
   wire [STATES*S_W-1:0] lf_state;
+  wire [STATES*S_W-1:0] lf_state_sum;
+  wire [STATES*S_W-1:0] lf_state_carry;
   wire lf_state_valid;
   wire [S_W-1:0] lf_state_thr;
   wire [STATES-1:0] lf_state_mask;
@@ -64,6 +66,8 @@ module tb_hk_lf;
       .lf_base_carry (lf_base_carry),
       .lf_offset     (lf_offset),
       .lf_state      (lf_state),
+      .lf_state_sum  (lf_state_sum),
+      .lf_state_carry(lf_state_carry),
       .lf_state_valid(lf_state_valid),
       .lf_state_thr  (lf_state_thr),
       .lf_state_mask (lf_state_mask),
@@ -75,7 +79,8 @@ module tb_hk_lf;
   hk_stab u_stab (
       .clk           (clk),
       .rst_n         (rst_n),
-      .lf_state      (lf_state),
+      .lf_state_sum  (lf_state_sum),
+      .lf_state_carry(lf_state_carry),
       .lf_state_valid(lf_state_valid),
       .lf_state_thr  (lf_state_thr),
       .lf_state_mask (lf_state_mask),
