@@ -1,9 +1,10 @@
 // Loop core: the base and state trees of the block at D = 3, its candidate
 // offsets, and stage A, which resolves the chain state every second cycle.
 // Constants, restart masks and the block parity are all registered one cycle
-// ahead, so the trees start from flops. Only the overload restart, which is
-// known just at the start of the tree cycle, gates the registered masks there.
-// The decisions of the block at D = 2 enter through the last compressor level.
+// ahead, so the trees start from flops. An overload restart is known only at
+// the start of the tree cycle, so it overrides the tree results at the
+// registers instead. The decisions of the block at D = 2 enter through the
+// last compressor level.
 module hk_lf_core (
     clk,
     rst_n,
@@ -360,11 +361,6 @@ module hk_lf_core (
     end
   end
 
-  // Overload restart at lane 0 of the block at D = 3
-  // Every mask above already holds the lane-0 term of a swap or load, so an
-  // overload restart only has to clear them all.
-  wire live = ~stab_restart;
-
   // Decision history and resolved state
   reg [HK_LANES-1:0] y_d1;
   reg [HK_LANES-1:0] y_d2;
@@ -396,15 +392,17 @@ module hk_lf_core (
   // Base trees
   wire [BBLOCK_W-1:0] base_sum_next;
   wire [BBLOCK_W-1:0] base_carry_next;
+  wire [BBLOCK_W-1:0] restart_sum;
+  wire [BBLOCK_W-1:0] restart_carry;
 
   generate
     for (k = 0; k < HK_LANES; k = k + 1) begin : base
       /* verilator lint_off UNUSEDSIGNAL */
       wire [H_BUS_W-1:0] h = h_d3[k*H_BUS_W+:H_BUS_W];
       /* verilator lint_on UNUSEDSIGNAL */
-      wire keep_t1 = keep_t1_d3[k] & live;
-      wire keep_t2 = keep_t2_d3[k] & live;
-      wire keep_t3 = keep_t3_d3[k] & live;
+      wire keep_t1 = keep_t1_d3[k];
+      wire keep_t2 = keep_t2_d3[k];
+      wire keep_t3 = keep_t3_d3[k];
       wire [HK_B_W-1:0] t1 = xt_t1_d2[k*HK_B_W+:HK_B_W];
       wire [HK_B_W-1:0] t2 = xt_t2_d1[k*HK_B_W+:HK_B_W];
       wire [HK_B_W-1:0] t3 = xt_t3_d0[k*HK_B_W+:HK_B_W];
@@ -412,28 +410,35 @@ module hk_lf_core (
       wire [HK_DITH_W-1:0] dither = qz_dither[k*HK_DITH_W+:HK_DITH_W];
       wire [HK_B_W-1:0] x_word = {{(HK_B_W - HK_X_W) {x[HK_X_W-1]}}, x};
       wire [HK_B_W-1:0] dither_word = {{(HK_B_W - HK_DITH_W) {dither[HK_DITH_W-1]}}, dither};
-      wire [LF_FIXED_W-1:0] fixed = base_fixed_d3[k*LF_FIXED_W+:LF_FIXED_W] & {LF_FIXED_W{live}};
+      wire [LF_FIXED_W-1:0] fixed = base_fixed_d3[k*LF_FIXED_W+:LF_FIXED_W];
+      wire [HK_B_W-1:0] own = xt_own_d3[k*HK_B_W+:HK_B_W];
       wire [BASE_WORDS*HK_B_W-1:0] words = {
         {{(HK_B_W - LF_FIXED_W) {1'b0}}, fixed},
         dither_word,
         x_word,
-        xt_own_d3[k*HK_B_W+:HK_B_W],
+        own,
         keep_t3 ? t3 : {HK_B_W{1'b0}},
         keep_t2 ? t2 : {HK_B_W{1'b0}},
         keep_t1 ? t1 : {HK_B_W{1'b0}}
       };
 
+      // After an overload restart at lane 0 only x, dither and the own-block
+      // x terms are left
+      wire [HK_B_W-2:0] restart_major = (own[HK_B_W-2:0] & x_word[HK_B_W-2:0]) |
+          (own[HK_B_W-2:0] & dither_word[HK_B_W-2:0]) | (x_word[HK_B_W-2:0] & dither_word[HK_B_W-2:0]);
+      assign restart_sum[k*HK_B_W+:HK_B_W]   = own ^ x_word ^ dither_word;
+      assign restart_carry[k*HK_B_W+:HK_B_W] = {restart_major, 1'b0};
+
       // Decision rows of the two blocks before the one at D = 2
       wire [BASE_DECISIONS*HK_K_W-1:0] dec_const;
-      wire [BASE_DECISIONS-1:0] dec_inc = dec_inc_d3[k*BASE_DECISIONS+:BASE_DECISIONS] &
-          {BASE_DECISIONS{live}};
+      wire [BASE_DECISIONS-1:0] dec_inc = dec_inc_d3[k*BASE_DECISIONS+:BASE_DECISIONS];
       for (i = 0; i < HK_LANES; i = i + 1) begin : dec
         assign dec_const[i*HK_K_W+:HK_K_W] = h[(7+k-i)*HK_K_W+:HK_K_W];
         assign dec_const[(HK_LANES+i)*HK_K_W+:HK_K_W] = h[(11+k-i)*HK_K_W+:HK_K_W];
       end
 
       // Half of the decision words of the block at D = 2
-      wire [HK_LANES-1:0] last_inc = last_inc_d3[k*HK_LANES+:HK_LANES] & {HK_LANES{live}};
+      wire [HK_LANES-1:0] last_inc = last_inc_d3[k*HK_LANES+:HK_LANES];
       wire [HALF_COMBOS*HK_B_W-1:0] combos;
       for (c = 0; c < HALF_COMBOS; c = c + 1) begin : combo
         wire [(HK_LANES+1)*HK_B_W-1:0] terms;
@@ -467,8 +472,7 @@ module hk_lf_core (
           .WORDS    (BASE_WORDS),
           .DECISIONS(BASE_DECISIONS)
       ) u_tree (
-          .tree_digits   (r_digits_d3[k*HK_STATES*LF_DSEL_W+:HK_STATES*LF_DSEL_W] &
-                          {HK_STATES * LF_DSEL_W{live}}),
+          .tree_digits   (r_digits_d3[k*HK_STATES*LF_DSEL_W+:HK_STATES*LF_DSEL_W]),
           .tree_state(state_res),
           .tree_words(words),
           .tree_dec_const(dec_const),
@@ -483,10 +487,10 @@ module hk_lf_core (
   endgenerate
 
   // State trees
-  wire keep_st1 = keep_st1_d3 & live;
-  wire keep_st2 = keep_st2_d3 & live;
-  wire [HK_LANES-1:0] state_dec_inc = state_dec_inc_d3 & {HK_LANES{live}};
-  wire [HK_LANES-1:0] state_last_inc = state_last_inc_d3 & {HK_LANES{live}};
+  wire keep_st1 = keep_st1_d3;
+  wire keep_st2 = keep_st2_d3;
+  wire [HK_LANES-1:0] state_dec_inc = state_dec_inc_d3;
+  wire [HK_LANES-1:0] state_last_inc = state_last_inc_d3;
   wire [SBLOCK_W-1:0] state_sum_next;
   wire [SBLOCK_W-1:0] state_carry_next;
 
@@ -495,7 +499,7 @@ module hk_lf_core (
       localparam integer PRODUCTS = (i / RES_STATES + 1) * RES_STATES;
       wire [HK_S_W-1:0] st1 = xt_st_d1[i*HK_S_W+:HK_S_W];
       wire [HK_S_W-1:0] st2 = xt_st_d2[i*HK_S_W+:HK_S_W];
-      wire [LF_FIXED_W-1:0] fixed = state_fixed_d3[i*LF_FIXED_W+:LF_FIXED_W] & {LF_FIXED_W{live}};
+      wire [LF_FIXED_W-1:0] fixed = state_fixed_d3[i*LF_FIXED_W+:LF_FIXED_W];
       wire [STATE_WORDS*HK_S_W-1:0] words = {
         {{(HK_S_W - LF_FIXED_W) {1'b0}}, fixed},
         keep_st2 ? st2 : {HK_S_W{1'b0}},
@@ -541,8 +545,7 @@ module hk_lf_core (
           .WORDS    (STATE_WORDS),
           .DECISIONS(HK_LANES)
       ) u_tree (
-          .tree_digits   (f_digits_d3[i*HK_STATES*LF_DSEL_W+:PRODUCTS*LF_DSEL_W] &
-                          {PRODUCTS * LF_DSEL_W{live}}),
+          .tree_digits   (f_digits_d3[i*HK_STATES*LF_DSEL_W+:PRODUCTS*LF_DSEL_W]),
           .tree_state(state_res[0+:PRODUCTS*HK_S_W]),
           .tree_words(words),
           .tree_dec_const(dec_const),
@@ -599,6 +602,8 @@ module hk_lf_core (
   endgenerate
 
   // Output registers
+  // The overload restart selects its base values at the register, which
+  // costs one mux on the base paths and keeps its fanout out of the trees.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lf_base_sum   <= {BBLOCK_W{1'b0}};
@@ -609,20 +614,21 @@ module hk_lf_core (
       lf_base_carry <= {BBLOCK_W{1'b0}};
       lf_offset     <= {HK_OFFSETS * HK_B_W{1'b0}};
     end else begin
-      lf_base_sum   <= base_sum_next;
-      lf_base_carry <= base_carry_next;
+      lf_base_sum   <= stab_restart ? restart_sum : base_sum_next;
+      lf_base_carry <= stab_restart ? restart_carry : base_carry_next;
       lf_offset     <= offset_next;
     end
   end
 
   // Chain state pair
   // We write it every cycle, although only the one after an even tree block
-  // is read, because a write enable would add a mux to stage B.
+  // is read, because a write enable would add a mux to stage B. An overload
+  // restart at lane 0 makes the state zero and shares the load clear.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_sum   <= {SBLOCK_W{1'b0}};
       state_carry <= {SBLOCK_W{1'b0}};
-    end else if (time_restart) begin
+    end else if (time_restart || stab_restart) begin
       state_sum   <= {SBLOCK_W{1'b0}};
       state_carry <= {SBLOCK_W{1'b0}};
     end else begin

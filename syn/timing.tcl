@@ -48,11 +48,14 @@ foreach group $path_groups {
 # Worst setup path into each unit
 set unit_pins [dict create]
 foreach pin $register_data {
-  # Wrappers such as u_loop are looked through to the unit below them
+  # The loop wrapper is looked through, and hk_lf is split into its sections
   set levels [split [get_full_name $pin] ./]
+  if {[lindex $levels 0] eq "u_loop"} {
+    set levels [lrange $levels 1 end]
+  }
   set unit [lindex $levels 0]
-  if {$unit eq "u_loop"} {
-    set unit [lindex $levels 1]
+  if {$unit eq "u_lf" && [string match u_* [lindex $levels 1]]} {
+    set unit "u_lf.[lindex $levels 1]"
   }
   if {[string match u_* $unit]} {
     dict lappend unit_pins $unit $pin
