@@ -62,6 +62,7 @@ module hk_lf_core (
   localparam integer BASE_DECISIONS = 2 * HK_LANES;
   localparam integer STATE_WORDS = 3;
   localparam integer HALF_COMBOS = LF_COMBOS / 2;
+  localparam integer G_EARLY_W = HK_LANES * HK_STATES * HK_K_W;
   localparam integer EARLY_LANES = HK_LANES - 1;
 
   input wire clk;
@@ -249,6 +250,45 @@ module hk_lf_core (
     end
   endgenerate
 
+  // Decision pairs of the block at D = 2
+  // With a_i the masked constant of lane i, the decision word of the block at
+  // D = 2 is the sum of a pair word of lanes 0 and 1 (a_0 + a_1 or a_0 - a_1,
+  // negated when y_0 is +1) and one of lanes 2 and 3 (a_2 + a_3 or a_3 - a_2,
+  // for y_3 = -1). We register the four pair words, so only one adder per
+  // decision word is left in the tree cycle.
+  localparam integer PAIRS = 4;
+  wire [ HK_LANES*PAIRS*HK_B_W-1:0] base_pair_next;
+  wire [HK_STATES*PAIRS*HK_S_W-1:0] state_pair_next;
+
+  generate
+    for (k = 0; k < HK_LANES; k = k + 1) begin : pair_lane
+      wire [HK_LANES*HK_B_W-1:0] masked;
+      for (i = 0; i < HK_LANES; i = i + 1) begin : term
+        wire [HK_K_W-1:0] hc = h_next[k*H_BUS_W+(3+k-i)*HK_K_W+:HK_K_W];
+        assign masked[i*HK_B_W+:HK_B_W] = last_inc_next[k*HK_LANES+i] ?
+            {{(HK_B_W - HK_K_W) {hc[HK_K_W-1]}}, hc} : {HK_B_W{1'b0}};
+      end
+      wire [HK_B_W-1:0] a0 = masked[0+:HK_B_W];
+      wire [HK_B_W-1:0] a1 = masked[HK_B_W+:HK_B_W];
+      wire [HK_B_W-1:0] a2 = masked[2*HK_B_W+:HK_B_W];
+      wire [HK_B_W-1:0] a3 = masked[3*HK_B_W+:HK_B_W];
+      assign base_pair_next[k*PAIRS*HK_B_W+:PAIRS*HK_B_W] = {a3 - a2, a2 + a3, a0 - a1, a0 + a1};
+    end
+    for (i = 0; i < HK_STATES; i = i + 1) begin : pair_entry
+      wire [HK_LANES*HK_S_W-1:0] masked;
+      for (j = 0; j < HK_LANES; j = j + 1) begin : term
+        wire [HK_K_W-1:0] gc = g_next[(HK_STATES*(j+HK_LANES)+i)*HK_K_W+:HK_K_W];
+        assign masked[j*HK_S_W+:HK_S_W] = state_last_inc_next[j] ?
+            {{(HK_S_W - HK_K_W) {gc[HK_K_W-1]}}, gc} : {HK_S_W{1'b0}};
+      end
+      wire [HK_S_W-1:0] a0 = masked[0+:HK_S_W];
+      wire [HK_S_W-1:0] a1 = masked[HK_S_W+:HK_S_W];
+      wire [HK_S_W-1:0] a2 = masked[2*HK_S_W+:HK_S_W];
+      wire [HK_S_W-1:0] a3 = masked[3*HK_S_W+:HK_S_W];
+      assign state_pair_next[i*PAIRS*HK_S_W+:PAIRS*HK_S_W] = {a3 - a2, a2 + a3, a0 - a1, a0 + a1};
+    end
+  endgenerate
+
   // Negation ones of the shifted-left digits
   wire [ HK_LANES*LF_FIXED_W-1:0] base_fixed_next;
   wire [HK_STATES*LF_FIXED_W-1:0] state_fixed_next;
@@ -292,7 +332,7 @@ module hk_lf_core (
   reg [HK_LANES*LF_FIXED_W-1:0] base_fixed_d3;
   reg [HK_STATES*LF_FIXED_W-1:0] state_fixed_d3;
   reg [HK_LANES*HK_STATES*LF_DSEL_W-1:0] r_digits_d3;
-  reg [LF_SET_WORDS*HK_K_W-1:0] g_d3;
+  reg [G_EARLY_W-1:0] g_d3;
   // F above the own resonator is structurally zero and lane 0 never reaches
   // the last three taps, so those bits have no reader
   /* verilator lint_off UNUSEDSIGNAL */
@@ -304,11 +344,11 @@ module hk_lf_core (
   reg [HK_LANES-1:0] keep_t2_d3;
   reg [HK_LANES-1:0] keep_t3_d3;
   reg [HK_LANES*BASE_DECISIONS-1:0] dec_inc_d3;
-  reg [HK_LANES*HK_LANES-1:0] last_inc_d3;
+  reg [HK_LANES*PAIRS*HK_B_W-1:0] base_pair_d3;
   reg keep_st1_d3;
   reg keep_st2_d3;
   reg [HK_LANES-1:0] state_dec_inc_d3;
-  reg [HK_LANES-1:0] state_last_inc_d3;
+  reg [HK_STATES*PAIRS*HK_S_W-1:0] state_pair_d3;
 
   wire [HK_LANES*HK_STATES*LF_DSEL_W-1:0] r_digits_kept;
   wire [HK_LANES*LF_FIXED_W-1:0] base_fixed_kept;
@@ -325,39 +365,39 @@ module hk_lf_core (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_fixed_d3     <= {HK_LANES * LF_FIXED_W{1'b0}};
-      state_fixed_d3    <= {HK_STATES * LF_FIXED_W{1'b0}};
-      r_digits_d3       <= {HK_LANES * HK_STATES * LF_DSEL_W{1'b0}};
-      f_digits_d3       <= {HK_STATES * HK_STATES * LF_DSEL_W{1'b0}};
-      g_d3              <= {LF_SET_WORDS * HK_K_W{1'b0}};
-      h_d3              <= {HK_LANES * H_BUS_W{1'b0}};
-      tree_even         <= 1'b0;
-      keep_t1_d3        <= {HK_LANES{1'b0}};
-      keep_t2_d3        <= {HK_LANES{1'b0}};
-      keep_t3_d3        <= {HK_LANES{1'b0}};
-      dec_inc_d3        <= {HK_LANES * BASE_DECISIONS{1'b0}};
-      last_inc_d3       <= {HK_LANES * HK_LANES{1'b0}};
-      keep_st1_d3       <= 1'b0;
-      keep_st2_d3       <= 1'b0;
-      state_dec_inc_d3  <= {HK_LANES{1'b0}};
-      state_last_inc_d3 <= {HK_LANES{1'b0}};
+      base_fixed_d3    <= {HK_LANES * LF_FIXED_W{1'b0}};
+      state_fixed_d3   <= {HK_STATES * LF_FIXED_W{1'b0}};
+      r_digits_d3      <= {HK_LANES * HK_STATES * LF_DSEL_W{1'b0}};
+      f_digits_d3      <= {HK_STATES * HK_STATES * LF_DSEL_W{1'b0}};
+      g_d3             <= {G_EARLY_W{1'b0}};
+      h_d3             <= {HK_LANES * H_BUS_W{1'b0}};
+      tree_even        <= 1'b0;
+      keep_t1_d3       <= {HK_LANES{1'b0}};
+      keep_t2_d3       <= {HK_LANES{1'b0}};
+      keep_t3_d3       <= {HK_LANES{1'b0}};
+      dec_inc_d3       <= {HK_LANES * BASE_DECISIONS{1'b0}};
+      base_pair_d3     <= {HK_LANES * PAIRS * HK_B_W{1'b0}};
+      keep_st1_d3      <= 1'b0;
+      keep_st2_d3      <= 1'b0;
+      state_dec_inc_d3 <= {HK_LANES{1'b0}};
+      state_pair_d3    <= {HK_STATES * PAIRS * HK_S_W{1'b0}};
     end else begin
-      base_fixed_d3     <= base_fixed_kept;
-      state_fixed_d3    <= keep_f_next ? state_fixed_next : {HK_STATES * LF_FIXED_W{1'b0}};
-      r_digits_d3       <= r_digits_kept;
-      f_digits_d3       <= keep_f_next ? f_digits_next : {HK_STATES * HK_STATES * LF_DSEL_W{1'b0}};
-      g_d3              <= g_next;
-      h_d3              <= h_next;
-      tree_even         <= even_next;
-      keep_t1_d3        <= keep_t1_next;
-      keep_t2_d3        <= keep_t2_next;
-      keep_t3_d3        <= keep_t3_next;
-      dec_inc_d3        <= dec_inc_next;
-      last_inc_d3       <= last_inc_next;
-      keep_st1_d3       <= keep_st1_next;
-      keep_st2_d3       <= keep_st2_next;
-      state_dec_inc_d3  <= state_dec_inc_next;
-      state_last_inc_d3 <= state_last_inc_next;
+      base_fixed_d3    <= base_fixed_kept;
+      state_fixed_d3   <= keep_f_next ? state_fixed_next : {HK_STATES * LF_FIXED_W{1'b0}};
+      r_digits_d3      <= r_digits_kept;
+      f_digits_d3      <= keep_f_next ? f_digits_next : {HK_STATES * HK_STATES * LF_DSEL_W{1'b0}};
+      g_d3             <= g_next[G_EARLY_W-1:0];
+      h_d3             <= h_next;
+      tree_even        <= even_next;
+      keep_t1_d3       <= keep_t1_next;
+      keep_t2_d3       <= keep_t2_next;
+      keep_t3_d3       <= keep_t3_next;
+      dec_inc_d3       <= dec_inc_next;
+      base_pair_d3     <= base_pair_next;
+      keep_st1_d3      <= keep_st1_next;
+      keep_st2_d3      <= keep_st2_next;
+      state_dec_inc_d3 <= state_dec_inc_next;
+      state_pair_d3    <= state_pair_next;
     end
   end
 
@@ -437,31 +477,17 @@ module hk_lf_core (
         assign dec_const[(HK_LANES+i)*HK_K_W+:HK_K_W] = h[(11+k-i)*HK_K_W+:HK_K_W];
       end
 
-      // Half of the decision words of the block at D = 2
-      wire [HK_LANES-1:0] last_inc = last_inc_d3[k*HK_LANES+:HK_LANES];
+      // Half of the decision words of the block at D = 2, for y_3 = -1
+      wire [PAIRS*HK_B_W-1:0] pair = base_pair_d3[k*PAIRS*HK_B_W+:PAIRS*HK_B_W];
       wire [HALF_COMBOS*HK_B_W-1:0] combos;
       for (c = 0; c < HALF_COMBOS; c = c + 1) begin : combo
-        wire [(HK_LANES+1)*HK_B_W-1:0] terms;
-        wire [HK_LANES-1:0] negated;
-        wire [HK_B_W-1:0] sum;
-        wire [HK_B_W-1:0] carry;
-        for (i = 0; i < HK_LANES; i = i + 1) begin : term_lane
-          localparam integer NEGATE = (c >> i) & 1;
-          wire [HK_K_W-1:0] hc = h[(3+k-i)*HK_K_W+:HK_K_W];
-          wire [HK_B_W-1:0] hw = {{(HK_B_W - HK_K_W) {hc[HK_K_W-1]}}, hc};
-          assign negated[i] = (NEGATE != 0) & last_inc[i];
-          assign terms[i*HK_B_W+:HK_B_W] = last_inc[i] ? ((NEGATE != 0) ? ~hw : hw) : {HK_B_W{1'b0}};
-        end
-        assign terms[HK_LANES*HK_B_W+:HK_B_W] = {{(HK_B_W - 3) {1'b0}}, count_ones(negated)};
-        hk_lf_csa #(
-            .N(HK_LANES + 1),
-            .W(HK_B_W)
-        ) u_combo (
-            .csa_in   (terms),
-            .csa_sum  (sum),
-            .csa_carry(carry)
-        );
-        assign combos[c*HK_B_W+:HK_B_W] = sum + carry;
+        localparam integer NEG_0 = c & 1;
+        localparam integer NEG_1 = (c >> 1) & 1;
+        localparam integer NEG_2 = (c >> 2) & 1;
+        wire [HK_B_W-1:0] low = pair[((NEG_0==NEG_1)?0 : 1)*HK_B_W+:HK_B_W];
+        wire [HK_B_W-1:0] high = pair[((NEG_2!=0)?3 : 2)*HK_B_W+:HK_B_W];
+        wire [HK_B_W-1:0] low_word = (NEG_0 != 0) ? ~low : low;
+        assign combos[c*HK_B_W+:HK_B_W] = low_word + high + {{(HK_B_W - 1) {1'b0}}, NEG_0 != 0};
       end
       wire [HK_B_W-1:0] last_word = qz_y[HK_LANES-1] ? ~combos[y_flip*HK_B_W+:HK_B_W] :
           combos[y_low*HK_B_W+:HK_B_W];
@@ -490,7 +516,6 @@ module hk_lf_core (
   wire keep_st1 = keep_st1_d3;
   wire keep_st2 = keep_st2_d3;
   wire [HK_LANES-1:0] state_dec_inc = state_dec_inc_d3;
-  wire [HK_LANES-1:0] state_last_inc = state_last_inc_d3;
   wire [SBLOCK_W-1:0] state_sum_next;
   wire [SBLOCK_W-1:0] state_carry_next;
 
@@ -511,30 +536,16 @@ module hk_lf_core (
         assign dec_const[j*HK_K_W+:HK_K_W] = g_d3[(HK_STATES*j+i)*HK_K_W+:HK_K_W];
       end
 
+      wire [PAIRS*HK_S_W-1:0] pair = state_pair_d3[i*PAIRS*HK_S_W+:PAIRS*HK_S_W];
       wire [HALF_COMBOS*HK_S_W-1:0] combos;
       for (c = 0; c < HALF_COMBOS; c = c + 1) begin : combo
-        wire [(HK_LANES+1)*HK_S_W-1:0] terms;
-        wire [HK_LANES-1:0] negated;
-        wire [HK_S_W-1:0] sum;
-        wire [HK_S_W-1:0] carry;
-        for (j = 0; j < HK_LANES; j = j + 1) begin : term_lane
-          localparam integer NEGATE = (c >> j) & 1;
-          wire [HK_K_W-1:0] gc = g_d3[(HK_STATES*(j+HK_LANES)+i)*HK_K_W+:HK_K_W];
-          wire [HK_S_W-1:0] gw = {{(HK_S_W - HK_K_W) {gc[HK_K_W-1]}}, gc};
-          assign negated[j] = (NEGATE != 0) & state_last_inc[j];
-          assign terms[j*HK_S_W+:HK_S_W] = state_last_inc[j] ?
-              ((NEGATE != 0) ? ~gw : gw) : {HK_S_W{1'b0}};
-        end
-        assign terms[HK_LANES*HK_S_W+:HK_S_W] = {{(HK_S_W - 3) {1'b0}}, count_ones(negated)};
-        hk_lf_csa #(
-            .N(HK_LANES + 1),
-            .W(HK_S_W)
-        ) u_combo (
-            .csa_in   (terms),
-            .csa_sum  (sum),
-            .csa_carry(carry)
-        );
-        assign combos[c*HK_S_W+:HK_S_W] = sum + carry;
+        localparam integer NEG_0 = c & 1;
+        localparam integer NEG_1 = (c >> 1) & 1;
+        localparam integer NEG_2 = (c >> 2) & 1;
+        wire [HK_S_W-1:0] low = pair[((NEG_0==NEG_1)?0 : 1)*HK_S_W+:HK_S_W];
+        wire [HK_S_W-1:0] high = pair[((NEG_2!=0)?3 : 2)*HK_S_W+:HK_S_W];
+        wire [HK_S_W-1:0] low_word = (NEG_0 != 0) ? ~low : low;
+        assign combos[c*HK_S_W+:HK_S_W] = low_word + high + {{(HK_S_W - 1) {1'b0}}, NEG_0 != 0};
       end
       wire [HK_S_W-1:0] last_word = qz_y[HK_LANES-1] ? ~combos[y_flip*HK_S_W+:HK_S_W] :
           combos[y_low*HK_S_W+:HK_S_W];

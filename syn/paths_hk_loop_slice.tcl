@@ -50,7 +50,7 @@ foreach name {set_pre swap load_d3 seg_rv_d} {
   set restart [concat $restart [registers u_loop.u_lf.u_seg $name]]
 }
 set masks {}
-foreach name {tree_even keep_ dec_inc_d3 last_inc_d3 state_dec_inc_d3 state_last_inc_d3 \
+foreach name {tree_even keep_ dec_inc_d3 state_dec_inc_d3 base_pair_d3 state_pair_d3 \
   r_digits_d3 f_digits_d3 base_fixed_d3 state_fixed_d3} {
   set masks [concat $masks [registers u_loop.u_lf.u_core $name]]
 }
