@@ -104,7 +104,10 @@ module hk_lf_xterm (
   reg [XBLOCK_W-1:0] x_d6;
   reg [XBLOCK_W-1:0] x_d5;
   reg [XBLOCK_W-1:0] x_d4;
+  // Slots that no target takes hold zero and have no reader
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [HSLOTS*HK_K_W-1:0] kh_d6;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [GSLOTS*HK_K_W-1:0] kg_d6;
 
   always @(posedge clk or negedge rst_n) begin
@@ -123,87 +126,154 @@ module hk_lf_xterm (
     end
   end
 
-  // Products at D = 6
-  wire [HSLOTS*LF_PROD_W-1:0] ph_next;
-  wire [GSLOTS*LF_PROD_W-1:0] pg_next;
+  // Products at D = 6, kept as carry-save pairs
+  // We recode each lane's x into radix-4 digits once and let every slot of
+  // that lane select its multiples of the constant. The pair is resolved only
+  // after the sums, so no stage has more than one carry-propagate adder.
+  localparam integer X_DIGITS = HK_X_W / 2;
+  localparam integer PP_WORDS = X_DIGITS + 1;
+  wire [HK_LANES*X_DIGITS*3-1:0] x_digits;
 
-  genvar s;
+  genvar s, d;
   generate
-    for (s = 0; s < HSLOTS; s = s + 1) begin : h_mult
-      wire signed [HK_X_W-1:0] x = x_d6[(s%HK_LANES)*HK_X_W+:HK_X_W];
-      wire signed [HK_K_W-1:0] c = kh_d6[s*HK_K_W+:HK_K_W];
-      wire signed [LF_PROD_W-1:0] product = x * c;
-      assign ph_next[s*LF_PROD_W+:LF_PROD_W] = product;
-    end
-    for (s = 0; s < GSLOTS; s = s + 1) begin : g_mult
-      wire signed [HK_X_W-1:0] x = x_d6[(s%HK_LANES)*HK_X_W+:HK_X_W];
-      wire signed [HK_K_W-1:0] c = kg_d6[s*HK_K_W+:HK_K_W];
-      wire signed [LF_PROD_W-1:0] product = x * c;
-      assign pg_next[s*LF_PROD_W+:LF_PROD_W] = product;
+    for (k = 0; k < HK_LANES; k = k + 1) begin : x_recode
+      wire [HK_X_W:0] padded = {x_d6[k*HK_X_W+:HK_X_W], 1'b0};
+      for (d = 0; d < X_DIGITS; d = d + 1) begin : digit
+        wire b2 = padded[2*d+2];
+        wire b1 = padded[2*d+1];
+        wire b0 = padded[2*d];
+        assign x_digits[(k*X_DIGITS+d)*3+2] = b2 & ~(b1 & b0);
+        assign x_digits[(k*X_DIGITS+d)*3+1] = (b2 & ~b1 & ~b0) | (~b2 & b1 & b0);
+        assign x_digits[(k*X_DIGITS+d)*3]   = b1 ^ b0;
+      end
     end
   endgenerate
 
-  reg [HSLOTS*LF_PROD_W-1:0] ph_d5;
+  wire [ HSLOTS*LF_ACC_W-1:0] ph_sum_next;
+  wire [ HSLOTS*LF_ACC_W-1:0] ph_carry_next;
+  wire [GSLOTS*LF_PROD_W-1:0] pg_sum_next;
+  wire [GSLOTS*LF_PROD_W-1:0] pg_carry_next;
+
+  generate
+    for (s = 0; s < HSLOTS + GSLOTS; s = s + 1) begin : mult
+      localparam integer IS_H = (s < HSLOTS) ? 1 : 0;
+      localparam integer SLOT = IS_H != 0 ? s : s - HSLOTS;
+      localparam integer W = IS_H != 0 ? LF_ACC_W : LF_PROD_W;
+      localparam integer Q = SLOT / (HK_LANES * HK_LANES);
+      localparam integer TARGET = (SLOT / HK_LANES) % HK_LANES;
+      localparam integer LANE = SLOT % HK_LANES;
+      if (IS_H != 0 && Q == 0 && LANE >= TARGET) begin : unused
+        assign ph_sum_next[SLOT*LF_ACC_W+:LF_ACC_W]   = {LF_ACC_W{1'b0}};
+        assign ph_carry_next[SLOT*LF_ACC_W+:LF_ACC_W] = {LF_ACC_W{1'b0}};
+      end else begin : used
+        wire [HK_K_W-1:0] c;
+        if (IS_H != 0) begin : h_constant
+          assign c = kh_d6[SLOT*HK_K_W+:HK_K_W];
+        end else begin : g_constant
+          assign c = kg_d6[SLOT*HK_K_W+:HK_K_W];
+        end
+        wire [W-1:0] c_word = {{(W - HK_K_W) {c[HK_K_W-1]}}, c};
+        wire [PP_WORDS*W-1:0] rows;
+        wire [W-1:0] ones;
+        wire [W-1:0] sum;
+        wire [W-1:0] carry;
+        for (d = 0; d < X_DIGITS; d = d + 1) begin : row
+          wire negative = x_digits[(LANE*X_DIGITS+d)*3+2];
+          wire two = x_digits[(LANE*X_DIGITS+d)*3+1];
+          wire one = x_digits[(LANE*X_DIGITS+d)*3];
+          wire [W-1:0] multiple = two ? {c_word[W-2:0], 1'b0} : (one ? c_word : {W{1'b0}});
+          wire [W-1:0] signed_multiple = negative ? ~multiple : multiple;
+          assign rows[d*W+:W] = signed_multiple << (2 * d);
+          assign ones[2*d] = negative;
+          assign ones[2*d+1] = 1'b0;
+        end
+        assign ones[W-1:2*X_DIGITS] = {(W - 2 * X_DIGITS) {1'b0}};
+        assign rows[X_DIGITS*W+:W]  = ones;
+        hk_lf_csa #(
+            .N(PP_WORDS),
+            .W(W)
+        ) u_product (
+            .csa_in   (rows),
+            .csa_sum  (sum),
+            .csa_carry(carry)
+        );
+        if (IS_H != 0) begin : h_pair
+          assign ph_sum_next[SLOT*LF_ACC_W+:LF_ACC_W]   = sum;
+          assign ph_carry_next[SLOT*LF_ACC_W+:LF_ACC_W] = carry;
+        end else begin : g_pair
+          assign pg_sum_next[SLOT*LF_PROD_W+:LF_PROD_W]   = sum;
+          assign pg_carry_next[SLOT*LF_PROD_W+:LF_PROD_W] = carry;
+        end
+      end
+    end
+  endgenerate
+
+  reg [ HSLOTS*LF_ACC_W-1:0] ph_d5;
+  reg [ HSLOTS*LF_ACC_W-1:0] ph_carry_d5;
   reg [GSLOTS*LF_PROD_W-1:0] pg_d5;
+  reg [GSLOTS*LF_PROD_W-1:0] pg_carry_d5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      x_d5  <= {XBLOCK_W{1'b0}};
-      ph_d5 <= {HSLOTS * LF_PROD_W{1'b0}};
-      pg_d5 <= {GSLOTS * LF_PROD_W{1'b0}};
+      x_d5        <= {XBLOCK_W{1'b0}};
+      ph_d5       <= {HSLOTS * LF_ACC_W{1'b0}};
+      ph_carry_d5 <= {HSLOTS * LF_ACC_W{1'b0}};
+      pg_d5       <= {GSLOTS * LF_PROD_W{1'b0}};
+      pg_carry_d5 <= {GSLOTS * LF_PROD_W{1'b0}};
     end else if (time_restart) begin
-      x_d5  <= {XBLOCK_W{1'b0}};
-      ph_d5 <= {HSLOTS * LF_PROD_W{1'b0}};
-      pg_d5 <= {GSLOTS * LF_PROD_W{1'b0}};
+      x_d5        <= {XBLOCK_W{1'b0}};
+      ph_d5       <= {HSLOTS * LF_ACC_W{1'b0}};
+      ph_carry_d5 <= {HSLOTS * LF_ACC_W{1'b0}};
+      pg_d5       <= {GSLOTS * LF_PROD_W{1'b0}};
+      pg_carry_d5 <= {GSLOTS * LF_PROD_W{1'b0}};
     end else begin
-      x_d5  <= x_d6;
-      ph_d5 <= ph_next;
-      pg_d5 <= pg_next;
+      x_d5        <= x_d6;
+      ph_d5       <= ph_sum_next;
+      ph_carry_d5 <= ph_carry_next;
+      pg_d5       <= pg_sum_next;
+      pg_carry_d5 <= pg_carry_next;
     end
   end
 
-  // Sums at D = 5, the state sums wrap at their own width after rounding
+  // Sums at D = 5, still carry-save; the state sums wrap at their own width
   wire [HSUMS*LF_ACC_W-1:0] ah_next;
+  wire [HSUMS*LF_ACC_W-1:0] ah_carry_next;
   wire [HK_STATES*LF_PROD_W-1:0] ag_next;
+  wire [HK_STATES*LF_PROD_W-1:0] ag_carry_next;
 
   generate
     for (s = 0; s < HSUMS; s = s + 1) begin : h_sum
-      wire [HK_LANES*LF_ACC_W-1:0] terms;
-      wire [LF_ACC_W-1:0] sum;
-      wire [LF_ACC_W-1:0] carry;
-      for (i = 0; i < HK_LANES; i = i + 1) begin : term_ext
-        wire [LF_PROD_W-1:0] product = ph_d5[(s*HK_LANES+i)*LF_PROD_W+:LF_PROD_W];
-        assign terms[i*LF_ACC_W+:LF_ACC_W] = {
-          {(LF_ACC_W - LF_PROD_W) {product[LF_PROD_W-1]}}, product
-        };
-      end
       hk_lf_csa #(
-          .N(HK_LANES),
+          .N(2 * HK_LANES),
           .W(LF_ACC_W)
       ) u_sum (
-          .csa_in   (terms),
-          .csa_sum  (sum),
-          .csa_carry(carry)
+          .csa_in({
+            ph_carry_d5[s*HK_LANES*LF_ACC_W+:HK_LANES*LF_ACC_W],
+            ph_d5[s*HK_LANES*LF_ACC_W+:HK_LANES*LF_ACC_W]
+          }),
+          .csa_sum(ah_next[s*LF_ACC_W+:LF_ACC_W]),
+          .csa_carry(ah_carry_next[s*LF_ACC_W+:LF_ACC_W])
       );
-      assign ah_next[s*LF_ACC_W+:LF_ACC_W] = sum + carry;
     end
     for (e = 0; e < HK_STATES; e = e + 1) begin : g_sum
-      wire [LF_PROD_W-1:0] sum;
-      wire [LF_PROD_W-1:0] carry;
       hk_lf_csa #(
-          .N(HK_LANES),
+          .N(2 * HK_LANES),
           .W(LF_PROD_W)
       ) u_sum (
-          .csa_in   (pg_d5[e*HK_LANES*LF_PROD_W+:HK_LANES*LF_PROD_W]),
-          .csa_sum  (sum),
-          .csa_carry(carry)
+          .csa_in({
+            pg_carry_d5[e*HK_LANES*LF_PROD_W+:HK_LANES*LF_PROD_W],
+            pg_d5[e*HK_LANES*LF_PROD_W+:HK_LANES*LF_PROD_W]
+          }),
+          .csa_sum(ag_next[e*LF_PROD_W+:LF_PROD_W]),
+          .csa_carry(ag_carry_next[e*LF_PROD_W+:LF_PROD_W])
       );
-      assign ag_next[e*LF_PROD_W+:LF_PROD_W] = sum + carry;
     end
   endgenerate
 
   reg [HSUMS*LF_ACC_W-1:0] ah_d4;
   reg [HK_STATES*LF_PROD_W-1:0] ag_d4;
+  reg [HSUMS*LF_ACC_W-1:0] ah_carry_d4;
+  reg [HK_STATES*LF_PROD_W-1:0] ag_carry_d4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,6 +291,19 @@ module hk_lf_xterm (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ah_carry_d4 <= {HSUMS * LF_ACC_W{1'b0}};
+      ag_carry_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
+    end else if (time_restart) begin
+      ah_carry_d4 <= {HSUMS * LF_ACC_W{1'b0}};
+      ag_carry_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
+    end else begin
+      ah_carry_d4 <= ah_carry_next;
+      ag_carry_d4 <= ag_carry_next;
+    end
+  end
+
   // Rounding at D = 4
   localparam [LF_ACC_W-1:0] HALF_ACC = {
     {(LF_ACC_W - LF_XSHIFT) {1'b0}}, 1'b1, {(LF_XSHIFT - 1) {1'b0}}
@@ -234,11 +317,13 @@ module hk_lf_xterm (
 
   generate
     for (s = 0; s < HSUMS; s = s + 1) begin : h_round
-      wire [LF_ACC_W-1:0] rounded = ah_d4[s*LF_ACC_W+:LF_ACC_W] + HALF_ACC;
+      wire [LF_ACC_W-1:0] rounded = ah_d4[s*LF_ACC_W+:LF_ACC_W] + ah_carry_d4[s*LF_ACC_W+:LF_ACC_W] +
+          HALF_ACC;
       assign xh_next[s*HK_B_W+:HK_B_W] = rounded[LF_XSHIFT+:HK_B_W];
     end
     for (e = 0; e < HK_STATES; e = e + 1) begin : g_round
-      wire [LF_PROD_W-1:0] rounded = ag_d4[e*LF_PROD_W+:LF_PROD_W] + HALF_PROD;
+      wire [LF_PROD_W-1:0] rounded = ag_d4[e*LF_PROD_W+:LF_PROD_W] + ag_carry_d4[e*LF_PROD_W+:LF_PROD_W] +
+          HALF_PROD;
       assign xg_next[e*HK_S_W+:HK_S_W] = rounded[LF_XSHIFT+:HK_S_W];
     end
   endgenerate
