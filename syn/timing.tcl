@@ -81,4 +81,5 @@ foreach group $path_groups {
   lassign [worst_path $group min BC] hold
   puts [format "%-8s %12s %12s  %s" $group $setup $hold $endpoint]
 }
-puts "cells: [llength [get_cells *]]"
+# A hierarchical netlist counts only its top level here; synth_stat.txt has every module
+puts "top-level cells: [llength [get_cells *]]"
