@@ -1,14 +1,15 @@
 // Loop core: the base and state trees of the block at D = 3, its candidate
 // offsets, and stage A, which resolves the chain state every second cycle.
-// Constants are selected by set and parity one cycle ahead and held as
-// radix-4 digits. Restart masks come from the restart lanes of the blocks at
-// D = 3 down to D = 0, and the decisions of the block at D = 2 enter only
-// through the last compressor level.
+// Constants, restart masks and the block parity are all registered one cycle
+// ahead, so the trees start from flops. An overload restart is known only at
+// the start of the tree cycle, so it overrides the tree results at the
+// registers instead. The decisions of the block at D = 2 enter through the
+// last compressor level.
 module hk_lf_core (
     clk,
     rst_n,
-    time_phase,
     time_restart,
+    stab_restart,
     qz_y,
     qz_dither,
     cset_f,
@@ -26,7 +27,6 @@ module hk_lf_core (
     seg_rv_d3,
     seg_rv_d2,
     seg_rv_d1,
-    seg_rv_d0,
     seg_set_d2,
     xt_x_d3,
     xt_own_d3,
@@ -39,6 +39,8 @@ module hk_lf_core (
     lf_base_carry,
     lf_offset,
     lf_state,
+    lf_state_sum,
+    lf_state_carry,
     lf_state_valid,
     lf_state_thr,
     lf_state_mask
@@ -59,11 +61,14 @@ module hk_lf_core (
   localparam integer FIXED_TERMS = HK_STATES * (LF_DIGITS - LF_ROUNDED);
   localparam integer BASE_DECISIONS = 2 * HK_LANES;
   localparam integer STATE_WORDS = 3;
+  localparam integer HALF_COMBOS = LF_COMBOS / 2;
+  localparam integer G_EARLY_W = HK_LANES * HK_STATES * HK_K_W;
+  localparam integer EARLY_LANES = HK_LANES - 1;
 
   input wire clk;
   input wire rst_n;
-  input wire time_phase;
   input wire time_restart;
+  input wire stab_restart;
   input wire [HK_LANES-1:0] qz_y;
   input wire [HK_LANES*HK_DITH_W-1:0] qz_dither;
   input wire [2*SET_BUS_W-1:0] cset_f;
@@ -81,7 +86,6 @@ module hk_lf_core (
   input wire [HK_LANES-1:0] seg_rv_d3;
   input wire [HK_LANES-1:0] seg_rv_d2;
   input wire [HK_LANES-1:0] seg_rv_d1;
-  input wire [HK_LANES-1:0] seg_rv_d0;
   input wire seg_set_d2;
   input wire [XBLOCK_W-1:0] xt_x_d3;
   input wire [BBLOCK_W-1:0] xt_own_d3;
@@ -94,6 +98,8 @@ module hk_lf_core (
   output reg [BBLOCK_W-1:0] lf_base_carry;
   output reg [HK_OFFSETS*HK_B_W-1:0] lf_offset;
   output wire [SBLOCK_W-1:0] lf_state;
+  output wire [SBLOCK_W-1:0] lf_state_sum;
+  output wire [SBLOCK_W-1:0] lf_state_carry;
   output wire lf_state_valid;
   output wire [HK_S_W-1:0] lf_state_thr;
   output wire [HK_STATES-1:0] lf_state_mask;
@@ -181,6 +187,109 @@ module hk_lf_core (
     end
   endgenerate
 
+  // Restart lanes and parity of the next tree cycle
+  // The next block at D = 3 restarts at its swap lane, or at lane 0 in the
+  // load cycle. The blocks below it move down one depth, and a load clears
+  // them. An overload restart of the next cycle is not known yet and is
+  // applied in the tree cycle itself.
+  wire [HK_LANES-1:0] swap_onehot_next = {{(HK_LANES - 1) {1'b0}}, 1'b1} << seg_sel_lane;
+  wire [HK_LANES-1:0] rv3_next = (seg_sel_swap ? swap_onehot_next : {HK_LANES{1'b0}}) |
+      {{(HK_LANES - 1) {1'b0}}, time_restart};
+  wire [HK_LANES-1:0] rv2_next = time_restart ? {HK_LANES{1'b0}} : seg_rv_d3;
+  wire [HK_LANES-1:0] rv1_next = time_restart ? {HK_LANES{1'b0}} : seg_rv_d2;
+  wire [HK_LANES-1:0] rv0_next = time_restart ? {HK_LANES{1'b0}} : seg_rv_d1;
+  wire any2_next = |rv2_next;
+  wire any1_next = |rv1_next;
+  wire any0_next = |rv0_next;
+  wire even_next = ~seg_sel_odd;
+  wire odd_next = seg_sel_odd;
+  wire lane0_next = rv3_next[0];
+
+  // Base tree masks per lane
+  wire [HK_LANES-1:0] keep_state_next;
+  wire [HK_LANES-1:0] keep_t1_next;
+  wire [HK_LANES-1:0] keep_t2_next;
+  wire [HK_LANES-1:0] keep_t3_next;
+  wire [HK_LANES*BASE_DECISIONS-1:0] dec_inc_next;
+  wire [HK_LANES*HK_LANES-1:0] last_inc_next;
+
+  generate
+    for (k = 0; k < HK_LANES; k = k + 1) begin : mask_lane
+      localparam [HK_LANES-1:0] UPTO = (2 << k) - 1;
+      wire upto = |(rv3_next & UPTO);
+      assign keep_state_next[k] = ~any1_next & ~any2_next & ~upto & (even_next | ~any0_next);
+      assign keep_t1_next[k] = ~upto;
+      assign keep_t2_next[k] = ~any2_next & ~upto;
+      assign keep_t3_next[k] = odd_next & ~any1_next & ~any2_next & ~upto;
+      for (i = 0; i < HK_LANES; i = i + 1) begin : mask_dec
+        localparam integer ABOVE_ALL = ((1 << HK_LANES) - 1) & ~((2 << i) - 1);
+        localparam [HK_LANES-1:0] ABOVE = ABOVE_ALL[HK_LANES-1:0];
+        assign dec_inc_next[k*BASE_DECISIONS+i] = ~|(rv1_next & ABOVE) & ~any2_next & ~upto;
+        assign dec_inc_next[k*BASE_DECISIONS+HK_LANES+i] = odd_next & ~|(rv0_next & ABOVE) &
+            ~any1_next & ~any2_next & ~upto;
+        assign last_inc_next[k*HK_LANES+i] = ~|(rv2_next & ABOVE) & ~upto;
+      end
+    end
+  endgenerate
+
+  // State tree masks
+  // Resonator i only sees resonators up to i, so F[i][l] is zero for l
+  // above its own pair and those products are left out.
+  wire keep_f_next = ~any1_next & ~any2_next & ~lane0_next;
+  wire keep_st1_next = ~any2_next & ~lane0_next;
+  wire keep_st2_next = ~lane0_next;
+  wire [HK_LANES-1:0] state_dec_inc_next;
+  wire [HK_LANES-1:0] state_last_inc_next;
+
+  generate
+    for (j = 0; j < HK_LANES; j = j + 1) begin : mask_state
+      localparam integer ABOVE_ALL = ((1 << HK_LANES) - 1) & ~((2 << j) - 1);
+      localparam [HK_LANES-1:0] ABOVE = ABOVE_ALL[HK_LANES-1:0];
+      assign state_dec_inc_next[j]  = ~|(rv1_next & ABOVE) & ~any2_next & ~lane0_next;
+      assign state_last_inc_next[j] = ~|(rv2_next & ABOVE) & ~lane0_next;
+    end
+  endgenerate
+
+  // Decision pairs of the block at D = 2
+  // With a_i the masked constant of lane i, the decision word of the block at
+  // D = 2 is the sum of a pair word of lanes 0 and 1 (a_0 + a_1 or a_0 - a_1,
+  // negated when y_0 is +1) and one of lanes 2 and 3 (a_2 + a_3 or a_3 - a_2,
+  // for y_3 = -1). We register the four pair words, so only one adder per
+  // decision word is left in the tree cycle.
+  localparam integer PAIRS = 4;
+  wire [ HK_LANES*PAIRS*HK_B_W-1:0] base_pair_next;
+  wire [HK_STATES*PAIRS*HK_S_W-1:0] state_pair_next;
+
+  generate
+    for (k = 0; k < HK_LANES; k = k + 1) begin : pair_lane
+      wire [HK_LANES*HK_B_W-1:0] masked;
+      for (i = 0; i < HK_LANES; i = i + 1) begin : term
+        wire [HK_K_W-1:0] hc = h_next[k*H_BUS_W+(3+k-i)*HK_K_W+:HK_K_W];
+        assign masked[i*HK_B_W+:HK_B_W] = last_inc_next[k*HK_LANES+i] ?
+            {{(HK_B_W - HK_K_W) {hc[HK_K_W-1]}}, hc} : {HK_B_W{1'b0}};
+      end
+      wire [HK_B_W-1:0] a0 = masked[0+:HK_B_W];
+      wire [HK_B_W-1:0] a1 = masked[HK_B_W+:HK_B_W];
+      wire [HK_B_W-1:0] a2 = masked[2*HK_B_W+:HK_B_W];
+      wire [HK_B_W-1:0] a3 = masked[3*HK_B_W+:HK_B_W];
+      assign base_pair_next[k*PAIRS*HK_B_W+:PAIRS*HK_B_W] = {a3 - a2, a2 + a3, a0 - a1, a0 + a1};
+    end
+    for (i = 0; i < HK_STATES; i = i + 1) begin : pair_entry
+      wire [HK_LANES*HK_S_W-1:0] masked;
+      for (j = 0; j < HK_LANES; j = j + 1) begin : term
+        wire [HK_K_W-1:0] gc = g_next[(HK_STATES*(j+HK_LANES)+i)*HK_K_W+:HK_K_W];
+        assign masked[j*HK_S_W+:HK_S_W] = state_last_inc_next[j] ?
+            {{(HK_S_W - HK_K_W) {gc[HK_K_W-1]}}, gc} : {HK_S_W{1'b0}};
+      end
+      wire [HK_S_W-1:0] a0 = masked[0+:HK_S_W];
+      wire [HK_S_W-1:0] a1 = masked[HK_S_W+:HK_S_W];
+      wire [HK_S_W-1:0] a2 = masked[2*HK_S_W+:HK_S_W];
+      wire [HK_S_W-1:0] a3 = masked[3*HK_S_W+:HK_S_W];
+      assign state_pair_next[i*PAIRS*HK_S_W+:PAIRS*HK_S_W] = {a3 - a2, a2 + a3, a0 - a1, a0 + a1};
+    end
+  endgenerate
+
+  // Negation ones of the shifted-left digits
   wire [ HK_LANES*LF_FIXED_W-1:0] base_fixed_next;
   wire [HK_STATES*LF_FIXED_W-1:0] state_fixed_next;
 
@@ -216,32 +325,79 @@ module hk_lf_core (
     end
   endgenerate
 
+  // Registers of the tree cycle
+  // A dropped state product has its digits and negation ones cleared here
+  // rather than its state word masked, which keeps the mask gate off the
+  // resolved state path. All-zero digits give exactly the zero product.
   reg [HK_LANES*LF_FIXED_W-1:0] base_fixed_d3;
   reg [HK_STATES*LF_FIXED_W-1:0] state_fixed_d3;
   reg [HK_LANES*HK_STATES*LF_DSEL_W-1:0] r_digits_d3;
-  reg [LF_SET_WORDS*HK_K_W-1:0] g_d3;
+  reg [G_EARLY_W-1:0] g_d3;
   // F above the own resonator is structurally zero and lane 0 never reaches
   // the last three taps, so those bits have no reader
   /* verilator lint_off UNUSEDSIGNAL */
   reg [HK_STATES*HK_STATES*LF_DSEL_W-1:0] f_digits_d3;
   reg [HK_LANES*H_BUS_W-1:0] h_d3;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg tree_even;
+  reg [HK_LANES-1:0] keep_t1_d3;
+  reg [HK_LANES-1:0] keep_t2_d3;
+  reg [HK_LANES-1:0] keep_t3_d3;
+  reg [HK_LANES*BASE_DECISIONS-1:0] dec_inc_d3;
+  reg [HK_LANES*PAIRS*HK_B_W-1:0] base_pair_d3;
+  reg keep_st1_d3;
+  reg keep_st2_d3;
+  reg [HK_LANES-1:0] state_dec_inc_d3;
+  reg [HK_STATES*PAIRS*HK_S_W-1:0] state_pair_d3;
+
+  wire [HK_LANES*HK_STATES*LF_DSEL_W-1:0] r_digits_kept;
+  wire [HK_LANES*LF_FIXED_W-1:0] base_fixed_kept;
+
+  generate
+    for (k = 0; k < HK_LANES; k = k + 1) begin : keep_lane
+      localparam integer DIGITS_W = HK_STATES * LF_DSEL_W;
+      assign r_digits_kept[k*DIGITS_W+:DIGITS_W] = keep_state_next[k] ?
+          r_digits_next[k*DIGITS_W+:DIGITS_W] : {DIGITS_W{1'b0}};
+      assign base_fixed_kept[k*LF_FIXED_W+:LF_FIXED_W] = keep_state_next[k] ?
+          base_fixed_next[k*LF_FIXED_W+:LF_FIXED_W] : {LF_FIXED_W{1'b0}};
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_fixed_d3  <= {HK_LANES * LF_FIXED_W{1'b0}};
-      state_fixed_d3 <= {HK_STATES * LF_FIXED_W{1'b0}};
-      r_digits_d3    <= {HK_LANES * HK_STATES * LF_DSEL_W{1'b0}};
-      f_digits_d3    <= {HK_STATES * HK_STATES * LF_DSEL_W{1'b0}};
-      g_d3           <= {LF_SET_WORDS * HK_K_W{1'b0}};
-      h_d3           <= {HK_LANES * H_BUS_W{1'b0}};
+      base_fixed_d3    <= {HK_LANES * LF_FIXED_W{1'b0}};
+      state_fixed_d3   <= {HK_STATES * LF_FIXED_W{1'b0}};
+      r_digits_d3      <= {HK_LANES * HK_STATES * LF_DSEL_W{1'b0}};
+      f_digits_d3      <= {HK_STATES * HK_STATES * LF_DSEL_W{1'b0}};
+      g_d3             <= {G_EARLY_W{1'b0}};
+      h_d3             <= {HK_LANES * H_BUS_W{1'b0}};
+      tree_even        <= 1'b0;
+      keep_t1_d3       <= {HK_LANES{1'b0}};
+      keep_t2_d3       <= {HK_LANES{1'b0}};
+      keep_t3_d3       <= {HK_LANES{1'b0}};
+      dec_inc_d3       <= {HK_LANES * BASE_DECISIONS{1'b0}};
+      base_pair_d3     <= {HK_LANES * PAIRS * HK_B_W{1'b0}};
+      keep_st1_d3      <= 1'b0;
+      keep_st2_d3      <= 1'b0;
+      state_dec_inc_d3 <= {HK_LANES{1'b0}};
+      state_pair_d3    <= {HK_STATES * PAIRS * HK_S_W{1'b0}};
     end else begin
-      base_fixed_d3  <= base_fixed_next;
-      state_fixed_d3 <= state_fixed_next;
-      r_digits_d3    <= r_digits_next;
-      f_digits_d3    <= f_digits_next;
-      g_d3           <= g_next;
-      h_d3           <= h_next;
+      base_fixed_d3    <= base_fixed_kept;
+      state_fixed_d3   <= keep_f_next ? state_fixed_next : {HK_STATES * LF_FIXED_W{1'b0}};
+      r_digits_d3      <= r_digits_kept;
+      f_digits_d3      <= keep_f_next ? f_digits_next : {HK_STATES * HK_STATES * LF_DSEL_W{1'b0}};
+      g_d3             <= g_next[G_EARLY_W-1:0];
+      h_d3             <= h_next;
+      tree_even        <= even_next;
+      keep_t1_d3       <= keep_t1_next;
+      keep_t2_d3       <= keep_t2_next;
+      keep_t3_d3       <= keep_t3_next;
+      dec_inc_d3       <= dec_inc_next;
+      base_pair_d3     <= base_pair_next;
+      keep_st1_d3      <= keep_st1_next;
+      keep_st2_d3      <= keep_st2_next;
+      state_dec_inc_d3 <= state_dec_inc_next;
+      state_pair_d3    <= state_pair_next;
     end
   end
 
@@ -265,31 +421,28 @@ module hk_lf_core (
     end
   end
 
-  // Tree block parity: time_phase high means the block at D = 3 is even
-  wire tree_even = time_phase;
-  wire tree_odd = ~time_phase;
-
-  // Restart masks
-  wire any_d2 = |seg_rv_d2;
-  wire any_d1 = |seg_rv_d1;
-  wire any_d0 = |seg_rv_d0;
-  wire lane0_d3 = seg_rv_d3[0];
+  // Decision word of the block at D = 2
+  // The sixteen sign patterns come in negated pairs, so we form the eight
+  // with y_3 = 0 and take the other half as ~w + 1. The late y_3 picks the
+  // half in the last mux level, and its +1 goes into the free low bit of the
+  // carry word.
+  wire [EARLY_LANES-1:0] y_low = qz_y[EARLY_LANES-1:0];
+  wire [EARLY_LANES-1:0] y_flip = ~qz_y[EARLY_LANES-1:0];
 
   // Base trees
   wire [BBLOCK_W-1:0] base_sum_next;
   wire [BBLOCK_W-1:0] base_carry_next;
+  wire [BBLOCK_W-1:0] restart_sum;
+  wire [BBLOCK_W-1:0] restart_carry;
 
   generate
     for (k = 0; k < HK_LANES; k = k + 1) begin : base
-      localparam [HK_LANES-1:0] UPTO = (2 << k) - 1;
-      wire upto = |(seg_rv_d3 & UPTO);
-      wire keep_state = ~any_d1 & ~any_d2 & ~upto & (tree_even | ~any_d0);
-      wire keep_t1 = ~upto;
-      wire keep_t2 = ~any_d2 & ~upto;
-      wire keep_t3 = tree_odd & ~any_d1 & ~any_d2 & ~upto;
       /* verilator lint_off UNUSEDSIGNAL */
       wire [H_BUS_W-1:0] h = h_d3[k*H_BUS_W+:H_BUS_W];
       /* verilator lint_on UNUSEDSIGNAL */
+      wire keep_t1 = keep_t1_d3[k];
+      wire keep_t2 = keep_t2_d3[k];
+      wire keep_t3 = keep_t3_d3[k];
       wire [HK_B_W-1:0] t1 = xt_t1_d2[k*HK_B_W+:HK_B_W];
       wire [HK_B_W-1:0] t2 = xt_t2_d1[k*HK_B_W+:HK_B_W];
       wire [HK_B_W-1:0] t3 = xt_t3_d0[k*HK_B_W+:HK_B_W];
@@ -298,62 +451,46 @@ module hk_lf_core (
       wire [HK_B_W-1:0] x_word = {{(HK_B_W - HK_X_W) {x[HK_X_W-1]}}, x};
       wire [HK_B_W-1:0] dither_word = {{(HK_B_W - HK_DITH_W) {dither[HK_DITH_W-1]}}, dither};
       wire [LF_FIXED_W-1:0] fixed = base_fixed_d3[k*LF_FIXED_W+:LF_FIXED_W];
+      wire [HK_B_W-1:0] own = xt_own_d3[k*HK_B_W+:HK_B_W];
       wire [BASE_WORDS*HK_B_W-1:0] words = {
         {{(HK_B_W - LF_FIXED_W) {1'b0}}, fixed},
         dither_word,
         x_word,
-        xt_own_d3[k*HK_B_W+:HK_B_W],
+        own,
         keep_t3 ? t3 : {HK_B_W{1'b0}},
         keep_t2 ? t2 : {HK_B_W{1'b0}},
         keep_t1 ? t1 : {HK_B_W{1'b0}}
       };
 
+      // After an overload restart at lane 0 only x, dither and the own-block
+      // x terms are left
+      wire [HK_B_W-2:0] restart_major = (own[HK_B_W-2:0] & x_word[HK_B_W-2:0]) |
+          (own[HK_B_W-2:0] & dither_word[HK_B_W-2:0]) | (x_word[HK_B_W-2:0] & dither_word[HK_B_W-2:0]);
+      assign restart_sum[k*HK_B_W+:HK_B_W]   = own ^ x_word ^ dither_word;
+      assign restart_carry[k*HK_B_W+:HK_B_W] = {restart_major, 1'b0};
+
       // Decision rows of the two blocks before the one at D = 2
       wire [BASE_DECISIONS*HK_K_W-1:0] dec_const;
-      wire [BASE_DECISIONS-1:0] dec_inc;
+      wire [BASE_DECISIONS-1:0] dec_inc = dec_inc_d3[k*BASE_DECISIONS+:BASE_DECISIONS];
       for (i = 0; i < HK_LANES; i = i + 1) begin : dec
-        localparam integer ABOVE_ALL = ((1 << HK_LANES) - 1) & ~((2 << i) - 1);
-        localparam [HK_LANES-1:0] ABOVE = ABOVE_ALL[HK_LANES-1:0];
         assign dec_const[i*HK_K_W+:HK_K_W] = h[(7+k-i)*HK_K_W+:HK_K_W];
         assign dec_const[(HK_LANES+i)*HK_K_W+:HK_K_W] = h[(11+k-i)*HK_K_W+:HK_K_W];
-        assign dec_inc[i] = ~|(seg_rv_d1 & ABOVE) & ~any_d2 & ~upto;
-        assign dec_inc[HK_LANES+i] = tree_odd & ~|(seg_rv_d0 & ABOVE) & ~any_d1 & ~any_d2 & ~upto;
       end
 
-      // Decision word of the block at D = 2 for every combination
-      wire [LF_COMBOS*HK_B_W-1:0] combos;
-      wire [HK_LANES-1:0] last_inc;
-      for (i = 0; i < HK_LANES; i = i + 1) begin : last
-        localparam integer ABOVE_ALL = ((1 << HK_LANES) - 1) & ~((2 << i) - 1);
-        localparam [HK_LANES-1:0] ABOVE = ABOVE_ALL[HK_LANES-1:0];
-        assign last_inc[i] = ~|(seg_rv_d2 & ABOVE) & ~upto;
+      // Half of the decision words of the block at D = 2, for y_3 = -1
+      wire [PAIRS*HK_B_W-1:0] pair = base_pair_d3[k*PAIRS*HK_B_W+:PAIRS*HK_B_W];
+      wire [HALF_COMBOS*HK_B_W-1:0] combos;
+      for (c = 0; c < HALF_COMBOS; c = c + 1) begin : combo
+        localparam integer NEG_0 = c & 1;
+        localparam integer NEG_1 = (c >> 1) & 1;
+        localparam integer NEG_2 = (c >> 2) & 1;
+        wire [HK_B_W-1:0] low = pair[((NEG_0==NEG_1)?0 : 1)*HK_B_W+:HK_B_W];
+        wire [HK_B_W-1:0] high = pair[((NEG_2!=0)?3 : 2)*HK_B_W+:HK_B_W];
+        wire [HK_B_W-1:0] low_word = (NEG_0 != 0) ? ~low : low;
+        assign combos[c*HK_B_W+:HK_B_W] = low_word + high + {{(HK_B_W - 1) {1'b0}}, NEG_0 != 0};
       end
-      for (c = 0; c < LF_COMBOS; c = c + 1) begin : combo
-        wire [(HK_LANES+1)*HK_B_W-1:0] terms;
-        wire [HK_LANES-1:0] negated;
-        wire [HK_B_W-1:0] sum;
-        wire [HK_B_W-1:0] carry;
-        for (i = 0; i < HK_LANES; i = i + 1) begin : term_lane
-          localparam integer NEGATE = (c >> i) & 1;
-          wire [HK_K_W-1:0] hc = h[(3+k-i)*HK_K_W+:HK_K_W];
-          wire [HK_B_W-1:0] hw = {{(HK_B_W - HK_K_W) {hc[HK_K_W-1]}}, hc};
-          assign negated[i] = (NEGATE != 0) & last_inc[i];
-          assign terms[i*HK_B_W+:HK_B_W] = last_inc[i] ? ((NEGATE != 0) ? ~hw : hw) : {HK_B_W{1'b0}};
-        end
-        assign terms[HK_LANES*HK_B_W+:HK_B_W] = {{(HK_B_W - 3) {1'b0}}, count_ones(negated)};
-        hk_lf_csa #(
-            .N(HK_LANES + 1),
-            .W(HK_B_W)
-        ) u_combo (
-            .csa_in   (terms),
-            .csa_sum  (sum),
-            .csa_carry(carry)
-        );
-        assign combos[c*HK_B_W+:HK_B_W] = sum + carry;
-      end
-      wire [  HK_B_W-1:0] last_word = combos[qz_y*HK_B_W+:HK_B_W];
-
-      wire [SBLOCK_W-1:0] state_in = keep_state ? state_res : {SBLOCK_W{1'b0}};
+      wire [HK_B_W-1:0] last_word = qz_y[HK_LANES-1] ? ~combos[y_flip*HK_B_W+:HK_B_W] :
+          combos[y_low*HK_B_W+:HK_B_W];
 
       hk_lf_tree #(
           .W        (HK_B_W),
@@ -362,24 +499,23 @@ module hk_lf_core (
           .DECISIONS(BASE_DECISIONS)
       ) u_tree (
           .tree_digits   (r_digits_d3[k*HK_STATES*LF_DSEL_W+:HK_STATES*LF_DSEL_W]),
-          .tree_state    (state_in),
-          .tree_words    (words),
+          .tree_state(state_res),
+          .tree_words(words),
           .tree_dec_const(dec_const),
-          .tree_dec_y    ({y_d2, y_d1}),
-          .tree_dec_inc  (dec_inc),
-          .tree_last     (last_word),
-          .tree_sum      (base_sum_next[k*HK_B_W+:HK_B_W]),
-          .tree_carry    (base_carry_next[k*HK_B_W+:HK_B_W])
+          .tree_dec_y({y_d2, y_d1}),
+          .tree_dec_inc(dec_inc),
+          .tree_last(last_word),
+          .tree_last_one(qz_y[HK_LANES-1]),
+          .tree_sum(base_sum_next[k*HK_B_W+:HK_B_W]),
+          .tree_carry(base_carry_next[k*HK_B_W+:HK_B_W])
       );
     end
   endgenerate
 
   // State trees
-  // Resonator i only sees resonators up to i, so F[i][l] is zero for l
-  // above its own pair and those products are left out.
-  wire keep_f = ~any_d1 & ~any_d2 & ~lane0_d3;
-  wire keep_st1 = ~any_d2 & ~lane0_d3;
-  wire keep_st2 = ~lane0_d3;
+  wire keep_st1 = keep_st1_d3;
+  wire keep_st2 = keep_st2_d3;
+  wire [HK_LANES-1:0] state_dec_inc = state_dec_inc_d3;
   wire [SBLOCK_W-1:0] state_sum_next;
   wire [SBLOCK_W-1:0] state_carry_next;
 
@@ -396,44 +532,23 @@ module hk_lf_core (
       };
 
       wire [HK_LANES*HK_K_W-1:0] dec_const;
-      wire [HK_LANES-1:0] dec_inc;
-      wire [HK_LANES-1:0] last_inc;
       for (j = 0; j < HK_LANES; j = j + 1) begin : dec
-        localparam integer ABOVE_ALL = ((1 << HK_LANES) - 1) & ~((2 << j) - 1);
-        localparam [HK_LANES-1:0] ABOVE = ABOVE_ALL[HK_LANES-1:0];
         assign dec_const[j*HK_K_W+:HK_K_W] = g_d3[(HK_STATES*j+i)*HK_K_W+:HK_K_W];
-        assign dec_inc[j] = ~|(seg_rv_d1 & ABOVE) & ~any_d2 & ~lane0_d3;
-        assign last_inc[j] = ~|(seg_rv_d2 & ABOVE) & ~lane0_d3;
       end
 
-      wire [LF_COMBOS*HK_S_W-1:0] combos;
-      for (c = 0; c < LF_COMBOS; c = c + 1) begin : combo
-        wire [(HK_LANES+1)*HK_S_W-1:0] terms;
-        wire [HK_LANES-1:0] negated;
-        wire [HK_S_W-1:0] sum;
-        wire [HK_S_W-1:0] carry;
-        for (j = 0; j < HK_LANES; j = j + 1) begin : term_lane
-          localparam integer NEGATE = (c >> j) & 1;
-          wire [HK_K_W-1:0] gc = g_d3[(HK_STATES*(j+HK_LANES)+i)*HK_K_W+:HK_K_W];
-          wire [HK_S_W-1:0] gw = {{(HK_S_W - HK_K_W) {gc[HK_K_W-1]}}, gc};
-          assign negated[j] = (NEGATE != 0) & last_inc[j];
-          assign terms[j*HK_S_W+:HK_S_W] = last_inc[j] ? ((NEGATE != 0) ? ~gw : gw) : {HK_S_W{1'b0}};
-        end
-        assign terms[HK_LANES*HK_S_W+:HK_S_W] = {{(HK_S_W - 3) {1'b0}}, count_ones(negated)};
-        hk_lf_csa #(
-            .N(HK_LANES + 1),
-            .W(HK_S_W)
-        ) u_combo (
-            .csa_in   (terms),
-            .csa_sum  (sum),
-            .csa_carry(carry)
-        );
-        assign combos[c*HK_S_W+:HK_S_W] = sum + carry;
+      wire [PAIRS*HK_S_W-1:0] pair = state_pair_d3[i*PAIRS*HK_S_W+:PAIRS*HK_S_W];
+      wire [HALF_COMBOS*HK_S_W-1:0] combos;
+      for (c = 0; c < HALF_COMBOS; c = c + 1) begin : combo
+        localparam integer NEG_0 = c & 1;
+        localparam integer NEG_1 = (c >> 1) & 1;
+        localparam integer NEG_2 = (c >> 2) & 1;
+        wire [HK_S_W-1:0] low = pair[((NEG_0==NEG_1)?0 : 1)*HK_S_W+:HK_S_W];
+        wire [HK_S_W-1:0] high = pair[((NEG_2!=0)?3 : 2)*HK_S_W+:HK_S_W];
+        wire [HK_S_W-1:0] low_word = (NEG_0 != 0) ? ~low : low;
+        assign combos[c*HK_S_W+:HK_S_W] = low_word + high + {{(HK_S_W - 1) {1'b0}}, NEG_0 != 0};
       end
-      wire [HK_S_W-1:0] last_word = combos[qz_y*HK_S_W+:HK_S_W];
-
-      wire [PRODUCTS*HK_S_W-1:0] state_in = keep_f ? state_res[0+:PRODUCTS*HK_S_W] :
-          {PRODUCTS * HK_S_W{1'b0}};
+      wire [HK_S_W-1:0] last_word = qz_y[HK_LANES-1] ? ~combos[y_flip*HK_S_W+:HK_S_W] :
+          combos[y_low*HK_S_W+:HK_S_W];
 
       hk_lf_tree #(
           .W        (HK_S_W),
@@ -442,14 +557,15 @@ module hk_lf_core (
           .DECISIONS(HK_LANES)
       ) u_tree (
           .tree_digits   (f_digits_d3[i*HK_STATES*LF_DSEL_W+:PRODUCTS*LF_DSEL_W]),
-          .tree_state    (state_in),
-          .tree_words    (words),
+          .tree_state(state_res[0+:PRODUCTS*HK_S_W]),
+          .tree_words(words),
           .tree_dec_const(dec_const),
-          .tree_dec_y    (y_d1),
-          .tree_dec_inc  (dec_inc),
-          .tree_last     (last_word),
-          .tree_sum      (state_sum_next[i*HK_S_W+:HK_S_W]),
-          .tree_carry    (state_carry_next[i*HK_S_W+:HK_S_W])
+          .tree_dec_y(y_d1),
+          .tree_dec_inc(state_dec_inc),
+          .tree_last(last_word),
+          .tree_last_one(qz_y[HK_LANES-1]),
+          .tree_sum(state_sum_next[i*HK_S_W+:HK_S_W]),
+          .tree_carry(state_carry_next[i*HK_S_W+:HK_S_W])
       );
     end
   endgenerate
@@ -497,6 +613,8 @@ module hk_lf_core (
   endgenerate
 
   // Output registers
+  // The overload restart selects its base values at the register, which
+  // costs one mux on the base paths and keeps its fanout out of the trees.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lf_base_sum   <= {BBLOCK_W{1'b0}};
@@ -507,25 +625,31 @@ module hk_lf_core (
       lf_base_carry <= {BBLOCK_W{1'b0}};
       lf_offset     <= {HK_OFFSETS * HK_B_W{1'b0}};
     end else begin
-      lf_base_sum   <= base_sum_next;
-      lf_base_carry <= base_carry_next;
+      lf_base_sum   <= stab_restart ? restart_sum : base_sum_next;
+      lf_base_carry <= stab_restart ? restart_carry : base_carry_next;
       lf_offset     <= offset_next;
     end
   end
 
-  // Chain state pair, written when the tree block is even
+  // Chain state pair
+  // We write it every cycle, although only the one after an even tree block
+  // is read, because a write enable would add a mux to stage B. An overload
+  // restart at lane 0 makes the state zero and shares the load clear.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_sum   <= {SBLOCK_W{1'b0}};
       state_carry <= {SBLOCK_W{1'b0}};
-    end else if (time_restart) begin
+    end else if (time_restart || stab_restart) begin
       state_sum   <= {SBLOCK_W{1'b0}};
       state_carry <= {SBLOCK_W{1'b0}};
-    end else if (tree_even) begin
+    end else begin
       state_sum   <= state_sum_next;
       state_carry <= state_carry_next;
     end
   end
+
+  assign lf_state_sum   = state_sum;
+  assign lf_state_carry = state_carry;
 
   // Stage A
   generate
@@ -534,7 +658,7 @@ module hk_lf_core (
     end
   endgenerate
 
-  assign lf_state_valid = tree_odd;
+  assign lf_state_valid = ~tree_even;
 
   // The resolved register still feeds this cycle's trees, so it is written at the edge
   always @(posedge clk or negedge rst_n) begin
