@@ -2,64 +2,84 @@ Modulator loop results
 ======================
 
 These are the modulator targets measured on the loop RTL itself. The
-testbench ``dv/unit/snr/tb_hk_snr.sv`` connects ``hk_lf``, ``hk_qz`` and
-``hk_stab`` as on the *Unit ports* page, writes a bank into set 1 through
+testbench ``dv/unit/snr/tb_hk_snr.sv`` drives the loop wrapper ``hk_loop``
+(``hk_lf``, ``hk_qz`` and ``hk_stab``), writes a bank into set 1 through
 ``reg_prep_*``, waits for ``lf_prep_done`` and activates the set with a bank
-swap tap at lane 0. From the swap sample on, ``nco_x`` carries a tone read
-from a file (20 bits, 18 fraction bits) and ``qz_dec`` is dumped for every
-block. Because the restart zeroes the loop at the swap sample, the
-floating-point model (``dv/model/hkmodel/floatloop.py``) and the bit-exact
-model (``dv/model/hkmodel/loop.py``) can start from zero state on exactly
-the same quantized input, and we compare the bitstreams directly.
+swap tap at lane 0. From the swap sample on, ``nco_x`` carries a tone that the
+testbench reads from a file one block per cycle (20 bits, 18 fraction bits),
+and ``qz_dec`` is dumped for every block. Because the restart zeroes the loop
+at the swap sample, the floating-point model (``dv/model/hkmodel/floatloop.py``)
+and the bit-exact model (``dv/model/hkmodel/loop.py``) can start from zero
+state on exactly the same quantized input, and we compare the bitstreams
+directly. ``hk_loop`` has no port for the restart flag, so the testbench reads
+``stab_restart`` of ``hk_stab`` by its hierarchical name to place each restart
+on its block.
 
 How the figures are made
 ------------------------
 
 SNR and in-band noise use the functions of the floating-point model, as
 described in *Loop coefficient design*, section "Floating-point loop and
-SNR". The tone sits on the odd bin next to the carrier and every run is 65536
-samples long, except the recovery run (32768 samples). The banks and the
-peak-SNR amplitudes come from ``dv/tests/cases/snr_points.txt``. That file is
-written by ``make snr-cases`` (``dv/unit/snr/make_cases.py``) from the
-amplitude sweep of ``dv/model/snr_points.py``, so the peak is on a 2 dB grid.
+SNR". The tone sits on the odd FFT bin next to the carrier. The banks and the
+peak-SNR amplitudes come from ``dv/tests/cases/snr_points.txt``, which
+``make snr-cases`` (``dv/unit/snr/make_cases.py``) writes from the amplitude
+sweep of ``dv/model/snr_points.py``. The sweep runs the floating-point loop
+at four tone phases per level on a 2 dB grid. A level counts as stable only
+when none of the four runs restarts, and the peak is the stable level with
+the highest mean SNR.
 
-Each test generates its input in its build folder, runs the simulation and
+Each test writes its inputs into its build folder, runs the simulation and
 calls ``dv/unit/snr/snr_run.py check`` on the dump. The test prints every
 figure with its target and passes only when all targets are met.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 46 30
+   :widths: 22 44 22 12
 
    * - make target
      - measures
      - runs
+     - in CI
    * - ``run-snr_points``
-     - Target 3, SNR at the peak-SNR amplitude and 10 dB below
-     - 20 runs of 65536 samples
+     - Target 3, mean SNR difference over four tone phases at the peak-SNR
+       amplitude and 10 dB below
+     - 80 runs of 65536 samples
+     - yes
    * - ``run-snr_shape``
-     - in-band noise against the linear prediction
-     - 10 runs of 65536 samples
+     - in-band noise against the linear prediction, without and with dither
+     - 20 runs of 65536 samples
+     - yes
    * - ``run-snr_quarter``
      - R12, SNR and spurs at multiples of fs/4, center 0.25
      - 4 runs of 65536 samples
+     - yes
    * - ``run-snr_recovery``
      - Target 4, recovery after overload
      - 1 run of 32768 samples
-   * - ``snr-scatter``
-     - spread of the SNR over the tone phase (not a test)
-     - 4 phases per point, both models
+     - yes
+   * - ``snr-points-long``
+     - Target 3 over eight tone phases of longer runs
+     - 160 runs of 262144 samples
+     - no
 
-Each test builds its own copy of the testbench, which takes about a minute and
-a half with two jobs. Once built, ``run-snr_points`` runs in about 35 s on one
-core and the others in less.
+All five share one testbench image, which takes about four minutes to build
+with two jobs on a busy machine. Once built, ``run-snr_points`` simulates for
+about four minutes, the other CI tests for less than one, and
+``snr-points-long`` for about half an hour.
 
 SNR at the test points
 ----------------------
 
 Target 3 asks for the RTL SNR within 1 dB of the floating-point model at the
-same amplitude. Levels are in dBFS, where 0 dBFS is a tone of amplitude 1.
-No run restarted on overload, in the RTL or in the model. Measured with
+same amplitude. A single run of 65536 samples is not precise enough for that.
+The SNR of a run moves with the phase of the tone, and the fixed-point and
+floating-point loops part ways after their first differing decision, so the
+difference of two single runs scatters by up to 1.1 dB (standard deviation,
+last column below). We therefore run every point and level at four tone
+phases (0, 90, 180 and 270 degrees), feed the RTL and the floating-point
+model the same four inputs, and judge the mean of the four differences.
+Levels are in dBFS, where 0 dBFS is a tone of amplitude 1. No run restarted
+on overload, in the RTL or in the model. Measured with
 ``make run-snr_points``.
 
 .. list-table::
@@ -67,152 +87,227 @@ No run restarted on overload, in the RTL or in the model. Measured with
 
    * - point
      - order
-     - level
-     - RTL SNR (dB)
-     - float SNR (dB)
-     - difference (dB)
+     - level (dBFS)
+     - RTL mean (dB)
+     - float mean (dB)
+     - mean difference (dB)
+     - spread of the difference, std (dB)
      - within 1 dB
    * - Butterworth, 0.3, 0.02
      - 4
      - 0 / -10
-     - 38.4 / 34.6
-     - 38.9 / 34.6
-     - -0.5 / -0.0
+     - 39.2 / 34.3
+     - 39.2 / 34.6
+     - -0.00 / -0.32
+     - 0.58 / 0.25
      - yes / yes
    * - Butterworth, 0.3, 0.02
      - 6
      - -4 / -14
-     - 37.8 / 28.9
-     - 37.8 / 29.3
-     - +0.0 / -0.4
+     - 37.8 / 29.2
+     - 38.1 / 29.3
+     - -0.23 / -0.10
+     - 0.40 / 0.22
      - yes / yes
    * - Butterworth, 0.3, 0.02
      - 8
      - -2 / -12
-     - 36.8 / 30.1
-     - 35.6 / 29.9
-     - +1.1 / +0.2
-     - **no** / yes
+     - 36.4 / 30.3
+     - 35.9 / 30.1
+     - +0.48 / +0.26
+     - 0.67 / 0.16
+     - yes / yes
    * - Chebyshev 0.5 dB, 0.4, 0.01
      - 4
      - 0 / -10
-     - 48.4 / 44.9
-     - 48.7 / 45.2
-     - -0.3 / -0.3
+     - 48.5 / 44.3
+     - 48.5 / 44.9
+     - +0.05 / -0.61
+     - 0.30 / 0.51
      - yes / yes
    * - Chebyshev 0.5 dB, 0.4, 0.01
      - 6
-     - 0 / -10
-     - 47.2 / 42.6
-     - 46.0 / 42.4
-     - +1.2 / +0.2
-     - **no** / yes
+     - -4 / -14
+     - 45.9 / 38.1
+     - 45.6 / 38.2
+     - +0.32 / -0.07
+     - 0.31 / 0.34
+     - yes / yes
    * - Chebyshev 0.5 dB, 0.4, 0.01
      - 8
      - -4 / -14
-     - 43.7 / 34.8
-     - 44.2 / 34.8
-     - -0.5 / +0.0
+     - 44.2 / 35.8
+     - 43.9 / 35.5
+     - +0.26 / +0.29
+     - 0.70 / 0.44
      - yes / yes
    * - inverse Chebyshev 80 dB, 0.4, 0.01
      - 4
+     - overloads
+     - \-
+     - \-
+     - \-
+     - \-
+     - not measured
+   * - inverse Chebyshev 80 dB, 0.4, 0.01
+     - 6
      - unstable
-     - unmeasurable
-     - unmeasurable
-     - -
-     - -
-   * - inverse Chebyshev 80 dB, 0.4, 0.01
-     - 6
-     - unstable
-     - unmeasurable
-     - unmeasurable
-     - -
-     - -
+     - \-
+     - \-
+     - \-
+     - \-
+     - not measured
    * - inverse Chebyshev 80 dB, 0.4, 0.01
      - 8
-     - -12 / -22
-     - 89.4 / 80.3
-     - 89.2 / 81.0
-     - +0.2 / -0.7
-     - yes / yes
+     - -14 / -24
+     - 88.0 / 78.5
+     - 88.3 / 79.5
+     - -0.29 / -1.00
+     - 0.16 / 0.39
+     - yes / **no**
    * - elliptic 1 dB, 80 dB, 0.1, 0.01
      - 4
      - 0 / -10
-     - 50.1 / 45.4
-     - 49.1 / 45.0
-     - +1.0 / +0.4
-     - **no** / yes
+     - 49.5 / 45.2
+     - 49.6 / 45.2
+     - -0.05 / +0.08
+     - 0.98 / 0.69
+     - yes / yes
    * - elliptic 1 dB, 80 dB, 0.1, 0.01
      - 6
      - -4 / -14
-     - 46.7 / 38.2
-     - 45.9 / 37.7
-     - +0.8 / +0.5
+     - 46.1 / 38.1
+     - 46.2 / 38.0
+     - -0.04 / +0.09
+     - 0.98 / 0.40
      - yes / yes
    * - elliptic 1 dB, 80 dB, 0.1, 0.01
      - 8
      - -4 / -14
-     - 44.6 / 35.9
-     - 44.2 / 35.2
-     - +0.4 / +0.7
+     - 44.4 / 36.0
+     - 44.9 / 35.8
+     - -0.55 / +0.15
+     - 1.09 / 0.81
      - yes / yes
 
-Seventeen of the twenty runs meet the target, so ``snr_points`` fails.
+Nineteen of the twenty means meet the target, so ``snr_points`` fails. The
+standard error of a mean is the spread divided by two, at most 0.55 dB.
 
-The inverse Chebyshev banks of order 4 and 6 are unstable in the
-floating-point model at every level from -40 to +2 dBFS, which agrees with
-*Time-interleaved variable bandpass sigma-delta modulators*, Table 8. They
-are reported as unmeasurable. The test prints them with that citation and
-does not count them as failures.
+The miss is the inverse Chebyshev bank of order 8 at -24 dBFS, whose mean
+difference is -1.00 dB with all four phases between -0.45 and -1.38 dB. It is
+a loss of the fixed-point loop, not of the RTL. For every point that misses,
+the test also runs the bit-exact model on the same inputs, and the four RTL
+runs of this one equal it in every sample. At an SNR near 80 dB the in-band
+noise is low enough that the rounding of the 18-bit constants and products
+of the block machine adds noticeably to it (about 0.6 dB in the longer runs
+below). The same bank at -14 dBFS loses 0.29 dB.
 
-The misses are not RTL errors. The RTL bitstream equals the bit-exact model in
-every sample of those runs, and a single 65536-sample measurement scatters
-with the tone phase. ``make snr-scatter`` repeats runs at four tone phases in
-both models. The table below was measured on the four runs that missed while
-x still had 16 fraction bits, and it has not been repeated for the three
-current misses:
+Two inverse Chebyshev banks cannot be measured. The figures below come from
+``make loop-snr``, which repeats the sweep without a threshold for every bank
+that has no stable level.
+
+* Order 6 is unstable. Without any threshold the quantizer input of the
+  floating-point loop grows past a thousand times the decision size already
+  at -40 dBFS, which agrees with *Time-interleaved variable bandpass
+  sigma-delta modulators*, Table 8.
+* Order 4 overloads, and the cause is the threshold, not the loop. Table 8 of
+  the same thesis gives SNRs at order 4, and our floating-point loop without
+  a threshold stays bounded at every level from -40 to 0 dBFS, with a peak
+  SNR of 52.5 dB at -10 dBFS. Before the bank format gained negative digit
+  positions, the feedforward word range capped the state scales at (0, 2).
+  With the new format the design picks the scales (0, 3), but the threshold
+  rule allows this bank only ``THR = 2.0``, while its scaled states reach 21
+  in the same runs. Every level of the sweep restarts, already at -40 dBFS,
+  and Target 3 is not measured at this point. *Loop coefficient design*,
+  section "Stability findings", works out the state and base widths that
+  this bank would need.
+
+The test prints both with their cause and does not count them as failures.
+
+Longer runs
+~~~~~~~~~~~
+
+``make snr-points-long`` repeats the measurement outside CI with eight tone
+phases of 262144 samples each, on the same banks and levels.
 
 .. list-table::
    :header-rows: 1
 
    * - point
-     - level
-     - float mean (dB)
-     - bit-exact mean (dB)
-     - float spread, std (dB)
-     - RTL samples unlike the bit-exact model
-   * - Chebyshev, order 6
-     - 0
-     - 45.8
-     - 45.8
-     - 0.58
-     - 0
-   * - inverse Chebyshev, order 8
-     - -12
-     - 90.1
-     - 89.2
-     - 0.29
-     - 0
-   * - elliptic, order 6
-     - -14
-     - 37.5
-     - 38.1
-     - 0.27
-     - 0
-   * - elliptic, order 8
-     - -14
-     - 35.7
-     - 36.5
-     - 0.68
-     - 0
+     - order
+     - level (dBFS)
+     - mean difference (dB)
+     - spread of the difference, std (dB)
+     - within 1 dB
+   * - Butterworth, 0.3, 0.02
+     - 4
+     - 0 / -10
+     - +0.04 / +0.11
+     - 0.21 / 0.25
+     - yes / yes
+   * - Butterworth, 0.3, 0.02
+     - 6
+     - -4 / -14
+     - -0.05 / +0.02
+     - 0.13 / 0.17
+     - yes / yes
+   * - Butterworth, 0.3, 0.02
+     - 8
+     - -2 / -12
+     - +0.00 / -0.09
+     - 0.20 / 0.32
+     - yes / yes
+   * - Chebyshev 0.5 dB, 0.4, 0.01
+     - 4
+     - 0 / -10
+     - -0.21 / -0.08
+     - 0.40 / 0.31
+     - yes / yes
+   * - Chebyshev 0.5 dB, 0.4, 0.01
+     - 6
+     - -4 / -14
+     - -0.24 / -0.09
+     - 0.32 / 0.30
+     - yes / yes
+   * - Chebyshev 0.5 dB, 0.4, 0.01
+     - 8
+     - -4 / -14
+     - +0.13 / +0.22
+     - 0.27 / 0.26
+     - yes / yes
+   * - inverse Chebyshev 80 dB, 0.4, 0.01
+     - 8
+     - -14 / -24
+     - -6.55 / -0.64
+     - 16.92 / 0.26
+     - **no** / yes
+   * - elliptic 1 dB, 80 dB, 0.1, 0.01
+     - 4
+     - 0 / -10
+     - -0.05 / +0.12
+     - 0.48 / 0.29
+     - yes / yes
+   * - elliptic 1 dB, 80 dB, 0.1, 0.01
+     - 6
+     - -4 / -14
+     - -0.27 / -0.21
+     - 0.27 / 0.26
+     - yes / yes
+   * - elliptic 1 dB, 80 dB, 0.1, 0.01
+     - 8
+     - -4 / -14
+     - -0.34 / -0.05
+     - 0.31 / 0.22
+     - yes / yes
 
-Averaged over the phase, the bit-exact loop is within 0.9 dB of the
-floating-point loop at all four points. The inverse Chebyshev bank of order
-8 loses 0.9 dB on average and about 1 dB in three of the four phases. That
-loss belongs to the fixed-point loop at an SNR near 90 dB, not to the RTL, so
-this point will stay at the edge of the target. The other three differences
-are of the size of the spread. A longer run would narrow the spread but does
-not fit the 60 s budget of one test.
+With eight phases of four times the length, every level of the other banks
+has a spread of 0.13 to 0.48 dB and a mean difference within 0.34 dB. That bank comes out at -0.64 dB at
+-24 dBFS, so its miss in ``run-snr_points`` is a fixed-point loss of about
+0.6 dB plus scatter. At -14 dBFS one of its eight RTL runs restarts once on
+overload, which the floating-point loop does not, and that run loses 48 dB.
+The RTL equals the bit-exact model in all eight runs, so over 262144 samples
+the fixed-point loop itself reaches its threshold at this level. The peak
+level comes from the sweep of 65536-sample runs, and we left it there.
 
 Noise shape
 -----------
@@ -221,11 +316,18 @@ The shaped noise is compared at 10 dB below the peak-SNR amplitude. We
 measure the noise power of the RTL bitstream in three bands centered on the
 carrier, of one, two and four times the bandwidth B, with the tone bins left
 out and the rest scaled up as for the SNR. The prediction is the linear model
-of ``floatloop.predicted_noise`` integrated over the same band, with the
-quantizer gain taken from the floating-point run on the same input. Every
-band must be within 2 dB. Measured with ``make run-snr_shape``. The table
-gives the measured minus predicted power in dB, with the floating-point
-model in parentheses.
+of ``floatloop.predicted_noise``, integrated over the same band. It treats the
+quantizer as ``y = kappa v + e``, with ``kappa = E|v| / E[v^2]`` taken from
+the floating-point run on the same input and ``e`` white with the power
+``1 - kappa E|v|``. With dither the source also contains ``kappa^2 E[d^2]``,
+because the dither enters at the quantizer input next to ``v``. Every band
+must be within 2 dB. Each point runs once without dither and once with dither
+at level 7 (``d`` uniform within 2^-4). Measured with ``make run-snr_shape``.
+
+The table gives the measured minus the predicted power in dB, with the
+floating-point model in parentheses. The last two columns come from the
+floating-point run without dither: ``kappa``, and the in-band density of
+``e = y - kappa v`` over its mean density.
 
 .. list-table::
    :header-rows: 1
@@ -233,88 +335,144 @@ model in parentheses.
    * - point
      - order
      - level
+     - dither
      - 1 B
      - 2 B
      - 4 B
      - within 2 dB
+     - kappa
+     - e in band (dB)
    * - Butterworth
      - 4
      - -10
-     - -0.8 (-0.7)
-     - -0.7 (-1.0)
-     - -0.4 (-0.3)
-     - yes
+     - off / on
+     - -1.1 (-1.1) / -0.1 (-0.2)
+     - -0.9 (-0.7) / +0.0 (-0.1)
+     - -0.4 (-0.3) / +0.1 (-0.1)
+     - yes / yes
+     - 7.6
+     - -1.0
    * - Butterworth
      - 6
      - -14
-     - +0.1 (+0.6)
-     - +0.8 (+0.6)
-     - +0.3 (+0.2)
-     - yes
+     - off / on
+     - +0.9 (+0.5) / +0.2 (-0.1)
+     - +0.7 (+0.4) / +0.3 (+0.2)
+     - +0.3 (-0.1) / +0.3 (+0.2)
+     - yes / yes
+     - 5.7
+     - +0.4
    * - Butterworth
      - 8
      - -12
-     - -0.4 (-0.4)
-     - -0.2 (-0.1)
-     - +0.3 (+0.2)
-     - yes
+     - off / on
+     - -0.5 (-0.3) / -0.0 (-1.0)
+     - -0.3 (-0.2) / -0.2 (-0.4)
+     - +0.4 (+0.4) / +0.0 (+0.2)
+     - yes / yes
+     - 4.3
+     - -0.5
    * - Chebyshev
      - 4
      - -10
-     - -2.7 (-2.6)
-     - -2.4 (-2.3)
-     - -2.4 (-2.4)
-     - **no**
+     - off / on
+     - -3.1 (-3.4) / +0.3 (+0.2)
+     - -2.2 (-2.1) / +0.1 (+0.0)
+     - -2.5 (-2.2) / +0.5 (+0.4)
+     - **no** / yes
+     - 20.6
+     - -2.4
    * - Chebyshev
      - 6
-     - -10
-     - -2.8 (-1.9)
-     - -2.5 (-2.3)
-     - -2.4 (-2.3)
-     - **no**
+     - -14
+     - off / on
+     - -0.3 (-0.1) / +0.7 (+0.0)
+     - +0.5 (+0.3) / -0.4 (-0.3)
+     - +0.7 (+0.3) / +0.1 (-0.1)
+     - yes / yes
+     - 10.9
+     - +0.5
    * - Chebyshev
      - 8
      - -14
-     - +1.0 (+1.2)
-     - +0.9 (+1.0)
-     - +0.9 (+1.0)
-     - yes
+     - off / on
+     - +1.5 (+1.5) / +0.6 (+0.3)
+     - +1.1 (+1.0) / +0.2 (+0.1)
+     - +0.9 (+0.9) / +0.3 (-0.2)
+     - yes / yes
+     - 8.5
+     - +0.6
    * - inverse Chebyshev
      - 8
-     - -22
-     - -0.9 (-1.2)
-     - -1.3 (-1.3)
-     - -1.3 (-0.9)
-     - yes
+     - -24
+     - off / on
+     - -0.5 (-1.7) / -0.0 (-1.0)
+     - -2.0 (-1.5) / -0.7 (-1.9)
+     - -1.0 (-1.1) / -1.2 (-1.8)
+     - yes / yes
+     - 1.5
+     - -1.5
    * - elliptic
      - 4
      - -10
-     - -2.2 (-2.1)
-     - -2.0 (-1.7)
-     - -2.4 (-2.0)
-     - **no**
+     - off / on
+     - -2.4 (-2.0) / +0.4 (+0.2)
+     - -2.2 (-2.3) / +0.2 (+0.2)
+     - -2.5 (-2.6) / +0.4 (+0.1)
+     - **no** / yes
+     - 19.6
+     - -1.9
    * - elliptic
      - 6
      - -14
-     - -0.4 (+0.7)
-     - +0.5 (+0.6)
-     - +0.4 (+0.3)
-     - yes
+     - off / on
+     - -0.0 (+0.5) / +0.6 (+0.7)
+     - +0.3 (+0.6) / +0.2 (+0.3)
+     - +0.6 (+0.4) / +0.1 (+0.1)
+     - yes / yes
+     - 9.5
+     - +0.7
    * - elliptic
      - 8
      - -14
-     - +0.3 (+1.6)
-     - +0.8 (+1.1)
-     - +1.3 (+1.1)
-     - yes
+     - off / on
+     - +0.7 (+1.4) / -0.9 (+0.2)
+     - +1.0 (+0.8) / +0.2 (+0.1)
+     - +1.1 (+0.8) / +0.1 (+0.5)
+     - yes / yes
+     - 8.6
+     - +0.7
 
-Seven of the ten points track the prediction, so ``snr_shape`` fails. The
-table above was measured while x had 16 fraction bits. With 18 fraction bits
-the same three points miss, by up to 3.1 dB, and the other seven pass. At the
-three others the linear model overestimates the noise of the floating-point
-loop as well, by 1.7 to 2.6 dB, and the RTL stays within 0.9 dB of the
-floating-point loop in every band. The miss is in the linear model of the
-one-bit quantizer for these banks, not in the RTL.
+Eighteen of the twenty runs track the prediction, so ``snr_shape`` fails.
+The Chebyshev and elliptic banks of order 4 without dither have less in-band
+noise than predicted, by up to 3.1 dB, and the floating-point loop shows the
+same.
+
+Here is why. Because ``e`` is defined as ``y - kappa v``, the loop equations
+give the output noise exactly as ``e`` shaped by ``D / (D + kappa N)``. The
+one assumption that can fail is that ``e`` is white. At these two points it
+is not, and its density in the band is 2.4 and 1.9 dB below its mean. They
+are also the two banks with by far the highest quantizer gain (``kappa``
+near 20, so the quantizer input is only a few percent of the decision size).
+The other eight points have ``kappa`` from 1.5 to 10.9 and in-band densities
+within 1.5 dB of the mean.
+
+*Time-interleaved variable bandpass sigma-delta modulators*, section 3.8
+(Chebyshev NTFs), finds deeper notches with Chebyshev NTFs than expected and
+attributes them to limit-cycle tones. We looked for such tones in ``e``. The
+carrier harmonics, where the quantization tones of section 3.11.1 of the same
+thesis fall, hold 5.9 % of the power of ``e`` at the Chebyshev point and
+0.9 % at the elliptic point. That is about as much as at the banks of order
+6 and 8 of the same families, which track, so tones at the carrier harmonics
+do not explain the miss.
+
+Dither makes ``e`` white (in-band density within 0.7 dB of its mean at every
+point but the inverse Chebyshev one, at -1.3 dB), and then all ten points
+track the prediction within 1.2 dB. The dither costs SNR, for example about
+10 dB at the Chebyshev point of order 4 (44.9 dB without and 35.1 dB with
+dither), so it is not a remedy for the target. We keep the prediction as it
+is for the undithered runs, because its white-noise assumption is simply not
+met there, and the 2 dB target stays.
 
 Spurs at a quarter of the output rate
 -------------------------------------
@@ -334,9 +492,10 @@ The spur figure is the power in the fs/4 bin and one bin either side, over
 the mean in-band noise power per bin (tone and fs/4 bins left out). A tone at
 fs/4 fails the check when this exceeds 10 dB. DC and fs/2 lie far out of
 band, where the shaped noise is about 40 dB above the in-band floor, so there
-we report the excess over the local floor (N/64 bins either side) next to the
-floating-point model and set no limit. The SNR must again be within 1 dB of
-the floating-point model. Measured with ``make run-snr_quarter``.
+we report the excess over the local floor (N/64 bins either side) and set no
+limit. Every spur figure has the floating-point model in parentheses. The SNR
+must again be within 1 dB of the floating-point model. Measured with
+``make run-snr_quarter``.
 
 .. list-table::
    :header-rows: 1
@@ -351,45 +510,47 @@ the floating-point model. Measured with ``make run-snr_quarter``.
      - targets met
    * - off
      - -2
-     - 43.2
-     - 42.9
-     - -74.2
-     - -14.7 (-7.3)
-     - 27.1 (26.7)
+     - 43.1
+     - 43.4
+     - -45.0 (-84.5)
+     - -12.1 (-13.1)
+     - 26.9 (26.7)
      - yes
    * - off
      - -12
      - 31.3
-     - 31.0
-     - -73.1
-     - 12.0 (12.6)
-     - 10.2 (11.1)
+     - 31.2
+     - -46.7 (-86.0)
+     - 9.1 (11.8)
+     - 8.5 (10.1)
      - yes
    * - on
      - -2
-     - 39.3
-     - 39.8
-     - -78.1
-     - -5.9 (-13.9)
-     - 23.6 (23.9)
+     - 39.6
+     - 39.4
+     - -48.6 (-88.4)
+     - -14.3 (-6.4)
+     - 24.0 (23.8)
      - yes
    * - on
      - -12
      - 29.6
-     - 29.5
-     - -74.9
-     - 9.6 (8.7)
-     - 5.9 (5.9)
+     - 29.3
+     - -48.4 (-88.0)
+     - 7.0 (7.7)
+     - 7.4 (6.6)
      - yes
 
 The dithered runs match the bit-exact model in every sample. There is no
-tone at fs/4. The figure is far below zero because the triple
-NTF zero makes the noise near fs/4 much lower than the band average. The
-lines at fs/2 appear in the floating-point loop too, so they belong to the
-single-path modulator and not to the four-lane realization. As a check of
-the method, ``dv/unit/snr/test_snr_run.py`` adds a -50 dBFS tone at fs/4 to
-the input and the check flags it. At -12 dBFS the detection limit is near
--60 dBFS.
+tone at fs/4. The figure is far below zero because the triple NTF zero makes
+the noise near fs/4 much lower than the band average. The floating-point loop
+is about 40 dB lower still there, so the rounding of the block machine fills
+the notch, and because the dithered RTL runs equal the bit-exact model, that
+floor belongs to the arithmetic of the specification. The lines at fs/2
+appear in the floating-point loop too, so they belong to the single-path
+modulator and not to the four-lane realization. As a check of the method,
+``dv/unit/snr/test_snr_run.py`` adds a -50 dBFS tone at fs/4 to the input and
+the check flags it.
 
 Overload recovery
 -----------------
@@ -424,16 +585,14 @@ Measured with ``make run-snr_recovery``.
 
 All 32768 samples match, including those around the 27 restarts, and
 ``stab_overload`` pulsed 27 times. The recovery is therefore 0 samples
-against the limit of 64. Note that each RTL restart was found from
-``stab_restart`` one cycle after the flag and matched the flagged block of
-the model, so the restart lands at 4n + 8 as specified.
+against the limit of 64. Each RTL restart was taken from ``stab_restart`` one
+cycle after the flag and matched the flagged block of the model, so the
+restart lands at 4n + 8 as specified.
 
 Known limits
 ------------
 
-Every SNR comes from one tone phase, so a single figure carries the spread
-shown above. The quantizer gain of the noise prediction is taken from the
-floating-point run, because the RTL quantizer input is not dumped. The
-bound checkers of the three units are not compiled into this testbench,
-because they slow the long runs by about a quarter and the loop unit tests
-already run them.
+The quantizer gain of the noise prediction is taken from the floating-point
+run, because the RTL quantizer input is not dumped. The bound checkers of the
+three units are not compiled into this testbench, because they slow the long
+runs by about a quarter and the loop unit tests already run them.

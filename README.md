@@ -116,7 +116,10 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   from the floating-point model by -1.00 dB on the mean of four tone phases.
   The RTL equals the bit-exact model in every sample of these runs, so the loss
   belongs to the rounding of the fixed-point loop at an SNR near 80 dB. The
-  other 19 levels are within 0.61 dB.
+  other 19 levels are within 0.61 dB. Over eight phases of 262,144 samples
+  (`make snr-points-long`, outside CI) the same level is at -0.64 dB, but one
+  run of this bank at -14 dBFS restarts on overload in the fixed-point loop
+  and misses by 48 dB, so that target fails too.
 * `snr_shape`: without dither, the Chebyshev and elliptic banks of order 4
   have up to 3.1 dB less in-band noise than the linear prediction, and the
   floating-point model shows the same. Their quantization error is not white
