@@ -762,6 +762,71 @@ def tx4_center_edges(rng):
     return sc
 
 
+EDGE_O8_LEVEL = 0.5
+EDGE_O8_GAIN = 0x4000
+
+
+def edge_retunes(sc, rng, center, rounds):
+    """Retunes about the carrier on rotating lanes, with the gain held."""
+    for r in range(rounds):
+        base = slot_after(time_of(sc.next_apb), 600)
+        offset = rng.choice((-0.0008, -0.0004, 0.0004, 0.0008))
+        push_all(sc, [(base + r % 4, sq.RETUNE, ftw(center + offset),
+                       (r % 2) << 16 | rng.randint(0, 0xFFFF)),
+                      (base + 68 + (r + 1) % 4, sq.RETUNE, ftw(center), 0),
+                      (base + 96 + (r + 2) % 4, sq.DITHER, int(r % 3 != 2) | rng.randint(0, 8) << 4, 0)])
+
+
+def tx4_center_edges_o8(rng):
+    """Order-8 banks at carrier 0.02, elliptic, Butterworth and Chebyshev in turn.
+
+    The gain stays at 0.5, so the loop input peaks at 0.27 (-11.4 dBFS). The
+    floating-point loop of each bank runs without a restart up to 0 dBFS.
+    """
+    center, bank_ellip = designed("ellip", 8, 0.02, 0.01)
+    _, bank_butter = designed("butter", 8, 0.02, 0.01)
+    _, bank_cheby = designed("cheby1", 8, 0.02, 0.01)
+    sc = top.Scenario(20000)
+    sc.write(rg.IRQ_ENABLE, 0x1FF)
+    sc.write(rg.DITHER_SEED, 0x3C3C3C)
+    start = slot_after(time_of(sc.next_apb), 600)
+    push_all(sc, [(start, sq.GAIN, EDGE_O8_GAIN, 0), (start, sq.RETUNE, ftw(center), 1 << 16),
+                  (start + 64, sq.MUTE, 0, 0)])
+
+    # elliptic bank from the zero set
+    program_bank(sc, 1, bank_ellip)
+    prep = prepare(sc)
+    sc.next_apb = prep.cycle + 10
+    edge_retunes(sc, rng, center, 2)
+    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    swap = swap_round(sc, rng, 1, center, EDGE_O8_GAIN)
+
+    # Butterworth bank, prepared under traffic
+    after_sample(sc, swap)
+    program_bank(sc, 0, bank_butter)
+    prep = prepare(sc)
+    sc.next_apb = prep.cycle + 10
+    edge_retunes(sc, rng, center, 4)
+    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    swap = swap_round(sc, rng, 2, center, EDGE_O8_GAIN)
+
+    # Chebyshev bank
+    after_sample(sc, swap)
+    program_bank(sc, 1, bank_cheby)
+    prep = prepare(sc)
+    sc.next_apb = prep.cycle + 10
+    edge_retunes(sc, rng, center, 4)
+    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    swap = swap_round(sc, rng, 3, center, EDGE_O8_GAIN)
+    edge_retunes(sc, rng, center, 3)
+    sc.wait(200)
+    for addr in (rg.STATUS, rg.IRQ_STATUS, 0x090, 0x0A0, 0x0A4, 0x0A8):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 100
+    stream(sc, rng, 10, start, sc.cycles, EDGE_O8_LEVEL)
+    return sc
+
+
 def tx4_overload_fullscale(rng):
     """Full-scale bursts at order 8, then pulses that measure the latency again."""
     center, bank = designed("butter", 8, bandwidth=0.04)
