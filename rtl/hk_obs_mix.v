@@ -1,6 +1,6 @@
 // LO and sign mixer of one observation channel.
-// The block phase restarts at zero with the block that a start marks, and each
-// lane adds its own multiple of the word. The top phase bits fold into the
+// Every lane keeps a phase of its own, which the start loads with the lane's
+// multiple of the word and which then steps by LANES words a block. The top phase bits fold into the
 // quarter-wave table for the cosine and the sine, and the decision only picks
 // the sign of each, so the mixed lanes come out three cycles after the block.
 module hk_obs_mix (
@@ -8,6 +8,7 @@ module hk_obs_mix (
     rst_n,
     mix_start,
     mix_ftw,
+    mix_run_ftw,
     qz_dec,
     mix_i,
     mix_q,
@@ -28,69 +29,42 @@ module hk_obs_mix (
   input wire rst_n;
   input wire mix_start;
   input wire [HK_OBS_FTW_W-1:0] mix_ftw;
+  input wire [HK_OBS_FTW_W-1:0] mix_run_ftw;
   input wire [LANES-1:0] qz_dec;
   output reg [LANES*HK_OBS_MIX_W-1:0] mix_i;
   output reg [LANES*HK_OBS_MIX_W-1:0] mix_q;
   output reg mix_first;
 
-  // Lane offsets and block step
-  reg [HK_OBS_FTW_W-1:0] lane_offset[0:LANES-1];
-  reg [HK_OBS_FTW_W-1:0] block_step;
+  // Lane phases, loaded at the start with the phase of each lane's first sample
+  reg [HK_OBS_FTW_W-1:0] lane_phase[0:LANES-1];
+  wire [HK_OBS_FTW_W-1:0] block_step = mix_run_ftw << LANE_SHIFT;
+  reg [LANES-1:0] dec_s1;
+  reg first_s1;
   integer lane;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (lane = 0; lane < LANES; lane = lane + 1) lane_offset[lane] <= {HK_OBS_FTW_W{1'b0}};
-      block_step <= {HK_OBS_FTW_W{1'b0}};
-    end else begin
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        lane_offset[lane] <= mix_ftw * lane[HK_OBS_FTW_W-1:0];
-      end
-      block_step <= mix_ftw << LANE_SHIFT;
-    end
-  end
-
-  // Block phase, zero at the marked block
-  reg [HK_OBS_FTW_W-1:0] block_phase;
-  reg first_s0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      block_phase <= {HK_OBS_FTW_W{1'b0}};
-      first_s0 <= 1'b0;
-    end else begin
-      block_phase <= mix_start ? {HK_OBS_FTW_W{1'b0}} : block_phase + block_step;
-      first_s0 <= mix_start;
-    end
-  end
-
-  // Lane phases
-  reg [HK_OBS_PHASE_BITS-1:0] phase_s1[0:LANES-1];
-  reg [LANES-1:0] dec_s1;
-  reg first_s1;
-  reg [HK_OBS_FTW_W-1:0] lane_phase[0:LANES-1];
-
-  always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      lane_phase[lane] = block_phase + lane_offset[lane];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (lane = 0; lane < LANES; lane = lane + 1) phase_s1[lane] <= {HK_OBS_PHASE_BITS{1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) lane_phase[lane] <= {HK_OBS_FTW_W{1'b0}};
       dec_s1   <= {LANES{1'b0}};
       first_s1 <= 1'b0;
     end else begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        phase_s1[lane] <= lane_phase[lane][HK_OBS_FTW_W-1:ADDR_LSB];
+        lane_phase[lane] <= mix_start ? mix_ftw * lane[HK_OBS_FTW_W-1:0] :
+            lane_phase[lane] + block_step;
       end
       dec_s1   <= qz_dec;
-      first_s1 <= first_s0;
+      first_s1 <= mix_start;
     end
   end
 
-  // Table lookups and signs
+  reg [HK_OBS_PHASE_BITS-1:0] phase_s1[0:LANES-1];
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      phase_s1[lane] = lane_phase[lane][HK_OBS_FTW_W-1:ADDR_LSB];
+    end
+  end
+
   wire [HK_OBS_TAB_W-1:0] cos_value[0:LANES-1];
   wire [HK_OBS_TAB_W-1:0] sin_value[0:LANES-1];
   reg [HK_OBS_TAB_W-1:0] cos_s2[0:LANES-1];

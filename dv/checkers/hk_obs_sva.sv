@@ -4,6 +4,7 @@ module hk_obs_sva (
     rst_n,
     time_restart,
     chan_start,
+    start_q,
     chan_busy,
     chan_done,
     chan_aborted,
@@ -24,6 +25,7 @@ module hk_obs_sva (
   input logic rst_n;
   input logic time_restart;
   input logic chan_start;
+  input logic start_q;
   input logic chan_busy;
   input logic chan_done;
   input logic chan_aborted;
@@ -44,18 +46,24 @@ module hk_obs_sva (
 
   // Previous-cycle copies
   logic rst_prev;
+  logic rst_prev2;
   logic end_prev;
   logic [HK_OBS_POWER_W-1:0] power_prev;
   logic start_prev;
+  logic start_prev2;
   logic [SETUP_W-1:0] setup_prev;
+  logic [SETUP_W-1:0] setup_prev2;
   logic [SETUP_W-1:0] run_setup_prev;
 
   always @(posedge clk) begin
     rst_prev <= rst_n;
+    rst_prev2 <= rst_prev;
     end_prev <= chan_end;
     power_prev <= chan_power;
     start_prev <= chan_start;
+    start_prev2 <= start_prev;
     setup_prev <= setup;
+    setup_prev2 <= setup_prev;
     run_setup_prev <= run_setup;
   end
 
@@ -84,13 +92,17 @@ module hk_obs_sva (
   a_end_settled :
   assert property (@(posedge clk) disable iff (!rst_n) chan_end |-> power_settled);
 
-  // The running setup is taken at a start and held until the next
+  // The start is registered once
+  a_start_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_prev |-> start_q == start_prev);
+
+  // The running setup is the one of the start cycle, in place two cycles later
   a_setup_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_prev && start_prev |-> run_setup == setup_prev);
+      rst_prev2 && start_prev2 |-> run_setup == setup_prev2);
   a_setup_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_prev && !start_prev |-> run_setup == run_setup_prev);
+      rst_prev2 && !start_prev2 |-> run_setup == run_setup_prev);
 
   // The result changes only at the end of a measurement
   a_power_held :
