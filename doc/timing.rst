@@ -121,6 +121,70 @@ Of its 584 ps, 392 ps are a chain of seven BUFx2 cells that ABC builds to fan
 a tree. If it still fails with real port budgets, the read data can be
 registered in the access phase, because ``pready`` may be delayed.
 
+Observation path and register block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``hk_tx4`` the start of a measurement is decoded by ``hk_reg`` from the APB
+write in its access cycle, passes into ``hk_obs``, and ``obs_end`` returns to
+the status and interrupt flops of ``hk_reg`` in the same cycle. The unit runs
+below were made with
+``NUM_CORES=2 syn/run_flow.sh hk_obs synth`` and the files ``rtl/hk_obs*.v``.
+
+Before the change, the start loaded the running setup, the LO and the cycle
+count of its channel directly. ABC fanned it out through about ten levels of
+BUFx2 at 50 to 70 ps each, and the gate that holds ``obs_end`` low in a start
+cycle sat behind that tree. The in2out path from ``reg_obs_start[0]`` to
+``obs_end[0]`` missed by 51.4 ps in the unit alone, and at the top it would run
+from the APB pins through ``hk_reg``, the tree and back into ``hk_reg``.
+
+Now each channel registers the start and a copy of the setup ports, and loads
+all of its wide state from those copies one cycle later. Because no APB write
+can change a setup register in cycle a + 1, the copy holds exactly the setup
+of cycle a. The LO phases are loaded with the phase of the first sample and
+the count with a span one lower, so ``s0``, e and every port keep their
+timing. The start port now drives only the status flops, the start flop and
+the ``obs_end`` gate. ``POWER`` is taken from one of two result registers,
+so the start does not gate the 64 enables of the result either.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - setup slack before, WC
+     - setup slack after, WC
+     - hold slack after, BC
+     - worst setup path after
+   * - ``reg2reg``
+     - 258.6
+     - 96.9
+     - 30.8
+     - ``u_power.square_q[4]`` to ``u_power.term[46]``, the 47-bit sum of the two squares
+   * - ``in2reg``
+     - 65.9
+     - 849.2
+     - 73.4
+     - ``time_restart`` to a result register
+   * - ``reg2out``
+     - 763.7
+     - 508.8
+     - 136.8
+     - ``count[0]`` to ``obs_end[0]``
+   * - ``in2out``
+     - -51.4
+     - 547.9
+     - 185.6
+     - ``time_restart`` to ``obs_end[0]``
+
+The netlist has 96,202 top-level cells after the change (96,646 before). The
+new worst reg2reg path is in ``hk_obs_power``, whose logic did not change, and
+ABC built that 47-bit adder as a chain of MAJ cells in this run. The report
+before the change lists only its worst path (to ``u_power.sum_high[31]``), so
+the earlier slack of the adder is not known. The reg2out path is the zero test
+of ``count``, which ABC built as a chain of eight AND gates in this run. ``hk_reg`` did not change and was not run
+again, so its figures above still apply. The full path through ``hk_reg`` and
+``hk_obs`` at the top can only be timed with ``make synth``, which was not
+run.
+
 Loop slice (hk_loop_slice)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

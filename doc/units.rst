@@ -384,16 +384,22 @@ the observation path is the same for every P.
    * - ``obs_power``
      - out
      - 2 x 64
-     - ``POWER`` of each channel, registered, loaded at the end of cycle e
+     - ``POWER`` of each channel, from one of two result registers, changes at the end of cycle e
 
 Inside, each channel is an ``hk_obs_chan`` made of the LO and mixer
 (``hk_obs_mix``, with one ``hk_obs_table`` per lookup), the CIC for I and Q
 and the power accumulator (``hk_obs_power``). The CIC is split in two. The
 ratio-P section (``hk_obs_presum``) is a cascade of pair sums on the lanes of
 a block, and ``hk_obs_cic`` holds the integrators at the cycle rate, the
-combs at the decimated rate and the normalization. The channel copies the
-setup ports in the start cycle and runs on the copy, so software can rewrite
-the registers while it is busy. A start marks its first
+combs at the decimated rate and the normalization. The channel registers the
+start and the setup ports every cycle, and one cycle after a start it loads
+its running setup, the lane phases of the LO and the cycle count from those
+copies, so software can rewrite the registers while it is busy. The start port
+itself drives only the status flops and the gate on ``obs_end``, which keeps
+it off a buffer tree. The result sits in two registers, and a one-bit select
+picks the one that ``obs_power`` shows. At a due end the sum is written into
+the other register, and the select flips only if no ``START`` arrives in that
+cycle. A start marks its first
 block, and the mark travels down the pipeline with the data, so that each
 stage clears its own history when the mark reaches it. The end of a
 measurement is counted from the start and does not depend on the data
