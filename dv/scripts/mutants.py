@@ -219,6 +219,9 @@ def draw(args):
     # Rows that left the table keep their ids retired
     next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+        if count and not pools[kind]:
+            print(f"no free {kind} line in these units, {count} not drawn")
+            continue
         listing = "\n".join(pools[kind]) + "\n"
         proc = subprocess.run(
             ["bash", "-c", f"shuf -n {count} --random-source=<(yes {args.seed})"],
