@@ -29,7 +29,7 @@ has its own work folder ``build/syn/<design>``, and the report is
      - sources
    * - ``make timing-loop``
      - ``hk_loop_slice``
-     - ``syn/hk_loop_slice.v`` with ``hk_lf``, ``hk_qz`` and ``hk_stab``
+     - ``syn/hk_loop_slice.v`` with ``hk_loop`` (``hk_lf``, ``hk_qz``, ``hk_stab``)
    * - ``make synth``
      - ``hk_tx4``
      - ``rtl/hk_tx4.f``
@@ -74,8 +74,11 @@ data pins only. They come back once the reset tree is built.
 
 Timing is reported in four path groups: ``reg2reg``, ``in2reg``, ``reg2out``
 and ``in2out``. Each run also lists the worst setup path into each unit
-(``u_lf``, ``u_seq`` and so on), and the loop slice adds the named loop paths
-below.
+(``u_seq``, ``u_qz`` and so on, with ``hk_lf`` split into ``u_lf.u_core``,
+``u_lf.u_xterm`` and its other sections), and the loop slice adds the named
+loop paths of ``syn/paths_hk_loop_slice.tcl``. That script stops with an error
+when one of its register groups is missing from the netlist, so a renamed
+register cannot drop a loop path from the report unnoticed.
 
 Results
 -------
@@ -124,24 +127,74 @@ registered in the access phase, because ``pready`` may be delayed.
 Loop slice (hk_loop_slice)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The first run of ``make timing-loop`` elaborated and passed the coarse
-synthesis in about six minutes, and handed ABC a flat netlist of about 800,000
-generic gates. ABC with the flow's speed script ran for 67 minutes on one core
-without finishing, so that run was stopped.
+The slice is ``hk_loop`` (``hk_lf``, ``hk_qz`` and ``hk_stab``) behind one
+register on every input. In ``hk_tx4`` those inputs come from flops of
+``hk_nco``, ``hk_time``, ``hk_seq`` and ``hk_reg`` (``time_phase`` is
+``time_out[2]``), so with the input registers the in2reg group only holds the
+port budget and every loop path starts at a flop, as it does in the block.
 
-The second run set ``SYNTH_HIERARCHICAL=1`` in the environment
-(``SYNTH_HIERARCHICAL=1 make timing-loop``), so that ABC maps each module on
-its own. It finished synthesis in about 50 minutes with 4 cores. The netlist
-was made before x gained two fraction bits, which widens the x-term
-multipliers by two bits and changes nothing else on these paths. The path
-groups are:
+ABC with the flow's speed script does not finish on the flat slice of about
+800,000 generic gates (one attempt ran 67 minutes), so the slice is always
+synthesized with ``SYNTH_HIERARCHICAL=1``, which maps every module on its own.
+
+How the loop paths are built
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The first hierarchical run missed the clock by about a nanosecond. Every
+change below keeps the loop bit-exact, and the loop and loop-core tests
+(``run-loop_*``, ``run-lf_core_*``) were run and passed after each of them.
+
+* Restart control. The tree masks of the next cycle (which state products,
+  x-term words and decision rows are dropped) are computed from the segment
+  registers one cycle ahead and registered together with the constants and
+  the block parity. A dropped state product has its radix-4 digits cleared
+  in that register rather than its state word masked, so the resolved state
+  goes straight into the row multiplexers.
+* Overload restart. The flag of ``hk_stab`` arrives at the start of the tree
+  cycle, too late to be folded into the masks. It selects the restart base
+  values (x, dither and the own-block x terms, one 3:2 level) at the base
+  register and clears the chain state together with the load, so its fanout
+  stays out of the trees.
+* Stage A. ``hk_stab`` compares the carry-save state pair with the threshold
+  directly. ``S > THR`` is the sign of ``sum + carry + ~THR`` and
+  ``S < -THR`` the sign of ``sum + carry + THR``, each a 3:2 level and the
+  carry tree of ``hk_qz_sign``, both modulo 2^26. One of them can wrap only
+  when the other already flags, provided that THR is below 2^24, which the
+  threshold rule guarantees (at most 2^23) and the checker ``a_thr_range``
+  asserts.
+* Stage B. The chain state pair is written every cycle, because only the
+  value after an even tree block is read and a write enable is one more mux
+  on the stage B path.
+* Decision words. The word of the block at D = 2 is the sum of a pair word of
+  lanes 0 and 1 and one of lanes 2 and 3, each ``a + b`` or ``a - b`` of the
+  masked constants. The four pair words per tree are registered a cycle
+  ahead, and since the sixteen sign patterns come in negated pairs only the
+  eight with y_3 = -1 are formed, each with one adder. The late y_3 picks
+  ``w`` or ``~w`` in the last mux level and puts the +1 into the free low bit
+  of the carry word.
+* x terms. The products at D = 6 are carry-save pairs built from the radix-4
+  digits of x, the sums at D = 5 stay carry-save, and D = 4 resolves them
+  with the rounding constant, so no x-term stage holds a multiplier and an
+  adder in series.
+
+Results
+^^^^^^^
+
+The figures are from ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``
+on the slice before the changes above (RTL as of commit ``006993e``, with the
+20-bit x), before placement. They equal the first hierarchical run, which was
+made with the 18-bit x, on every loop path. The same target on the changed
+RTL was started but had not finished when this page was written, so the
+changes above are not yet measured.
+
+Path groups, in ps (setup at WC, hold at BC):
 
 .. list-table::
    :header-rows: 1
 
    * - group
-     - setup slack at WC (ps)
-     - hold slack at BC (ps)
+     - setup
+     - hold
    * - reg2reg
      - -1054.4
      - 30.8
@@ -151,96 +204,106 @@ groups are:
    * - reg2out
      - 1057.7
      - 121.8
+   * - in2out
+     - no path
+     - no path
 
-The slice has 705,673 cells and 90,400 um² before placement, about four times
-the estimate for ``hk_lf``. The worst reg2reg path starts at the restart
-segment register ``u_lf.u_seg.swap[3]`` and ends at the chain state register
-``u_lf.u_core/state_sum[165]`` after 2,680.8 ps and about 50 cells, so the
-restart masks reach the state tree through too many levels. The worst in2reg
-path runs from ``time_phase`` to the base register.
-
-The named loop paths of ``syn/paths_hk_loop_slice.tcl`` (setup at WC):
-
-.. list-table::
-   :header-rows: 1
-
-   * - loop
-     - from
-     - to
-     - slack (ps)
-   * - quantizer loop
-     - base register, through ``qz_y``
-     - base register
-     - 344.3
-   * - quantizer loop
-     - base register, through ``qz_y``
-     - chain state register
-     - 336.5
-   * - stage A
-     - chain state register
-     - flag register
-     - -103.7
-   * - stage A
-     - chain state register
-     - resolved state register
-     - 278.5
-   * - stage B
-     - resolved state register
-     - chain state register
-     - -5.7
-   * - stage B
-     - resolved state register
-     - base register
-     - 139.8
-   * - base test
-     - base register
-     - flag register
-     - 1013.9
-
-So the quantizer loop, the critical loop of the plan, meets 600 MHz before
-placement with 344 ps to spare. Stage A misses by 104 ps on the overload
-compare, stage B by 6 ps, and the restart control by 1.05 ns.
-
-The loop paths are already set up in ``syn/paths_hk_loop_slice.tcl``, which
-``syn/timing.tcl`` sources for this design. They are selected by register
-name in the flattened netlist:
+Named loop paths and the worst path into each section, setup slack at WC in
+ps, both timed with the current ``syn/timing.tcl``. The "restart control to
+masks" row ends at the registered digits and negation ones, because the
+earlier RTL had no mask registers.
 
 .. list-table::
    :header-rows: 1
 
    * - path
-     - from
-     - to
-   * - quantizer loop
-     - base register (``u_lf.u_core.lf_base_sum``, ``lf_base_carry``)
-       through ``qz_y``
-     - base register, chain state register
-   * - stage A
-     - chain state register (``u_lf.u_core.state_sum``, ``state_carry``)
-     - flag register (``u_stab.stab_restart``), resolved state register
-       (``u_lf.u_core.state_res``)
-   * - stage B
-     - resolved state register
-     - chain state register, base register
-   * - base test
-     - base register
-     - flag register
+     - slack
+   * - quantizer loop, base register to base register
+     - 344.3
+   * - quantizer loop, base register to chain state register
+     - 336.5
+   * - stage A, chain state register to flag register
+     - -103.7
+   * - stage A, chain state register to resolved state register
+     - 278.5
+   * - stage B, resolved state register to chain state register
+     - -5.7
+   * - stage B, resolved state register to base register
+     - 139.8
+   * - base test, base register to flag register
+     - 1013.9
+   * - restart control, segment registers to the registered digits
+     - 317.3
+   * - restart control, segment registers to base and state registers
+     - -1054.4
+   * - overload restart, flag register to base and state registers
+     - -999.6
+   * - in2reg, ``time_phase`` input to the base register
+     - -578.6
+   * - worst into ``u_lf.u_xterm``, x-term multiplier (``x_d6`` to ``pg_d5``)
+     - -629.9
+   * - worst into ``u_lf.u_cset``
+     - 695.7
+   * - worst into ``u_qz``
+     - 786.7
 
-The quantizer loop is the one to watch. It runs from the base register
-through the sign adders and mux chain of ``hk_qz``, the selection of the
-decision word in ``hk_lf_core`` (``combos`` indexed by ``qz_y``, with a fanout
-of several thousand) and the last 3:2 level of every tree.
+Note that the overload restart and the x-term multipliers also missed by
+1.0 ns and 0.63 ns. The old report listed only the worst path of each group,
+which hid them behind the restart control path.
+
+Cells and area per module of the hierarchical netlist (``synth_stat.txt`` of
+the same target). A group sums every instance of its module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um²)
+   * - ``hk_lf_xterm``
+     - 292,733
+     - 36,338
+   * - ``hk_lf_core``, local
+     - 144,688
+     - 16,982
+   * - base-tree compressors (4)
+     - 66,244
+     - 9,632
+   * - state-tree compressors (8)
+     - 73,896
+     - 10,870
+   * - product rows (``hk_lf_prod``, 72)
+     - 84,056
+     - 9,145
+   * - ``hk_lf_cset``, local
+     - 47,909
+     - 7,247
+   * - expansion engine
+     - 31,522
+     - 4,215
+   * - ``hk_qz``, ``hk_qz_dither``, ``hk_stab``, top level
+     - 6,067
+     - 713
+   * - **slice**
+     - 747,115
+     - 95,141
+
+The x-term section is 38 % of the area, more than the loop core with all its
+trees. Its 96 products of a 20-bit x and a 24-bit constant were mapped as
+array multipliers with their own adders. The local logic of ``hk_lf_core``
+held the 192 decision words, each a compressor and an adder, which the pair
+words above reduce to 96 adders in the tree cycle and 48 a cycle ahead.
 
 Whole block (hk_tx4)
 ~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` was not run. It contains the same ``hk_lf`` and would hit the
-same ABC run time.
+``make synth`` was not run. Its ``hk_lf`` would need the same hierarchical
+synthesis as the slice.
 
 Next steps
 ----------
 
-The restart masks and the parity-selected constants must be registered ahead
-of the trees, the x-term multipliers split over more stages, and the named
-path patterns adapted to the hierarchical netlist. After that comes the floorplan with the macro, then placement with the reset
-tree, after which the recovery and removal checks are switched back on.
+The changed RTL must be synthesized and timed with the same target, and its
+figures compared with the table above. After that comes the floorplan with
+the macro, then placement with the reset tree, after which the recovery and
+removal checks are switched back on.

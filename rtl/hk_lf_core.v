@@ -423,7 +423,7 @@ module hk_lf_core (
 
   // Decision word of the block at D = 2
   // The sixteen sign patterns come in negated pairs, so we form the eight
-  // with y_3 = 0 and take the other half as ~w + 1. The late y_3 picks the
+  // with y_3 = -1 and take the other half as ~w + 1. The late y_3 picks the
   // half in the last mux level, and its +1 goes into the free low bit of the
   // carry word.
   wire [EARLY_LANES-1:0] y_low = qz_y[EARLY_LANES-1:0];
