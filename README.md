@@ -7,7 +7,13 @@ Nyquist, and noise-shaped by a loop of order 2, 4, 6 or 8 into a one-bit
 bitstream, four samples per 600 MHz cycle (2.4 GS/s). A 64-bit sample
 timebase, a sync input and a timed command queue make every retune, gain
 change, bank swap, mute and dither change land on its exact sample, with one
-latency (L_TX = 58 samples) that no event changes.
+latency (L_TX = 58 samples) that no event changes. An observation path
+measures the power of the bitstream around two programmable frequencies.
+
+A second build, OSC1, is a one-lane stimulus generator in which up to three
+delta-sigma oscillators drive the same loop. Its specification, its
+oscillator unit `hk_osc` and its models are in this release, and its top
+level is not (see Known issues).
 
 The specification is `doc/interface.rst`, with the unit ports in
 `doc/units.rst`. It decides every disagreement between the RTL, the reference
@@ -17,15 +23,17 @@ model and the tests.
 
 ```
             +--------+   +---------+   +--------+   +-----------------------+   +--------+
- AXI4-S --->| hk_ing |-->| hk_int  |-->| hk_nco |-->| hk_lf    <==>   hk_qz |-->| hk_out |--> out_lane[3:0]
-            | slots, |   | HB, HB, |   | NCO x4 |   | x terms,      look-   |   | mute,  |    out_marker
-            | memory |   | poly x4 |   | gain   |   | state and     ahead,  |   | marker |
-            +--------+   +---------+   +--------+   | base trees    dither  |   +--------+
-                                           ^        +-----------+-----------+
-                                           |                    |
-                                           |                 hk_stab (overload, restart)
- APB4 ----> hk_reg (registers, banks, counters, irq)
+ AXI4-S --->| hk_ing |-->| hk_int  |-->| hk_nco |-->| hk_loop               |-->| hk_out |--> out_lane[3:0]
+            | slots, |   | HB, HB, |   | NCO x4 |   |  hk_lf   <==>  hk_qz  |   | mute,  |    out_marker
+            | memory |   | poly x4 |   | gain   |   |  x terms,     look-   |   | marker |
+            +--------+   +---------+   +--------+   |  trees        ahead,  |   +--------+
+                                           ^        |  hk_stab      dither  |       |
+                                           |        +-----------------------+       |
+                                           |                            decisions before mute
+                                           |                                        v
+ APB4 ----> hk_reg (registers, banks, counters, irq) <---------------------- hk_obs (2 x LO, CIC, power)
  sync_in -> hk_time (timebase, sync load) --> hk_seq (timed command queue, taps to each stage)
+ OSC1: hk_osc (slots, starts, initial conditions) takes the place of hk_ing, hk_int and hk_nco, with one lane
 ```
 
 The loop is a chain of resonators with local feedback in the unity-STF
@@ -34,7 +42,8 @@ second block, computes base values from the resolved state with rounded
 signed-digit products, and closes the quantizer loop in one cycle with a
 look-ahead quantizer over 15 candidate sums. Coefficient banks are written in
 a three-digit format and expanded into the block constants by a sequential
-engine in hardware.
+engine in hardware. `hk_loop` holds `hk_lf`, `hk_qz` and `hk_stab`, and the
+top level, the loop testbenches and the timing slice all use it.
 
 ## Features in this release
 
@@ -42,16 +51,27 @@ engine in hardware.
   timestamped ingress with a 128-entry memory, 16x interpolator, four-phase NCO
   with gain and phase-continuous or phase-reset hops, loop of order 2 to 8
   with two banks, expansion engine, look-ahead quantizer, dither, overload
-  restart, mute and marker.
+  restart, mute, marker and the observation path.
 * Timed commands (retune, gain, bank swap, mute, dither) on their exact
   sample, rejected and counted when late, out of order, too close or on a full
   queue.
 * Armed sync loads that restart the whole data path and flush every pending
   command and sample, so two instances align to the sample.
-* APB4 register map with counters and interrupts, and a C header
-  (`sw/hk_regs.h`).
-* Not in this release: the OSC1 build (`hk_osc`) and the observation path
-  (`hk_obs`). Their register ranges answer with PSLVERR.
+* Observation path (`hk_obs`): two channels, each with its own LO, a sign
+  mixer, a fifth-order CIC decimator with a ratio of 16 to 1024 and a 64-bit
+  power accumulator, tapped before the mute. The in-band to out-of-band ratio
+  agrees with an FFT of the bitstream within a tolerance the specification
+  derives.
+* APB4 register map with counters and interrupts, registered read data, and a
+  C header (`sw/hk_regs.h`).
+* Bank format with signed digit positions (-8 to 31) and 5-bit state scales,
+  and a threshold rule that bounds every state and base value for every legal
+  input.
+* OSC1 groundwork: the specification (`doc/interface.rst`, section "OSC1
+  build"), the lane count as a parameter of `hk_out`, `hk_time`, `hk_seq` and
+  `hk_obs` with one-lane unit tests, the oscillator unit `hk_osc` (file list
+  `rtl/hk_osc1.f`) with its unit tests, and the floating-point and bit-exact
+  OSC1 models with their tone and noise tests.
 
 ## Building and testing
 
@@ -61,15 +81,17 @@ come with the machine image, and the Python packages are listed in
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `rtl/hk_tx4.f`, waivers with reasons in `rtl/lint_waivers.vlt` |
+| `make lint` | Verilator `-Wall` and slang on `rtl/hk_tx4.f` and on `hk_osc` from `rtl/hk_osc1.f`, waivers with reasons in `rtl/lint_waivers.vlt` |
 | `make test` | every unit and top-level test and the Python model tests, ending with a line `N passed, N failed` |
-| `make elab` | Yosys reads the whole design and fails on latches, combinational loops, undriven or multiply driven nets |
+| `make elab` | Yosys reads each build and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy, against its test |
 | `make loop-snr` | the twelve SNR test points on the floating-point model |
+| `make loop-edges` | the band-edge banks at centers 0.02 and 0.48, with their thresholds |
+| `make snr-points-long` | the SNR test points over eight tone phases of 262,144 samples (about 37 minutes, outside CI) |
 | `make timing-loop`, `make synth` | OpenROAD flow synthesis and slow-corner timing (outside CI, see `doc/timing.rst`) |
 
 CI runs `bash .ci/run`, which installs the Python packages and runs
-`make lint`, `make elab`, `make test` and `make mutants-ci`. Tests that are
+`make lint`, `make elab`, `make mutants-ci` and `make test`. Tests that are
 known to fail are listed in `dv/known_failures.txt` and below. They are run and
 reported, and they do not fail CI.
 
@@ -97,6 +119,10 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | carriers at 0.02 and 0.48 | every bit equal at order 4 at both ends and at order 8 at 0.48. At 0.02, order 8 runs the elliptic, Butterworth and Chebyshev banks of bandwidth 0.01 in turn, with swaps on lanes 1, 2 and 3 and retunes, at a loop input peak of 0.27 (-11.4 dBFS), and every bit is equal without an overload restart | every bit | `run-tx4_center_edges`, `run-tx4_center_edges_o8` |
 | full-scale input at order 8, three episodes | every bit equal through 45 overload restarts, so the output matches the model from each restart on, and latency 58.00 samples after each episode | match within 64 samples, fixed L_TX | `run-tx4_overload_fullscale` |
 | sync pulse at order 8 while a swap and four other commands are queued, staged and in flight | every bit, tready, irq and counter equal | exact sample | `run-tx4_sync_pending` |
+| command pushes whose access phase begins from five cycles before to two cycles after a sync load (retune, mute, swap) | accepted pushes flushed and counted, later pushes checked in the new timebase, every output bit equal | no command lost, duplicated or off its sample | `run-tx4_push_sync` |
+| observation path, in-band over out-of-band power against an FFT of the same bitstream (order-4 bank, L = 4092, r = 4) | 7.046 dB from the registers and from the FFT, difference 0.000 dB | within the specification's derived tolerance (0.031 dB here) | `run-tx4_obs_tone` |
+| observation path against the model | every result and status bit, both channels, every ratio, 1, 2 and 4 lanes, starts, aborts, setup writes while busy, reset in mid-measurement | every bit | `obs_*` unit tests, `run-tx4_obs_events`, `run-tx4_obs_setup` |
+| OSC1 tones in the bit-exact and floating-point models, N = 1 to 3 | frequency within 0.01 bin, phase within 0.01 rad, amplitude within 0.1 dB of the thesis's equations. Three tones at N = 3 (Butterworth order 6 at 0.3): bit-exact SNR within 0.45 dB of the floating-point model, noise within 1.4 dB of the prediction | 1 dB, 2 dB | `py:dv/model/tests/test_osc.py`, `py:dv/unit/osc/test_osc_exact_tones.py` in `make test` |
 | loop against the bit-exact model, orders 2 to 8 | every decision bit, swaps at every lane, about 4,100 overload restarts | every bit | `run-loop_basic`, `run-loop_swap_lanes`, `run-loop_random_1`, `run-loop_random_2`, `run-loop_overload` |
 | SNR against the floating-point model, mean of four tone phases | 19 of 20 levels within 1 dB, worst -1.00 dB (inverse Chebyshev order 8 at -24 dBFS) | within 1 dB | `run-snr_points` |
 | in-band noise against the linear prediction | without dither 8 of 10 points within 2 dB, worst 3.1 dB. With dither 10 of 10, worst 1.2 dB | within 2 dB | `run-snr_shape` |
@@ -105,9 +131,10 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | interpolator passband ripple over +-10 MHz, images | 0.015 dB, highest image 115.8 dB down | 0.05 dB, 70 dB | `py:dv/unit/int/test_int_taps.py` in `make test` |
 | front-end arithmetic error | -120.4 dBFS in 20 MHz, largest spur -116.0 dBc, 18.7 dB below the modulator's in-band noise at the tightest test point | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
-| mutants | 20 killed, 5 proved equivalent with eqy, 2 waived, of 27 rows (3 drawn rows left the table because slang refuses the mutated line) | no survivor without a test, a proof or one of two waivers | `make mutants` |
-| `hk_reg` synthesis at the slow corner | 9,515 cells, worst setup slack +82.4 ps (WC), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
-| loop timing slice (`hk_lf`, `hk_qz`, `hk_stab`), before placement | 705,673 cells. Setup slack at WC: quantizer loop +344.3 ps, stage A -103.7 ps, stage B -5.7 ps, restart control -1054.4 ps (worst). Hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 make timing-loop` |
+| mutants | MUTANT_FIGURES | no survivor without a test, a proof or one of two waivers | `make mutants` |
+| `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
+| `hk_obs` synthesis at the slow corner | 96,202 cells, worst setup slack +96.9 ps (WC, the 47-bit sum of the two squares in the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_obs synth` |
+| loop timing slice (`hk_loop`), before placement, RTL before the loop timing changes | 747,115 cells. Setup slack at WC: restart control -1054.4 ps (worst), overload restart -999.6 ps, x-term multiplier -629.9 ps, stage A -103.7 ps, stage B -5.7 ps, quantizer loop +344.3 ps. Hold slack at BC +30.8 ps. The run of the changed RTL had not finished for this release | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
 
 `make test` ran 79 entries (Verilator tests and Python test files). 77 passed,
 and the 2 known failures below failed as listed. A fresh clone runs all of
@@ -133,34 +160,42 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   near 20). With dither every point tracks within 1.2 dB.
 * The inverse-Chebyshev test point (0.4, 0.01, 80 dB) is unstable at order 6,
   as *Time-interleaved variable bandpass sigma-delta modulators*, Table 8
-  reports. At order 4 the loop is stable without a threshold (peak SNR
-  52.5 dB), but the threshold rule gives the bank only 2.0 while its scaled
-  states reach 21, so it overloads at every amplitude. Target 3 cannot
-  be measured at these two points. At order 8 it is stable at every tone phase
-  up to -14 dBFS, where the same table reports instability for two and four
-  paths.
-* The loop misses 600 MHz. Hierarchical synthesis of the loop slice gives a
-  worst setup slack of -1054.4 ps at the slow corner, from the restart segment
-  register to the chain state register (2,680.8 ps), and -578.6 ps from the
-  `time_phase` input to the base register. Of the planned loops, the
-  quantizer loop meets with +344.3 ps, stage A misses by 103.7 ps (overload
-  compare) and stage B by 5.7 ps. The slice has 705,673 cells, about four
-  times the estimate for `hk_lf`. The flat synthesis did not finish
-  technology mapping in 67 minutes. This is one measurement, before
-  placement, and no RTL change has been tried against it yet. `make synth` of
-  the whole block was not run.
+  reports. At order 4 its floating-point loop is stable (peak SNR 52.5 dB),
+  but the threshold rule gives the bank only 2.0 while its scaled states reach
+  21, so it overloads at every amplitude and target 3 cannot be measured there.
+  The fix is a 29-bit base word with a matching overload limit and a state
+  bound at half the state range, which lets the bank's threshold reach 16. It
+  widens the quantizer's sign tree and is not made yet. At order 8 the point is
+  stable at every tone phase up to -14 dBFS, where the same table reports
+  instability for two and four paths.
+* `py:dv/model/tests/test_coef_edges.py`: 8 of the 64 band-edge banks with a
+  stable floating-point loop fail. Inverse Chebyshev order 4 at bandwidth 0.01
+  (centers 0.02 and 0.48) ends preparation with `PREP_ERROR`, and inverse
+  Chebyshev order 8 at bandwidth 0.01 and Butterworth and Chebyshev order 8 at
+  bandwidth 0.02 overload at -20 dBFS. The same wider base word is the fix.
+* The loop misses 600 MHz as last measured. Before the loop timing changes,
+  hierarchical synthesis of the loop slice gave a worst setup slack of
+  -1054.4 ps at the slow corner (restart control), and the overload restart
+  (-999.6 ps), the x-term multipliers (-629.9 ps), stage A (-103.7 ps) and
+  stage B (-5.7 ps) missed as well. The RTL now registers the restart masks,
+  compares the overload on the carry-save pair and keeps the x-term products
+  in carry-save form (see `doc/timing.rst`), bit-exact in every loop test, but
+  its synthesis run had not finished for this release. The slice has 747,115
+  cells, of which the x-term section is 38 %. `make synth` of the whole block
+  was not run.
 * `hk_nco` meets its unit-level input delay budget only when its inputs are
-  registered, as they are in `hk_tx4`. `hk_reg` answers reads combinationally,
-  which leaves 82 ps of setup slack before placement.
-* The threshold rule of the expansion engine counts the input term as
-  `2 * SG`, which assumes `|x - y| <= 2`, while `x` can reach 2 in magnitude. No
-  register can wrap, because the rule leaves half the state range free, but
-  the state bound assertion (a quarter of the range) could fire at full-scale
-  input with a tight bank.
-* An elliptic order-8 bank at center 0.02 fails preparation with
-  `PREP_ERROR`, because one derived constant is out of the 24-bit range.
+  registered, as they are in `hk_tx4`.
 * SymbiYosys proves only the command queue at depth 4 over 22 cycles
   (`dv/formal/seq`), outside the make targets. The overload property has no
   proof yet.
-* The OSC1 build (`hk_osc`) and the observation path (`hk_obs`) are not built.
-  Coverage is not measured, and there is no layout run.
+* OSC1 is not built as a block. The one-lane loop with the oscillator states
+  (`hk_lf`, `hk_qz` and `hk_stab` at one lane), the OSC1 preparation of the
+  slot constant sets, and the top `hk_osc1` with its register rows do not
+  exist, so the OSC1 top-level tests are not written. `hk_osc` and the OSC1
+  models are tested on their own. The specification departs from the plan in
+  one point: k1 is a word with 28 fraction bits instead of a three-digit word,
+  because no three-digit word keeps k0 small enough for a stable tone.
+* Mutant M31 in `hk_obs_power` changes only an internal settled flag that no
+  port of `hk_obs` reads. It is killed by the bound checker's assertion that
+  the power sum holds while that flag is up, not by a difference at the ports.
+* Coverage is not measured, and there is no layout run.
