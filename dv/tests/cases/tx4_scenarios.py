@@ -49,6 +49,15 @@ def prepare(sc):
     return access
 
 
+def prepare_during(sc, traffic):
+    """PREPARE, run the traffic while the set is prepared, then wait until it must be ready."""
+    prep = prepare(sc)
+    sc.next_apb = prep.cycle + 10
+    result = traffic()
+    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    return result
+
+
 def tone_samples(rng, count, amplitude, drift=0.01):
     """Slowly varying complex baseband, as (i, q) with 15 fraction bits."""
     phase = rng.random() * 2 * math.pi
@@ -226,10 +235,7 @@ def tx4_cmd_timing(rng):
     sc.next_apb = cycle_of(swap + 66) + 30
     sc.read(0x090)
     program_bank(sc, 0, image)
-    prep = prepare(sc)
-    sc.next_apb = prep.cycle + 10
-    muted = command_rounds(sc, 4, 8, muted)
-    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    muted = prepare_during(sc, lambda: command_rounds(sc, 4, 8, muted))
     swap = slot_after(time_of(sc.next_apb), 200) + 3
     sc.push(sq.SWAP, swap)
     sc.wait(100)
@@ -611,10 +617,7 @@ def e2e_full(rng, first, second, lanes, amplitude=0.5):
 
     # bank A is prepared under traffic on the zero set
     program_bank(sc, 1, bank_a)
-    prep = prepare(sc)
-    sc.next_apb = prep.cycle + 10
-    settings_rounds(sc, rng, center_a, 4)
-    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    prepare_during(sc, lambda: settings_rounds(sc, rng, center_a, 4))
     swap = swap_round(sc, rng, lanes[0], center_a, 0x5000)
 
     # bank B goes into bank 0 once the swap has passed the lane port
@@ -630,10 +633,7 @@ def e2e_full(rng, first, second, lanes, amplitude=0.5):
 
     # back to bank A, which bank 1 still holds
     after_sample(sc, swap)
-    prep = prepare(sc)
-    sc.next_apb = prep.cycle + 10
-    settings_rounds(sc, rng, center_b, 6)
-    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    prepare_during(sc, lambda: settings_rounds(sc, rng, center_b, 6))
     swap = swap_round(sc, rng, lanes[2], center_a, 0x5000)
     settings_rounds(sc, rng, center_a, 2)
     sc.wait(200)
@@ -739,19 +739,13 @@ def tx4_center_edges(rng):
     # 0.48 at order 4
     after_sample(sc, swap)
     program_bank(sc, 0, bank_high)
-    prep = prepare(sc)
-    sc.next_apb = prep.cycle + 10
-    settings_rounds(sc, rng, low, 4)
-    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    prepare_during(sc, lambda: settings_rounds(sc, rng, low, 4))
     swap = swap_round(sc, rng, 3, high, 0x4000)
 
     # 0.48 at order 8
     after_sample(sc, swap)
     program_bank(sc, 1, bank_wide)
-    prep = prepare(sc)
-    sc.next_apb = prep.cycle + 10
-    settings_rounds(sc, rng, high, 4)
-    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    prepare_during(sc, lambda: settings_rounds(sc, rng, high, 4))
     swap = swap_round(sc, rng, 0, high, 0x4000)
     settings_rounds(sc, rng, high, 3)
     sc.wait(200)
@@ -795,28 +789,19 @@ def tx4_center_edges_o8(rng):
 
     # elliptic bank from the zero set
     program_bank(sc, 1, bank_ellip)
-    prep = prepare(sc)
-    sc.next_apb = prep.cycle + 10
-    edge_retunes(sc, rng, center, 2)
-    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    prepare_during(sc, lambda: edge_retunes(sc, rng, center, 2))
     swap = swap_round(sc, rng, 1, center, EDGE_O8_GAIN)
 
     # Butterworth bank, prepared under traffic
     after_sample(sc, swap)
     program_bank(sc, 0, bank_butter)
-    prep = prepare(sc)
-    sc.next_apb = prep.cycle + 10
-    edge_retunes(sc, rng, center, 4)
-    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    prepare_during(sc, lambda: edge_retunes(sc, rng, center, 4))
     swap = swap_round(sc, rng, 2, center, EDGE_O8_GAIN)
 
     # Chebyshev bank
     after_sample(sc, swap)
     program_bank(sc, 1, bank_cheby)
-    prep = prepare(sc)
-    sc.next_apb = prep.cycle + 10
-    edge_retunes(sc, rng, center, 4)
-    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    prepare_during(sc, lambda: edge_retunes(sc, rng, center, 4))
     swap = swap_round(sc, rng, 3, center, EDGE_O8_GAIN)
     edge_retunes(sc, rng, center, 3)
     sc.wait(200)
@@ -880,10 +865,7 @@ def tx4_sync_pending(rng):
     swap = swap_round(sc, rng, 2, center, 0x5000)
     after_sample(sc, swap)
     program_bank(sc, 0, other)
-    prep = prepare(sc)
-    sc.next_apb = prep.cycle + 10
-    settings_rounds(sc, rng, center, 3)
-    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    prepare_during(sc, lambda: settings_rounds(sc, rng, center, 3))
 
     # commands queued, staged and in flight when the pulse comes
     load_value = 0x30000000
