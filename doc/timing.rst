@@ -180,12 +180,13 @@ change below keeps the loop bit-exact, and the loop and loop-core tests
 Results
 ^^^^^^^
 
-The figures are from ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``
-on the slice before the changes above (RTL as of commit ``006993e``, with the
-20-bit x), before placement. They equal the first hierarchical run, which was
-made with the 18-bit x, on every loop path. The same target on the changed
-RTL was started but had not finished when this page was written, so the
-changes above are not yet measured.
+The timing figures are from ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make
+timing-loop`` on the slice before the changes above (RTL as of commit
+``006993e``, with the 20-bit x), before placement. They equal the first
+hierarchical run, which was made with the 18-bit x, on every loop path. The
+same target on the changed RTL finished synthesis (cells and area below), but
+its timing report was still running when this page was written, so the
+timing effect of the changes is not yet measured.
 
 Path groups, in ps (setup at WC, hold at BC):
 
@@ -252,47 +253,72 @@ Note that the overload restart and the x-term multipliers also missed by
 which hid them behind the restart control path.
 
 Cells and area per module of the hierarchical netlist (``synth_stat.txt`` of
-the same target). A group sums every instance of its module.
+the same target), before the changes and now. The synthesis of the changed
+RTL finished, and a group sums every instance of its module.
 
 .. list-table::
    :header-rows: 1
 
    * - module
-     - cells
-     - area (um²)
-   * - ``hk_lf_xterm``
+     - cells before
+     - cells now
+     - area before (um²)
+     - area now (um²)
+   * - x-term section (``hk_lf_xterm`` with its compressors)
      - 292,733
+     - 320,370
      - 36,338
+     - 42,497
    * - ``hk_lf_core``, local
      - 144,688
+     - 79,735
      - 16,982
+     - 10,006
    * - base-tree compressors (4)
      - 66,244
+     - 66,744
      - 9,632
+     - 9,689
    * - state-tree compressors (8)
      - 73,896
+     - 74,268
      - 10,870
+     - 10,835
    * - product rows (``hk_lf_prod``, 72)
      - 84,056
+     - 84,056
      - 9,145
+     - 9,106
    * - ``hk_lf_cset``, local
      - 47,909
-     - 7,247
+     - 47,909
+     - 7,246
+     - 7,246
    * - expansion engine
      - 31,522
+     - 31,964
      - 4,215
+     - 4,260
    * - ``hk_qz``, ``hk_qz_dither``, ``hk_stab``, top level
      - 6,067
+     - 8,953
      - 713
+     - 1,139
    * - **slice**
      - 747,115
+     - 713,999
      - 95,141
+     - 94,779
 
-The x-term section is 38 % of the area, more than the loop core with all its
-trees. Its 96 products of a 20-bit x and a 24-bit constant were mapped as
-array multipliers with their own adders. The local logic of ``hk_lf_core``
-held the 192 decision words, each a compressor and an adder, which the pair
-words above reduce to 96 adders in the tree cycle and 48 a cycle ahead.
+The local logic of ``hk_lf_core`` fell from 144,688 to 79,735 cells, mostly
+because the 192 decision words, each a compressor and an adder, became 96
+adders in the tree cycle and 48 pair adders a cycle ahead. The x-term section
+grew by 6,159 um², because its products and sums are now registered as
+carry-save pairs (14,088 flops instead of 8,516). It remains the largest part
+of the slice at 45 % of the area, so it is where further area has to come
+from. Storing the radix-4 digits of F and R with the constant sets was not
+done. It adds 12 bits to each of the 256 F and R words of the two sets (3,072
+flops) to save 96 recoders, which by our estimate take less area than that.
 
 Whole block (hk_tx4)
 ~~~~~~~~~~~~~~~~~~~~
