@@ -180,37 +180,56 @@ change below keeps the loop bit-exact, and the loop and loop-core tests
 Results
 ^^^^^^^
 
-The timing figures are from ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make
-timing-loop`` on the slice before the changes above (RTL as of commit
-``006993e``, with the 20-bit x), before placement. They equal the first
-hierarchical run, which was made with the 18-bit x, on every loop path. The
-same target on the changed RTL finished synthesis (cells and area below), but
-its timing report was still running when this page was written, so the
-timing effect of the changes is not yet measured.
+The figures are from ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``,
+before placement, on the changed RTL and on the slice before the changes
+(RTL as of commit ``006993e``, with the 20-bit x). The earlier figures equal
+the first hierarchical run, which was made with the 18-bit x, on every loop
+path.
 
-Path groups, in ps (setup at WC, hold at BC):
+Path groups of the changed RTL, in ps (setup at WC, hold at BC):
 
 .. list-table::
    :header-rows: 1
 
    * - group
-     - setup
-     - hold
+     - setup before
+     - setup now
+     - hold before
+     - hold now
    * - reg2reg
      - -1054.4
+     - -128.8
+     - 30.8
      - 30.8
    * - in2reg
      - -578.6
+     - 1136.9
+     - 73.4
      - 73.4
    * - reg2out
      - 1057.7
+     - 1068.7
+     - 121.8
      - 121.8
    * - in2out
      - no path
      - no path
+     - no path
+     - no path
 
-Named loop paths and the worst path into each section, setup slack at WC in
-ps, both timed with the current ``syn/timing.tcl``. The "restart control to
+The slice still misses 600 MHz, now by 128.8 ps instead of 1054.4 ps. The
+worst path is stage B into the base register, from the resolved state
+register ``u_loop.u_lf.u_core/state_res[25]`` to ``lf_base_sum[74]``
+(1762.5 ps). Of that, 298 ps are one INVx1 that drives the resolved state bit
+into all twelve trees, because ABC maps each module on its own and does not
+buffer a net that leaves the module. The tree itself takes about 1.1 ns and
+the restart mux at the register 60 ps. The in2reg group now holds only the
+input registers of the slice. The named loop paths of the changed RTL were
+still being reported when this page was written, so the table below has the
+earlier figures only.
+
+Named loop paths and the worst path into each section before the changes,
+setup slack at WC in ps, timed with the current ``syn/timing.tcl``. The "restart control to
 masks" row ends at the registered digits and negation ones, because the
 earlier RTL had no mask registers.
 
@@ -253,8 +272,8 @@ Note that the overload restart and the x-term multipliers also missed by
 which hid them behind the restart control path.
 
 Cells and area per module of the hierarchical netlist (``synth_stat.txt`` of
-the same target), before the changes and now. The synthesis of the changed
-RTL finished, and a group sums every instance of its module.
+the same target), before the changes and now. A group sums every instance of
+its module.
 
 .. list-table::
    :header-rows: 1
@@ -329,7 +348,10 @@ synthesis as the slice.
 Next steps
 ----------
 
-The changed RTL must be synthesized and timed with the same target, and its
-figures compared with the table above. After that comes the floorplan with
-the macro, then placement with the reset tree, after which the recovery and
-removal checks are switched back on.
+The remaining miss is fanout, not logic depth. Each resolved state bit feeds
+about 150 row multiplexers across module boundaries, so the next step is
+either a copy of ``state_res`` per tree (the register is written once per two
+cycles from the same adder) or buffering by the resizer after the floorplan,
+and then the named loop paths of the changed RTL. After that comes the
+floorplan with the macro, then placement with the reset tree, after which the
+recovery and removal checks are switched back on.

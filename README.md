@@ -101,7 +101,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
 | mutants | 20 killed, 5 proved equivalent with eqy, 2 waived, of 27 rows (3 drawn rows left the table because slang refuses the mutated line) | no survivor without a test, a proof or one of two waivers | `make mutants` |
 | `hk_reg` synthesis at the slow corner | 9,515 cells, worst setup slack +82.4 ps (WC), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
-| loop timing slice (`hk_loop`), before placement, RTL before the loop timing changes | 747,115 cells. Setup slack at WC: restart control -1054.4 ps (worst), overload restart -999.6 ps, x-term multiplier -629.9 ps, stage A -103.7 ps, stage B -5.7 ps, quantizer loop +344.3 ps. Hold slack at BC +30.8 ps. The changed RTL synthesizes to 713,999 cells, and its timing had not finished for this release | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
+| loop timing slice (`hk_loop`), before placement | 713,999 cells. Worst setup slack at WC -128.8 ps (stage B, resolved state to base register), before the loop timing changes -1054.4 ps (restart control). Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
 
 `make test` ran 79 entries (Verilator tests and Python test files). 77 passed,
 and the 2 known failures below failed as listed. A fresh clone runs all of
@@ -128,16 +128,15 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   because the state range limits its threshold to 1.0. Target 3 cannot be
   measured at these two points. At order 8 it is stable up to -12 dBFS, where
   the same table reports instability for two and four paths.
-* The loop misses 600 MHz as last measured. Before the loop timing changes,
-  hierarchical synthesis of the loop slice gave a worst setup slack of
-  -1054.4 ps at the slow corner (restart control), and the overload restart
-  (-999.6 ps), the x-term multipliers (-629.9 ps), stage A (-103.7 ps) and
-  stage B (-5.7 ps) missed as well. The RTL now registers the restart masks,
-  compares the overload on the carry-save pair and keeps the x-term products
-  in carry-save form (see `doc/timing.rst`), bit-exact in every loop test, but
-  its timing report had not finished for this release. The changed slice has
-  713,999 cells (747,115 before), of which the x-term section is 45 % of the
-  area. `make synth` of the whole block was not run.
+* The loop misses 600 MHz by 128.8 ps at the slow corner before placement
+  (`SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop`). The worst path is
+  stage B into the base register, and 298 ps of it is one unbuffered
+  inverter that fans a resolved state bit out into all twelve trees. Before
+  the loop timing changes the slice missed by 1054.4 ps (restart control),
+  with the overload restart (-999.6 ps) and the x-term multipliers
+  (-629.9 ps) behind it. The named loop paths of the changed RTL are not in
+  `doc/timing.rst` yet. The slice has 713,999 cells, of which the x-term
+  section is 45 % of the area. `make synth` of the whole block was not run.
 * `hk_nco` meets its unit-level input delay budget only when its inputs are
   registered, as they are in `hk_tx4`. `hk_reg` answers reads combinationally,
   which leaves 82 ps of setup slack before placement.
