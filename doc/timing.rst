@@ -224,9 +224,12 @@ register ``u_loop.u_lf.u_core/state_res[25]`` to ``lf_base_sum[74]``
 into all twelve trees, because ABC maps each module on its own and does not
 buffer a net that leaves the module. The tree itself takes about 1.1 ns and
 the restart mux at the register 60 ps. The in2reg group now holds only the
-input registers of the slice. The named loop paths of the changed RTL were
-still being reported when this page was written, so the table below has the
-earlier figures only.
+input registers of the slice. The named loop paths of the changed RTL are not
+reported. The chain state flops took the name of their output port
+(``lf_state_sum``), the paths script found no ``state_sum`` registers and
+stopped with an error, as it is meant to. The script now accepts either name,
+but the timing of this netlist has not been run again, so the table below has
+the earlier figures only.
 
 Named loop paths and the worst path into each section before the changes,
 setup slack at WC in ps, timed with the current ``syn/timing.tcl``. The "restart control to

@@ -39,6 +39,11 @@ set base [concat [registers u_loop.u_lf.u_core lf_base_sum] \
   [registers u_loop.u_lf.u_core lf_base_carry]]
 set state [concat [registers u_loop.u_lf.u_core state_sum] \
   [registers u_loop.u_lf.u_core state_carry]]
+if {[llength $state] == 0} {
+  # The chain state flops can take the name of the output they drive
+  set state [concat [registers u_loop.u_lf.u_core lf_state_sum] \
+    [registers u_loop.u_lf.u_core lf_state_carry]]
+}
 set resolved [registers u_loop.u_lf.u_core state_res]
 set flag [registers u_loop.u_stab stab_restart]
 if {[llength $flag] == 0} {

@@ -134,8 +134,9 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   inverter that fans a resolved state bit out into all twelve trees. Before
   the loop timing changes the slice missed by 1054.4 ps (restart control),
   with the overload restart (-999.6 ps) and the x-term multipliers
-  (-629.9 ps) behind it. The named loop paths of the changed RTL are not in
-  `doc/timing.rst` yet. The slice has 713,999 cells, of which the x-term
+  (-629.9 ps) behind it. The named loop paths of the changed RTL were not
+  reported, because the paths script stopped on the renamed chain state
+  flops. It now accepts both names and has not been run again. The slice has 713,999 cells, of which the x-term
   section is 45 % of the area. `make synth` of the whole block was not run.
 * `hk_nco` meets its unit-level input delay budget only when its inputs are
   registered, as they are in `hk_tx4`. `hk_reg` answers reads combinationally,
