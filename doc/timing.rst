@@ -224,7 +224,10 @@ register ``u_loop.u_lf.u_core/state_res[25]`` to ``lf_base_sum[74]``
 into all twelve trees, because ABC maps each module on its own and does not
 buffer a net that leaves the module. The tree itself takes about 1.1 ns and
 the restart mux at the register 60 ps. The in2reg group now holds only the
-input registers of the slice. The named loop paths of the changed RTL are not
+input registers of the slice. The worst path into each of the other sections
+now meets: ``u_lf.u_xterm`` +243.7 ps (was -629.9 ps), ``u_stab`` +682.4 ps
+(stage A, was -103.7 ps), ``u_lf.u_cset`` +699.6 ps, ``u_qz`` +871.8 ps and
+``u_lf.u_seg`` +1418.0 ps. The named loop paths of the changed RTL are not
 reported. The chain state flops took the name of their output port
 (``lf_state_sum``), the paths script found no ``state_sum`` registers and
 stopped with an error, as it is meant to. The script now accepts either name,

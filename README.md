@@ -134,7 +134,8 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   inverter that fans a resolved state bit out into all twelve trees. Before
   the loop timing changes the slice missed by 1054.4 ps (restart control),
   with the overload restart (-999.6 ps) and the x-term multipliers
-  (-629.9 ps) behind it. The named loop paths of the changed RTL were not
+  (-629.9 ps) behind it. Now the x-term section (+243.7 ps) and stage A
+  (+682.4 ps) meet. The named loop paths of the changed RTL were not
   reported, because the paths script stopped on the renamed chain state
   flops. It now accepts both names and has not been run again. The slice has 713,999 cells, of which the x-term
   section is 45 % of the area. `make synth` of the whole block was not run.
