@@ -244,36 +244,62 @@ change below keeps the loop bit-exact, and the loop and loop-core tests
 Results
 ^^^^^^^
 
-The figures are from ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``
-on the slice before the changes above (RTL as of commit ``006993e``, with the
-20-bit x), before placement. They equal the first hierarchical run, which was
-made with the 18-bit x, on every loop path. The same target on the changed
-RTL was started but had not finished when this page was written, so the
-changes above are not yet measured.
+The figures are from ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``,
+before placement, on the changed RTL and on the slice before the changes
+(RTL as of commit ``006993e``, with the 20-bit x). The earlier figures equal
+the first hierarchical run, which was made with the 18-bit x, on every loop
+path.
 
-Path groups, in ps (setup at WC, hold at BC):
+Path groups of the changed RTL, in ps (setup at WC, hold at BC):
 
 .. list-table::
    :header-rows: 1
 
    * - group
-     - setup
-     - hold
+     - setup before
+     - setup now
+     - hold before
+     - hold now
    * - reg2reg
      - -1054.4
+     - -128.8
+     - 30.8
      - 30.8
    * - in2reg
      - -578.6
+     - 1136.9
+     - 73.4
      - 73.4
    * - reg2out
      - 1057.7
+     - 1068.7
+     - 121.8
      - 121.8
    * - in2out
      - no path
      - no path
+     - no path
+     - no path
 
-Named loop paths and the worst path into each section, setup slack at WC in
-ps, both timed with the current ``syn/timing.tcl``. The "restart control to
+The slice still misses 600 MHz, now by 128.8 ps instead of 1054.4 ps. The
+worst path is stage B into the base register, from the resolved state
+register ``u_loop.u_lf.u_core/state_res[25]`` to ``lf_base_sum[74]``
+(1762.5 ps). Of that, 298 ps are one INVx1 that drives the resolved state bit
+into all twelve trees, because ABC maps each module on its own and does not
+buffer a net that leaves the module. The tree itself takes about 1.1 ns and
+the restart mux at the register 60 ps. The in2reg group now holds only the
+input registers of the slice. The worst path into each of the other sections
+now meets: ``u_lf.u_xterm`` +243.7 ps (was -629.9 ps), ``u_stab`` +682.4 ps
+(stage A, was -103.7 ps), ``u_lf.u_cset`` +699.6 ps, ``u_qz`` +871.8 ps and
+``u_lf.u_seg`` +1418.0 ps. The named loop paths of the changed RTL are not
+reported. The chain state flops took the name of their output port
+(``lf_state_sum``), the paths script found no ``state_sum`` registers and
+stopped with an error, as it is meant to. The script now accepts either name,
+but the timing of this netlist has not been run again, so the table below has
+the earlier figures only.
+
+Named loop paths and the worst path into each section before the changes,
+setup slack at WC in ps, timed with the current ``syn/timing.tcl``. The "restart control to
 masks" row ends at the registered digits and negation ones, because the
 earlier RTL had no mask registers.
 
@@ -316,47 +342,72 @@ Note that the overload restart and the x-term multipliers also missed by
 which hid them behind the restart control path.
 
 Cells and area per module of the hierarchical netlist (``synth_stat.txt`` of
-the same target). A group sums every instance of its module.
+the same target), before the changes and now. A group sums every instance of
+its module.
 
 .. list-table::
    :header-rows: 1
 
    * - module
-     - cells
-     - area (um²)
-   * - ``hk_lf_xterm``
+     - cells before
+     - cells now
+     - area before (um²)
+     - area now (um²)
+   * - x-term section (``hk_lf_xterm`` with its compressors)
      - 292,733
+     - 320,370
      - 36,338
+     - 42,497
    * - ``hk_lf_core``, local
      - 144,688
+     - 79,735
      - 16,982
+     - 10,006
    * - base-tree compressors (4)
      - 66,244
+     - 66,744
      - 9,632
+     - 9,689
    * - state-tree compressors (8)
      - 73,896
+     - 74,268
      - 10,870
+     - 10,835
    * - product rows (``hk_lf_prod``, 72)
      - 84,056
+     - 84,056
      - 9,145
+     - 9,106
    * - ``hk_lf_cset``, local
      - 47,909
-     - 7,247
+     - 47,909
+     - 7,246
+     - 7,246
    * - expansion engine
      - 31,522
+     - 31,964
      - 4,215
+     - 4,260
    * - ``hk_qz``, ``hk_qz_dither``, ``hk_stab``, top level
      - 6,067
+     - 8,953
      - 713
+     - 1,139
    * - **slice**
      - 747,115
+     - 713,999
      - 95,141
+     - 94,779
 
-The x-term section is 38 % of the area, more than the loop core with all its
-trees. Its 96 products of a 20-bit x and a 24-bit constant were mapped as
-array multipliers with their own adders. The local logic of ``hk_lf_core``
-held the 192 decision words, each a compressor and an adder, which the pair
-words above reduce to 96 adders in the tree cycle and 48 a cycle ahead.
+The local logic of ``hk_lf_core`` fell from 144,688 to 79,735 cells, mostly
+because the 192 decision words, each a compressor and an adder, became 96
+adders in the tree cycle and 48 pair adders a cycle ahead. The x-term section
+grew by 6,159 um², because its products and sums are now registered as
+carry-save pairs (14,088 flops instead of 8,516). It remains the largest part
+of the slice at 45 % of the area, so it is where further area has to come
+from. Storing the radix-4 digits of F and R with the constant sets was not
+done. It adds 12 bits to each of the 256 F and R words of the two sets (3,072
+flops) to save 96 recoders, which by our estimate take less area than that.
 
 Whole block (hk_tx4)
 ~~~~~~~~~~~~~~~~~~~~
@@ -367,7 +418,10 @@ synthesis as the slice.
 Next steps
 ----------
 
-The changed RTL must be synthesized and timed with the same target, and its
-figures compared with the table above. After that comes the floorplan with
-the macro, then placement with the reset tree, after which the recovery and
-removal checks are switched back on.
+The remaining miss is fanout, not logic depth. Each resolved state bit feeds
+about 150 row multiplexers across module boundaries, so the next step is
+either a copy of ``state_res`` per tree (the register is written once per two
+cycles from the same adder) or buffering by the resizer after the floorplan,
+and then the named loop paths of the changed RTL. After that comes the
+floorplan with the macro, then placement with the reset tree, after which the
+recovery and removal checks are switched back on.

@@ -131,15 +131,17 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | interpolator passband ripple over +-10 MHz, images | 0.015 dB, highest image 115.8 dB down | 0.05 dB, 70 dB | `py:dv/unit/int/test_int_taps.py` in `make test` |
 | front-end arithmetic error | -120.4 dBFS in 20 MHz, largest spur -116.0 dBc, 18.7 dB below the modulator's in-band noise at the tightest test point | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
-| mutants | MUTANT_FIGURES | no survivor without a test, a proof or one of two waivers | `make mutants` |
+| mutants | 30 rows: 23 killed, 5 proved equivalent with eqy, 2 waived with reasons (M16, M19). Rows that left the table: three that slang refuses, and M01 and M34 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | `hk_obs` synthesis at the slow corner | 96,202 cells, worst setup slack +96.9 ps (WC, the 47-bit sum of the two squares in the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_obs synth` |
-| loop timing slice (`hk_loop`), before placement, RTL before the loop timing changes | 747,115 cells. Setup slack at WC: restart control -1054.4 ps (worst), overload restart -999.6 ps, x-term multiplier -629.9 ps, stage A -103.7 ps, stage B -5.7 ps, quantizer loop +344.3 ps. Hold slack at BC +30.8 ps. The run of the changed RTL had not finished for this release | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
+| loop timing slice (`hk_loop`), before placement | 713,999 cells. Worst setup slack at WC -128.8 ps (stage B, resolved state to base register), before the loop timing changes -1054.4 ps (restart control). Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
 
-`make test` ran 79 entries (Verilator tests and Python test files). 77 passed,
-and the 2 known failures below failed as listed. A fresh clone runs all of
-`.ci/run` (lint, elab, mutants and tests, Verilator images built from scratch)
-in about 7 minutes on 8 cores.
+`make test` ran 141 entries (Verilator tests and Python test files). 138
+passed, and the 3 known failures below failed as listed. A fresh clone runs all
+of `.ci/run` (lint, elab, mutants and tests, Verilator images built from
+scratch) in about 20 minutes on 8 cores, over the ten minutes we aim at. The
+top-level and loop tests take most of it, because each builds and simulates
+the full loop.
 
 ## Known issues
 
@@ -173,16 +175,18 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   (centers 0.02 and 0.48) ends preparation with `PREP_ERROR`, and inverse
   Chebyshev order 8 at bandwidth 0.01 and Butterworth and Chebyshev order 8 at
   bandwidth 0.02 overload at -20 dBFS. The same wider base word is the fix.
-* The loop misses 600 MHz as last measured. Before the loop timing changes,
-  hierarchical synthesis of the loop slice gave a worst setup slack of
-  -1054.4 ps at the slow corner (restart control), and the overload restart
-  (-999.6 ps), the x-term multipliers (-629.9 ps), stage A (-103.7 ps) and
-  stage B (-5.7 ps) missed as well. The RTL now registers the restart masks,
-  compares the overload on the carry-save pair and keeps the x-term products
-  in carry-save form (see `doc/timing.rst`), bit-exact in every loop test, but
-  its synthesis run had not finished for this release. The slice has 747,115
-  cells, of which the x-term section is 38 %. `make synth` of the whole block
-  was not run.
+* The loop misses 600 MHz by 128.8 ps at the slow corner before placement
+  (`SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop`). The worst path is
+  stage B into the base register, and 298 ps of it is one unbuffered
+  inverter that fans a resolved state bit out into all twelve trees. Before
+  the loop timing changes the slice missed by 1054.4 ps (restart control),
+  with the overload restart (-999.6 ps) and the x-term multipliers
+  (-629.9 ps) behind it. Now the x-term section (+243.7 ps) and stage A
+  (+682.4 ps) meet. The named loop paths of the changed RTL were not
+  reported, because the paths script stopped on the renamed chain state
+  flops. It now accepts both names and has not been run again. The slice has
+  713,999 cells, of which the x-term section is 45 % of the area. `make synth`
+  of the whole block was not run.
 * `hk_nco` meets its unit-level input delay budget only when its inputs are
   registered, as they are in `hk_tx4`.
 * SymbiYosys proves only the command queue at depth 4 over 22 cycles
