@@ -90,9 +90,9 @@ Register block (hk_reg)
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 This run was made with ``syn/run_flow.sh hk_reg synth`` and the files
-``rtl/hk_reg.v``, ``rtl/hk_reg_bank.v`` and ``rtl/hk_reg_cnt.v``, to bring up
-the flow on a small unit. It has 9,515 cells and 1,290 um2, of which 1,448
-are flip-flops (549 um2).
+``rtl/hk_reg.v``, ``rtl/hk_reg_bank.v`` and ``rtl/hk_reg_cnt.v``, with the
+read data registered and the observation registers in place. It has 10,891
+cells and 1,468 um2, of which 1,660 are flip-flops (629 um2).
 
 .. list-table::
    :header-rows: 1
@@ -102,27 +102,26 @@ are flip-flops (549 um2).
      - hold slack, BC
      - worst setup path
    * - ``reg2reg``
-     - 875.6
+     - 867.0
      - 40.8
-     - ``u_cnt.g_cnt[9].count_q[7]`` to ``count_q[30]``, the 32-bit counter increment
+     - ``u_cnt.g_cnt[9].count_q[0]`` to ``count_q[16]``, the 32-bit counter increment
    * - ``in2reg``
-     - 466.5
+     - 480.6
      - 79.1
-     - ``paddr[2]`` through the address decode to ``u_bank.g_bank[1].g_word[0].word_q[11]``
+     - ``ing_underflow`` to ``u_cnt.g_cnt[9].count_q[16]``
    * - ``reg2out``
-     - 649.8
+     - 685.8
      - 116.8
-     - ``u_bank.g_bank[1].g_word[7].word_q[12]`` to ``prdata[12]``
+     - ``active_q`` to ``reg_obs_start[0]``
    * - ``in2out``
-     - 82.4
-     - 174.9
-     - ``paddr[6]`` to ``prdata[12]``, the read multiplexer
+     - 149.5
+     - 175.7
+     - ``paddr[4]`` through the address decode to ``reg_obs_start[0]``
 
-The only tight path is the combinational read from ``paddr`` to ``prdata``.
-Of its 584 ps, 392 ps are a chain of seven BUFx2 cells that ABC builds to fan
-``paddr[6]`` out, so the path will improve once placement buffers the net as
-a tree. If it still fails with real port budgets, the read data can be
-registered in the access phase, because ``pready`` may be delayed.
+Registering the read data removed the old tight path, the combinational read
+from ``paddr`` to ``prdata`` (+82.4 ps in the first run, 9,515 cells). The
+tightest path is now the decode of the observation start, which goes on into
+``hk_obs`` and is taken up in the next part.
 
 Observation path and register block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
