@@ -227,51 +227,66 @@ the restart mux at the register 60 ps. The in2reg group now holds only the
 input registers of the slice. The worst path into each of the other sections
 now meets: ``u_lf.u_xterm`` +243.7 ps (was -629.9 ps), ``u_stab`` +682.4 ps
 (stage A, was -103.7 ps), ``u_lf.u_cset`` +699.6 ps, ``u_qz`` +871.8 ps and
-``u_lf.u_seg`` +1418.0 ps. The named loop paths of the changed RTL are not
-reported. The chain state flops took the name of their output port
-(``lf_state_sum``), the paths script found no ``state_sum`` registers and
-stopped with an error, as it is meant to. The script now accepts either name,
-but the timing of this netlist has not been run again, so the table below has
-the earlier figures only.
+``u_lf.u_seg`` +1418.0 ps. The flow's timing report of the changed RTL stopped
+before its named loop paths, because the chain state flops took the name of
+their output port (``lf_state_sum``) and the paths script found no
+``state_sum`` registers, as it is meant to. The script now accepts either
+name, and the named paths below come from OpenSTA run with the loop summary
+of that script on the same netlist.
 
-Named loop paths and the worst path into each section before the changes,
-setup slack at WC in ps, timed with the current ``syn/timing.tcl``. The "restart control to
-masks" row ends at the registered digits and negation ones, because the
-earlier RTL had no mask registers.
+Named loop paths and the worst path into each section, setup slack at WC in
+ps, both netlists timed with the current ``syn/timing.tcl``. In the earlier
+RTL the mask registers did not exist, so its restart control row ends at
+the registered digits and negation ones.
 
 .. list-table::
    :header-rows: 1
 
    * - path
-     - slack
+     - before
+     - now
    * - quantizer loop, base register to base register
      - 344.3
+     - 409.0
    * - quantizer loop, base register to chain state register
      - 336.5
+     - 406.9
    * - stage A, chain state register to flag register
      - -103.7
+     - 682.4
    * - stage A, chain state register to resolved state register
      - 278.5
+     - 507.7
    * - stage B, resolved state register to chain state register
      - -5.7
+     - -97.0
    * - stage B, resolved state register to base register
      - 139.8
+     - -128.8
    * - base test, base register to flag register
      - 1013.9
-   * - restart control, segment registers to the registered digits
+     - 931.6
+   * - restart control, segment registers to the registered masks and digits
      - 317.3
-   * - restart control, segment registers to base and state registers
+     - 363.4
+   * - restart control, segment and mask registers to base and state registers
      - -1054.4
+     - 213.5
    * - overload restart, flag register to base and state registers
      - -999.6
-   * - in2reg, ``time_phase`` input to the base register
-     - -578.6
-   * - worst into ``u_lf.u_xterm``, x-term multiplier (``x_d6`` to ``pg_d5``)
+     - 1274.1
+   * - worst into ``u_lf.u_xterm`` (x-term section)
      - -629.9
+     - 243.7
    * - worst into ``u_lf.u_cset``
      - 695.7
+     - 699.6
    * - worst into ``u_qz``
      - 786.7
+     - 871.8
+   * - worst into ``u_stab``
+     - -103.7
+     - 682.4
 
 Note that the overload restart and the x-term multipliers also missed by
 1.0 ns and 0.63 ns. The old report listed only the worst path of each group,

@@ -130,14 +130,16 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   the same table reports instability for two and four paths.
 * The loop misses 600 MHz by 128.8 ps at the slow corner before placement
   (`SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop`). The worst path is
-  stage B into the base register, and 298 ps of it is one unbuffered
-  inverter that fans a resolved state bit out into all twelve trees. Before
+  stage B into the base register (stage B into the chain state misses by
+  97.0 ps), and 298 ps of it is one unbuffered inverter that fans a resolved
+  state bit out into all twelve trees. Restart control (+213.5 ps), the
+  overload restart and the quantizer loop (+409.0 ps) now meet. Before
   the loop timing changes the slice missed by 1054.4 ps (restart control),
   with the overload restart (-999.6 ps) and the x-term multipliers
   (-629.9 ps) behind it. Now the x-term section (+243.7 ps) and stage A
-  (+682.4 ps) meet. The named loop paths of the changed RTL were not
-  reported, because the paths script stopped on the renamed chain state
-  flops. It now accepts both names and has not been run again. The slice has 713,999 cells, of which the x-term
+  (+682.4 ps) meet. The flow's report stopped before the named loop paths
+  because the chain state flops were renamed, so they were taken with the
+  fixed paths script in a separate OpenSTA run on the same netlist. The slice has 713,999 cells, of which the x-term
   section is 45 % of the area. `make synth` of the whole block was not run.
 * `hk_nco` meets its unit-level input delay budget only when its inputs are
   registered, as they are in `hk_tx4`. `hk_reg` answers reads combinationally,
