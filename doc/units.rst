@@ -257,6 +257,10 @@ hk_lf
      - out
      - 8 x S_W
      - chain state as it is resolved (stage A), the input of the resolved state register
+   * - ``lf_state_sum``, ``lf_state_carry``
+     - out
+     - 8 x S_W each
+     - the carry-save pair that ``lf_state`` resolves, for the overload compare
    * - ``lf_state_valid``
      - out
      - 1
@@ -308,11 +312,24 @@ bus holding set 1 above set 0:
 After reset both sets are all zero with ``THR = 2^23`` and mask zero.
 Preparation writes only the set named by ``reg_prep_set``.
 
+hk_loop
+-------
+
+``hk_loop`` holds ``hk_lf``, ``hk_qz`` and ``hk_stab`` and wires them as
+described in their sections. Its ports are the ports of ``hk_lf`` toward the
+rest of the block (``nco_x``, ``time_*``, ``seq_swap_*``, ``reg_prep_*``,
+``lf_prep_*``), the dither taps and seed of ``hk_qz``, and ``qz_dec`` and
+``stab_overload``. ``hk_tx4``, the loop and SNR testbenches and the timing
+slice instantiate it, so the loop is wired in one place.
+
 hk_stab
 -------
 
-Inputs: ``lf_state``, ``lf_state_valid``, ``lf_state_thr``,
-``lf_state_mask``, ``lf_base_sum``, ``lf_base_carry``, ``time_restart``.
+Inputs: ``lf_state_sum``, ``lf_state_carry``, ``lf_state_valid``,
+``lf_state_thr``, ``lf_state_mask``, ``lf_base_sum``, ``lf_base_carry``,
+``time_restart``. The state compare works on the carry-save pair with one 3:2
+level and a sign tree, which is exact while THR is below 2^24 (the threshold
+rule keeps it at 2^23 or less).
 Outputs: ``stab_restart`` (registered, high in the cycle after a flag, which
 is the cycle that computes the base of block n + 2) and ``stab_overload``
 (pulse per restart, for the counter).
