@@ -139,7 +139,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 `make test` ran 141 entries (Verilator tests and Python test files). 138
 passed, and the 3 known failures below failed as listed. A fresh clone runs all
 of `.ci/run` (lint, elab, mutants and tests, Verilator images built from
-scratch) in about 20 minutes on 8 cores, over the ten minutes we aim at. The
+scratch) in 18 to 20 minutes on 8 cores, over the ten minutes we aim at. The
 top-level and loop tests take most of it, because each builds and simulates
 the full loop.
 
