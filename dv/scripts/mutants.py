@@ -26,6 +26,15 @@ def read_list(path):
     return entries
 
 
+LAST_ID = re.compile(r"^# last drawn id: M(\d+)$", re.MULTILINE)
+
+
+def last_drawn(path):
+    """Highest id ever drawn, kept in the table header so that a retired id is never reused."""
+    match = LAST_ID.search(path.read_text()) if path.exists() else None
+    return int(match.group(1)) if match else 0
+
+
 def read_table(path):
     lines = [l for l in path.read_text().splitlines() if not l.startswith("#")]
     return list(csv.DictReader(lines, delimiter="\t"))
@@ -217,7 +226,7 @@ def draw(args):
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
                 pools[kind].append(f"{unit}\t{test}\t{rel}\t{number}")
     # Rows that left the table keep their ids retired
-    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
+    next_id = max([last_drawn(table)] + [int(r["id"][1:]) for r in rows]) + 1
     for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
         if count and not pools[kind]:
             print(f"no free {kind} line in these units, {count} not drawn")
@@ -236,6 +245,7 @@ def draw(args):
             next_id += 1
     with table.open("w", newline="") as handle:
         handle.write(HEADER)
+        handle.write(f"# last drawn id: M{next_id - 1:02d}\n")
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
