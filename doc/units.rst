@@ -474,6 +474,105 @@ that differ from ``hk_tx4`` are these:
   the inactive bank. Preparation derives the three slot sets from
   ``reg_prep_*`` and ``osc_prep_*``.
 
+hk_lf and hk_loop at one lane
+-----------------------------
+
+With ``LANES = 1`` (OSC1) ``hk_lf`` runs the slot loop of the specification
+(section "OSC1 build", "Slot loop arithmetic") and has no x-term section, no
+NCO input and no candidate offsets. The oscillator entries ``S_8`` and ``S_9``
+and the constants that write them are ``OSC_W = 62`` bits with 56 fraction
+bits (``HK_OSC_W``, ``HK_OSC_FRAC``). The ports that differ from four lanes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 12 50
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``osc_slot``, ``osc_round_odd``, ``osc_running``, ``osc_load_valid``, ``osc_load_run``, ``osc_clear``
+     - in
+     - 2, 1, 3, 1, 1, 1
+     - from ``hk_osc``, the sample at the loop input (D = 7)
+   * - ``osc_prep_k0``, ``osc_prep_k1``, ``osc_prep_ic1``, ``osc_prep_ic2``
+     - in
+     - 3 x 32, 3 x 30, 3 x 20, 3 x 20
+     - slot words of the inactive bank, read by preparation
+   * - ``seq_swap_valid``
+     - in
+     - 1
+     - swap tap at D = 7 (``seq_swap_lane`` is one bit and reads 0)
+   * - ``qz_y``, ``qz_dither``
+     - in
+     - 1, DITH_W
+     - decision of the sample at D = 2, dither of the sample at D = 3
+   * - ``lf_base_sum``, ``lf_base_carry``
+     - out
+     - B_W each
+     - carry-save base value of the sample at D = 2, registered
+   * - ``lf_offset``
+     - out
+     - B_W
+     - tied to zero, there are no candidates at one lane
+   * - ``lf_osc_sum``, ``lf_osc_carry``
+     - out
+     - 2 x OSC_W each
+     - carry-save pair of ``S_8`` and ``S_9`` beside ``lf_state_sum`` and ``lf_state_carry``, valid with ``lf_state_valid``
+
+``nco_x`` and ``time_phase`` are not connected at one lane. ``hk_loop`` passes
+the ``osc_*`` inputs and ``lf_osc_*`` through, and ``hk_stab`` takes
+``lf_osc_sum`` and ``lf_osc_carry`` for the compare with 2.0.
+
+At one lane ``hk_lf_cset`` takes ``osc_prep_*`` with ``reg_prep_*`` and holds
+two bank sets, each of three slot sets. Set ``q = 3b + s`` is slot s of bank
+set b. Every bus holds set 0 in its low bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - port
+     - width
+     - word index of set q
+   * - ``cset_f``
+     - 6 x 80 x K_W
+     - ``F[i][l]`` at ``80q + 10i + l``, i below 8, l below 10
+   * - ``cset_fo``
+     - 6 x 4 x OSC_W
+     - ``F[8][8]``, ``F[8][9]``, ``F[9][8]``, ``F[9][9]`` at ``4q + 2(i - 8) + (l - 8)``
+   * - ``cset_r``
+     - 6 x 20 x K_W
+     - ``R_k[l]`` at ``20q + 10k + l``
+   * - ``cset_g``
+     - 6 x 32 x K_W
+     - ``G_j[i]`` at ``32q + 16v + 8j + i``, i below 8, v = 0 running and 1 stopped
+   * - ``cset_go``
+     - 6 x 4 x OSC_W
+     - ``G_0[8]``, ``G_0[9]``, ``G_1[8]``, ``G_1[9]`` at ``4q + 2j + (i - 8)``, running variant (the stopped one is zero)
+   * - ``cset_h``
+     - 6 x 6 x K_W
+     - ``h_t`` at ``6q + 3v + t``
+   * - ``cset_l``, ``cset_lo``
+     - 6 x 8 x K_W, 6 x 2 x OSC_W
+     - ``L[i]`` at ``8q + i``, and ``L[8]``, ``L[9]`` at ``2q + i - 8``
+   * - ``cset_z``
+     - 6 x 2 x K_W
+     - ``Z_1``, ``Z_2`` at ``2q``, ``2q + 1``
+   * - ``cset_ic``
+     - 6 x 2 x OSC_IC_W
+     - ``IC1``, ``IC2`` as written, at ``2q``, ``2q + 1``
+   * - ``cset_thr``
+     - 6 x S_W
+     - THR of set q in LSBs
+   * - ``cset_mask``
+     - 2 x 8
+     - states in use, per bank set
+
+The four-lane buses ``cset_f``, ``cset_r``, ``cset_g`` and ``cset_h`` keep
+their layout at ``LANES = 4``, and the OSC1-only buses are one word wide and
+zero there. After reset every set is zero with ``THR = 2^23`` and mask zero.
+
 hk_osc
 ------
 

@@ -34,3 +34,9 @@ localparam integer HK_OSC_STATUS_PENDING_LSB = 8;
 // Command arguments
 localparam integer HK_OSC_ARG_START = 0;
 localparam integer HK_OSC_ARG_SLOT_LSB = 4;
+
+// Oscillator entries of the one-lane loop and the constants that write them
+localparam integer HK_OSC_W = 62;
+localparam integer HK_OSC_FRAC = 56;
+localparam integer HK_OSC_STATES = 2;
+localparam integer HK_OSC_SETS = HK_OSC_BANKS * HK_OSC_SLOTS;
