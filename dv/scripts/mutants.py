@@ -253,6 +253,16 @@ def draw(args):
     return 0
 
 
+# A mutated file is built by slang in the first build whose file list names it. The
+# OSC1 top does not exist yet, so its oscillator unit is built alone.
+BUILDS = [("rtl/hk_tx4.f", "hk_tx4"), ("rtl/hk_osc1.f", "hk_osc")]
+
+
+def file_list(name):
+    return [l.strip() for l in (ROOT / name).read_text().splitlines()
+            if l.strip() and not l.startswith("#")]
+
+
 def run_one(row, build):
     work = build / row["id"]
     if work.exists():
@@ -277,7 +287,10 @@ def run_one(row, build):
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     # The build of the product is slang's: a line that slang refuses does not build
-    proc = subprocess.run(["slang", "-Irtl/include", "--top", "hk_tx4", "-f", "rtl/hk_tx4.f",
+    product = next(((f, top) for f, top in BUILDS if row["file"] in file_list(f)), None)
+    if product is None:
+        return row, "no-file-list", f"{row['file']} is in none of {[f for f, _ in BUILDS]}"
+    proc = subprocess.run(["slang", "-Irtl/include", "--top", product[1], "-f", product[0],
                            "-q"], cwd=work, capture_output=True, text=True)
     if proc.returncode != 0:
         return row, "no-build", proc.stdout[-400:] + proc.stderr[-400:]
@@ -325,10 +338,14 @@ def run(args):
     print(f"mutants: {killed} killed, {len(proved_rows)} proved equivalent, {len(survived)} survived "
           f"({sum(1 for i in survived if i in waived)} waived, "
           f"{sum(1 for i in survived if i in known_open)} known open), {len(other)} not run {other}")
-    if other:
+    leaving = [i for i, s in other if s in ("no-build", "line-gone")]
+    if leaving:
         print("rows that did not build or whose line is gone leave the table: "
-              + ", ".join(i for i, _ in other))
-    return 1 if unwaived else 0
+              + ", ".join(leaving))
+    unbuilt = [i for i, s in other if s == "no-file-list"]
+    if unbuilt:
+        print("rows whose file is in no build were not run: " + ", ".join(unbuilt))
+    return 1 if unwaived or unbuilt else 0
 
 
 def main():
