@@ -9,21 +9,12 @@ import shutil
 import subprocess
 import sys
 
+from id_list import read_id_list
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 HEADER = ("# Deliberate test bugs. Each row is a one-line fault that is applied to a copy\n"
           "# of the tree and run against its test. It is never a switch in the product.\n")
-
-
-def read_list(path):
-    """Lines of 'ID text' in a list file, comments skipped."""
-    entries = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                ident, _, text = line.partition(" ")
-                entries[ident] = text
-    return entries
 
 
 LAST_ID = re.compile(r"^# last drawn id: M(\d+)$", re.MULTILINE)
@@ -308,9 +299,9 @@ def run_one(row, build):
 
 def run(args):
     rows = read_table(ROOT / args.table)
-    waived = read_list(ROOT / "dv" / "mutants_waived.txt")
-    proved = read_list(ROOT / "dv" / "mutants_equivalent.txt")
-    known_open = read_list(ROOT / "dv" / "mutants_open.txt")
+    waived = read_id_list(ROOT / "dv" / "mutants_waived.txt")
+    proved = read_id_list(ROOT / "dv" / "mutants_equivalent.txt")
+    known_open = read_id_list(ROOT / "dv" / "mutants_open.txt")
     if args.units:
         rows = [r for r in rows if r["unit"] in args.units]
     proved_rows = [r for r in rows if r["id"] in proved]

@@ -7,19 +7,9 @@ import subprocess
 import sys
 import time
 
+from id_list import read_id_list
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-
-
-def known_failures():
-    path = ROOT / "dv" / "known_failures.txt"
-    names = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                names[name] = reason.strip()
-    return names
 
 
 def run_one(name, timeout):
@@ -47,7 +37,7 @@ def main():
     if not args.tests:
         print("no tests given")
         return 1
-    xfail = known_failures()
+    xfail = read_id_list(ROOT / "dv" / "known_failures.txt")
     passed = failed = expected = 0
     unexpected_pass = []
     with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
