@@ -110,35 +110,20 @@ module hk_obs_chan (
   wire [PRESUM_W-1:0] presum_i;
   wire [PRESUM_W-1:0] presum_q;
   wire presum_first;
-  // The Q marks run in step with the I marks, which drive the control
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire presum_first_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   hk_obs_presum #(
       .LANES(LANES),
       .IN_W (HK_OBS_MIX_W),
       .OUT_W(PRESUM_W)
-  ) u_presum_i (
+  ) u_presum (
       .clk             (clk),
       .rst_n           (rst_n),
-      .presum_in       (mix_i),
+      .presum_in_i     (mix_i),
+      .presum_in_q     (mix_q),
       .presum_in_first (mix_first),
-      .presum_out      (presum_i),
+      .presum_out_i    (presum_i),
+      .presum_out_q    (presum_q),
       .presum_out_first(presum_first)
-  );
-
-  hk_obs_presum #(
-      .LANES(LANES),
-      .IN_W (HK_OBS_MIX_W),
-      .OUT_W(PRESUM_W)
-  ) u_presum_q (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .presum_in       (mix_q),
-      .presum_in_first (mix_first),
-      .presum_out      (presum_q),
-      .presum_out_first(presum_first_q)
   );
 
   // Rest of the CIC and normalization
@@ -146,37 +131,21 @@ module hk_obs_chan (
   wire [HK_OBS_U_W-1:0] u_q;
   wire u_valid;
   wire u_first;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire u_valid_q;
-  wire u_first_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   hk_obs_cic #(
       .LANES(LANES),
       .IN_W (PRESUM_W)
-  ) u_cic_i (
+  ) u_cic (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cic_in        (presum_i),
+      .cic_in_i      (presum_i),
+      .cic_in_q      (presum_q),
       .cic_in_first  (presum_first),
       .cic_ratio_log2(run_ratio_q),
-      .cic_u         (u_i),
+      .cic_u_i       (u_i),
+      .cic_u_q       (u_q),
       .cic_valid     (u_valid),
       .cic_first     (u_first)
-  );
-
-  hk_obs_cic #(
-      .LANES(LANES),
-      .IN_W (PRESUM_W)
-  ) u_cic_q (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cic_in        (presum_q),
-      .cic_in_first  (presum_first_q),
-      .cic_ratio_log2(run_ratio_q),
-      .cic_u         (u_q),
-      .cic_valid     (u_valid_q),
-      .cic_first     (u_first_q)
   );
 
   // Power

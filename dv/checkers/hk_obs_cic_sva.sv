@@ -1,10 +1,11 @@
-// Bound assertions for the CIC of one observation component
+// Bound assertions for the CIC of the I and Q components
 module hk_obs_cic_sva (
     clk,
     rst_n,
     cic_ratio_log2,
     pick,
-    cic_u,
+    cic_u_i,
+    cic_u_q,
     cic_valid
 );
 
@@ -14,7 +15,8 @@ module hk_obs_cic_sva (
   input logic rst_n;
   input logic [HK_OBS_RATIO_W-1:0] cic_ratio_log2;
   input logic pick;
-  input logic [HK_OBS_U_W-1:0] cic_u;
+  input logic [HK_OBS_U_W-1:0] cic_u_i;
+  input logic [HK_OBS_U_W-1:0] cic_u_q;
   input logic cic_valid;
 
   localparam integer U_MAX = 32767 * (1 << HK_OBS_NORM_FRAC);
@@ -33,11 +35,17 @@ module hk_obs_cic_sva (
   assert property (@(posedge clk) disable iff (!rst_n) pick |-> pick_history == 3'b000);
 
   // A normalized sample stays inside the gain of the LO table
-  a_u_bound :
+  a_u_bound_i :
   assert property (@(posedge clk) disable iff (!rst_n) cic_valid |-> $signed(
-      cic_u
+      cic_u_i
   ) <= U_MAX && $signed(
-      cic_u
+      cic_u_i
+  ) >= -U_MAX);
+  a_u_bound_q :
+  assert property (@(posedge clk) disable iff (!rst_n) cic_valid |-> $signed(
+      cic_u_q
+  ) <= U_MAX && $signed(
+      cic_u_q
   ) >= -U_MAX);
 
 endmodule
