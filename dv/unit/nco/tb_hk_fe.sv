@@ -41,15 +41,15 @@ module tb_hk_fe;
   assign seq_gain_value = vector[89+:HK_GAIN_W];
   assign reg_nco_phase0 = vector[105+:HK_PHASE_W];
 
-  hk_tb_nco_vectors #(
+  hk_tb_vectors #(
       .VectorW  (VECTOR_W),
       .ExpectLsb(137),
-      .XW       (HK_LANES * HK_X_W)
+      .CheckW   (HK_LANES * HK_X_W)
   ) u_vectors (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .vector(vector),
-      .nco_x (nco_x)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .vector  (vector),
+      .observed(nco_x)
   );
 
   hk_int u_int (

@@ -37,15 +37,15 @@ module tb_hk_nco;
   assign int_i = vector[104+:HK_LANES*HK_INT_W];
   assign int_q = vector[176+:HK_LANES*HK_INT_W];
 
-  hk_tb_nco_vectors #(
+  hk_tb_vectors #(
       .VectorW  (VECTOR_W),
       .ExpectLsb(248),
-      .XW       (HK_LANES * HK_X_W)
+      .CheckW   (HK_LANES * HK_X_W)
   ) u_vectors (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .vector(vector),
-      .nco_x (nco_x)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .vector  (vector),
+      .observed(nco_x)
   );
 
   hk_nco dut (

@@ -1,15 +1,16 @@
-// Vector replay and nco_x check shared by the NCO unit testbenches
+// Cycle vector replay and output check shared by the unit testbenches
 
-module hk_tb_nco_vectors #(
-    parameter int VectorW   = 328,
-    parameter int ExpectLsb = 248,
-    parameter int XW        = 80,
-    parameter int MaxCycles = 20000
+module hk_tb_vectors #(
+    parameter int    VectorW   = 328,
+    parameter int    ExpectLsb = 248,
+    parameter int    CheckW    = 80,
+    parameter int    MaxCycles = 20000,
+    parameter string CheckName = "nco_x"
 ) (
     input  logic               clk,
     output logic               rst_n,
     output logic [VectorW-1:0] vector,
-    input  logic [     XW-1:0] nco_x
+    input  logic [ CheckW-1:0] observed
 );
 
   localparam int Watchdog = MaxCycles + 100;
@@ -33,12 +34,13 @@ module hk_tb_nco_vectors #(
   end
 
   task automatic check_cycle(input int cycle);
-    logic [XW-1:0] expect_x;
-    expect_x = vector[ExpectLsb+:XW];
-    if (expect_x != '0) nonzero++;
-    if (nco_x !== expect_x) begin
+    logic [CheckW-1:0] expected;
+    expected = vector[ExpectLsb+:CheckW];
+    if (expected != '0) nonzero++;
+    if (observed !== expected) begin
       errors++;
-      if (errors <= 10) $display("cycle %0d: nco_x %h expected %h", cycle, nco_x, expect_x);
+      if (errors <= 10)
+        $display("cycle %0d: %s %h expected %h", cycle, CheckName, observed, expected);
     end
   endtask
 
@@ -58,6 +60,7 @@ module hk_tb_nco_vectors #(
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
+    // The first cycle after reset is cycle 0 of the vectors
     for (int cycle = 0; cycle < count; cycle++) begin
       vector = vectors[cycle+1];
       #3 check_cycle(cycle);
