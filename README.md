@@ -100,6 +100,22 @@ scenario files that the Python model writes (`dv/model/hkmodel/`). The model
 was written from the specification. Unit testbenches sit in `dv/unit/`, bound
 checkers in `dv/checkers/`.
 
+Mutants are deliberate one-line faults, kept in `dv/mutants.tsv` with the old
+text, the new text and the test that must catch each. `dv/scripts/mutants.py
+draw` picks the lines once with `shuf` from the units it is given, half in
+control logic, and takes each fault from a fixed list of operators that sit
+between two signals. The new rows are committed before any run. A run applies
+each row to a copy of the tree, builds the copy with slang in the build whose
+file list names the file (`rtl/hk_tx4.f`, or `rtl/hk_osc1.f` with `hk_osc` as
+the top), and runs the row's test. A unit drawn after the first 30 rows gets
+four rows, two in control and two in data, as `hk_obs` and `hk_osc` did. Its
+rows join `make mutants-ci` through `dv/mutants_ci.txt` in the landing where
+its own tests first pass. A survivor needs a new test, an eqy proof
+(`dv/scripts/mutant_eqy.py`, listed in `dv/mutants_equivalent.txt`) or one of
+the two waivers in `dv/mutants_waived.txt`. A row leaves the table only when it
+does not build or its line is gone, and a row whose line has moved follows its
+text.
+
 ## Measured results
 
 Figures from the runs of this release. Each row names the make target that
@@ -131,7 +147,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | interpolator passband ripple over +-10 MHz, images | 0.015 dB, highest image 115.8 dB down | 0.05 dB, 70 dB | `py:dv/unit/int/test_int_taps.py` in `make test` |
 | front-end arithmetic error | -120.4 dBFS in 20 MHz, largest spur -116.0 dBc, 18.7 dB below the modulator's in-band noise at the tightest test point | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
-| mutants | 30 rows: 23 killed, 5 proved equivalent with eqy, 2 waived with reasons (M16, M19). Rows that left the table: three that slang refuses, and M01 and M34 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants` |
+| mutants | 34 rows, all run in CI. 27 killed, among them the four `hk_osc` rows M36 to M39, 5 proved equivalent with eqy, 2 waived with reasons (M16, M19). Rows that left the table: three that slang refuses, and M01 and M34 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | `hk_obs` synthesis at the slow corner | 96,202 cells, worst setup slack +96.9 ps (WC, the 47-bit sum of the two squares in the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_obs synth` |
 | loop timing slice (`hk_loop`), before placement | 713,999 cells. Worst setup slack at WC -128.8 ps (stage B, resolved state to base register), before the loop timing changes -1054.4 ps (restart control). Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
