@@ -250,8 +250,8 @@ BUILDS = [("rtl/hk_tx4.f", "hk_tx4"), ("rtl/hk_osc1.f", "hk_osc")]
 
 
 def file_list(name):
-    return [l.strip() for l in (ROOT / name).read_text().splitlines()
-            if l.strip() and not l.startswith("#")]
+    return [line.strip() for line in (ROOT / name).read_text().splitlines()
+            if line.strip() and not line.startswith("#")]
 
 
 def run_one(row, build):
