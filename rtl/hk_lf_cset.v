@@ -1,4 +1,7 @@
-// Two constant sets in flops, written one word per cycle by the expansion engine
+// Constant sets in flops, written one word per cycle by the expansion engine.
+// With four lanes there are two sets, one per bank. With one lane each bank has
+// three slot sets (set 3b + s is slot s of bank set b), and the one-lane engine
+// fills the three of the inactive bank from its slot words.
 module hk_lf_cset (
     clk,
     rst_n,
@@ -9,6 +12,10 @@ module hk_lf_cset (
     reg_prep_d,
     reg_prep_a,
     reg_prep_b,
+    osc_prep_k0,
+    osc_prep_k1,
+    osc_prep_ic1,
+    osc_prep_ic2,
     lf_prep_busy,
     lf_prep_done,
     lf_prep_error,
@@ -16,6 +23,12 @@ module hk_lf_cset (
     cset_r,
     cset_g,
     cset_h,
+    cset_fo,
+    cset_go,
+    cset_l,
+    cset_lo,
+    cset_z,
+    cset_ic,
     cset_thr,
     cset_mask
 );
@@ -24,9 +37,22 @@ module hk_lf_cset (
   /* verilator lint_off UNUSEDPARAM */
   `include "hk_defs.vh"
   `include "hk_eng_defs.vh"
+  `include "hk_osc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer SET_WORDS = HK_STATES * HK_STATES;
+  parameter integer LANES = HK_LANES;
+
+  // Words per set, and the one-lane buses that are one zero word at four lanes
+  localparam integer SETS = LANES == 1 ? HK_OSC_SETS : 2;
+  localparam integer F_WORDS = LANES == 1 ? HK_STATES * (HK_STATES + HK_OSC_STATES) : 64;
+  localparam integer R_WORDS = LANES == 1 ? 2 * (HK_STATES + HK_OSC_STATES) : 64;
+  localparam integer G_WORDS = LANES == 1 ? 4 * HK_STATES : 64;
+  localparam integer H_WORDS = LANES == 1 ? 6 : HK_HTAPS;
+  localparam integer FO_W = LANES == 1 ? HK_OSC_SETS * 4 * HK_OSC_W : HK_OSC_W;
+  localparam integer L_W = LANES == 1 ? HK_OSC_SETS * HK_STATES * HK_K_W : HK_K_W;
+  localparam integer LO_W = LANES == 1 ? HK_OSC_SETS * 2 * HK_OSC_W : HK_OSC_W;
+  localparam integer Z_W = LANES == 1 ? HK_OSC_SETS * 2 * HK_K_W : HK_K_W;
+  localparam integer IC_W = LANES == 1 ? HK_OSC_SETS * 2 * HK_OSC_IC_W : HK_OSC_IC_W;
 
   input wire clk;
   input wire rst_n;
@@ -37,48 +63,30 @@ module hk_lf_cset (
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_d;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Slot words are read at one lane only
+  input wire [HK_OSC_SLOTS*HK_OSC_K0_W-1:0] osc_prep_k0;
+  input wire [HK_OSC_SLOTS*HK_OSC_K1_W-1:0] osc_prep_k1;
+  input wire [HK_OSC_SLOTS*HK_OSC_IC_W-1:0] osc_prep_ic1;
+  input wire [HK_OSC_SLOTS*HK_OSC_IC_W-1:0] osc_prep_ic2;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire lf_prep_busy;
   output wire lf_prep_done;
   output wire lf_prep_error;
-  output wire [2*SET_WORDS*HK_K_W-1:0] cset_f;
-  output wire [2*SET_WORDS*HK_K_W-1:0] cset_r;
-  output wire [2*SET_WORDS*HK_K_W-1:0] cset_g;
-  output wire [2*HK_HTAPS*HK_K_W-1:0] cset_h;
-  output wire [2*HK_S_W-1:0] cset_thr;
+  output wire [SETS*F_WORDS*HK_K_W-1:0] cset_f;
+  output wire [SETS*R_WORDS*HK_K_W-1:0] cset_r;
+  output wire [SETS*G_WORDS*HK_K_W-1:0] cset_g;
+  output wire [SETS*H_WORDS*HK_K_W-1:0] cset_h;
+  output wire [FO_W-1:0] cset_fo;
+  output wire [FO_W-1:0] cset_go;
+  output wire [L_W-1:0] cset_l;
+  output wire [LO_W-1:0] cset_lo;
+  output wire [Z_W-1:0] cset_z;
+  output wire [IC_W-1:0] cset_ic;
+  output wire [SETS*HK_S_W-1:0] cset_thr;
   output wire [2*HK_STATES-1:0] cset_mask;
 
-  wire eng_clear;
-  wire eng_wr_en;
-  wire [HK_ENG_FAM_W-1:0] eng_wr_family;
-  wire [HK_ENG_INDEX_W-1:0] eng_wr_index;
-  wire [HK_K_W-1:0] eng_wr_data;
-  wire eng_final;
-  wire [HK_S_W-1:0] eng_thr;
-  wire [HK_STATES-1:0] eng_mask;
-
-  hk_lf_engine u_engine (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .reg_prep_start(reg_prep_start),
-      .reg_prep_cfg  (reg_prep_cfg),
-      .reg_prep_kc   (reg_prep_kc),
-      .reg_prep_d    (reg_prep_d),
-      .reg_prep_a    (reg_prep_a),
-      .reg_prep_b    (reg_prep_b),
-      .lf_prep_busy  (lf_prep_busy),
-      .lf_prep_done  (lf_prep_done),
-      .lf_prep_error (lf_prep_error),
-      .eng_clear     (eng_clear),
-      .eng_wr_en     (eng_wr_en),
-      .eng_wr_family (eng_wr_family),
-      .eng_wr_index  (eng_wr_index),
-      .eng_wr_data   (eng_wr_data),
-      .eng_final     (eng_final),
-      .eng_thr       (eng_thr),
-      .eng_mask      (eng_mask)
-  );
-
-  // Target set, held for the whole preparation
+  // Target bank set, held for the whole preparation
   reg prep_set_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -89,75 +97,385 @@ module hk_lf_cset (
     end
   end
 
-  // Constant words
   genvar set;
   genvar index;
+
   generate
-    for (set = 0; set < 2; set = set + 1) begin : g_set
-      wire set_clear;
-      wire set_write;
+    if (LANES == 1) begin : g_slot
+      wire eng_clear;
+      wire [HK_OSC_SLOT_W-1:0] eng_slot;
+      wire eng_wr_en;
+      wire [HK_ENG_SFAM_W-1:0] eng_wr_family;
+      wire [HK_ENG_FIELD_W-1:0] eng_wr_row;
+      wire [HK_ENG_FIELD_W-1:0] eng_wr_col;
+      wire [HK_OSC_W-1:0] eng_wr_data;
+      wire eng_thr_en;
+      wire [HK_S_W-1:0] eng_thr;
+      wire eng_final;
+      wire [HK_STATES-1:0] eng_mask;
 
-      assign set_clear = eng_clear && prep_set_q == set;
-      assign set_write = eng_wr_en && prep_set_q == set;
+      hk_lf_eng_slot u_engine (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .reg_prep_start(reg_prep_start),
+          .reg_prep_cfg  (reg_prep_cfg),
+          .reg_prep_kc   (reg_prep_kc),
+          .reg_prep_d    (reg_prep_d),
+          .reg_prep_a    (reg_prep_a),
+          .reg_prep_b    (reg_prep_b),
+          .osc_prep_k0   (osc_prep_k0),
+          .osc_prep_k1   (osc_prep_k1),
+          .osc_prep_ic1  (osc_prep_ic1),
+          .osc_prep_ic2  (osc_prep_ic2),
+          .lf_prep_busy  (lf_prep_busy),
+          .lf_prep_done  (lf_prep_done),
+          .lf_prep_error (lf_prep_error),
+          .eng_clear     (eng_clear),
+          .eng_slot      (eng_slot),
+          .eng_wr_en     (eng_wr_en),
+          .eng_wr_family (eng_wr_family),
+          .eng_wr_row    (eng_wr_row),
+          .eng_wr_col    (eng_wr_col),
+          .eng_wr_data   (eng_wr_data),
+          .eng_thr_en    (eng_thr_en),
+          .eng_thr       (eng_thr),
+          .eng_final     (eng_final),
+          .eng_mask      (eng_mask)
+      );
 
-      for (index = 0; index < SET_WORDS; index = index + 1) begin : g_word
-        reg [HK_K_W-1:0] f_q;
-        reg [HK_K_W-1:0] r_q;
-        reg [HK_K_W-1:0] g_q;
+      // Word selects of the write port
+      wire write_f;
+      wire write_r;
+      wire write_g;
+      wire write_h;
+      wire write_l;
+      wire write_z;
+      wire [HK_K_W-1:0] write_word;
+
+      assign write_f = eng_wr_en && eng_wr_family == HK_ENG_SFAM_F;
+      assign write_r = eng_wr_en && eng_wr_family == HK_ENG_SFAM_R;
+      assign write_g = eng_wr_en && eng_wr_family == HK_ENG_SFAM_G;
+      assign write_h = eng_wr_en && eng_wr_family == HK_ENG_SFAM_H;
+      assign write_l = eng_wr_en && eng_wr_family == HK_ENG_SFAM_L;
+      assign write_z = eng_wr_en && eng_wr_family == HK_ENG_SFAM_Z;
+      assign write_word = eng_wr_data[HK_K_W-1:0];
+
+      for (set = 0; set < HK_OSC_SETS; set = set + 1) begin : g_set
+        localparam integer BANK = set / HK_OSC_SLOTS;
+        localparam integer SLOT = set % HK_OSC_SLOTS;
+
+        wire set_clear;
+        wire set_write;
+
+        assign set_clear = eng_clear && prep_set_q == BANK[0];
+        assign set_write = prep_set_q == BANK[0] && eng_slot == SLOT[HK_OSC_SLOT_W-1:0];
+
+        // F[i][l], i below 8, at 10i + l, and the oscillator block at 2(i - 8) + l - 8
+        for (index = 0; index < F_WORDS; index = index + 1) begin : g_f
+          localparam integer ROW = index / 10;
+          localparam integer COL = index % 10;
+
+          reg [HK_K_W-1:0] f_q;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              f_q <= {HK_K_W{1'b0}};
+            end else if (set_clear) begin
+              f_q <= {HK_K_W{1'b0}};
+            end else if (set_write && write_f && eng_wr_row == ROW[HK_ENG_FIELD_W-1:0] && eng_wr_col == COL[HK_ENG_FIELD_W-1:0]) begin
+              f_q <= write_word;
+            end
+          end
+
+          assign cset_f[(set*F_WORDS+index)*HK_K_W+:HK_K_W] = f_q;
+        end
+
+        for (index = 0; index < 4; index = index + 1) begin : g_fo
+          localparam integer HIGH = 8 + index / 2;
+          localparam integer LOW = 8 + index % 2;
+          localparam integer COL_J = index / 2;
+
+          reg [HK_OSC_W-1:0] fo_q;
+          reg [HK_OSC_W-1:0] go_q;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              fo_q <= {HK_OSC_W{1'b0}};
+              go_q <= {HK_OSC_W{1'b0}};
+            end else if (set_clear) begin
+              fo_q <= {HK_OSC_W{1'b0}};
+              go_q <= {HK_OSC_W{1'b0}};
+            end else begin
+              if (set_write && write_f && eng_wr_row == HIGH[HK_ENG_FIELD_W-1:0] && eng_wr_col == LOW[HK_ENG_FIELD_W-1:0]) begin
+                fo_q <= eng_wr_data;
+              end
+              if (set_write && write_g && eng_wr_row == LOW[HK_ENG_FIELD_W-1:0] && eng_wr_col == COL_J[HK_ENG_FIELD_W-1:0]) begin
+                go_q <= eng_wr_data;
+              end
+            end
+          end
+
+          assign cset_fo[(set*4+index)*HK_OSC_W+:HK_OSC_W] = fo_q;
+          assign cset_go[(set*4+index)*HK_OSC_W+:HK_OSC_W] = go_q;
+        end
+
+        // R_k[l] at 10k + l
+        for (index = 0; index < R_WORDS; index = index + 1) begin : g_r
+          localparam integer ROW = index / 10;
+          localparam integer COL = index % 10;
+
+          reg [HK_K_W-1:0] r_q;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              r_q <= {HK_K_W{1'b0}};
+            end else if (set_clear) begin
+              r_q <= {HK_K_W{1'b0}};
+            end else if (set_write && write_r && eng_wr_row == ROW[HK_ENG_FIELD_W-1:0] && eng_wr_col == COL[HK_ENG_FIELD_W-1:0]) begin
+              r_q <= write_word;
+            end
+          end
+
+          assign cset_r[(set*R_WORDS+index)*HK_K_W+:HK_K_W] = r_q;
+        end
+
+        // G_j[i] at 16v + 8j + i, the column holding {v, j}
+        for (index = 0; index < G_WORDS; index = index + 1) begin : g_g
+          localparam integer ROW = index % 8;
+          localparam integer COL = index / 8;
+
+          reg [HK_K_W-1:0] g_q;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              g_q <= {HK_K_W{1'b0}};
+            end else if (set_clear) begin
+              g_q <= {HK_K_W{1'b0}};
+            end else if (set_write && write_g && eng_wr_row == ROW[HK_ENG_FIELD_W-1:0] && eng_wr_col == COL[HK_ENG_FIELD_W-1:0]) begin
+              g_q <= write_word;
+            end
+          end
+
+          assign cset_g[(set*G_WORDS+index)*HK_K_W+:HK_K_W] = g_q;
+        end
+
+        // h_t at 3v + t
+        for (index = 0; index < H_WORDS; index = index + 1) begin : g_h
+          localparam integer ROW = index / 3;
+          localparam integer COL = index % 3;
+
+          reg [HK_K_W-1:0] h_q;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              h_q <= {HK_K_W{1'b0}};
+            end else if (set_clear) begin
+              h_q <= {HK_K_W{1'b0}};
+            end else if (set_write && write_h && eng_wr_row == ROW[HK_ENG_FIELD_W-1:0] && eng_wr_col == COL[HK_ENG_FIELD_W-1:0]) begin
+              h_q <= write_word;
+            end
+          end
+
+          assign cset_h[(set*H_WORDS+index)*HK_K_W+:HK_K_W] = h_q;
+        end
+
+        // L[i] and Z_t
+        for (index = 0; index < HK_STATES; index = index + 1) begin : g_l
+          localparam integer COL = index;
+
+          reg [HK_K_W-1:0] l_q;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              l_q <= {HK_K_W{1'b0}};
+            end else if (set_clear) begin
+              l_q <= {HK_K_W{1'b0}};
+            end else if (set_write && write_l && eng_wr_col == COL[HK_ENG_FIELD_W-1:0]) begin
+              l_q <= write_word;
+            end
+          end
+
+          assign cset_l[(set*HK_STATES+index)*HK_K_W+:HK_K_W] = l_q;
+        end
+
+        for (index = 0; index < 2; index = index + 1) begin : g_z
+          localparam integer COL = index;
+          localparam integer COL_OSC = 8 + index;
+
+          reg [HK_OSC_W-1:0] lo_q;
+          reg [  HK_K_W-1:0] z_q;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              lo_q <= {HK_OSC_W{1'b0}};
+              z_q  <= {HK_K_W{1'b0}};
+            end else if (set_clear) begin
+              lo_q <= {HK_OSC_W{1'b0}};
+              z_q  <= {HK_K_W{1'b0}};
+            end else begin
+              if (set_write && write_l && eng_wr_col == COL_OSC[HK_ENG_FIELD_W-1:0])
+                lo_q <= eng_wr_data;
+              if (set_write && write_z && eng_wr_col == COL[HK_ENG_FIELD_W-1:0]) z_q <= write_word;
+            end
+          end
+
+          assign cset_lo[(set*2+index)*HK_OSC_W+:HK_OSC_W] = lo_q;
+          assign cset_z[(set*2+index)*HK_K_W+:HK_K_W] = z_q;
+        end
+
+        // Initial conditions as written, taken when preparation starts
+        reg [2*HK_OSC_IC_W-1:0] ic_q;
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            f_q <= {HK_K_W{1'b0}};
-            r_q <= {HK_K_W{1'b0}};
-            g_q <= {HK_K_W{1'b0}};
+            ic_q <= {(2 * HK_OSC_IC_W) {1'b0}};
           end else if (set_clear) begin
-            f_q <= {HK_K_W{1'b0}};
-            r_q <= {HK_K_W{1'b0}};
-            g_q <= {HK_K_W{1'b0}};
-          end else if (set_write && eng_wr_index == index) begin
-            if (eng_wr_family == HK_ENG_FAM_F) f_q <= eng_wr_data;
-            if (eng_wr_family == HK_ENG_FAM_R) r_q <= eng_wr_data;
-            if (eng_wr_family == HK_ENG_FAM_G) g_q <= eng_wr_data;
+            ic_q <= {
+              osc_prep_ic2[SLOT*HK_OSC_IC_W+:HK_OSC_IC_W],
+              osc_prep_ic1[SLOT*HK_OSC_IC_W+:HK_OSC_IC_W]
+            };
           end
         end
 
-        assign cset_f[(set*SET_WORDS+index)*HK_K_W+:HK_K_W] = f_q;
-        assign cset_r[(set*SET_WORDS+index)*HK_K_W+:HK_K_W] = r_q;
-        assign cset_g[(set*SET_WORDS+index)*HK_K_W+:HK_K_W] = g_q;
-      end
+        assign cset_ic[set*2*HK_OSC_IC_W+:2*HK_OSC_IC_W] = ic_q;
 
-      for (index = 0; index < HK_HTAPS; index = index + 1) begin : g_tap
-        reg [HK_K_W-1:0] h_q;
+        // Threshold of the slot
+        reg [HK_S_W-1:0] thr_q;
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            h_q <= {HK_K_W{1'b0}};
-          end else if (set_clear) begin
-            h_q <= {HK_K_W{1'b0}};
-          end else if (set_write && eng_wr_family == HK_ENG_FAM_H && eng_wr_index == index) begin
-            h_q <= eng_wr_data;
+            thr_q <= HK_ENG_THR_RESET;
+          end else if (set_write && eng_thr_en) begin
+            thr_q <= eng_thr;
           end
         end
 
-        assign cset_h[(set*HK_HTAPS+index)*HK_K_W+:HK_K_W] = h_q;
+        assign cset_thr[set*HK_S_W+:HK_S_W] = thr_q;
       end
 
-      // Threshold and state mask
-      reg [HK_S_W-1:0] thr_q;
-      reg [HK_STATES-1:0] mask_q;
+      // State mask per bank set
+      for (set = 0; set < 2; set = set + 1) begin : g_mask
+        reg [HK_STATES-1:0] mask_q;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          thr_q  <= HK_ENG_THR_RESET;
-          mask_q <= {HK_STATES{1'b0}};
-        end else if (eng_final && prep_set_q == set) begin
-          thr_q  <= eng_thr;
-          mask_q <= eng_mask;
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            mask_q <= {HK_STATES{1'b0}};
+          end else if (eng_final && prep_set_q == set) begin
+            mask_q <= eng_mask;
+          end
         end
+
+        assign cset_mask[set*HK_STATES+:HK_STATES] = mask_q;
+      end
+    end else begin : g_block
+      localparam integer SET_WORDS = HK_STATES * HK_STATES;
+
+      wire eng_clear;
+      wire eng_wr_en;
+      wire [HK_ENG_FAM_W-1:0] eng_wr_family;
+      wire [HK_ENG_INDEX_W-1:0] eng_wr_index;
+      wire [HK_K_W-1:0] eng_wr_data;
+      wire eng_final;
+      wire [HK_S_W-1:0] eng_thr;
+      wire [HK_STATES-1:0] eng_mask;
+
+      hk_lf_engine u_engine (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .reg_prep_start(reg_prep_start),
+          .reg_prep_cfg  (reg_prep_cfg),
+          .reg_prep_kc   (reg_prep_kc),
+          .reg_prep_d    (reg_prep_d),
+          .reg_prep_a    (reg_prep_a),
+          .reg_prep_b    (reg_prep_b),
+          .lf_prep_busy  (lf_prep_busy),
+          .lf_prep_done  (lf_prep_done),
+          .lf_prep_error (lf_prep_error),
+          .eng_clear     (eng_clear),
+          .eng_wr_en     (eng_wr_en),
+          .eng_wr_family (eng_wr_family),
+          .eng_wr_index  (eng_wr_index),
+          .eng_wr_data   (eng_wr_data),
+          .eng_final     (eng_final),
+          .eng_thr       (eng_thr),
+          .eng_mask      (eng_mask)
+      );
+
+      // Constant words
+      for (set = 0; set < 2; set = set + 1) begin : g_set
+        wire set_clear;
+        wire set_write;
+
+        assign set_clear = eng_clear && prep_set_q == set;
+        assign set_write = eng_wr_en && prep_set_q == set;
+
+        for (index = 0; index < SET_WORDS; index = index + 1) begin : g_word
+          reg [HK_K_W-1:0] f_q;
+          reg [HK_K_W-1:0] r_q;
+          reg [HK_K_W-1:0] g_q;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              f_q <= {HK_K_W{1'b0}};
+              r_q <= {HK_K_W{1'b0}};
+              g_q <= {HK_K_W{1'b0}};
+            end else if (set_clear) begin
+              f_q <= {HK_K_W{1'b0}};
+              r_q <= {HK_K_W{1'b0}};
+              g_q <= {HK_K_W{1'b0}};
+            end else if (set_write && eng_wr_index == index) begin
+              if (eng_wr_family == HK_ENG_FAM_F) f_q <= eng_wr_data;
+              if (eng_wr_family == HK_ENG_FAM_R) r_q <= eng_wr_data;
+              if (eng_wr_family == HK_ENG_FAM_G) g_q <= eng_wr_data;
+            end
+          end
+
+          assign cset_f[(set*SET_WORDS+index)*HK_K_W+:HK_K_W] = f_q;
+          assign cset_r[(set*SET_WORDS+index)*HK_K_W+:HK_K_W] = r_q;
+          assign cset_g[(set*SET_WORDS+index)*HK_K_W+:HK_K_W] = g_q;
+        end
+
+        for (index = 0; index < HK_HTAPS; index = index + 1) begin : g_tap
+          reg [HK_K_W-1:0] h_q;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              h_q <= {HK_K_W{1'b0}};
+            end else if (set_clear) begin
+              h_q <= {HK_K_W{1'b0}};
+            end else if (set_write && eng_wr_family == HK_ENG_FAM_H && eng_wr_index == index) begin
+              h_q <= eng_wr_data;
+            end
+          end
+
+          assign cset_h[(set*HK_HTAPS+index)*HK_K_W+:HK_K_W] = h_q;
+        end
+
+        // Threshold and state mask
+        reg [HK_S_W-1:0] thr_q;
+        reg [HK_STATES-1:0] mask_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            thr_q  <= HK_ENG_THR_RESET;
+            mask_q <= {HK_STATES{1'b0}};
+          end else if (eng_final && prep_set_q == set) begin
+            thr_q  <= eng_thr;
+            mask_q <= eng_mask;
+          end
+        end
+
+        assign cset_thr[set*HK_S_W+:HK_S_W] = thr_q;
+        assign cset_mask[set*HK_STATES+:HK_STATES] = mask_q;
       end
 
-      assign cset_thr[set*HK_S_W+:HK_S_W] = thr_q;
-      assign cset_mask[set*HK_STATES+:HK_STATES] = mask_q;
+
+      assign cset_fo = {FO_W{1'b0}};
+      assign cset_go = {FO_W{1'b0}};
+      assign cset_l  = {L_W{1'b0}};
+      assign cset_lo = {LO_W{1'b0}};
+      assign cset_z  = {Z_W{1'b0}};
+      assign cset_ic = {IC_W{1'b0}};
     end
   endgenerate
 

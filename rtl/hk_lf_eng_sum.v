@@ -1,7 +1,7 @@
 // Pass datapath of the expansion engine.
-// A pass sums up to twelve terms +/- rsh(src, k) plus one wide extra word, exactly.
-// Each term is split into a shifted word and a rounding bit, the words go
-// through a carry-save tree and the final 64-bit add is done in two halves.
+// A pass sums up to twelve terms +/- rsh(src, k) or +/- 2 rsh(src, k) plus one wide
+// extra word, exactly. Each term is split into a shifted word and a rounding bit,
+// the words go through a carry-save tree and the final 64-bit add is done in two halves.
 module hk_lf_eng_sum (
     clk,
     rst_n,
@@ -11,6 +11,7 @@ module hk_lf_eng_sum (
     pass_shift_s0,
     pass_neg_s0,
     pass_en_s0,
+    pass_dbl_s0,
     pass_extra_s0,
     sum_valid,
     sum_tag,
@@ -25,20 +26,24 @@ module hk_lf_eng_sum (
   `include "hk_eng_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // The one-lane engine carries a wider tag
+  parameter integer TAG_W = HK_ENG_TAG_W;
+
   localparam integer OPS = HK_ENG_SLOTS + 2;
   localparam integer HIGH_W = HK_ENG_ACC_W - HK_ENG_HALF_W;
 
   input wire clk;
   input wire rst_n;
   input wire pass_valid_s0;
-  input wire [HK_ENG_TAG_W-1:0] pass_tag_s0;
+  input wire [TAG_W-1:0] pass_tag_s0;
   input wire [HK_ENG_SLOTS*HK_ENG_W-1:0] pass_src_s0;
   input wire [HK_ENG_SLOTS*HK_ENG_SHIFT_W-1:0] pass_shift_s0;
   input wire [HK_ENG_SLOTS-1:0] pass_neg_s0;
   input wire [HK_ENG_SLOTS-1:0] pass_en_s0;
+  input wire [HK_ENG_SLOTS-1:0] pass_dbl_s0;
   input wire [HK_ENG_ACC_W-1:0] pass_extra_s0;
   output reg sum_valid;
-  output reg [HK_ENG_TAG_W-1:0] sum_tag;
+  output reg [TAG_W-1:0] sum_tag;
   output reg [HK_ENG_ACC_W-1:0] sum_value;
   output reg sum_fits_wide;
   output reg sum_fits_const;
@@ -64,6 +69,7 @@ module hk_lf_eng_sum (
   reg [HK_ENG_SLOTS*HK_ENG_ACC_W-1:0] term_word;
   reg [HK_ENG_SLOTS-1:0] term_bit;
   reg [HK_ENG_ACC_W:0] term_shifted;
+  reg [HK_ENG_ACC_W-1:0] term_flipped;
   reg [HK_ENG_CORR_W-1:0] term_count;
 
   integer slot;
@@ -72,26 +78,30 @@ module hk_lf_eng_sum (
     for (slot = 0; slot < HK_ENG_SLOTS; slot = slot + 1) begin
       term_shifted = shift_term(pass_src_s0[slot*HK_ENG_W+:HK_ENG_W],
                                 pass_shift_s0[slot*HK_ENG_SHIFT_W+:HK_ENG_SHIFT_W]);
+      term_flipped = term_shifted[HK_ENG_ACC_W:1] ^ {HK_ENG_ACC_W{pass_neg_s0[slot]}};
       if (pass_en_s0[slot]) begin
-        term_word[slot*HK_ENG_ACC_W+:HK_ENG_ACC_W] =
-            term_shifted[HK_ENG_ACC_W:1] ^ {HK_ENG_ACC_W{pass_neg_s0[slot]}};
+        term_word[slot*HK_ENG_ACC_W+:HK_ENG_ACC_W] = pass_dbl_s0[slot] ?
+            {term_flipped[HK_ENG_ACC_W-2:0], 1'b0} : term_flipped;
         term_bit[slot] = term_shifted[0] ^ pass_neg_s0[slot];
       end else begin
         term_word[slot*HK_ENG_ACC_W+:HK_ENG_ACC_W] = {HK_ENG_ACC_W{1'b0}};
         term_bit[slot] = 1'b0;
       end
-      term_count = term_count + {{(HK_ENG_CORR_W - 1) {1'b0}}, term_bit[slot]};
+
+      // A doubled term is 2 (~w) + 2 (1 - bit) when negated, so its bit counts twice
+      term_count = term_count + ({{(HK_ENG_CORR_W - 1) {1'b0}}, term_bit[slot]} <<
+          pass_dbl_s0[slot]);
     end
   end
 
   reg valid_s1;
-  reg [HK_ENG_TAG_W-1:0] tag_s1;
+  reg [TAG_W-1:0] tag_s1;
   reg [OPS*HK_ENG_ACC_W-1:0] ops_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
-      tag_s1   <= {HK_ENG_TAG_W{1'b0}};
+      tag_s1   <= {TAG_W{1'b0}};
       ops_s1   <= {(OPS * HK_ENG_ACC_W) {1'b0}};
     end else begin
       valid_s1 <= pass_valid_s0;
@@ -142,13 +152,13 @@ module hk_lf_eng_sum (
   endgenerate
 
   reg valid_s2;
-  reg [HK_ENG_TAG_W-1:0] tag_s2;
+  reg [TAG_W-1:0] tag_s2;
   reg [5*HK_ENG_ACC_W-1:0] ops_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2 <= 1'b0;
-      tag_s2   <= {HK_ENG_TAG_W{1'b0}};
+      tag_s2   <= {TAG_W{1'b0}};
       ops_s2   <= {(5 * HK_ENG_ACC_W) {1'b0}};
     end else begin
       valid_s2 <= valid_s1;
@@ -189,13 +199,13 @@ module hk_lf_eng_sum (
   );
 
   reg valid_s3;
-  reg [HK_ENG_TAG_W-1:0] tag_s3;
+  reg [TAG_W-1:0] tag_s3;
   reg [2*HK_ENG_ACC_W-1:0] ops_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s3 <= 1'b0;
-      tag_s3   <= {HK_ENG_TAG_W{1'b0}};
+      tag_s3   <= {TAG_W{1'b0}};
       ops_s3   <= {(2 * HK_ENG_ACC_W) {1'b0}};
     end else begin
       valid_s3 <= valid_s2;
@@ -210,7 +220,7 @@ module hk_lf_eng_sum (
   assign low_sum = {1'b0, ops_s3[0+:HK_ENG_HALF_W]} + {1'b0, ops_s3[HK_ENG_ACC_W+:HK_ENG_HALF_W]};
 
   reg valid_s4;
-  reg [HK_ENG_TAG_W-1:0] tag_s4;
+  reg [TAG_W-1:0] tag_s4;
   reg [HK_ENG_HALF_W:0] low_s4;
   reg [HIGH_W-1:0] high_a_s4;
   reg [HIGH_W-1:0] high_b_s4;
@@ -218,7 +228,7 @@ module hk_lf_eng_sum (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s4 <= 1'b0;
-      tag_s4 <= {HK_ENG_TAG_W{1'b0}};
+      tag_s4 <= {TAG_W{1'b0}};
       low_s4 <= {(HK_ENG_HALF_W + 1) {1'b0}};
       high_a_s4 <= {HIGH_W{1'b0}};
       high_b_s4 <= {HIGH_W{1'b0}};
@@ -233,13 +243,13 @@ module hk_lf_eng_sum (
 
   // Stage 5: high half with the carry
   reg valid_s5;
-  reg [HK_ENG_TAG_W-1:0] tag_s5;
+  reg [TAG_W-1:0] tag_s5;
   reg [HK_ENG_ACC_W-1:0] value_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s5 <= 1'b0;
-      tag_s5   <= {HK_ENG_TAG_W{1'b0}};
+      tag_s5   <= {TAG_W{1'b0}};
       value_s5 <= {HK_ENG_ACC_W{1'b0}};
     end else begin
       valid_s5 <= valid_s4;
@@ -262,7 +272,7 @@ module hk_lf_eng_sum (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_valid <= 1'b0;
-      sum_tag <= {HK_ENG_TAG_W{1'b0}};
+      sum_tag <= {TAG_W{1'b0}};
       sum_value <= {HK_ENG_ACC_W{1'b0}};
       sum_fits_wide <= 1'b0;
       sum_fits_const <= 1'b0;

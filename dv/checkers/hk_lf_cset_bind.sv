@@ -1,2 +1,2 @@
 // Checker binding for hk_lf_cset
-bind hk_lf_cset hk_lf_cset_sva u_sva (.*);
+bind hk_lf_cset hk_lf_cset_sva #(.LANES(LANES)) u_sva (.*);

@@ -6,7 +6,7 @@ localparam integer HK_ENG_FRAC = 32;
 localparam integer HK_ENG_ACC_W = 64;
 localparam integer HK_ENG_HALF_W = 32;
 localparam integer HK_ENG_SHIFT_W = 6;
-localparam integer HK_ENG_CORR_W = 4;
+localparam integer HK_ENG_CORR_W = 5;
 
 // Digit field of a three-digit coefficient word. The position is a signed
 // 6-bit number, and positions below HK_ENG_POS_MIN end preparation with an error.
@@ -74,3 +74,25 @@ localparam [HK_ENG_CMP_W-1:0] HK_ENG_LIMIT_R = (44'd3 << 33) - (44'd1 << 28) - (
 
 // Reset set
 localparam [HK_S_W-1:0] HK_ENG_THR_RESET = 26'h0800000;
+
+// Write port of the one-lane engine: family, row and column of each word. Rows
+// and columns from HK_ENG_OSC_COL up are oscillator entries, and column bit
+// HK_ENG_COL_STOP of a G word marks the stopped variant.
+localparam integer HK_ENG_SFAM_W = 3;
+localparam [HK_ENG_SFAM_W-1:0] HK_ENG_SFAM_F = 3'd0;
+localparam [HK_ENG_SFAM_W-1:0] HK_ENG_SFAM_R = 3'd1;
+localparam [HK_ENG_SFAM_W-1:0] HK_ENG_SFAM_G = 3'd2;
+localparam [HK_ENG_SFAM_W-1:0] HK_ENG_SFAM_H = 3'd3;
+localparam [HK_ENG_SFAM_W-1:0] HK_ENG_SFAM_L = 3'd4;
+localparam [HK_ENG_SFAM_W-1:0] HK_ENG_SFAM_Z = 3'd5;
+localparam integer HK_ENG_FIELD_W = 4;
+localparam [HK_ENG_FIELD_W-1:0] HK_ENG_OSC_COL = 4'd8;
+localparam integer HK_ENG_COL_STOP = 1;
+
+// One-lane step: 19 phases, and K1 as a 32-bit word of 16 radix-4 digits
+localparam integer HK_ENG_SPHASE_W = 5;
+localparam [HK_ENG_SPHASE_W-1:0] HK_ENG_SPHASE_LAST = 5'd18;
+localparam integer HK_ENG_K1_DIGITS = 16;
+localparam integer HK_ENG_K1_FRAC = 28;
+localparam integer HK_ENG_IC_SHIFT = 14;
+localparam integer HK_ENG_K0_SHIFT = 4;

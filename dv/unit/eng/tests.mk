@@ -1,5 +1,5 @@
-ENG_RTL := rtl/hk_lf_cset.v rtl/hk_lf_engine.v rtl/hk_lf_eng_sum.v rtl/hk_lf_eng_csa.v \
-           rtl/hk_lf_eng_thr.v
+ENG_RTL := rtl/hk_lf_cset.v rtl/hk_lf_engine.v rtl/hk_lf_eng_slot.v rtl/hk_lf_eng_sum.v \
+           rtl/hk_lf_eng_csa.v rtl/hk_lf_eng_thr.v
 
 TESTS += eng_cset_seed3
 eng_cset_seed3_TOP  := tb_hk_lf_cset
@@ -39,3 +39,13 @@ PY_TESTS += py:dv/model/tests/test_coef_edges.py
 .PHONY: loop-edges
 loop-edges:
 	$(PYTHON) dv/unit/eng/edge_banks.py --table $(BUILD)/loop/edge_banks.rst
+
+# One-lane slot sets, expected values from the OSC1 model (hkmodel.osc)
+ENG1_SRC := $(ENG_RTL) dv/checkers/hk_lf_cset_sva.sv dv/checkers/hk_lf_cset_bind.sv \
+            dv/unit/eng/tb_hk_lf_cset_slot.sv
+
+TESTS += eng1_slot_sets
+eng1_slot_sets_TOP  := tb_hk_lf_cset_slot
+eng1_slot_sets_SRC  := $(ENG1_SRC)
+eng1_slot_sets_ARGS :=
+eng1_slot_sets_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/slot_vectors.py --seed 1 --out vectors.hex

@@ -1,0 +1,203 @@
+#!/usr/bin/env python3
+"""Slot set vectors for the one-lane hk_lf_cset test, expected values from hkmodel.osc."""
+
+import argparse
+import math
+import pathlib
+import random
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from hkmodel import loop, osc  # noqa: E402
+from hkmodel import oscfloat as of  # noqa: E402
+
+CASES = ROOT / "dv" / "tests" / "cases"
+K_MASK = (1 << loop.K_W) - 1
+OSC_MASK = (1 << osc.OSC_W) - 1
+IC_MASK = (1 << osc.IC_W) - 1
+STOPPED = osc.SlotRegs()
+
+
+def read_banks(name):
+    banks = {}
+    for line in (CASES / name).read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        label, *words = line.split()
+        banks[label] = {field: int(word, 16) for field, word in zip(loop.BANK_FIELDS, words)}
+    return banks
+
+
+def with_slots(image, words):
+    image = dict(image)
+    for s, regs in enumerate(words):
+        image.update({f"K0_{s}": regs.k0, f"K1_{s}": regs.k1,
+                      f"IC1_{s}": regs.ic1, f"IC2_{s}": regs.ic2})
+    return image
+
+
+def wide_runs_fit(image, words):
+    """True if every state word of the engine runs stays inside 48 bits.
+
+    Outside that range the specification leaves the constants open, so such
+    cases are not used.
+    """
+    bank = loop.decode_bank(image)
+    if loop.format_error(bank):
+        return False
+    m = bank.resonators
+    one = 1 << loop.WIDE_FRAC
+    for regs in words:
+        digits = osc.radix4_digits(regs.k1, 32, osc.K1_DIGITS)
+        k0 = loop.signed(regs.k0, osc.K0_W)
+        starts = []
+        for l in list(range(2 * m)) + [osc.O1, osc.O2]:
+            state = [0] * osc.STATES
+            state[l] = one
+            starts.append((state, 3))
+        for k0_entry in (k0 << 4, 0):
+            state = [0] * osc.STATES
+            state[0] = loop.rsh(one, bank.sigma[0])
+            state[osc.O1] = state[osc.O2] = k0_entry
+            starts.append((state, 2))
+        state = [0] * osc.STATES
+        state[osc.O1] = loop.signed(regs.ic1, osc.IC_W) << 14
+        state[osc.O2] = loop.signed(regs.ic2, osc.IC_W) << 14
+        starts.append((state, 2))
+        for state, steps in starts:
+            for _ in range(steps):
+                if not all(loop.fits(v, loop.WIDE_W) for v in state):
+                    return False
+                state = osc._engine_step(state, bank, digits)
+    return True
+
+
+def set_words(cset):
+    """Words of one slot set in the order of the testbench."""
+    narrow, wide = [], []
+    for i in range(8):
+        narrow += [int(cset.f[i][l]) for l in range(osc.STATES)]
+    for k in range(2):
+        narrow += [int(cset.r[k][l]) for l in range(osc.STATES)]
+    for g in (cset.g, cset.g_stop):
+        for j in range(2):
+            narrow += [int(g[j][i]) for i in range(8)]
+    narrow += [int(v) for v in cset.h] + [int(v) for v in cset.h_stop]
+    narrow += [int(cset.l[i]) for i in range(8)]
+    narrow += [int(cset.z[1]), int(cset.z[2])]
+    for i in range(2):
+        wide += [int(cset.f[8 + i][8 + l]) for l in range(2)]
+    for j in range(2):
+        wide += [int(cset.g[j][8 + i]) for i in range(2)]
+    wide += [int(cset.l[8]), int(cset.l[9])]
+    return [v & K_MASK for v in narrow], [v & OSC_MASK for v in wide]
+
+
+def tone(freq, amplitude, phase=math.pi / 2, k0=0.0):
+    return of.program_tone(freq, amplitude, phase, k0)
+
+
+def random_words(rng):
+    """Slot words anywhere in their fields, with the extremes drawn often."""
+    def pick(width, extremes):
+        if rng.random() < 0.4:
+            return rng.choice(extremes)
+        return rng.getrandbits(width)
+    return osc.SlotRegs(
+        k0=pick(32, [0, 1, 0xFFFFFFFF, 0x00003480, 0xFFFFCB80]),
+        k1=pick(30, [0, 1, 0x3FFFFFFF, 0x20000000, 0x2AAAAAAA, 0x15555555]),
+        ic1=pick(20, [0, 0x7FFFF, 0x80000, 0xFFFFF]),
+        ic2=pick(20, [0, 0x7FFFF, 0x80000, 0xFFFFF]))
+
+
+def search(rng, banks, want, tries=4000):
+    """A bank and slot words whose model outcome is 'range' or 'threshold' in one slot."""
+    labels = sorted(banks)
+    for _ in range(tries):
+        image = banks[rng.choice(labels)]
+        words = [random_words(rng) for _ in range(3)]
+        if want == "threshold":
+            words[rng.randrange(3)].k0 = rng.choice([0x7FFFFFFF, 0x80000000, 0x40000000])
+        if not wide_runs_fit(image, words):
+            continue
+        own = [osc.prepare_slot(loop.decode_bank(image), w) for w in words]
+        if want == "threshold" and any(c.exponent is None for c in own):
+            return image, words
+        if want == "range" and any(c.error and c.exponent is not None for c in own):
+            return image, words
+    raise RuntimeError(f"no {want} case found")
+
+
+def cases(seed):
+    rng = random.Random(seed)
+    points = read_banks("loop_banks_points.txt")
+    randoms = read_banks("loop_banks_random.txt")
+    out = []
+
+    # Tones inside the band of each bank, slot 1 stopped in some
+    out.append(("butter6 three tones", points["butter_0.3_0.02_6"],
+                [tone(0.3, 0.5), tone(0.3004, 0.3, 0.4), tone(0.3008, 0.25, -2.0)]))
+    out.append(("ellip6 example tone", points["ellip_0.1_0.01_6"],
+                [tone(0.1, 0.5), STOPPED, tone(0.1003, 0.25, 1.0, k0=2e-6)]))
+    out.append(("butter4", points["butter_0.3_0.02_4"],
+                [tone(0.301, 0.5, 0.0), tone(0.299, 0.4), STOPPED]))
+    out.append(("cheby1 8", points["cheby1_0.4_0.01_8"],
+                [STOPPED, tone(0.4, 0.2, k0=-3e-6), tone(0.4002, 0.2)]))
+    out.append(("ellip8", points["ellip_0.1_0.01_8"],
+                [tone(0.1, 0.25), tone(0.1002, 0.25), tone(0.0998, 0.25)]))
+    order2 = [label for label in sorted(randoms) if label.endswith("_2")]
+    out.append(("order 2", randoms[order2[0]], [tone(0.4, 0.5), STOPPED, STOPPED]))
+    out.append(("all stopped", points["cheby2_0.4_0.01_6"], [STOPPED, STOPPED, STOPPED]))
+
+    # Extreme slot words
+    out.append(("extremes", points["butter_0.3_0.02_6"],
+                [osc.SlotRegs(k0=0, k1=0x3FFFFFFF, ic1=0x7FFFF, ic2=0x80000),
+                 osc.SlotRegs(k0=0x00003480, k1=1, ic1=0x80000, ic2=0x7FFFF),
+                 osc.SlotRegs(k0=0xFFFFCB80, k1=0x2AAAAAAA, ic1=0xFFFFF, ic2=0x00001)]))
+    for _ in range(3):
+        image = points[rng.choice(sorted(points))]
+        words = [random_words(rng) for _ in range(3)]
+        if wide_runs_fit(image, words):
+            out.append(("random words", image, words))
+
+    # Preparation errors
+    out.append(("threshold error",) + search(rng, points, "threshold"))
+    out.append(("range error",) + search(rng, points, "range"))
+    out.append(("butter6 after errors", points["butter_0.3_0.02_6"],
+                [tone(0.3, 0.5), tone(0.3004, 0.3, 0.4), tone(0.3008, 0.25, -2.0)]))
+    return out
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", default="vectors.hex")
+    args = parser.parse_args()
+
+    chosen = cases(args.seed)
+    with open(args.out, "w") as out:
+        out.write(f"{len(chosen)}\n")
+        for number, (label, image, words) in enumerate(chosen):
+            sets = osc.prepare(with_slots(image, words), words)
+            own = [osc.prepare_slot(loop.decode_bank(image), w) for w in words]
+            target = (number + args.seed) % 2
+            error = int(sets[0].error)
+            fields = [image.get(name, 0) for name in loop.BANK_FIELDS]
+            out.write(f"{target:x} {error:x} {sets[0].mask:x}\n")
+            out.write(" ".join(f"{v:x}" for v in fields) + "\n")
+            out.write(" ".join(f"{w.k0:x} {w.k1:x} {w.ic1:x} {w.ic2:x}" for w in words) + "\n")
+            for cset, alone in zip(sets, own):
+                narrow, wide = set_words(cset)
+                thr = 0 if alone.error else alone.thr
+                ic = [cset.ic1 & IC_MASK, cset.ic2 & IC_MASK]
+                out.write(f"{thr:x}\n")
+                out.write(" ".join(f"{v:x}" for v in narrow) + "\n")
+                out.write(" ".join(f"{v:x}" for v in wide + ic) + "\n")
+            print(f"case {number}: {label}, set {target}, error {error}, "
+                  f"thr {[c.thr for c in sets]}, exponent {[c.exponent for c in sets]}")
+
+
+if __name__ == "__main__":
+    main()
