@@ -20,8 +20,8 @@ Every loop word is two's complement with 18 fraction bits, so the integer
      - 26
      - -128 to 128
    * - base value, candidate offset
-     - 28
-     - -512 to 512
+     - 29
+     - -1024 to 1024
    * - derived constant (F, G, R, h)
      - 24
      - -32 to 32
@@ -108,14 +108,11 @@ input level from -40 to -6 dBFS:
   0.02 (2e6 and 3e6), and orders 4 and 8 at bandwidth 0.02 (9e2 and 1e6).
 
 Others have a stable floating-point loop that the widths of this
-specification cannot hold without overload. The inverse Chebyshev 80 dB bank
-at 0.4, bandwidth 0.01 and order 4 prepares with a threshold of 2.0 and
-overloads at every level, and at 0.02 and 0.48 with bandwidth 0.01 it ends
-with ``PREP_ERROR``, because its h taps alone take most of the base bound.
-The order-8 banks at 0.02 and 0.48 of that family at
-bandwidth 0.01, and of the Butterworth and Chebyshev families at bandwidth
-0.02, overload at low input levels. The floating-point figures are those of
-``make loop-edges`` and ``make loop-snr``.
+specification cannot hold without overload. The order-8 banks at 0.02 and
+0.48 of the inverse Chebyshev 80 dB family at bandwidth 0.01, and of the
+Butterworth and Chebyshev families at bandwidth 0.02, overload at low input
+levels. The floating-point figures are those of ``make loop-edges`` and
+``make loop-snr``.
 
 Expansion engine
 ~~~~~~~~~~~~~~~~
@@ -189,21 +186,70 @@ the threshold exponent e is the largest integer from -8 to 5 for which
 
 ::
 
-    SF * 2^e + 3 * SG + 2^7 <= 2^24
-    SR * 2^e + 3 * SH + 2^20 + 2^7 <= 3 * 2^25
+    SF * 2^e + 3 * SG + 2^7 <= 2^25
+    SR * 2^e + 3 * SH + 2^20 + 2^7 <= 2^28
 
-and the threshold is ``THR = 2^(18+e)`` LSBs. The rule bounds every term of the
-block machine by its largest value. A state entry that passed the test is at
-most ``THR``, and ``u = x - y`` is at most 3 because ``x`` reaches 2 in
-magnitude, hence ``3 * SG`` and ``3 * SH``. The in-block x terms of a base value
-use the remaining h taps with ``|x| <= 2``, which ``3 * SH`` also covers. The
-``2^20`` is ``x_k`` plus ``d_k``, and ``2^7`` covers the rounding of the
-products and partial sums (at most 73 LSBs for a state entry and 74 for a base
-value). So for every legal input, every chain state stays within ``2^24`` LSBs
-(a quarter of the state range), and every base value and every quantizer sum
-``v_k`` within ``3 * 2^25`` LSBs (three quarters of the base range). A base
-value can therefore pass the overload limit of ``2^26`` below without wrapping.
-If no e qualifies, preparation ends with ``PREP_ERROR``.
+and the threshold is ``THR = 2^(18+e)`` LSBs. If no e qualifies, preparation
+ends with ``PREP_ERROR``.
+
+The rule bounds every term of the block machine by its largest value. The
+terms of the two inequalities stand for:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - term
+     - reason
+   * - ``SF * 2^e``, ``SR * 2^e``
+     - state products. A state entry that passed the overload test is at most
+       ``THR`` in magnitude.
+   * - ``3 * SG``, ``3 * SH``
+     - input and decision terms. ``u = x - y`` is at most 3, because ``x``
+       reaches 2 in magnitude. The in-block x terms and the candidate offsets
+       of a base value use the remaining h taps with ``|x| <= 2`` and
+       ``|y| = 1``, which ``3 * SH`` also covers.
+   * - ``2^20``
+     - ``x_k`` plus ``d_k``, each at most 2 in magnitude.
+   * - ``2^7``
+     - rounding of the products and x partial sums, at most 73 LSBs for a
+       state entry and 74 for a base value.
+   * - ``2^25``
+     - state bound, half the state range.
+   * - ``2^28``
+     - base bound, half the base range.
+
+So for every legal input, every chain state stays within ``2^25 - 55`` LSBs
+and fits the 26-bit state word, and every base value and every quantizer sum
+``v_k`` stays within ``2^28 - 54`` LSBs and fits the 29-bit base word. The
+base overload limit of ``2^27`` (below) lies under the base bound, so a base
+value beyond the limit is flagged and never wraps.
+
+As an example, take the inverse Chebyshev 80 dB test point at 0.4 with
+bandwidth 0.01 and order 4, with ``sigma = (0, 3)`` (``CFG = 0x00003001``).
+Its sums are ``SF = 1355476``, ``SG = 2459427``, ``SR = 10444740`` and
+``SH = 24382725`` LSBs (5.17, 9.38, 39.84 and 93.01). In loop units the two
+left-hand sides are
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 22 44
+
+   * - e
+     - state side
+     - base side
+     - result
+   * - 5
+     - 193.6
+     - 1558.0
+     - fails both (bounds 128 and 1024)
+   * - 4
+     - 110.9
+     - 920.5
+     - qualifies, ``THR = 2^22`` LSBs (16.0)
+
+The scaled state maxima of its floating-point loop for a tone of 0.5 are 9.2
+and 7.9, below that threshold.
 
 Preparation of any bank takes at most 4096 cycles from the request to
 ``STATUS.PREP_BUSY`` falling, and raises ``IRQ.PREP_DONE``. The all-zero
@@ -314,7 +360,7 @@ Overload
 The state ``S(m)`` is resolved in the cycle that decides block m. A state
 entry below 2M with ``S_l > THR`` or ``S_l < -THR`` (THR of the bank that
 computed ``S(m)``) flags an overload in that cycle. A base value is tested in
-the cycle that decides its block: ``base_k >= 2^26`` or ``base_k < -2^26``
+the cycle that decides its block: ``base_k >= 2^27`` or ``base_k < -2^27``
 flags an overload. The carry-save halves of a base value are added in full
 before the compare, so the flag depends on the value alone. A flag in the
 cycle that decides block n restarts the loop at lane 0 of block n + 2, counts
