@@ -34,6 +34,7 @@ module hk_lf (
   /* verilator lint_off UNUSEDPARAM */
   `include "hk_defs.vh"
   `include "hk_lf_defs.vh"
+  `include "hk_osc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer XBLOCK_W = HK_LANES * HK_X_W;
@@ -80,6 +81,16 @@ module hk_lf (
   wire [2*HK_S_W-1:0] cset_thr;
   wire [2*HK_STATES-1:0] cset_mask;
 
+  // Slot buses of the one-lane build, one zero word each here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HK_OSC_W-1:0] cset_fo;
+  wire [HK_OSC_W-1:0] cset_go;
+  wire [HK_K_W-1:0] cset_l;
+  wire [HK_OSC_W-1:0] cset_lo;
+  wire [HK_K_W-1:0] cset_z;
+  wire [HK_OSC_IC_W-1:0] cset_ic;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   hk_lf_cset u_cset (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -90,6 +101,10 @@ module hk_lf (
       .reg_prep_d    (reg_prep_d),
       .reg_prep_a    (reg_prep_a),
       .reg_prep_b    (reg_prep_b),
+      .osc_prep_k0   ({(HK_OSC_SLOTS * HK_OSC_K0_W) {1'b0}}),
+      .osc_prep_k1   ({(HK_OSC_SLOTS * HK_OSC_K1_W) {1'b0}}),
+      .osc_prep_ic1  ({(HK_OSC_SLOTS * HK_OSC_IC_W) {1'b0}}),
+      .osc_prep_ic2  ({(HK_OSC_SLOTS * HK_OSC_IC_W) {1'b0}}),
       .lf_prep_busy  (lf_prep_busy),
       .lf_prep_done  (lf_prep_done),
       .lf_prep_error (lf_prep_error),
@@ -97,6 +112,12 @@ module hk_lf (
       .cset_r        (cset_r),
       .cset_g        (cset_g),
       .cset_h        (cset_h),
+      .cset_fo       (cset_fo),
+      .cset_go       (cset_go),
+      .cset_l        (cset_l),
+      .cset_lo       (cset_lo),
+      .cset_z        (cset_z),
+      .cset_ic       (cset_ic),
       .cset_thr      (cset_thr),
       .cset_mask     (cset_mask)
   );

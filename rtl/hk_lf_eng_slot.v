@@ -39,7 +39,7 @@ module hk_lf_eng_slot (
   `include "hk_osc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer KIND_W = 4;
+  localparam integer KIND_W = HK_ENG_SKIND_W;
   localparam [HK_OSC_SLOT_W-1:0] SLOT_LAST = 2'd2;
   localparam integer TAG_W = KIND_W + 2 * HK_ENG_FIELD_W;
   localparam integer FW = HK_ENG_FIELD_W;
@@ -85,11 +85,11 @@ module hk_lf_eng_slot (
   localparam [1:0] RUN_STOP = 2'd2;
   localparam [1:0] RUN_IC = 2'd3;
 
-  // Pass kinds; a write kind has its top bit set and the family in its low bits
-  localparam [KIND_W-1:0] KIND_NONE = 4'd0;
-  localparam [KIND_W-1:0] KIND_STATE = 4'd1;
-  localparam [KIND_W-1:0] KIND_OUT = 4'd2;
-  localparam [KIND_W-1:0] KIND_PART = 4'd3;
+  // Pass kinds
+  localparam [KIND_W-1:0] KIND_NONE = HK_ENG_SKIND_NONE;
+  localparam [KIND_W-1:0] KIND_STATE = HK_ENG_SKIND_STATE;
+  localparam [KIND_W-1:0] KIND_OUT = HK_ENG_SKIND_OUT;
+  localparam [KIND_W-1:0] KIND_PART = HK_ENG_SKIND_PART;
 
   // Step schedule, by phase. The o1 passes start the step because their second
   // half takes the first half's sum from the sum port exactly HK_ENG_LAT later,
@@ -172,20 +172,6 @@ module hk_lf_eng_slot (
     end
   endfunction
 
-  // Radix-4 digit d of K1 as {nonzero, negative, magnitude 2}
-  function [2:0] k1_digit;
-    input [HK_OSC_K1_W-1:0] k1;
-    input [FW-1:0] d;
-    reg [HK_OSC_K1_W+2:0] padded;
-    reg [2:0] bits;
-    begin
-      padded = {2'b00, k1, 1'b0};
-      bits = padded[{1'b0, d, 1'b0}+:3];
-      k1_digit = bits[2] ? {~(bits[1] & bits[0]), 1'b1, ~(bits[1] | bits[0])} :
-          {bits[1] | bits[0], 1'b0, bits[1] & bits[0]};
-    end
-  endfunction
-
   // Bank format errors, checked once at the request
   reg bank_invalid;
 
@@ -225,6 +211,26 @@ module hk_lf_eng_slot (
   assign slot_k0_word = {{(W - HK_OSC_K0_W) {slot_k0[HK_OSC_K0_W-1]}}, slot_k0};
   assign slot_ic1_word = {{(W - HK_OSC_IC_W) {slot_ic1[HK_OSC_IC_W-1]}}, slot_ic1};
   assign slot_ic2_word = {{(W - HK_OSC_IC_W) {slot_ic2[HK_OSC_IC_W-1]}}, slot_ic2};
+
+  // Radix-4 digits of K1 as {nonzero, negative, magnitude 2}, with K1 taken as 32 bits
+  wire [HK_OSC_K1_W+2:0] k1_padded;
+  wire [3*HK_ENG_K1_DIGITS-1:0] k1_digits;
+
+  assign k1_padded = {2'b00, slot_k1, 1'b0};
+
+  genvar digit_index;
+  generate
+    for (
+        digit_index = 0; digit_index < HK_ENG_K1_DIGITS; digit_index = digit_index + 1
+    ) begin : g_k1
+      wire [2:0] bits;
+
+      assign bits = k1_padded[2*digit_index+:3];
+      assign k1_digits[3*digit_index+:3] = bits[2] ?
+          {~(bits[1] & bits[0]), 1'b1, ~(bits[1] | bits[0])} :
+          {bits[1] | bits[0], 1'b0, bits[1] & bits[0]};
+    end
+  endgenerate
 
   // Controller registers
   reg [2:0] eng_state;
@@ -350,6 +356,36 @@ module hk_lf_eng_slot (
       sum_kind[HK_ENG_SFAM_W-1:0] == HK_ENG_SFAM_G) && sum_row >= HK_ENG_OSC_COL) ||
       (sum_kind[HK_ENG_SFAM_W-1:0] == HK_ENG_SFAM_L && sum_col >= HK_ENG_OSC_COL));
 
+  // Oscillator row passes
+  wire [KIND_W-1:0] rows_kind;
+  wire [FW-1:0] rows_row;
+  wire [FW-1:0] rows_col;
+  wire [HK_ENG_SLOTS*W-1:0] rows_src;
+  wire [HK_ENG_SLOTS*SW-1:0] rows_shift;
+  wire [HK_ENG_SLOTS-1:0] rows_neg;
+  wire [HK_ENG_SLOTS-1:0] rows_en;
+  wire [HK_ENG_SLOTS-1:0] rows_dbl;
+  wire [ACC_W-1:0] rows_extra;
+
+  hk_lf_eng_rows u_rows (
+      .row_index    (row_index),
+      .row_k1_digits(k1_digits),
+      .row_k0       (slot_k0_word),
+      .row_k1       (slot_k1_word),
+      .row_ic1      (slot_ic1_word),
+      .row_ic2      (slot_ic2_word),
+      .sum_value    (sum_value),
+      .rows_kind    (rows_kind),
+      .rows_row     (rows_row),
+      .rows_col     (rows_col),
+      .rows_src     (rows_src),
+      .rows_shift   (rows_shift),
+      .rows_neg     (rows_neg),
+      .rows_en      (rows_en),
+      .rows_dbl     (rows_dbl),
+      .rows_extra   (rows_extra)
+  );
+
   // Pass issue
   reg issue_valid;
   reg [KIND_W-1:0] issue_kind;
@@ -370,8 +406,6 @@ module hk_lf_eng_slot (
   reg [HK_ENG_DIGIT_W-1:0] digit;
   reg [2:0] k1_fields;
   reg [W-1:0] entry_word;
-  reg [W-1:0] row_src;
-  reg row_negate;
 
   // One term of a pass
   task automatic put_term;
@@ -391,14 +425,14 @@ module hk_lf_eng_slot (
 
   // Digit d of K1 times rsh(src, shift), negated when negate is set
   task automatic put_k1_term;
-    input [HK_OSC_K1_W-1:0] k1;
+    input [3*HK_ENG_K1_DIGITS-1:0] digits;
     input integer index;
-    input [FW-1:0] d;
+    input integer d;
     input [W-1:0] src;
     input [SW-1:0] shift;
     input negate;
     begin
-      k1_fields = k1_digit(k1, d);
+      k1_fields = digits[3*d+:3];
       if (k1_fields[2]) begin
         put_term(index, src, shift, k1_fields[1] ^ negate, k1_fields[0]);
       end
@@ -433,8 +467,6 @@ module hk_lf_eng_slot (
     digit = {HK_ENG_DIGIT_W{1'b0}};
     k1_fields = 3'b000;
     entry_word = entry_sel[0] ? state_q[entry_sel[2:1]*W+:W] : state_p[entry_sel[2:1]*W+:W];
-    row_src = {W{1'b0}};
-    row_negate = 1'b0;
 
     if (eng_state == ST_RUN) begin
       if (phase == PH_OSC_A || phase == PH_OSC_A2) begin
@@ -442,8 +474,7 @@ module hk_lf_eng_slot (
         issue_valid = 1'b1;
         issue_kind  = KIND_PART;
         for (slot = 0; slot < HK_ENG_SLOTS; slot = slot + 1) begin
-          put_k1_term(slot_k1, slot, slot[FW-1:0] + 4'd4, state_o2, 6'd20 - {slot[4:0], 1'b0},
-                      1'b1);
+          put_k1_term(k1_digits, slot, slot + 4, state_o2, 6'd20 - {slot[4:0], 1'b0}, 1'b1);
         end
         issue_extra = {{(ACC_W - W) {state_o1[W-1]}}, state_o1};
       end else if (phase == PH_OSC_B || phase == PH_OSC_B2) begin
@@ -452,7 +483,7 @@ module hk_lf_eng_slot (
         issue_kind  = KIND_STATE;
         issue_row   = phase == PH_OSC_B ? 4'd4 : 4'd5;
         for (slot = 0; slot < 4; slot = slot + 1) begin
-          put_k1_term(slot_k1, slot, slot[FW-1:0], state_o2, 6'd28 - {slot[4:0], 1'b0}, 1'b1);
+          put_k1_term(k1_digits, slot, slot, state_o2, 6'd28 - {slot[4:0], 1'b0}, 1'b1);
         end
         if (phase == PH_OSC_B2) begin
           put_term(4, state_o2, 6'd0, 1'b0, 1'b0);
@@ -548,85 +579,16 @@ module hk_lf_eng_slot (
     end
 
     if (eng_state == ST_ROWS) begin
-      // Exact oscillator rows. Passes 0 to 5 hold the low twelve digits of
-      // k1*k1, -k0*k1 and -k1*IC2 (each twice, for two words), which passes 7 to 12
-      // take from the sum port with the top four digits and the other terms.
       issue_valid = 1'b1;
-      case (row_index)
-        4'd0, 4'd1, 4'd7, 4'd8: row_src = slot_k1_word;
-        4'd2, 4'd3, 4'd9, 4'd10: row_src = slot_k0_word;
-        default: row_src = slot_ic2_word << 10;
-      endcase
-      row_negate = row_index > 4'd1 && row_index != 4'd7 && row_index != 4'd8;
-      if (row_index < 4'd6) begin
-        issue_kind = KIND_PART;
-        for (slot = 0; slot < HK_ENG_SLOTS; slot = slot + 1) begin
-          put_k1_term(slot_k1, slot, slot[FW-1:0], row_src, 6'd0 - {slot[4:0], 1'b0}, row_negate);
-        end
-      end else if (row_index > 4'd6 && row_index < 4'd13) begin
-        for (slot = 0; slot < 4; slot = slot + 1) begin
-          put_k1_term(slot_k1, slot, slot[FW-1:0] + 4'd12, row_src, 6'd40 - {slot[4:0], 1'b0},
-                      row_negate);
-        end
-        issue_extra = sum_value;
-      end
-      case (row_index)
-        4'd6: begin
-          // F[8][8] = 1 - k1
-          issue_kind = {1'b1, HK_ENG_SFAM_F};
-          issue_row  = 4'd8;
-          issue_col  = 4'd8;
-          put_term(0, ONE >> 4, -6'sd28, 1'b0, 1'b0);
-          put_term(1, slot_k1_word, -6'sd28, 1'b1, 1'b0);
-        end
-        4'd7: begin
-          // F[8][9] = k1^2 - 2 k1
-          issue_kind = {1'b1, HK_ENG_SFAM_F};
-          issue_row  = 4'd8;
-          issue_col  = 4'd9;
-          put_term(4, slot_k1_word, -6'sd29, 1'b1, 1'b0);
-        end
-        4'd8: begin
-          // F[9][9] = 1 - 3 k1 + k1^2
-          issue_kind = {1'b1, HK_ENG_SFAM_F};
-          issue_row  = 4'd9;
-          issue_col  = 4'd9;
-          put_term(4, ONE >> 4, -6'sd28, 1'b0, 1'b0);
-          put_term(5, slot_k1_word, -6'sd28, 1'b1, 1'b1);
-          put_term(6, slot_k1_word, -6'sd28, 1'b1, 1'b0);
-        end
-        4'd9, 4'd10: begin
-          // G_0[8] = k0 (1 - k1) and G_0[9] = k0 (2 - k1)
-          issue_kind = {1'b1, HK_ENG_SFAM_G};
-          issue_row  = row_index == 4'd9 ? 4'd8 : 4'd9;
-          put_term(4, slot_k0_word, row_index == 4'd9 ? -6'sd28 : -6'sd29, 1'b0, 1'b0);
-        end
-        4'd11, 4'd12: begin
-          // L[8] = IC1 - k1 IC2 and L[9] = IC1 + (1 - k1) IC2
-          issue_kind = {1'b1, HK_ENG_SFAM_L};
-          issue_col  = row_index == 4'd11 ? 4'd8 : 4'd9;
-          put_term(4, slot_ic1_word << 10, -6'sd28, 1'b0, 1'b0);
-          if (row_index == 4'd12) begin
-            put_term(5, slot_ic2_word << 10, -6'sd28, 1'b0, 1'b0);
-          end
-        end
-        4'd13: begin
-          // F[9][8] = 2 - k1
-          issue_kind = {1'b1, HK_ENG_SFAM_F};
-          issue_row  = 4'd9;
-          issue_col  = 4'd8;
-          put_term(0, ONE >> 4, -6'sd29, 1'b0, 1'b0);
-          put_term(1, slot_k1_word, -6'sd28, 1'b1, 1'b0);
-        end
-        4'd14, 4'd15: begin
-          // G_1[8] = G_1[9] = k0
-          issue_kind = {1'b1, HK_ENG_SFAM_G};
-          issue_row  = row_index == 4'd14 ? 4'd8 : 4'd9;
-          issue_col  = 4'd1;
-          put_term(0, slot_k0_word, -6'sd28, 1'b0, 1'b0);
-        end
-        default: ;
-      endcase
+      issue_kind  = rows_kind;
+      issue_row   = rows_row;
+      issue_col   = rows_col;
+      issue_src   = rows_src;
+      issue_shift = rows_shift;
+      issue_neg   = rows_neg;
+      issue_en    = rows_en;
+      issue_dbl   = rows_dbl;
+      issue_extra = rows_extra;
     end
   end
 

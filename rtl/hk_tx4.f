@@ -8,6 +8,7 @@ rtl/hk_lf_core.v
 rtl/hk_lf_csa.v
 rtl/hk_lf_cset.v
 rtl/hk_lf_eng_csa.v
+rtl/hk_lf_eng_rows.v
 rtl/hk_lf_eng_slot.v
 rtl/hk_lf_eng_sum.v
 rtl/hk_lf_eng_thr.v

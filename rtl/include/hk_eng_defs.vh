@@ -96,3 +96,10 @@ localparam integer HK_ENG_K1_DIGITS = 16;
 localparam integer HK_ENG_K1_FRAC = 28;
 localparam integer HK_ENG_IC_SHIFT = 14;
 localparam integer HK_ENG_K0_SHIFT = 4;
+
+// One-lane pass kinds; a write kind has its top bit set and the family in its low bits
+localparam integer HK_ENG_SKIND_W = 4;
+localparam [HK_ENG_SKIND_W-1:0] HK_ENG_SKIND_NONE = 4'd0;
+localparam [HK_ENG_SKIND_W-1:0] HK_ENG_SKIND_STATE = 4'd1;
+localparam [HK_ENG_SKIND_W-1:0] HK_ENG_SKIND_OUT = 4'd2;
+localparam [HK_ENG_SKIND_W-1:0] HK_ENG_SKIND_PART = 4'd3;

@@ -130,73 +130,106 @@ def search(rng, banks, want, tries=4000):
     raise RuntimeError(f"no {want} case found")
 
 
-def cases(seed):
-    rng = random.Random(seed)
+def tone_cases(rng):
     points = read_banks("loop_banks_points.txt")
     randoms = read_banks("loop_banks_random.txt")
-    out = []
-
-    # Tones inside the band of each bank, slot 1 stopped in some
-    out.append(("butter6 three tones", points["butter_0.3_0.02_6"],
-                [tone(0.3, 0.5), tone(0.3004, 0.3, 0.4), tone(0.3008, 0.25, -2.0)]))
-    out.append(("ellip6 example tone", points["ellip_0.1_0.01_6"],
-                [tone(0.1, 0.5), STOPPED, tone(0.1003, 0.25, 1.0, k0=2e-6)]))
-    out.append(("butter4", points["butter_0.3_0.02_4"],
-                [tone(0.301, 0.5, 0.0), tone(0.299, 0.4), STOPPED]))
-    out.append(("cheby1 8", points["cheby1_0.4_0.01_8"],
-                [STOPPED, tone(0.4, 0.2, k0=-3e-6), tone(0.4002, 0.2)]))
-    out.append(("ellip8", points["ellip_0.1_0.01_8"],
-                [tone(0.1, 0.25), tone(0.1002, 0.25), tone(0.0998, 0.25)]))
     order2 = [label for label in sorted(randoms) if label.endswith("_2")]
-    out.append(("order 2", randoms[order2[0]], [tone(0.4, 0.5), STOPPED, STOPPED]))
-    out.append(("all stopped", points["cheby2_0.4_0.01_6"], [STOPPED, STOPPED, STOPPED]))
+    return [
+        ("butter6 three tones", points["butter_0.3_0.02_6"],
+         [tone(0.3, 0.5), tone(0.3004, 0.3, 0.4), tone(0.3008, 0.25, -2.0)]),
+        ("ellip6 example tone", points["ellip_0.1_0.01_6"],
+         [tone(0.1, 0.5), STOPPED, tone(0.1003, 0.25, 1.0, k0=2e-6)]),
+        ("butter4", points["butter_0.3_0.02_4"],
+         [tone(0.301, 0.5, 0.0), tone(0.299, 0.4), STOPPED]),
+        ("cheby1 8", points["cheby1_0.4_0.01_8"],
+         [STOPPED, tone(0.4, 0.2, k0=-3e-6), tone(0.4002, 0.2)]),
+        ("ellip8", points["ellip_0.1_0.01_8"],
+         [tone(0.1, 0.25), tone(0.1002, 0.25), tone(0.0998, 0.25)]),
+        ("order 2", randoms[order2[0]], [tone(0.4, 0.5), STOPPED, STOPPED]),
+        ("all stopped", points["cheby2_0.4_0.01_6"], [STOPPED, STOPPED, STOPPED]),
+        ("cheby2 6 low tone", points["cheby2_0.4_0.01_6"],
+         [tone(0.02, 0.5), tone(0.48, 0.5), tone(0.25, 0.3)]),
+    ]
 
-    # Extreme slot words
-    out.append(("extremes", points["butter_0.3_0.02_6"],
-                [osc.SlotRegs(k0=0, k1=0x3FFFFFFF, ic1=0x7FFFF, ic2=0x80000),
-                 osc.SlotRegs(k0=0x00003480, k1=1, ic1=0x80000, ic2=0x7FFFF),
-                 osc.SlotRegs(k0=0xFFFFCB80, k1=0x2AAAAAAA, ic1=0xFFFFF, ic2=0x00001)]))
-    for _ in range(3):
-        image = points[rng.choice(sorted(points))]
+
+def extreme_cases(rng):
+    points = read_banks("loop_banks_points.txt")
+    randoms = read_banks("loop_banks_random.txt")
+    out = [("extremes", points["butter_0.3_0.02_6"],
+            [osc.SlotRegs(k0=0, k1=0x3FFFFFFF, ic1=0x7FFFF, ic2=0x80000),
+             osc.SlotRegs(k0=0x00003480, k1=1, ic1=0x80000, ic2=0x7FFFF),
+             osc.SlotRegs(k0=0xFFFFCB80, k1=0x2AAAAAAA, ic1=0xFFFFF, ic2=0x00001)]),
+           ("k1 top digits", points["ellip_0.1_0.01_8"],
+            [osc.SlotRegs(k1=0x30000000, ic1=0x40000, ic2=0xC0000),
+             osc.SlotRegs(k1=0x15555555, ic1=0x7FFFF, ic2=0x7FFFF),
+             osc.SlotRegs(k1=0x3FFFFFFF, k0=0xFFFFFFFF, ic1=0x80000, ic2=0x80000)])]
+    pool = dict(points)
+    pool.update(randoms)
+    while len(out) < 10:
+        image = pool[rng.choice(sorted(pool))]
         words = [random_words(rng) for _ in range(3)]
         if wide_runs_fit(image, words):
             out.append(("random words", image, words))
-
-    # Preparation errors
-    out.append(("threshold error",) + search(rng, points, "threshold"))
-    out.append(("range error",) + search(rng, points, "range"))
-    out.append(("butter6 after errors", points["butter_0.3_0.02_6"],
-                [tone(0.3, 0.5), tone(0.3004, 0.3, 0.4), tone(0.3008, 0.25, -2.0)]))
     return out
+
+
+def error_cases(rng):
+    points = read_banks("loop_banks_points.txt")
+    good = [tone(0.3, 0.5), tone(0.3004, 0.3, 0.4), tone(0.3008, 0.25, -2.0)]
+    low_digit = dict(points["butter_0.3_0.02_6"])
+    low_digit["A1"] = (low_digit["A1"] & ~0xFF) | 0x80 | (-9 & 0x3F)
+    return [
+        ("threshold error",) + search(rng, points, "threshold"),
+        ("butter6 after an error", points["butter_0.3_0.02_6"], good),
+        ("range error",) + search(rng, points, "range"),
+        ("threshold error",) + search(rng, points, "threshold"),
+        ("range error",) + search(rng, points, "range"),
+        ("digit below -8", low_digit, good),
+        ("butter6 after an error", points["butter_0.3_0.02_6"], good),
+    ]
+
+
+GROUPS = {"tones": tone_cases, "extremes": extreme_cases, "errors": error_cases}
 
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--group", choices=sorted(GROUPS), required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--reset", type=int, default=0,
+                        help="reset in mid-preparation of every third case, this many cycles in")
     parser.add_argument("--out", default="vectors.hex")
     args = parser.parse_args()
+    rng = random.Random(args.seed)
 
-    chosen = cases(args.seed)
+    chosen = GROUPS[args.group](rng)
     with open(args.out, "w") as out:
         out.write(f"{len(chosen)}\n")
         for number, (label, image, words) in enumerate(chosen):
+            bank = loop.decode_bank(image)
             sets = osc.prepare(with_slots(image, words), words)
-            own = [osc.prepare_slot(loop.decode_bank(image), w) for w in words]
+            own = [osc.prepare_slot(bank, w) for w in words]
             target = (number + args.seed) % 2
-            error = int(sets[0].error)
+
+            # A bank outside the format ends with PREP_ERROR as at four lanes, and
+            # its constants are not specified
+            specified = wide_runs_fit(image, words)
+            error = int(sets[0].error or not specified)
+            reset_at = args.reset if args.reset and number % 3 == 1 else 0
             fields = [image.get(name, 0) for name in loop.BANK_FIELDS]
-            out.write(f"{target:x} {error:x} {sets[0].mask:x}\n")
+            out.write(f"{target:x} {error:x} {sets[0].mask:x} {int(specified):x} {reset_at:x}\n")
             out.write(" ".join(f"{v:x}" for v in fields) + "\n")
             out.write(" ".join(f"{w.k0:x} {w.k1:x} {w.ic1:x} {w.ic2:x}" for w in words) + "\n")
             for cset, alone in zip(sets, own):
                 narrow, wide = set_words(cset)
-                thr = 0 if alone.error else alone.thr
+                thr = 0 if alone.error or not specified else alone.thr
                 ic = [cset.ic1 & IC_MASK, cset.ic2 & IC_MASK]
                 out.write(f"{thr:x}\n")
                 out.write(" ".join(f"{v:x}" for v in narrow) + "\n")
                 out.write(" ".join(f"{v:x}" for v in wide + ic) + "\n")
-            print(f"case {number}: {label}, set {target}, error {error}, "
-                  f"thr {[c.thr for c in sets]}, exponent {[c.exponent for c in sets]}")
+            print(f"case {number}: {label}, set {target}, error {error}, specified {int(specified)}, "
+                  f"reset at {reset_at}, thr {[c.thr for c in own]}, "
+                  f"exponent {[c.exponent for c in own]}")
 
 
 if __name__ == "__main__":

@@ -146,6 +146,8 @@ module tb_hk_lf_cset_slot;
   integer target;
   integer expect_error;
   integer expect_mask;
+  integer specified;
+  integer reset_at;
   logic [31:0] fields[15];
   logic [31:0] words[4*HK_OSC_SLOTS];
   logic [HK_S_W-1:0] expect_thr[HK_OSC_SLOTS];
@@ -169,7 +171,10 @@ module tb_hk_lf_cset_slot;
     check_reset();
 
     for (int number = 0; number < count; number++) begin
-      if ($fscanf(file, "%h %h %h", target, expect_error, expect_mask) != 3) fail("case header");
+      if ($fscanf(
+              file, "%h %h %h %h %h", target, expect_error, expect_mask, specified, reset_at
+          ) != 5)
+        fail("case header");
       for (int index = 0; index < 15; index++) void'($fscanf(file, "%h", fields[index]));
       for (int index = 0; index < 4 * HK_OSC_SLOTS; index++)
       void'($fscanf(file, "%h", words[index]));
@@ -198,6 +203,26 @@ module tb_hk_lf_cset_slot;
         osc_prep_ic2[s*HK_OSC_IC_W+:HK_OSC_IC_W] = words[4*s+3][HK_OSC_IC_W-1:0];
       end
       reg_prep_set = target[0];
+
+      // Reset in mid-preparation: every set returns to its reset value, and the
+      // request is then made again from the start
+      if (reset_at != 0) begin
+        tick();
+        reg_prep_start = 1'b1;
+        tick();
+        reg_prep_start = 1'b0;
+        repeat (reset_at) tick();
+        if (!lf_prep_busy) fail("not busy before the reset");
+        rst_n = 1'b0;
+        tick();
+        if (lf_prep_busy || lf_prep_done || lf_prep_error) fail("status in reset");
+        check_reset();
+        rst_n = 1'b1;
+        tick();
+        check_reset();
+        $display("case %0d: reset %0d cycles into the preparation", number, reset_at);
+      end
+
       for (int s = 0; s < HK_OSC_SLOTS; s++) begin
         for (int index = 0; index < NARROW; index++)
         other_narrow[s][index] = narrow_word(3 * (1 - target) + s, index);
@@ -227,7 +252,8 @@ module tb_hk_lf_cset_slot;
       // Results of the three slot sets
       if (lf_prep_error !== expect_error[0])
         fail($sformatf("case %0d error %0b, expected %0d", number, lf_prep_error, expect_error));
-      for (int s = 0; s < HK_OSC_SLOTS; s++) begin
+      // Constants of a bank outside the format are not specified
+      for (int s = 0; s < HK_OSC_SLOTS && specified != 0; s++) begin
         for (int index = 0; index < NARROW; index++) begin
           if (narrow_word(3 * target + s, index) !== expect_narrow[s][index])
             fail($sformatf(

@@ -1,5 +1,5 @@
-ENG_RTL := rtl/hk_lf_cset.v rtl/hk_lf_engine.v rtl/hk_lf_eng_slot.v rtl/hk_lf_eng_sum.v \
-           rtl/hk_lf_eng_csa.v rtl/hk_lf_eng_thr.v
+ENG_RTL := rtl/hk_lf_cset.v rtl/hk_lf_engine.v rtl/hk_lf_eng_slot.v rtl/hk_lf_eng_rows.v \
+           rtl/hk_lf_eng_sum.v rtl/hk_lf_eng_csa.v rtl/hk_lf_eng_thr.v
 
 TESTS += eng_cset_seed3
 eng_cset_seed3_TOP  := tb_hk_lf_cset
@@ -48,4 +48,18 @@ TESTS += eng1_slot_sets
 eng1_slot_sets_TOP  := tb_hk_lf_cset_slot
 eng1_slot_sets_SRC  := $(ENG1_SRC)
 eng1_slot_sets_ARGS :=
-eng1_slot_sets_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/slot_vectors.py --seed 1 --out vectors.hex
+eng1_slot_sets_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/slot_vectors.py --group tones --seed 1 --out vectors.hex
+
+# Slot words at the ends of their fields and random ones, with resets in mid-preparation
+TESTS += eng1_slot_extremes
+eng1_slot_extremes_TOP  := tb_hk_lf_cset_slot
+eng1_slot_extremes_SRC  := $(ENG1_SRC)
+eng1_slot_extremes_ARGS :=
+eng1_slot_extremes_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/slot_vectors.py --group extremes --seed 5 --reset 700 --out vectors.hex
+
+# Range and threshold errors in one slot, a digit below the format, and good banks after them
+TESTS += eng1_slot_errors
+eng1_slot_errors_TOP  := tb_hk_lf_cset_slot
+eng1_slot_errors_SRC  := $(ENG1_SRC)
+eng1_slot_errors_ARGS :=
+eng1_slot_errors_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/slot_vectors.py --group errors --seed 2 --reset 1500 --out vectors.hex
