@@ -26,10 +26,10 @@ WORD_MAX = 1.75 * 2.0 ** (1 - POSITION_MIN)
 
 # Derived constant range and the threshold rule, in loop units
 CONST_LIMIT = 32.0 - 2.0 ** -10
-STATE_BOUND = 64.0
-BASE_BOUND = 384.0
-INPUT_BOUND = 4.0
-ROUNDING_BOUND = 2.0 ** -11
+STATE_BOUND = loop.STATE_BOUND / 2.0 ** loop.FRAC
+BASE_BOUND = loop.BASE_BOUND / 2.0 ** loop.FRAC
+INPUT_BOUND = loop.INPUT_MARGIN / 2.0 ** loop.FRAC
+ROUNDING_BOUND = loop.ROUNDING_MARGIN / 2.0 ** loop.FRAC
 EXPONENTS = range(5, -9, -1)
 SCALE_MAX = 31
 FIRST_SCALE_MAX = 15

@@ -27,7 +27,7 @@ import numpy as np
 
 FRAC = 18
 S_W = 26
-B_W = 28
+B_W = 29
 K_W = 24
 CSD_W = 24
 WIDE_FRAC = 32
@@ -36,7 +36,11 @@ MAX_RES = 4
 STATES = 8
 HTAPS = 15
 RESET_THR = 1 << 23
-BASE_LIMIT = 1 << 26
+BASE_LIMIT = 1 << 27
+STATE_BOUND = 1 << 25
+BASE_BOUND = 1 << 28
+INPUT_MARGIN = 1 << 20
+ROUNDING_MARGIN = 1 << 7
 POSITION_MIN = -8
 SCALE_STEP_MAX = 15
 
@@ -177,9 +181,9 @@ def _engine_output(state, bank):
 def _threshold_exponent(sf, sg, sr, sh):
     for e in range(5, -9, -1):
         # scale by 2^8 so negative exponents stay integer
-        if (sf << (e + 8)) + ((3 * sg + (1 << 7)) << 8) > (1 << 32):
+        if (sf << (e + 8)) + ((3 * sg + ROUNDING_MARGIN) << 8) > STATE_BOUND << 8:
             continue
-        if (sr << (e + 8)) + ((3 * sh + (1 << 20) + (1 << 7)) << 8) > (3 << 33):
+        if (sr << (e + 8)) + ((3 * sh + INPUT_MARGIN + ROUNDING_MARGIN) << 8) > BASE_BOUND << 8:
             continue
         return e
     return None

@@ -97,8 +97,8 @@ def test_threshold_rule(ellip6):
     sh = np.abs(cset.h).sum()
 
     def ok(x):
-        return (sf * 2.0 ** x + 3 * sg + 2 ** 7 <= 2 ** 24
-                and sr * 2.0 ** x + 3 * sh + 2 ** 20 + 2 ** 7 <= 3 * 2 ** 25)
+        return (sf * 2.0 ** x + 3 * sg + 2 ** 7 <= 2 ** 25
+                and sr * 2.0 ** x + 3 * sh + 2 ** 20 + 2 ** 7 <= 2 ** 28)
     assert ok(e) and (e == 5 or not ok(e + 1))
     assert cset.thr == 1 << (18 + e)
 

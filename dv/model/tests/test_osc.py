@@ -227,7 +227,8 @@ def test_slot_threshold_rule(butter6):
     sh = np.abs(cset.h).sum() + np.abs(cset.r[:, 8:]).sum(axis=1).max()
 
     def ok(x):
-        return sf * 2.0 ** x + 2 * sg <= 2 ** 24 and sr * 2.0 ** x + 2 * sh + 2 ** 20 <= 2 ** 26
+        return (sf * 2.0 ** x + 3 * sg + 2 ** 7 <= 2 ** 25
+                and sr * 2.0 ** x + 3 * sh + 2 ** 20 + 2 ** 7 <= 2 ** 28)
     assert ok(e) and (e == 5 or not ok(e + 1))
     assert cset.thr == 1 << (18 + e)
 

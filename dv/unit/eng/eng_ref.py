@@ -155,11 +155,11 @@ def prepare(bank):
 # Threshold rule, both sides times 2^8 so that negative exponents stay integer
 
 def state_rule(sf, sg, e):
-    return (sf << (e + 8)) + ((3 * sg + (1 << 7)) << 8) <= 1 << 32
+    return (sf << (e + 8)) + ((3 * sg + (1 << 7)) << 8) <= 1 << 33
 
 
 def base_rule(sr, sh, e):
-    return (sr << (e + 8)) + ((3 * sh + (1 << 20) + (1 << 7)) << 8) <= 3 << 33
+    return (sr << (e + 8)) + ((3 * sh + (1 << 20) + (1 << 7)) << 8) <= 1 << 36
 
 
 # Random banks
@@ -183,7 +183,7 @@ def random_bank(rng, code, wild=False, loud=False):
     cfg |= rng.choice([0, 0xF0000000, 0x000000F0]) if wild else 0
     kc = [random_word(rng, 1, 4 if wild else 3), random_word(rng, 3, 12)]
     d = [random_word(rng, 5, 16) for _ in range(4)]
-    low = 0 if loud else (1 if wild else 3)
+    low = -3 if loud else (1 if wild else 3)
     a = [random_word(rng, low, 14) for _ in range(4)]
     b = [random_word(rng, low, 14) for _ in range(4)]
     return Bank(cfg, kc, d, a, b)
@@ -197,9 +197,25 @@ def binding(res):
         return ""
     tags = "" if state_rule(sf, sg, e + 1) else "F"
     if not base_rule(sr, sh, e + 1):
-        bare = (sr << (e + 9)) + (3 * sh << 8) <= 3 << 33
+        bare = (sr << (e + 9)) + (3 * sh << 8) <= 1 << 36
         tags += "m" if bare else "R"
     return tags
+
+
+def word_of(digit_list):
+    return sum((0x80 | (0x40 if sign < 0 else 0) | (position & 0x3F)) << (8 * slot)
+               for slot, (sign, position) in enumerate(digit_list))
+
+
+def margin_bank():
+    """Order 2 at a quarter of the rate with a_1 = 18.25 and b_1 = 0.
+
+    F is the identity, so the state rule never binds. The base side at e = 5
+    is 56 a_1 = 1022 without the 2^20 term and 1026 with it, so only that term
+    keeps the threshold at e = 4. Random draws hit this window too rarely.
+    """
+    a = [word_of([(1, -3), (1, 0), (1, 3)]), 0, 0, 0]
+    return Bank(0, [0, 0], [0] * 4, a, [0] * 4)
 
 
 def pick_bank(rng, code, want):
@@ -253,7 +269,7 @@ def main():
         for _ in range(args.per_order):
             cases.append(("ok",) + pick_bank(rng, code, "ok"))
     cases.append(("rbind",) + pick_bank(rng, rng.randint(1, 3), "rbind"))
-    cases.append(("margin",) + pick_bank(rng, rng.randint(1, 3), "margin"))
+    cases.append(("margin", margin_bank(), prepare(margin_bank())))
     cases.append(("range",) + pick_bank(rng, rng.randint(1, 3), "range"))
     cases.append(("threshold",) + pick_bank(rng, rng.randint(0, 3), "threshold"))
     cases.append(("ok",) + pick_bank(rng, 3, "ok"))

@@ -176,8 +176,8 @@ class Case:
         return word
 
     def _expect_word(self, index, segment, b, c, loads_next):
-        # decisions 4:0, overload 6:5, don't care 7, valid 9:8, bases 127:16,
-        # state 335:128, dither 416:336, block 511:448
+        # decisions 4:0, overload 6:5, don't care 7, valid 9:8, bases 131:16,
+        # state 343:136, dither 423:344, dither valid 424, block 511:448
         word = 0
         dec = self.views.get((index, b + 1))
         if dec is not None and dec.valid:
@@ -196,15 +196,15 @@ class Case:
             if cur.state is not None:
                 word |= 1 << 8
                 for l in range(8):
-                    word |= (cur.state[l] & ((1 << 26) - 1)) << (128 + 26 * l)
+                    word |= (cur.state[l] & ((1 << loop.S_W) - 1)) << (136 + loop.S_W * l)
             word |= 1 << 9
             for k in range(4):
-                word |= (cur.base[k] & ((1 << 28) - 1)) << (16 + 28 * k)
+                word |= (cur.base[k] & ((1 << loop.B_W) - 1)) << (16 + loop.B_W * k)
         dith = self.views.get((index, b + 3))
         if dith is not None:
-            word |= 1 << 416
+            word |= 1 << 424
             for k in range(4):
-                word |= (dith.dither[k] & ((1 << 20) - 1)) << (336 + 20 * k)
+                word |= (dith.dither[k] & ((1 << 20) - 1)) << (344 + 20 * k)
         word |= ((b + 1) & ((1 << 64) - 1)) << 448
         return word
 
@@ -298,7 +298,7 @@ def _rule_use(image):
     scale = cset.thr / (1 << loop.FRAC)
     state = abs(cset.f).sum(axis=1).max() * scale + 3 * abs(cset.g).sum(axis=0).max()
     base = abs(cset.r).sum(axis=1).max() * scale + 3 * abs(cset.h).sum() + (1 << 20)
-    return max(state / (1 << 24), base / (3 << 25))
+    return max(state / loop.STATE_BOUND, base / loop.BASE_BOUND)
 
 
 def plan_full_scale(case):

@@ -63,11 +63,13 @@ def point_banks():
 def error_banks():
     # A large offset word makes the impulse response grow, so some derived
     # constant leaves the 24-bit range. The second bank keeps every constant
-    # in range, but the sum of the h taps leaves no threshold exponent.
+    # in range, but its fifteen h taps of 24 sum to 360, and 3 * SH alone
+    # passes the base bound of 1024, so no threshold exponent qualifies.
     grow = {"CFG": 0x0001, "KC0": loop.encode_word([(1, 0), (1, 1)]), "KC1": 0,
             "D0": loop.encode_word([(1, 1)]), "D1": 0,
             "A0": loop.encode_word([(1, 1)]), "B0": 0, "A1": 0, "B1": 0}
-    wide = {"CFG": 0x0002, "A2": loop.encode_word([(1, 1)]), "B2": loop.encode_word([(1, 1)])}
+    twenty_four = loop.encode_word([(1, -3), (1, -2)])
+    wide = {"CFG": 0x0000, "A0": twenty_four, "B0": twenty_four}
     return [("grow", grow), ("wide", wide)]
 
 
