@@ -108,11 +108,13 @@ input level from -40 to -6 dBFS:
   0.02 (2e6 and 3e6), and orders 4 and 8 at bandwidth 0.02 (9e2 and 1e6).
 
 Others have a stable floating-point loop that the widths of this
-specification cannot hold without overload. The order-8 banks at 0.02 and
-0.48 of the inverse Chebyshev 80 dB family at bandwidth 0.01, and of the
-Butterworth and Chebyshev families at bandwidth 0.02, overload at low input
-levels. The floating-point figures are those of ``make loop-edges`` and
-``make loop-snr``.
+specification cannot hold without overload. These are the inverse Chebyshev
+80 dB banks at 0.02 and 0.48 with bandwidth 0.01, at orders 4 and 8. They
+prepare with ``THR`` = 4.0 and restart at every level from -40 dBFS up. Their F
+rows sum to SF = 17.8 to 20.5, so the state and the base inequalities of the
+threshold rule (below) both fail at e = 3, while their scaled states reach 7.7
+to 54 from -40 to -20 dBFS. The floating-point figures are those of
+``make loop-edges`` and ``make loop-snr``.
 
 Expansion engine
 ~~~~~~~~~~~~~~~~
