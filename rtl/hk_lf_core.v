@@ -401,10 +401,9 @@ module hk_lf_core (
     end
   end
 
-  // Decision history and resolved state
+  // Decision history and chain state
   reg [HK_LANES-1:0] y_d1;
   reg [HK_LANES-1:0] y_d2;
-  reg [SBLOCK_W-1:0] state_res;
   reg [SBLOCK_W-1:0] state_sum;
   reg [SBLOCK_W-1:0] state_carry;
 
@@ -498,16 +497,20 @@ module hk_lf_core (
           .WORDS    (BASE_WORDS),
           .DECISIONS(BASE_DECISIONS)
       ) u_tree (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .tree_load     (lf_state_valid),
+          .tree_clear    (time_restart),
           .tree_digits   (r_digits_d3[k*HK_STATES*LF_DSEL_W+:HK_STATES*LF_DSEL_W]),
-          .tree_state(state_res),
-          .tree_words(words),
+          .tree_state    (lf_state),
+          .tree_words    (words),
           .tree_dec_const(dec_const),
-          .tree_dec_y({y_d2, y_d1}),
-          .tree_dec_inc(dec_inc),
-          .tree_last(last_word),
-          .tree_last_one(qz_y[HK_LANES-1]),
-          .tree_sum(base_sum_next[k*HK_B_W+:HK_B_W]),
-          .tree_carry(base_carry_next[k*HK_B_W+:HK_B_W])
+          .tree_dec_y    ({y_d2, y_d1}),
+          .tree_dec_inc  (dec_inc),
+          .tree_last     (last_word),
+          .tree_last_one (qz_y[HK_LANES-1]),
+          .tree_sum      (base_sum_next[k*HK_B_W+:HK_B_W]),
+          .tree_carry    (base_carry_next[k*HK_B_W+:HK_B_W])
       );
     end
   endgenerate
@@ -556,16 +559,20 @@ module hk_lf_core (
           .WORDS    (STATE_WORDS),
           .DECISIONS(HK_LANES)
       ) u_tree (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .tree_load     (lf_state_valid),
+          .tree_clear    (time_restart),
           .tree_digits   (f_digits_d3[i*HK_STATES*LF_DSEL_W+:PRODUCTS*LF_DSEL_W]),
-          .tree_state(state_res[0+:PRODUCTS*HK_S_W]),
-          .tree_words(words),
+          .tree_state    (lf_state[0+:PRODUCTS*HK_S_W]),
+          .tree_words    (words),
           .tree_dec_const(dec_const),
-          .tree_dec_y(y_d1),
-          .tree_dec_inc(state_dec_inc),
-          .tree_last(last_word),
-          .tree_last_one(qz_y[HK_LANES-1]),
-          .tree_sum(state_sum_next[i*HK_S_W+:HK_S_W]),
-          .tree_carry(state_carry_next[i*HK_S_W+:HK_S_W])
+          .tree_dec_y    (y_d1),
+          .tree_dec_inc  (state_dec_inc),
+          .tree_last     (last_word),
+          .tree_last_one (qz_y[HK_LANES-1]),
+          .tree_sum      (state_sum_next[i*HK_S_W+:HK_S_W]),
+          .tree_carry    (state_carry_next[i*HK_S_W+:HK_S_W])
       );
     end
   endgenerate
@@ -652,6 +659,8 @@ module hk_lf_core (
   assign lf_state_carry = state_carry;
 
   // Stage A
+  // The resolved state is registered inside the products, one copy each,
+  // and the trees read it for the two cycles that follow.
   generate
     for (i = 0; i < HK_STATES; i = i + 1) begin : resolve
       assign lf_state[i*HK_S_W+:HK_S_W] = state_sum[i*HK_S_W+:HK_S_W] + state_carry[i*HK_S_W+:HK_S_W];
@@ -660,14 +669,7 @@ module hk_lf_core (
 
   assign lf_state_valid = ~tree_even;
 
-  // The resolved register still feeds this cycle's trees, so it is written at the edge
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) state_res <= {SBLOCK_W{1'b0}};
-    else if (time_restart) state_res <= {SBLOCK_W{1'b0}};
-    else if (lf_state_valid) state_res <= lf_state;
-  end
-
-  assign lf_state_thr  = seg_set_d2 ? cset_thr[HK_S_W+:HK_S_W] : cset_thr[0+:HK_S_W];
-  assign lf_state_mask = seg_set_d2 ? cset_mask[HK_STATES+:HK_STATES] : cset_mask[0+:HK_STATES];
+  assign lf_state_thr   = seg_set_d2 ? cset_thr[HK_S_W+:HK_S_W] : cset_thr[0+:HK_S_W];
+  assign lf_state_mask  = seg_set_d2 ? cset_mask[HK_STATES+:HK_STATES] : cset_mask[0+:HK_STATES];
 
 endmodule

@@ -1,5 +1,9 @@
 // Tree rows of one product prod(c, s) from the radix-4 digits of c
 module hk_lf_prod (
+    clk,
+    rst_n,
+    prod_load,
+    prod_clear,
     prod_digits,
     prod_state,
     prod_rows
@@ -12,17 +16,34 @@ module hk_lf_prod (
   `include "hk_lf_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+  input wire prod_load;
+  input wire prod_clear;
   input wire [LF_DSEL_W-1:0] prod_digits;
   input wire [HK_S_W-1:0] prod_state;
   output wire [LF_ROWS*W-1:0] prod_rows;
+
+  // Own copy of the resolved state word
+  // Stage A loads a copy into every product. The hierarchical synthesis does
+  // not buffer a net that leaves its module, and a single resolved register
+  // would drive each bit into all twelve trees. A tree reads each state word
+  // in one product only, which makes this as many flops as one copy per tree.
+  reg [HK_S_W-1:0] state_res;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) state_res <= {HK_S_W{1'b0}};
+    else if (prod_clear) state_res <= {HK_S_W{1'b0}};
+    else if (prod_load) state_res <= prod_state;
+  end
 
   wire signed [W-1:0] state_ext;
 
   generate
     if (W > HK_S_W) begin : extend
-      assign state_ext = {{(W - HK_S_W) {prod_state[HK_S_W-1]}}, prod_state};
+      assign state_ext = {{(W - HK_S_W) {state_res[HK_S_W-1]}}, state_res};
     end else begin : same
-      assign state_ext = prod_state;
+      assign state_ext = state_res;
     end
   endgenerate
 
@@ -50,7 +71,7 @@ module hk_lf_prod (
       assign prod_rows[d*W+:W] = two ? {flipped[W-2:0], 1'b0} : (one ? flipped : {W{1'b0}});
 
       if (SHIFT > 0) begin : rounded
-        wire correction = negative ? ~prod_state[SHIFT-1] : prod_state[SHIFT-1];
+        wire correction = negative ? ~state_res[SHIFT-1] : state_res[SHIFT-1];
         assign prod_rows[(LF_DIGITS+d)*W+:W] = {
           {(W - 2) {1'b0}}, two & correction, one & correction
         };

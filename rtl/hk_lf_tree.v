@@ -2,7 +2,12 @@
 // the early levels, then the decision word of the block at D = 2 in the last
 // 3:2 level so the quantizer loop sees only one compressor before the register.
 // The +1 of a negated decision word takes the free low bit of the carry word.
+// Every product holds its own copy of the resolved state, loaded by stage A.
 module hk_lf_tree (
+    clk,
+    rst_n,
+    tree_load,
+    tree_clear,
     tree_digits,
     tree_state,
     tree_words,
@@ -28,6 +33,10 @@ module hk_lf_tree (
   localparam integer PROD_ROWS = PRODUCTS * LF_ROWS;
   localparam integer OPERANDS = PROD_ROWS + WORDS + 2 * DECISIONS;
 
+  input wire clk;
+  input wire rst_n;
+  input wire tree_load;
+  input wire tree_clear;
   input wire [PRODUCTS*LF_DSEL_W-1:0] tree_digits;
   input wire [PRODUCTS*HK_S_W-1:0] tree_state;
   input wire [WORDS*W-1:0] tree_words;
@@ -50,6 +59,10 @@ module hk_lf_tree (
       hk_lf_prod #(
           .W(W)
       ) u_prod (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .prod_load  (tree_load),
+          .prod_clear (tree_clear),
           .prod_digits(tree_digits[p*LF_DSEL_W+:LF_DSEL_W]),
           .prod_state (tree_state[p*HK_S_W+:HK_S_W]),
           .prod_rows  (operands[p*LF_ROWS*W+:LF_ROWS*W])

@@ -44,7 +44,8 @@ if {[llength $state] == 0} {
   set state [concat [registers u_loop.u_lf.u_core lf_state_sum] \
     [registers u_loop.u_lf.u_core lf_state_carry]]
 }
-set resolved [registers u_loop.u_lf.u_core state_res]
+# Every product of the trees holds its own copy of the resolved state
+set resolved [get_cells -hierarchical -quiet *state_res*]
 set flag [registers u_loop.u_stab stab_restart]
 if {[llength $flag] == 0} {
   # stab_overload is the same flop under its output name
