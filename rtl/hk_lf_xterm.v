@@ -319,7 +319,10 @@ module hk_lf_xterm (
     for (s = 0; s < HSUMS; s = s + 1) begin : h_round
       wire [LF_ACC_W-1:0] rounded = ah_d4[s*LF_ACC_W+:LF_ACC_W] + ah_carry_d4[s*LF_ACC_W+:LF_ACC_W] +
           HALF_ACC;
-      assign xh_next[s*HK_B_W+:HK_B_W] = rounded[LF_XSHIFT+:HK_B_W];
+      // A rounded x sum has fewer significant bits than a base word
+      assign xh_next[s*HK_B_W+:HK_B_W] = {
+        {(HK_B_W + LF_XSHIFT - LF_ACC_W) {rounded[LF_ACC_W-1]}}, rounded[LF_ACC_W-1:LF_XSHIFT]
+      };
     end
     for (e = 0; e < HK_STATES; e = e + 1) begin : g_round
       wire [LF_PROD_W-1:0] rounded = ag_d4[e*LF_PROD_W+:LF_PROD_W] + ag_carry_d4[e*LF_PROD_W+:LF_PROD_W] +

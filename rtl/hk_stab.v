@@ -74,7 +74,7 @@ module hk_stab (
     end
   endgenerate
 
-  // Base values outside [-2^26, 2^26) have their top two bits unequal
+  // Base values outside [-2^27, 2^27) have their top two bits unequal
   wire [HK_LANES-1:0] base_over;
 
   generate

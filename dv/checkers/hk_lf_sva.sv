@@ -21,8 +21,8 @@ module hk_lf_sva (
   `include "hk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam logic signed [25:0] STATE_LIMIT = 26'sd16777216;
-  localparam logic signed [27:0] BASE_LIMIT = 28'sd100663296;
+  localparam logic signed [HK_S_W-1:0] STATE_LIMIT = (1 <<< 25) - 55;
+  localparam logic signed [HK_B_W-1:0] BASE_LIMIT = (1 <<< 28) - 54;
 
   input logic clk;
   input logic rst_n;

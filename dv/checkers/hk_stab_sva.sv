@@ -40,7 +40,7 @@ module hk_stab_sva (
       value = longint'($signed(lf_base_sum[k*HK_B_W+:HK_B_W])) +
           longint'($signed(lf_base_carry[k*HK_B_W+:HK_B_W]));
       value = longint'($signed(HK_B_W'(value)));
-      if (value >= (64'sd1 <<< 26) || value < -(64'sd1 <<< 26)) return 1'b1;
+      if (value >= (64'sd1 <<< (HK_B_W - 2)) || value < -(64'sd1 <<< (HK_B_W - 2))) return 1'b1;
     end
     if (lf_state_valid) begin
       for (int i = 0; i < HK_STATES; i++) begin

@@ -20,7 +20,7 @@ localparam integer HK_GAIN_FRAC = 15;
 // Loop formats (all loop words have HK_V_FRAC fraction bits)
 localparam integer HK_V_FRAC = 18;
 localparam integer HK_S_W = 26;
-localparam integer HK_B_W = 28;
+localparam integer HK_B_W = 29;
 localparam integer HK_K_W = 24;
 localparam integer HK_DITH_W = 20;
 localparam integer HK_RES = 4;

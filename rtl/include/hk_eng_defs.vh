@@ -61,16 +61,17 @@ localparam [HK_ENG_STEP_W-1:0] HK_ENG_F_STEP = 4'd8;
 localparam [HK_ENG_SHIFT_W-1:0] HK_ENG_CONST_SHIFT = 6'd14;
 
 // Threshold search, with s = e + 8 running 0 to 13 and THR = 2^(s + 10). Both
-// sides of the rule are scaled by 2^8, and the limits already hold the input
-// and rounding terms (2^20 and 2^7 before scaling).
+// sides of the rule are scaled by 2^8. The limits are the state bound 2^25 and
+// the base bound 2^28 less the input and rounding terms (2^20 and 2^7 before
+// scaling).
 localparam integer HK_ENG_ABS_W = 28;
 localparam integer HK_ENG_CMP_W = 44;
 localparam integer HK_ENG_S_W = 4;
 localparam [HK_ENG_S_W-1:0] HK_ENG_S_MAX = 4'd13;
 localparam [HK_ENG_S_W-1:0] HK_ENG_THR_LSB = 4'd10;
 localparam integer HK_ENG_SUM_SHIFT = 8;
-localparam [HK_ENG_CMP_W-1:0] HK_ENG_LIMIT_F = (44'd1 << 32) - (44'd1 << 15);
-localparam [HK_ENG_CMP_W-1:0] HK_ENG_LIMIT_R = (44'd3 << 33) - (44'd1 << 28) - (44'd1 << 15);
+localparam [HK_ENG_CMP_W-1:0] HK_ENG_LIMIT_F = (44'd1 << 33) - (44'd1 << 15);
+localparam [HK_ENG_CMP_W-1:0] HK_ENG_LIMIT_R = (44'd1 << 36) - (44'd1 << 28) - (44'd1 << 15);
 
 // Reset set
 localparam [HK_S_W-1:0] HK_ENG_THR_RESET = 26'h0800000;

@@ -4,7 +4,7 @@ module tb_hk_lf;
 
   localparam int LANES = 4;
   localparam int X_W = 20;
-  localparam int B_W = 28;
+  localparam int B_W = 29;
   localparam int S_W = 26;
   localparam int DITH_W = 20;
   localparam int STATES = 8;
@@ -148,7 +148,7 @@ module tb_hk_lf;
         logic [B_W-1:0] value;
         logic [B_W-1:0] big;
         value = lf_base_sum[k*B_W+:B_W] + lf_base_carry[k*B_W+:B_W];
-        big = (k % 2) ? 28'h7ff_fff3 : 28'h800_0005;
+        big = (k % 2) ? 29'hfff_fff3 : 29'h1000_0005;
         u_lf.u_core.lf_base_sum[k*B_W+:B_W] = value + big;
         u_lf.u_core.lf_base_carry[k*B_W+:B_W] = -big;
       end

@@ -9,6 +9,12 @@ module tb_hk_loop;
   localparam integer StimW = 104;
   localparam integer ExpW = 512;
 
+  // Fields of an expected word above the decision and flag bits
+  localparam integer ExpBaseLsb = 16;
+  localparam integer ExpStateLsb = 136;
+  localparam integer ExpDitherLsb = 344;
+  localparam integer ExpDitherValid = 424;
+
   // Clock and reset
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -131,7 +137,7 @@ module tb_hk_loop;
   endtask
 
   function automatic logic signed [HK_B_W-1:0] exp_base(input logic [ExpW-1:0] e, input integer k);
-    exp_base = e[16+HK_B_W*k+:HK_B_W];
+    exp_base = e[ExpBaseLsb+HK_B_W*k+:HK_B_W];
   endfunction
 
   task automatic show_bases(input logic [ExpW-1:0] e);
@@ -229,7 +235,7 @@ module tb_hk_loop;
     if (lf_state_valid && !e[7]) begin
       if (!e[8]) fail_now($sformatf("cycle %0d: lf_state_valid without a chain state", c));
       for (int l = 0; l < HK_STATES; l++) begin
-        want_state = e[128+HK_S_W*l+:HK_S_W];
+        want_state = e[ExpStateLsb+HK_S_W*l+:HK_S_W];
         got_state  = lf_state[HK_S_W*l+:HK_S_W];
         if (got_state !== want_state) begin
           if (errors < 20)
@@ -247,9 +253,9 @@ module tb_hk_loop;
     end
 
     // Dither of the block at D = 3
-    if (e[416] && !e[7]) begin
+    if (e[ExpDitherValid] && !e[7]) begin
       for (int k = 0; k < HK_LANES; k++) begin
-        want_dither = e[336+HK_DITH_W*k+:HK_DITH_W];
+        want_dither = e[ExpDitherLsb+HK_DITH_W*k+:HK_DITH_W];
         got_dither  = qz_dither[HK_DITH_W*k+:HK_DITH_W];
         if (got_dither !== want_dither) begin
           if (errors < 20)
