@@ -41,7 +41,7 @@ drop those with a constant past the 24-bit range, a feedforward word past 896
 or a scale step down of more than 15, and quantize the best eight in turn
 until one prepares. Near the band edges this is what picks scales above 15.
 For example the Butterworth bank at 0.02 with bandwidth 0.01 and order 8 gets
-``sigma = (5, 12, 20, 29)`` with a threshold of 2.0 (see Band edges).
+``sigma = (5, 12, 20, 29)`` with a threshold of 8.0 (see Band edges).
 
 Quantization to three-digit words is done in this order:
 
@@ -85,16 +85,21 @@ Threshold rule
 
 The rule bounds a state entry by ``SF * THR + 3 * SG`` and a base value by
 ``SR * THR + 3 * SH + 2^20``, with 2^7 LSBs for rounding. The factor 3 is the
-largest ``|x - y|``, because x can be 2 in magnitude. The state bound is a
-quarter of the state range, which the checker ``hk_lf_sva`` asserts in every
-loop test, and the base bound is three quarters of the base range, also
-asserted there. The overload limit on base values stays at 2^26, so a base
-value between 2^26 and ``3 * 2^25`` is caught as an overload and never wraps.
+largest ``|x - y|``, because x can be 2 in magnitude. The state bound is 2^25
+LSBs, half of the 26-bit state range, and the base bound is 2^28 LSBs, half of
+the 29-bit base range. The checker ``hk_lf_sva`` asserts both in every loop
+test. The overload limit on base values is 2^27, so a base value between 2^27
+and 2^28 is caught as an overload and never wraps.
+
+The base word was 28 bits wide before, with bounds of 2^24 and ``3 * 2^25``.
+That rule gave the inverse Chebyshev test point of order 4 only a threshold of
+2.0, because ``3 * SH`` alone took 279 of the 384 that a base value could
+reach. With the wider word the same bank qualifies at e = 4.
 
 The bound is a worst case over all inputs. ``loop_full_scale`` drives every x
 to +2 or -2 on the test bank that uses the largest share of its bound, and
 its ``pre.log`` names that bank and the share (``butter_0.076_0.015_4``,
-99.6 %).
+98.0 %).
 
 Example
 ~~~~~~~
@@ -103,7 +108,7 @@ The elliptic bank at 0.1 with bandwidth 0.01 and order 6 has its zeros at
 0.09949, 0.09989 and 0.10030 of the output rate (SciPy 0.09949, 0.09989 and
 0.10030, largest difference 9e-7). The observed state maxima 4.6, 82 and 5007
 give ``sigma = (3, 7, 13)``, so ``CFG = 0x000D7302``. The maximum NTF magnitude
-deviation is 0.035 and the threshold is ``2^22`` LSBs (16.0).
+deviation is 0.035 and the threshold is ``2^23`` LSBs (32.0).
 
 .. list-table::
    :header-rows: 1
@@ -152,7 +157,8 @@ Results of the twelve points
 The table was measured with ``make loop-snr``, which runs
 ``dv/model/snr_points.py`` (about 5 s) and writes ``build/loop/snr_points.rst``.
 The input sweeps from -40 to +2 dBFS in 2 dB steps, where 0 dBFS is a tone of
-amplitude 1. A level is stable when the run has no overload restart. The
+amplitude 1. Every level runs at four tone phases, and it is stable when none
+of the four runs has an overload restart. The SNR is the mean of the four. The
 stable range starts at -40 dBFS in every stable case.
 
 .. list-table::
@@ -165,94 +171,107 @@ stable range starts at -40 dBFS in every stable case.
      - peak SNR (dB)
      - SNR 10 dB below (dB)
      - predicted - measured (dB)
+     - within 2 dB
    * - Butterworth, 0.3, 0.02
      - 4
      - 0
      - 0
-     - 39.1
-     - 34.4
+     - 39.3
+     - 34.6
      - +0.8
+     - yes
    * - Butterworth, 0.3, 0.02
      - 6
      - 0
      - -4
-     - 38.1
-     - 28.6
+     - 38.2
+     - 29.0
      - -1.1
+     - yes
    * - Butterworth, 0.3, 0.02
      - 8
      - 0
      - -2
-     - 35.9
-     - 29.6
+     - 36.2
+     - 29.9
      - +0.0
+     - yes
    * - Chebyshev 0.5 dB, 0.4, 0.01
      - 4
      - 0
      - 0
-     - 48.4
-     - 44.3
+     - 48.6
+     - 43.9
      - +2.5
+     - no
    * - Chebyshev 0.5 dB, 0.4, 0.01
      - 6
      - 0
-     - 0
-     - 46.6
-     - 42.1
-     - +2.3
-   * - Chebyshev 0.5 dB, 0.4, 0.01
-     - 8
-     - -2
      - -4
-     - 44.2
-     - 35.8
-     - -0.5
-   * - inverse Chebyshev 80 dB, 0.4, 0.01
-     - 4
-     - overloads
-     - \-
-     - \-
-     - \-
-     - \-
-   * - inverse Chebyshev 80 dB, 0.4, 0.01
-     - 6
-     - overloads
-     - \-
-     - \-
-     - \-
-     - \-
-   * - inverse Chebyshev 80 dB, 0.4, 0.01
-     - 8
-     - -8
-     - -8
-     - 91.5
-     - 85.2
-     - +1.5
-   * - elliptic 1 dB and 80 dB, 0.1, 0.01
-     - 4
-     - 0
-     - 0
-     - 49.6
-     - 45.7
-     - +2.7
-   * - elliptic 1 dB and 80 dB, 0.1, 0.01
-     - 6
-     - 0
-     - -4
-     - 46.5
+     - 45.9
      - 37.5
-     - -0.7
-   * - elliptic 1 dB and 80 dB, 0.1, 0.01
+     - -0.8
+     - yes
+   * - Chebyshev 0.5 dB, 0.4, 0.01
      - 8
      - 0
      - -4
-     - 44.7
+     - 44.3
      - 35.6
+     - -0.5
+     - yes
+   * - inverse Chebyshev 80 dB, 0.4, 0.01
+     - 4
+     - -2
+     - -10
+     - 53.3
+     - 46.3
+     - +2.1
+     - no
+   * - inverse Chebyshev 80 dB, 0.4, 0.01
+     - 6
+     - unstable
+     - -
+     - -
+     - -
+     - -
+     - -
+   * - inverse Chebyshev 80 dB, 0.4, 0.01
+     - 8
+     - -14
+     - -14
+     - 88.4
+     - 79.2
+     - +1.3
+     - yes
+   * - elliptic 1 dB, 80 dB, 0.1, 0.01
+     - 4
+     - 0
+     - 0
+     - 49.5
+     - 45.9
+     - +2.7
+     - no
+   * - elliptic 1 dB, 80 dB, 0.1, 0.01
+     - 6
+     - 0
+     - -4
+     - 46.4
+     - 37.6
+     - -0.7
+     - yes
+   * - elliptic 1 dB, 80 dB, 0.1, 0.01
+     - 8
+     - 0
+     - -4
+     - 44.6
+     - 36.1
      - -1.0
+     - yes
 
-Seven of the ten measured points are predicted within 2 dB at 10 dB below the
-peak. The Chebyshev points of order 4 and 6 and the elliptic point of order 4
-are predicted 2.3 to 2.7 dB high.
+Eight of the eleven measured points are predicted within 2 dB at 10 dB below
+the peak. The Chebyshev, inverse Chebyshev and elliptic points of order 4 are
+predicted 2.1 to 2.7 dB high.
 
 Stability findings
 ------------------
@@ -270,27 +289,21 @@ out-of-band gain of the NTF scaled to ``NTF(inf) = 1`` falls with the order
 
 * At order 6 the loop is unstable. Without a threshold its quantizer input
   reaches about 2e6 at every level from -40 to -6 dBFS. The bank prepares with
-  a threshold of 2.0 and restarts at every level, which ``make loop-snr``
-  reports as overloading.
+  a threshold of 8.0 and restarts at every level.
 * At order 4 the floating-point loop is bounded (state maxima of 9.2 and 63
-  for a tone of 0.5, quantizer input near 50), but the bank cannot run without
-  overload in this format. The taps ``h_t`` that ``loop.prepare`` derives for
-  the bank in ``dv/tests/cases/snr_points.txt`` sum to ``SH = 93``, so the input
-  terms alone take 279 of the 384 that a base value may reach. The scales
-  ``(0, 3)`` give a threshold of 2.0 against scaled state maxima near 8, and
-  larger scales push the R constants past the 24-bit range. Fitting this bank
-  needs a threshold of 16 with these scales, so a state word of 28 bits (the
-  rule then bounds the state by about 111) and a base word of 30 bits (a base
-  bound of about 920). These widths belong to the loop core, and target 3
-  cannot be measured at this point until they change.
-* At order 8 the loop is stable up to -8 dBFS and reaches 91.5 dB, because its
-  80 dB stopband covers the whole band. The negative digit positions raised
-  its threshold from 2.0 to 4.0.
+  for a tone of 0.5, quantizer input near 50). With the scales ``(0, 3)`` the
+  bank gets a threshold of 16.0 against scaled state maxima near 8 at that
+  tone, and it runs without overload up to -2 dBFS with a peak SNR of 53.3 dB
+  at -10 dBFS. The sums that set its threshold are worked out in the
+  specification, section "Expansion engine".
+* At order 8 the loop is stable up to -14 dBFS and reaches 88.4 dB, because
+  its 80 dB stopband covers the whole band. The design now picks the scales
+  ``(2, 5, 8, 11)`` with a threshold of 8.0.
 
 *Time-interleaved variable bandpass sigma-delta modulators*, Table 8, reports
 the inverse Chebyshev point at 0.4 unstable at order 6 and 8 for two and four
-paths. We agree at order 6. Our single-path order-8 bank is stable in a
-reduced range, and order 4 fails on the word widths rather than on the loop.
+paths, and gives SNRs at order 4. We agree at orders 4 and 6. Our single-path
+order-8 bank is stable in a reduced range.
 
 Note that the realized inverse Chebyshev NTF of order 4 deviates from the
 design by 0.88 in magnitude (near its peak of 9). Its poles are very sensitive
@@ -328,128 +341,128 @@ both are given (0.02 first).
      - 0.01
      - 2
      - 7
-     - 4
+     - 8
      - 2
      - 2
    * - Butterworth
      - 0.01
      - 4
      - 6, 13
-     - 4
+     - 8
      - 2
      - 2
    * - Butterworth
      - 0.01
      - 6
      - 5, 12, 21
-     - 2
+     - 8
      - 0
      - 0
    * - Butterworth
      - 0.01
      - 8
      - 5, 12, 20, 29
-     - 2
+     - 8
      - 0
      - 0
    * - Butterworth
      - 0.02
      - 2
      - 6
-     - 4
+     - 8
      - 2
      - 2
    * - Butterworth
      - 0.02
      - 4
      - 5, 12
-     - 2
+     - 4
      - 2
      - 2
    * - Butterworth
      - 0.02
      - 6
      - 5, 12, 19
-     - 2
+     - 4
      - 0
      - 0
    * - Butterworth
      - 0.02
      - 8
      - 5, 11, 18, 25
-     - 2
-     - overloads
-     - overloads
+     - 4
+     - -2
+     - -2
    * - Chebyshev 0.5 dB
      - 0.01
      - 2
      - 8
-     - 4
+     - 8
      - 2
      - 2
    * - Chebyshev 0.5 dB
      - 0.01
      - 4
      - 6, 14
-     - 4
+     - 8
      - 2
      - 2
    * - Chebyshev 0.5 dB
      - 0.01
      - 6
      - 5, 13, 21
-     - 4
+     - 8
      - 0
      - 0
    * - Chebyshev 0.5 dB
      - 0.01
      - 8
      - 5, 12, 19, 28
-     - 2
+     - 8
      - 0
      - 0
    * - Chebyshev 0.5 dB
      - 0.02
      - 2
      - 7
-     - 4
+     - 8
      - 2
      - 2
    * - Chebyshev 0.5 dB
      - 0.02
      - 4
      - 5, 12
-     - 2
+     - 4
      - 2
      - 2
    * - Chebyshev 0.5 dB
      - 0.02
      - 6
      - 5, 12, 19
-     - 2
+     - 4
      - 0
      - 0
    * - Chebyshev 0.5 dB
      - 0.02
      - 8
      - 5, 11, 17, 24
-     - 2
-     - -40
-     - -40
+     - 4
+     - -18
+     - -6
    * - inverse Chebyshev 80 dB
      - 0.01
      - 2
      - 4
-     - 4
+     - 8
      - 2
      - 2
    * - inverse Chebyshev 80 dB
      - 0.01
      - 4
-     - 8, 14 / 8, 15
-     - -
-     - PREP_ERROR
-     - PREP_ERROR
+     - 1, 6 / 1, 7
+     - 4
+     - overloads
+     - overloads
    * - inverse Chebyshev 80 dB
      - 0.01
      - 6
@@ -461,21 +474,21 @@ both are given (0.02 first).
      - 0.01
      - 8
      - 2, 7, 13, 19 / 2, 7, 13, 21
-     - 1
+     - 4
      - overloads
      - overloads
    * - inverse Chebyshev 80 dB
      - 0.02
      - 2
      - 4
+     - 8
      - 2
-     - 0
-     - 0
+     - 2
    * - inverse Chebyshev 80 dB
      - 0.02
      - 4
-     - 8, 13 / 8, 15
-     - -
+     - 0, 6 / 0, 7
+     - 1 / 2
      - unstable (9e+02)
      - unstable (9e+02)
    * - inverse Chebyshev 80 dB
@@ -496,76 +509,138 @@ both are given (0.02 first).
      - 0.01
      - 2
      - 8
-     - 4
+     - 8
      - 2
      - 2
    * - elliptic 1 dB, 80 dB
      - 0.01
      - 4
      - 6, 14
-     - 4
+     - 8
      - 2
      - 2
    * - elliptic 1 dB, 80 dB
      - 0.01
      - 6
      - 5, 13, 21
-     - 4
+     - 8
      - 0
      - 0
    * - elliptic 1 dB, 80 dB
      - 0.01
      - 8
      - 5, 12, 19, 27
-     - 2
+     - 4
      - 0
      - 0
    * - elliptic 1 dB, 80 dB
      - 0.02
      - 2
      - 7
-     - 4
+     - 8
      - 2
      - 2
    * - elliptic 1 dB, 80 dB
      - 0.02
      - 4
      - 5, 12
-     - 2
+     - 4
      - 2
      - 2
    * - elliptic 1 dB, 80 dB
      - 0.02
      - 6
      - 5, 12, 19 / 5, 11, 19
-     - 2
+     - 4
      - 0
      - 0
    * - elliptic 1 dB, 80 dB
      - 0.02
      - 8
      - 5, 10, 17, 24 / 4, 11, 17, 24
-     - 2
-     - -34
+     - 4
+     - -2
      - -2
 
-Every Butterworth, Chebyshev and elliptic bank prepares, and those up to
-order 6 and the order-8 banks at bandwidth 0.01 run up to 0 or +2 dBFS. Order
-8 at bandwidth 0.02 is the weak spot. The Butterworth bank restarts already at
--40 dBFS, the Chebyshev bank just above it and the elliptic bank at 0.02 above
--34 dBFS, because at low levels the realized loop wanders further than the
-design loop whose maxima set the scales. The inverse Chebyshev banks of order
-2 prepare and run, the banks of order 6 and those of order 4 and 8 at
-bandwidth 0.02 are unstable, order 4 at bandwidth 0.01 ends with
-``PREP_ERROR`` for the reason given above (``SH`` of 132 and 130 for the banks in
-``dv/tests/cases/loop_banks_edge.txt``), and order 8 at
-bandwidth 0.01 prepares but overloads with a threshold of 1.0.
+Every Butterworth, Chebyshev and elliptic bank prepares and runs at least up
+to -18 dBFS, and all but three up to 0 or +2 dBFS. Order 8 at bandwidth 0.02
+is the weak spot, where the realized loop wanders further at low levels than
+the design loop whose maxima set the scales. The inverse Chebyshev banks of
+order 2 prepare and run, and the banks of order 6 and those of order 4 and 8
+at bandwidth 0.02 are unstable.
+
+The inverse Chebyshev banks of order 4 and 8 at bandwidth 0.01 have a stable
+floating-point loop but overload at every level. They prepare with a threshold
+of 4.0, where both inequalities of the threshold rule fail one step higher:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bank
+     - sigma
+     - SF
+     - SR
+     - SH
+     - state side at e = 3
+     - base side at e = 3
+     - scaled state maximum, -40 to -20 dBFS
+     - largest ``|v|``
+   * - order 4 at 0.02
+     - 1, 6
+     - 18.7
+     - 89.2
+     - 131.8
+     - 200.3
+     - 1112.6
+     - 53.7
+     - 28
+   * - order 4 at 0.48
+     - 1, 7
+     - 17.8
+     - 94.8
+     - 130.1
+     - 190.1
+     - 1153.0
+     - 24.0
+     - 27
+   * - order 8 at 0.02
+     - 2, 7, 13, 19
+     - 20.5
+     - 137.3
+     - 65.6
+     - 189.9
+     - 1299.5
+     - 14.6
+     - 1.2
+   * - order 8 at 0.48
+     - 2, 7, 13, 21
+     - 19.0
+     - 155.2
+     - 63.7
+     - 175.8
+     - 1436.7
+     - 7.7
+     - 1.2
+
+The state maxima are those of the quantized bank without a threshold, over
+the 2 dB steps from -40 to -20 dBFS. The bounds are 128 and 1024 in these
+units. Resonators this close to DC or Nyquist make the F rows sum to about
+20 at these scales. We also ranked every scale vector up to 24 below the
+wanted scales with the threshold rule, against the state maxima of the design
+loop at -40, -30 and -20 dBFS, and the best one still leaves the threshold
+4.1, 3.1, 2.4 and 0.9 octaves below them. At order 4 the three-digit
+feedforward words move the NTF by 6.4 and 5.0 in magnitude from the design,
+but the design loop at the same scales reaches 69 and 34, so the words are
+not the cause. Before the 29-bit
+base word the order-4 banks ended with ``PREP_ERROR``, and the Butterworth
+and Chebyshev banks of order 8 at bandwidth 0.02 overloaded at -20 dBFS. The
+latter now run.
 
 ``dv/model/tests/test_coef_edges.py`` designs every bank, prepares it in the
 model and in the engine reference (``dv/unit/eng/eng_ref.py``), and requires
 every bank whose floating-point loop is stable to prepare and to run at -20
-dBFS without an overload restart. It fails for the eight banks named above and
-is in the known failures. ``eng_edge_banks`` prepares all 64 banks in the RTL
+dBFS without an overload restart. It fails for the four inverse Chebyshev
+banks named above and is in the known failures. ``eng_edge_banks`` prepares all 64 banks in the RTL
 and compares every constant, the threshold and the error flag with the
 engine reference.
 

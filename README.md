@@ -170,11 +170,12 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   widens the quantizer's sign tree and is not made yet. At order 8 the point is
   stable at every tone phase up to -14 dBFS, where the same table reports
   instability for two and four paths.
-* `py:dv/model/tests/test_coef_edges.py`: 8 of the 64 band-edge banks with a
-  stable floating-point loop fail. Inverse Chebyshev order 4 at bandwidth 0.01
-  (centers 0.02 and 0.48) ends preparation with `PREP_ERROR`, and inverse
-  Chebyshev order 8 at bandwidth 0.01 and Butterworth and Chebyshev order 8 at
-  bandwidth 0.02 overload at -20 dBFS. The same wider base word is the fix.
+* `py:dv/model/tests/test_coef_edges.py`: 4 of the 64 band-edge banks with a
+  stable floating-point loop fail. The inverse Chebyshev banks of order 4 and 8
+  at bandwidth 0.01 (centers 0.02 and 0.48) prepare with a threshold of 4.0
+  and overload at every level, because their F rows sum to about 20 and their
+  scaled states reach 7.7 to 54. No choice of scales holds them in the 26-bit
+  state and 29-bit base words.
 * The loop misses 600 MHz by 128.8 ps at the slow corner before placement
   (`SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop`). The worst path is
   stage B into the base register (stage B into the chain state misses by
