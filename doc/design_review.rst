@@ -119,8 +119,8 @@ threshold rule (rows D1 to D6), and the OSC1 specification (rows S1 to S7).
    * - D3
      - The revised threshold rule is sound, but it caps the inverse-Chebyshev order-4 bank (0.4, 0.01, 80 dB) at THR = 2.0: the base inequality fails at e = 2 (SR 39.8, SH 93.0), so the loop restarts 409 to 818 times in 32,768 samples at every level, while its floating-point loop is stable (largest state 24 at 0 dBFS) and *Time-interleaved variable bandpass sigma-delta modulators*, Table 8 reports order 4 as stable.
      - breaks target 3 at one test point
-     - Not fixed in this release. The fix is a 29-bit base word with a matching overload limit and a state bound at half the state range instead of a quarter, which lets e = 4 qualify. It widens the quantizer's sign tree, so it waits for the loop timing work.
-     - ``make loop-snr`` reports the point as overloading at every level; listed in the known issues
+     - Fixed. The base word is 29 bits wide with an overload limit of 2^27, and the threshold rule bounds a state by 2^25 (half the state range) and a base value by 2^28 (half the base range). The bank keeps the scales (0, 3) and qualifies at e = 4 (THR 16).
+     - ``make loop-snr`` (stable from -40 to -2 dBFS, peak 53.3 dB at -10 dBFS), ``run-snr_points`` (within 0.21 dB at -20 dBFS, while at -10 dBFS the fixed-point loop misses by 4.77 dB, listed in the known issues), ``py:dv/model/tests/test_loop.py`` (threshold rule)
    * - D4
      - When START and a sync load meet on a busy observation channel, the START rule keeps ABORTED clear and the load rule sets it.
      - minor

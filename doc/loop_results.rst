@@ -78,9 +78,9 @@ difference of two single runs scatters by up to 1.1 dB (standard deviation,
 last column below). We therefore run every point and level at four tone
 phases (0, 90, 180 and 270 degrees), feed the RTL and the floating-point
 model the same four inputs, and judge the mean of the four differences.
-Levels are in dBFS, where 0 dBFS is a tone of amplitude 1. No run restarted
-on overload, in the RTL or in the model. Measured with
-``make run-snr_points``.
+Levels are in dBFS, where 0 dBFS is a tone of amplitude 1. One run restarted
+on overload, in the RTL and in the bit-exact model alike, and none in the
+floating-point model. Measured with ``make run-snr_points``.
 
 .. list-table::
    :header-rows: 1
@@ -143,12 +143,12 @@ on overload, in the RTL or in the model. Measured with
      - yes / yes
    * - inverse Chebyshev 80 dB, 0.4, 0.01
      - 4
-     - overloads
-     - \-
-     - \-
-     - \-
-     - \-
-     - not measured
+     - -10 / -20
+     - 49.4 / 47.4
+     - 54.1 / 47.6
+     - -4.77 / -0.21
+     - 4.55 / 1.12
+     - **no** / yes
    * - inverse Chebyshev 80 dB, 0.4, 0.01
      - 6
      - unstable
@@ -160,11 +160,11 @@ on overload, in the RTL or in the model. Measured with
    * - inverse Chebyshev 80 dB, 0.4, 0.01
      - 8
      - -14 / -24
-     - 88.0 / 78.5
+     - 87.9 / 78.7
      - 88.3 / 79.5
-     - -0.29 / -1.00
-     - 0.16 / 0.39
-     - yes / **no**
+     - -0.40 / -0.78
+     - 0.25 / 0.23
+     - yes / yes
    * - elliptic 1 dB, 80 dB, 0.1, 0.01
      - 4
      - 0 / -10
@@ -190,39 +190,43 @@ on overload, in the RTL or in the model. Measured with
      - 1.09 / 0.81
      - yes / yes
 
-Nineteen of the twenty means meet the target, so ``snr_points`` fails. The
-standard error of a mean is the spread divided by two, at most 0.55 dB.
 
-The miss is the inverse Chebyshev bank of order 8 at -24 dBFS, whose mean
-difference is -1.00 dB with all four phases between -0.45 and -1.38 dB. It is
-a loss of the fixed-point loop, not of the RTL. For every point that misses,
-the test also runs the bit-exact model on the same inputs, and the four RTL
-runs of this one equal it in every sample. At an SNR near 80 dB the in-band
-noise is low enough that the rounding of the 18-bit constants and products
-of the block machine adds noticeably to it (about 0.6 dB in the longer runs
-below). The same bank at -14 dBFS loses 0.29 dB.
+Twenty-one of the twenty-two means meet the target, so ``snr_points`` fails.
+The standard error of a mean is the spread divided by two, at most 0.56 dB
+for the points that meet it.
 
-Two inverse Chebyshev banks cannot be measured. The figures below come from
-``make loop-snr``, which repeats the sweep without a threshold for every bank
-that has no stable level.
+The miss is the inverse Chebyshev bank of order 4 at -10 dBFS, its peak-SNR
+level, with a mean difference of -4.77 dB. For every point that misses, the
+test also runs the bit-exact model on the same inputs, and the four RTL runs
+of this one equal it in every sample, so the loss belongs to the fixed-point
+loop of the specification and not to the RTL. Two things add up:
 
-* Order 6 is unstable. Without any threshold the quantizer input of the
-  floating-point loop grows past a thousand times the decision size already
-  at -40 dBFS, which agrees with *Time-interleaved variable bandpass
-  sigma-delta modulators*, Table 8.
-* Order 4 overloads, and the cause is the threshold, not the loop. Table 8 of
-  the same thesis gives SNRs at order 4, and our floating-point loop without
-  a threshold stays bounded at every level from -40 to 0 dBFS, with a peak
-  SNR of 52.5 dB at -10 dBFS. Before the bank format gained negative digit
-  positions, the feedforward word range capped the state scales at (0, 2).
-  With the new format the design picks the scales (0, 3), but the threshold
-  rule allows this bank only ``THR = 2.0``, while its scaled states reach 21
-  in the same runs. Every level of the sweep restarts, already at -40 dBFS,
-  and Target 3 is not measured at this point. *Loop coefficient design*,
-  section "Stability findings", works out the state and base widths that
-  this bank would need.
+* In the run at a tone phase of 270 degrees the scaled state of the
+  fixed-point loop reaches 17.8 at block 4084, above the bank's threshold of
+  16.0, and the loop restarts once. That run loses 11.5 dB. The
+  floating-point loop on the same input peaks at 10.2 and never restarts, and
+  the fixed-point loop peaks at 8.4 to 10.2 in the other three runs.
+* The other three runs have the same signal power as the floating-point loop
+  but 1.7 to 3.3 dB more in-band noise.
 
-The test prints both with their cause and does not count them as failures.
+We have not found the cause of the extra noise. This bank has the largest
+out-of-band NTF gain of the test points (9.1) and a quantizer input near 50
+at this level, and its poles are very sensitive to its coefficients (see
+*Loop coefficient design*, section "Stability findings"). At -20 dBFS the
+same bank is within 0.21 dB, with one phase 1.45 dB better than the
+floating-point loop.
+
+The inverse Chebyshev bank of order 8 now meets the target at both levels
+(-0.40 and -0.78 dB). Its scales changed with the threshold rule, to
+``(2, 5, 8, 11)`` with a threshold of 8.0, and before that it missed by
+-1.00 dB at -24 dBFS.
+
+The inverse Chebyshev bank of order 6 cannot be measured. It is unstable, and
+without any threshold the quantizer input of the floating-point loop grows
+past a thousand times the decision size already at -40 dBFS (``make
+loop-snr``), which agrees with *Time-interleaved variable bandpass
+sigma-delta modulators*, Table 8. The test prints it with its cause and does
+not count it as a failure.
 
 Longer runs
 ~~~~~~~~~~~
@@ -403,12 +407,22 @@ floating-point run without dither: ``kappa``, and the in-band density of
      - 8.5
      - +0.6
    * - inverse Chebyshev
+     - 4
+     - -20
+     - off / on
+     - -1.7 (-2.6) / -2.4 (-2.0)
+     - -1.8 (-2.2) / -2.1 (-1.6)
+     - -1.1 (-1.5) / -0.8 (+0.8)
+     - yes / **no**
+     - 0.2
+     - -2.4
+   * - inverse Chebyshev
      - 8
      - -24
      - off / on
-     - -0.5 (-1.7) / -0.0 (-1.0)
-     - -2.0 (-1.5) / -0.7 (-1.9)
-     - -1.0 (-1.1) / -1.2 (-1.8)
+     - -0.7 (-1.7) / -0.5 (-1.0)
+     - -1.5 (-1.5) / -1.7 (-1.9)
+     - -1.7 (-1.1) / -1.3 (-1.8)
      - yes / yes
      - 1.5
      - -1.5
@@ -443,10 +457,11 @@ floating-point run without dither: ``kappa``, and the in-band density of
      - 8.6
      - +0.7
 
-Eighteen of the twenty runs track the prediction, so ``snr_shape`` fails.
+Nineteen of the twenty-two runs track the prediction, so ``snr_shape`` fails.
 The Chebyshev and elliptic banks of order 4 without dither have less in-band
 noise than predicted, by up to 3.1 dB, and the floating-point loop shows the
-same.
+same. The inverse Chebyshev bank of order 4 misses with dither by 0.4 dB in
+the narrowest band (-2.4 dB, floating-point model -2.0 dB).
 
 Here is why. Because ``e`` is defined as ``y - kappa v``, the loop equations
 give the output noise exactly as ``e`` shaped by ``D / (D + kappa N)``. The
@@ -454,8 +469,9 @@ one assumption that can fail is that ``e`` is white. At these two points it
 is not, and its density in the band is 2.4 and 1.9 dB below its mean. They
 are also the two banks with by far the highest quantizer gain (``kappa``
 near 20, so the quantizer input is only a few percent of the decision size).
-The other eight points have ``kappa`` from 1.5 to 10.9 and in-band densities
-within 1.5 dB of the mean.
+The other points have ``kappa`` from 0.2 to 10.9. Eight of them have in-band
+densities within 1.5 dB of the mean, and the inverse Chebyshev bank of order 4
+has -2.4 dB but stays within 2 dB without dither (-1.7 dB).
 
 *Time-interleaved variable bandpass sigma-delta modulators*, section 3.8
 (Chebyshev NTFs), finds deeper notches with Chebyshev NTFs than expected and
@@ -467,8 +483,11 @@ thesis fall, hold 5.9 % of the power of ``e`` at the Chebyshev point and
 do not explain the miss.
 
 Dither makes ``e`` white (in-band density within 0.7 dB of its mean at every
-point but the inverse Chebyshev one, at -1.3 dB), and then all ten points
-track the prediction within 1.2 dB. The dither costs SNR, for example about
+point but the inverse Chebyshev ones, at -1.3 dB at order 8 and -2.2 dB at
+order 4), and then the other ten points track the prediction within 1.7 dB.
+The inverse Chebyshev bank of order 4 has ``kappa`` near 0.2, because its
+quantizer input reaches about 36 at -20 dBFS, and dither at level 7 (within
+2^-4) is far too small to whiten an error of that size. The dither costs SNR, for example about
 10 dB at the Chebyshev point of order 4 (44.9 dB without and 35.1 dB with
 dither), so it is not a remedy for the target. We keep the prediction as it
 is for the undithered runs, because its white-noise assumption is simply not
@@ -571,23 +590,24 @@ Measured with ``make run-snr_recovery``.
      - RTL restarts at the same blocks
      - samples to match again
    * - 1536 to 1791
-     - 8
-     - 8
+     - 6
+     - 6
      - 0
    * - 3328 to 3391
-     - 2
-     - 2
+     - 1
+     - 1
      - 0
    * - 4928 to 5439
-     - 17
-     - 17
+     - 12
+     - 12
      - 0
 
-All 32768 samples match, including those around the 27 restarts, and
-``stab_overload`` pulsed 27 times. The recovery is therefore 0 samples
+All 32768 samples match, including those around the 19 restarts, and
+``stab_overload`` pulsed 19 times. The recovery is therefore 0 samples
 against the limit of 64. Each RTL restart was taken from ``stab_restart`` one
 cycle after the flag and matched the flagged block of the model, so the
-restart lands at 4n + 8 as specified.
+restart lands at 4n + 8 as specified. There are fewer restarts than with the
+28-bit base word (27), because the bank's threshold rose from 16.0 to 32.0.
 
 Known limits
 ------------

@@ -124,9 +124,9 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | observation path against the model | every result and status bit, both channels, every ratio, 1, 2 and 4 lanes, starts, aborts, setup writes while busy, reset in mid-measurement | every bit | `obs_*` unit tests, `run-tx4_obs_events`, `run-tx4_obs_setup` |
 | OSC1 tones in the bit-exact and floating-point models, N = 1 to 3 | frequency within 0.01 bin, phase within 0.01 rad, amplitude within 0.1 dB of the thesis's equations. Three tones at N = 3 (Butterworth order 6 at 0.3): bit-exact SNR within 0.45 dB of the floating-point model, noise within 1.4 dB of the prediction | 1 dB, 2 dB | `py:dv/model/tests/test_osc.py`, `py:dv/unit/osc/test_osc_exact_tones.py` in `make test` |
 | loop against the bit-exact model, orders 2 to 8 | every decision bit, swaps at every lane, about 4,100 overload restarts | every bit | `run-loop_basic`, `run-loop_swap_lanes`, `run-loop_random_1`, `run-loop_random_2`, `run-loop_overload` |
-| SNR against the floating-point model, mean of four tone phases | 19 of 20 levels within 1 dB, worst -1.00 dB (inverse Chebyshev order 8 at -24 dBFS) | within 1 dB | `run-snr_points` |
-| in-band noise against the linear prediction | without dither 8 of 10 points within 2 dB, worst 3.1 dB. With dither 10 of 10, worst 1.2 dB | within 2 dB | `run-snr_shape` |
-| recovery after overload | 0 samples to match the model again (27 overloads) | at most 64 samples | `run-snr_recovery` |
+| SNR against the floating-point model, mean of four tone phases | 21 of 22 levels within 1 dB, worst -4.77 dB (inverse Chebyshev order 4 at -10 dBFS, one overload restart in the fixed-point loop) | within 1 dB | `run-snr_points` |
+| in-band noise against the linear prediction | without dither 9 of 11 points within 2 dB, worst 3.1 dB. With dither 10 of 11, worst 2.4 dB | within 2 dB | `run-snr_shape` |
+| recovery after overload | 0 samples to match the model again (19 overloads) | at most 64 samples | `run-snr_recovery` |
 | tones at multiples of fs/4, center 0.25 | none above the limit (fs/4 at least 45 dB below the in-band floor), SNR within 0.3 dB of the floating-point model | no quarter-rate tones | `run-snr_quarter` |
 | interpolator passband ripple over +-10 MHz, images | 0.015 dB, highest image 115.8 dB down | 0.05 dB, 70 dB | `py:dv/unit/int/test_int_taps.py` in `make test` |
 | front-end arithmetic error | -120.4 dBFS in 20 MHz, largest spur -116.0 dBc, 18.7 dB below the modulator's in-band noise at the tightest test point | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
@@ -147,35 +147,36 @@ the full loop.
 
 Each line is also in `dv/known_failures.txt` when it is a failing test.
 
-* `snr_points`: the inverse-Chebyshev bank of order 8 at -24 dBFS differs
-  from the floating-point model by -1.00 dB on the mean of four tone phases.
-  The RTL equals the bit-exact model in every sample of these runs, so the loss
-  belongs to the rounding of the fixed-point loop at an SNR near 80 dB. The
-  other 19 levels are within 0.61 dB. Over eight phases of 262,144 samples
-  (`make snr-points-long`, outside CI) the same level is at -0.64 dB, but one
-  run of this bank at -14 dBFS restarts on overload in the fixed-point loop
-  and misses by 48 dB, so that target fails too.
+* `snr_points`: the inverse-Chebyshev bank of order 4 at -10 dBFS, its
+  peak-SNR level, differs from the floating-point model by -4.77 dB on the mean
+  of four tone phases. The RTL equals the bit-exact model in every sample of
+  these runs, so the loss belongs to the fixed-point loop. In one phase its
+  scaled state reaches 17.8 against the threshold of 16 and the loop restarts
+  once, while the floating-point loop peaks at 10.2. The other three phases
+  have 1.7 to 3.3 dB more in-band noise, for a reason not yet found. The same
+  bank is within 0.21 dB at -20 dBFS, and every other level is within 0.78 dB.
 * `snr_shape`: without dither, the Chebyshev and elliptic banks of order 4
   have up to 3.1 dB less in-band noise than the linear prediction, and the
   floating-point model shows the same. Their quantization error is not white
   (its in-band density is 2.4 and 1.9 dB below its mean, at a quantizer gain
-  near 20). With dither every point tracks within 1.2 dB.
+  near 20). With dither, the inverse-Chebyshev bank of order 4 is 2.4 dB below
+  the prediction (floating-point model 2.0 dB), because at a quantizer gain
+  near 0.2 the level-7 dither cannot whiten its error. Every other dithered
+  run tracks within 1.7 dB.
 * The inverse-Chebyshev test point (0.4, 0.01, 80 dB) is unstable at order 6,
   as *Time-interleaved variable bandpass sigma-delta modulators*, Table 8
-  reports. At order 4 its floating-point loop is stable (peak SNR 52.5 dB),
-  but the threshold rule gives the bank only 2.0 while its scaled states reach
-  21, so it overloads at every amplitude and target 3 cannot be measured there.
-  The fix is a 29-bit base word with a matching overload limit and a state
-  bound at half the state range, which lets the bank's threshold reach 16. It
-  widens the quantizer's sign tree and is not made yet. At order 8 the point is
-  stable at every tone phase up to -14 dBFS, where the same table reports
-  instability for two and four paths.
+  reports. At order 4 the 29-bit base word gives the bank a threshold of 16,
+  and it runs without overload from -40 to -2 dBFS (peak SNR 53.3 dB at
+  -10 dBFS in the floating-point model), with the miss above at its peak. At
+  order 8 the point is stable at every tone phase up to -14 dBFS, where the
+  same table reports instability for two and four paths.
 * `py:dv/model/tests/test_coef_edges.py`: 4 of the 64 band-edge banks with a
   stable floating-point loop fail. The inverse Chebyshev banks of order 4 and 8
   at bandwidth 0.01 (centers 0.02 and 0.48) prepare with a threshold of 4.0
   and overload at every level, because their F rows sum to about 20 and their
-  scaled states reach 7.7 to 54. No choice of scales holds them in the 26-bit
-  state and 29-bit base words.
+  scaled states reach 7.7 to 54. None of the scale vectors we ranked (up to 24
+  below the wanted scales) holds them in the 26-bit state and 29-bit base
+  words.
 * The loop misses 600 MHz by 128.8 ps at the slow corner before placement
   (`SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop`). The worst path is
   stage B into the base register (stage B into the chain state misses by
