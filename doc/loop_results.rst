@@ -61,6 +61,12 @@ figure with its target and passes only when all targets are met.
      - Target 3 over eight tone phases of longer runs
      - 160 runs of 262144 samples
      - no
+   * - ``snr-const-rounding``
+     - the block machine in floating point with exact and with rounded
+       constants, inverse Chebyshev order 4 at -10 and -20 dBFS and elliptic
+       order 4 at 0 dBFS
+     - 12 runs of 65536 samples, no simulation
+     - no
 
 All five share one testbench image, which takes about four minutes to build
 with two jobs on a busy machine. Once built, ``run-snr_points`` simulates for
@@ -209,12 +215,23 @@ loop of the specification and not to the RTL. Two things add up:
 * The other three runs have the same signal power as the floating-point loop
   but 1.7 to 3.3 dB more in-band noise.
 
-We have not found the cause of the extra noise. This bank has the largest
-out-of-band NTF gain of the test points (9.1) and a quantizer input near 50
-at this level, and its poles are very sensitive to its coefficients (see
-*Loop coefficient design*, section "Stability findings"). At -20 dBFS the
-same bank is within 0.21 dB, with one phase 1.45 dB better than the
-floating-point loop.
+The loss comes from the rounding of the derived constants to 18 fraction
+bits. ``make snr-const-rounding`` (``dv/unit/snr/const_rounding.py``, outside
+CI) runs the block machine in floating point on the same inputs, once with
+the exact constants and once with the constants of ``loop.prepare``, and
+without any rounding of products or partial sums. With the exact constants it
+equals the single-path loop to 0.01 dB in every run. With the rounded
+constants, whose largest error is 1.9e-6, it loses 2.6 to 5.7 dB per run at
+-10 dBFS (3.5 dB on the mean) and 1.4 dB on the mean at -20 dBFS. The same
+check on the elliptic bank of order 4 at 0 dBFS scatters by up to 1.7 dB per
+run with a mean of +0.3 dB. This bank has the largest out-of-band NTF gain of
+the test points (9.1) and poles that are very sensitive to its coefficients
+(see *Loop coefficient design*, section "Stability findings"), so a change
+far below the constant LSB moves its in-band noise. At -20 dBFS the RTL is
+within 0.21 dB, with one phase 1.45 dB better than the floating-point loop,
+so four runs of 65536 samples leave a scatter of a dB or more at this bank.
+More fraction bits in the derived constants would be the fix to try, which
+is a change of the specification's widths.
 
 The inverse Chebyshev bank of order 8 now meets the target at both levels
 (-0.40 and -0.78 dB). Its scales changed with the threshold rule, to

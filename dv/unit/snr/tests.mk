@@ -35,3 +35,12 @@ snr-points-long: build-snr_points
 	  $(PYTHON) $(CURDIR)/dv/unit/snr/snr_run.py make --test points_long --dir . > pre.log 2>&1 && \
 	  $(abspath $(BUILD))/images/$(snr_points_IMAGE)/Vtb_hk_snr $(SIM_PLUS) > run.log 2>&1; rc=$$?; \
 	  tail -30 run.log; grep -q "TEST PASSED" run.log && [ $$rc -eq 0 ]
+
+# The block machine in floating point with exact and with rounded constants,
+# outside CI: the inverse-Chebyshev order-4 point at its two levels, and the
+# elliptic order-4 point at its peak for comparison
+.PHONY: snr-const-rounding
+snr-const-rounding:
+	$(PYTHON) dv/unit/snr/const_rounding.py --case cheby2_4 --level -10
+	$(PYTHON) dv/unit/snr/const_rounding.py --case cheby2_4 --level -20
+	$(PYTHON) dv/unit/snr/const_rounding.py --case ellip_4 --level 0
