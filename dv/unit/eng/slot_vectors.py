@@ -66,11 +66,13 @@ def wide_runs_fit(image, words):
         state[osc.O1] = loop.signed(regs.ic1, osc.IC_W) << 14
         state[osc.O2] = loop.signed(regs.ic2, osc.IC_W) << 14
         starts.append((state, 2))
+        # Every state a run reads, up to the one its last output is taken from
         for state, steps in starts:
-            for _ in range(steps):
+            for step in range(steps + 1):
                 if not all(loop.fits(v, loop.WIDE_W) for v in state):
                     return False
-                state = osc._engine_step(state, bank, digits)
+                if step < steps:
+                    state = osc._engine_step(state, bank, digits)
     return True
 
 
@@ -112,27 +114,24 @@ def random_words(rng):
         ic2=pick(20, [0, 0x7FFFF, 0x80000, 0xFFFFF]))
 
 
-def search(rng, banks, want, tries=4000):
-    """A bank and slot words whose model outcome is 'range' or 'threshold' in one slot."""
+def search(rng, banks, tries=4000):
+    """A bank and slot words with a word out of range in one slot and an exponent in all."""
     labels = sorted(banks)
     for _ in range(tries):
         image = banks[rng.choice(labels)]
         words = [random_words(rng) for _ in range(3)]
-        if want == "threshold":
-            words[rng.randrange(3)].k0 = rng.choice([0x7FFFFFFF, 0x80000000, 0x40000000])
         if not wide_runs_fit(image, words):
             continue
         own = [osc.prepare_slot(loop.decode_bank(image), w) for w in words]
-        if want == "threshold" and any(c.exponent is None for c in own):
+        if any(c.error for c in own) and all(c.exponent is not None for c in own):
             return image, words
-        if want == "range" and any(c.error and c.exponent is not None for c in own):
-            return image, words
-    raise RuntimeError(f"no {want} case found")
+    raise RuntimeError("no range case found")
 
 
 def tone_cases(rng):
     points = read_banks("loop_banks_points.txt")
     randoms = read_banks("loop_banks_random.txt")
+    edges = read_banks("loop_banks_edge.txt")
     order2 = [label for label in sorted(randoms) if label.endswith("_2")]
     return [
         ("butter6 three tones", points["butter_0.3_0.02_6"],
@@ -149,6 +148,10 @@ def tone_cases(rng):
         ("all stopped", points["cheby2_0.4_0.01_6"], [STOPPED, STOPPED, STOPPED]),
         ("cheby2 6 low tone", points["cheby2_0.4_0.01_6"],
          [tone(0.02, 0.5), tone(0.48, 0.5), tone(0.25, 0.3)]),
+        ("butter8 at 0.02", edges["butter_0.02_0.02_8"],
+         [tone(0.02, 0.25), tone(0.021, 0.25), STOPPED]),
+        ("cheby2 8 at 0.48", edges["cheby2_0.48_0.01_8"],
+         [tone(0.48, 0.25), STOPPED, tone(0.4795, 0.2, k0=1e-6)]),
     ]
 
 
@@ -174,16 +177,30 @@ def extreme_cases(rng):
 
 
 def error_cases(rng):
+    """Range errors in one slot, banks with no qualifying exponent, and banks outside the format.
+
+    With the state bound 2^25 we found no slot words that leave a bank without
+    an exponent while every word stays in range, so the banks without one get
+    a centre coefficient too large for the 24-bit words (a digit of KC0 moved up).
+    """
     points = read_banks("loop_banks_points.txt")
     good = [tone(0.3, 0.5), tone(0.3004, 0.3, 0.4), tone(0.3008, 0.25, -2.0)]
+    odd = [tone(0.4, 0.5), STOPPED, osc.SlotRegs(k0=0x7FFFFFFF, k1=0x3FFFFFFF)]
+
+    def moved_kc0(label, position):
+        image = dict(points[label])
+        image["KC0"] = (image["KC0"] & ~0xFF) | 0x80 | (position & 0x3F)
+        return image
+
     low_digit = dict(points["butter_0.3_0.02_6"])
     low_digit["A1"] = (low_digit["A1"] & ~0xFF) | 0x80 | (-9 & 0x3F)
     return [
-        ("threshold error",) + search(rng, points, "threshold"),
+        ("range error",) + search(rng, points),
         ("butter6 after an error", points["butter_0.3_0.02_6"], good),
-        ("range error",) + search(rng, points, "range"),
-        ("threshold error",) + search(rng, points, "threshold"),
-        ("range error",) + search(rng, points, "range"),
+        ("no exponent", moved_kc0("cheby2_0.4_0.01_8", -3), odd),
+        ("range error",) + search(rng, points),
+        ("no exponent", moved_kc0("ellip_0.1_0.01_6", -4), good),
+        ("state past 48 bits", moved_kc0("butter_0.3_0.02_6", -5), good),
         ("digit below -8", low_digit, good),
         ("butter6 after an error", points["butter_0.3_0.02_6"], good),
     ]

@@ -57,7 +57,8 @@ eng1_slot_extremes_SRC  := $(ENG1_SRC)
 eng1_slot_extremes_ARGS :=
 eng1_slot_extremes_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/slot_vectors.py --group extremes --seed 5 --reset 700 --out vectors.hex
 
-# Range and threshold errors in one slot, a digit below the format, and good banks after them
+# Range errors, banks without an exponent, a state past 48 bits, a digit below the format,
+# and good banks after them
 TESTS += eng1_slot_errors
 eng1_slot_errors_TOP  := tb_hk_lf_cset_slot
 eng1_slot_errors_SRC  := $(ENG1_SRC)
