@@ -1,8 +1,9 @@
-// One-lane expansion engine: derives the three slot sets of a bank, one slot after the other.
-// Each slot runs the impulses of the extended step (resonators, o1 and o2 with the
-// radix-4 digits of K1) through the pass datapath of hk_lf_eng_sum, 19 cycles a step,
-// and converts the recorded words to 24 bits. The exact oscillator rows follow as
-// sixteen passes that multiply by the K1 digits, then hk_lf_eng_thr finds the slot's THR.
+// The one-lane expansion engine derives the three slot sets of a bank, one slot
+// after the other. Each slot runs the impulses of the extended step (resonators,
+// and o1 and o2 with the radix-4 digits of K1) through the pass datapath of
+// hk_lf_eng_sum, 19 cycles a step, and converts the recorded words to 24 bits. The
+// exact oscillator rows follow as sixteen passes that multiply by the K1 digits,
+// then hk_lf_eng_thr finds the THR of the slot.
 module hk_lf_eng_slot (
     clk,
     rst_n,
