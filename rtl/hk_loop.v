@@ -1,4 +1,5 @@
-// Modulator loop: loop filter, look-ahead quantizer and overload detector
+// Modulator loop: loop filter, look-ahead quantizer and overload detector, for
+// four lanes (TX4) or one lane with the oscillator slots (OSC1)
 module hk_loop (
     clk,
     rst_n,
@@ -7,6 +8,16 @@ module hk_loop (
     time_restart,
     seq_swap_valid,
     seq_swap_lane,
+    osc_slot,
+    osc_round_odd,
+    osc_running,
+    osc_load_valid,
+    osc_load_run,
+    osc_clear,
+    osc_prep_k0,
+    osc_prep_k1,
+    osc_prep_ic1,
+    osc_prep_ic2,
     seq_dith_valid,
     seq_dith_lane,
     seq_dith_enable,
@@ -29,17 +40,35 @@ module hk_loop (
   /* verilator lint_off UNUSEDPARAM */
   `include "hk_defs.vh"
   `include "hk_qz_defs.vh"
+  `include "hk_osc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  parameter integer LANES = HK_LANES;
+
+  localparam integer LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam integer OFFSETS = (LANES > 1) ? (1 << LANES) - 2 : 1;
+  localparam integer SLOTS = HK_OSC_SLOTS;
+  localparam integer OBLOCK_W = HK_OSC_STATES * HK_OSC_W;
 
   input wire clk;
   input wire rst_n;
-  input wire [HK_LANES*HK_X_W-1:0] nco_x;
+  input wire [LANES*HK_X_W-1:0] nco_x;
   input wire time_phase;
   input wire time_restart;
   input wire seq_swap_valid;
-  input wire [HK_LANE_W-1:0] seq_swap_lane;
+  input wire [LANE_W-1:0] seq_swap_lane;
+  input wire [HK_OSC_SLOT_W-1:0] osc_slot;
+  input wire osc_round_odd;
+  input wire [SLOTS-1:0] osc_running;
+  input wire osc_load_valid;
+  input wire osc_load_run;
+  input wire osc_clear;
+  input wire [SLOTS*HK_OSC_K0_W-1:0] osc_prep_k0;
+  input wire [SLOTS*HK_OSC_K1_W-1:0] osc_prep_k1;
+  input wire [SLOTS*HK_OSC_IC_W-1:0] osc_prep_ic1;
+  input wire [SLOTS*HK_OSC_IC_W-1:0] osc_prep_ic2;
   input wire seq_dith_valid;
-  input wire [HK_LANE_W-1:0] seq_dith_lane;
+  input wire [LANE_W-1:0] seq_dith_lane;
   input wire seq_dith_enable;
   input wire [HK_QZ_LEVEL_W-1:0] seq_dith_level;
   input wire [HK_QZ_SEED_W-1:0] reg_dither_seed;
@@ -50,15 +79,15 @@ module hk_loop (
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_d;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
-  output wire [HK_LANES-1:0] qz_dec;
+  output wire [LANES-1:0] qz_dec;
   output wire stab_overload;
   output wire lf_prep_busy;
   output wire lf_prep_done;
   output wire lf_prep_error;
 
-  wire [HK_LANES*HK_B_W-1:0] lf_base_sum;
-  wire [HK_LANES*HK_B_W-1:0] lf_base_carry;
-  wire [HK_OFFSETS*HK_B_W-1:0] lf_offset;
+  wire [LANES*HK_B_W-1:0] lf_base_sum;
+  wire [LANES*HK_B_W-1:0] lf_base_carry;
+  wire [OFFSETS*HK_B_W-1:0] lf_offset;
   // The resolved state is read only by the checkers and testbenches
   /* verilator lint_off UNUSEDSIGNAL */
   wire [HK_STATES*HK_S_W-1:0] lf_state;
@@ -68,11 +97,15 @@ module hk_loop (
   wire lf_state_valid;
   wire [HK_S_W-1:0] lf_state_thr;
   wire [HK_STATES-1:0] lf_state_mask;
-  wire [HK_LANES-1:0] qz_y;
-  wire [HK_LANES*HK_DITH_W-1:0] qz_dither;
+  wire [OBLOCK_W-1:0] lf_osc_sum;
+  wire [OBLOCK_W-1:0] lf_osc_carry;
+  wire [LANES-1:0] qz_y;
+  wire [LANES*HK_DITH_W-1:0] qz_dither;
   wire stab_restart;
 
-  hk_lf u_lf (
+  hk_lf #(
+      .LANES(LANES)
+  ) u_lf (
       .clk           (clk),
       .rst_n         (rst_n),
       .nco_x         (nco_x),
@@ -80,6 +113,16 @@ module hk_loop (
       .time_restart  (time_restart),
       .seq_swap_valid(seq_swap_valid),
       .seq_swap_lane (seq_swap_lane),
+      .osc_slot      (osc_slot),
+      .osc_round_odd (osc_round_odd),
+      .osc_running   (osc_running),
+      .osc_load_valid(osc_load_valid),
+      .osc_load_run  (osc_load_run),
+      .osc_clear     (osc_clear),
+      .osc_prep_k0   (osc_prep_k0),
+      .osc_prep_k1   (osc_prep_k1),
+      .osc_prep_ic1  (osc_prep_ic1),
+      .osc_prep_ic2  (osc_prep_ic2),
       .reg_prep_start(reg_prep_start),
       .reg_prep_set  (reg_prep_set),
       .reg_prep_cfg  (reg_prep_cfg),
@@ -99,12 +142,16 @@ module hk_loop (
       .lf_state_valid(lf_state_valid),
       .lf_state_thr  (lf_state_thr),
       .lf_state_mask (lf_state_mask),
+      .lf_osc_sum    (lf_osc_sum),
+      .lf_osc_carry  (lf_osc_carry),
       .lf_prep_busy  (lf_prep_busy),
       .lf_prep_done  (lf_prep_done),
       .lf_prep_error (lf_prep_error)
   );
 
-  hk_qz u_qz (
+  hk_qz #(
+      .LANES(LANES)
+  ) u_qz (
       .clk            (clk),
       .rst_n          (rst_n),
       .lf_base_sum    (lf_base_sum),
@@ -121,7 +168,9 @@ module hk_loop (
       .qz_dither      (qz_dither)
   );
 
-  hk_stab u_stab (
+  hk_stab #(
+      .LANES(LANES)
+  ) u_stab (
       .clk           (clk),
       .rst_n         (rst_n),
       .lf_state_sum  (lf_state_sum),
@@ -129,6 +178,8 @@ module hk_loop (
       .lf_state_valid(lf_state_valid),
       .lf_state_thr  (lf_state_thr),
       .lf_state_mask (lf_state_mask),
+      .lf_osc_sum    (lf_osc_sum),
+      .lf_osc_carry  (lf_osc_carry),
       .lf_base_sum   (lf_base_sum),
       .lf_base_carry (lf_base_carry),
       .time_restart  (time_restart),

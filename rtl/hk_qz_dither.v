@@ -1,6 +1,6 @@
 // Dither generator for the block at D = 4, registered out at D = 3.
-// The bit sequence advances 32 bits per cycle and each lane takes its own byte,
-// shifted by the level in effect for that lane. A load reseeds the sequence and
+// The bit sequence advances one byte per lane each cycle and each lane takes
+// its own byte, shifted by the level in effect for that lane. A load reseeds the sequence and
 // returns enable and level to what the lane port saw before the load.
 module hk_qz_dither (
     clk,
@@ -20,15 +20,20 @@ module hk_qz_dither (
   `include "hk_qz_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter integer LANES = HK_LANES;
+
+  localparam integer LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam integer STEP_BITS = LANES * HK_QZ_SAMPLE_BITS;
+
   input wire clk;
   input wire rst_n;
   input wire seq_dith_valid;
-  input wire [HK_LANE_W-1:0] seq_dith_lane;
+  input wire [LANE_W-1:0] seq_dith_lane;
   input wire seq_dith_enable;
   input wire [HK_QZ_LEVEL_W-1:0] seq_dith_level;
   input wire [HK_QZ_SEED_W-1:0] reg_dither_seed;
   input wire time_restart;
-  output reg [HK_LANES*HK_DITH_W-1:0] qz_dither;
+  output reg [LANES*HK_DITH_W-1:0] qz_dither;
 
   // First block of a sequence: the seed bits, then b_31 = b_0 ^ b_3
   function [HK_QZ_BLOCK_BITS-1:0] first_block;
@@ -38,19 +43,21 @@ module hk_qz_dither (
     end
   endfunction
 
-  // Next block, b_n = b_(n-31) ^ b_(n-28) over 32 new bits
+  // Next window, b_n = b_(n-31) ^ b_(n-28) over STEP_BITS new bits
   function [HK_QZ_BLOCK_BITS-1:0] next_block;
     input [HK_QZ_BLOCK_BITS-1:0] block;
-    reg [2*HK_QZ_BLOCK_BITS-1:0] bits;
+    reg [HK_QZ_BLOCK_BITS+STEP_BITS-1:0] bits;
     integer bit_index;
     begin
-      bits = {{HK_QZ_BLOCK_BITS{1'b0}}, block};
+      bits = {{STEP_BITS{1'b0}}, block};
       for (
-          bit_index = HK_QZ_BLOCK_BITS; bit_index < 2 * HK_QZ_BLOCK_BITS; bit_index = bit_index + 1
+          bit_index = HK_QZ_BLOCK_BITS;
+          bit_index < HK_QZ_BLOCK_BITS + STEP_BITS;
+          bit_index = bit_index + 1
       ) begin
         bits[bit_index] = bits[bit_index-HK_QZ_TAP_FAR] ^ bits[bit_index-HK_QZ_TAP_NEAR];
       end
-      next_block = bits[2*HK_QZ_BLOCK_BITS-1:HK_QZ_BLOCK_BITS];
+      next_block = bits[STEP_BITS+:HK_QZ_BLOCK_BITS];
     end
   endfunction
 
@@ -75,14 +82,14 @@ module hk_qz_dither (
   reg [HK_QZ_HIST*HK_QZ_LEVEL_W-1:0] dith_level_hist;
 
   // Per-lane settings of the D = 4 block
-  reg [HK_LANES-1:0] lane_enable;
-  reg [HK_LANES*HK_QZ_LEVEL_W-1:0] lane_level;
-  reg [HK_LANES*HK_DITH_W-1:0] lane_dither;
+  reg [LANES-1:0] lane_enable;
+  reg [LANES*HK_QZ_LEVEL_W-1:0] lane_level;
+  reg [LANES*HK_DITH_W-1:0] lane_dither;
   reg signed [HK_DITH_W-1:0] lane_sample;
 
   integer lane;
   always @(*) begin
-    for (lane = 0; lane < HK_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (seq_dith_valid && lane >= seq_dith_lane) begin
         lane_enable[lane] = seq_dith_enable;
         lane_level[lane*HK_QZ_LEVEL_W+:HK_QZ_LEVEL_W] = seq_dith_level;
@@ -119,8 +126,8 @@ module hk_qz_dither (
       dith_enable_hist <= {HK_QZ_HIST{dith_enable_hist[HK_QZ_HIST-1]}};
       dith_level_hist <= {HK_QZ_HIST{dith_level_hist[(HK_QZ_HIST-1)*HK_QZ_LEVEL_W+:HK_QZ_LEVEL_W]}};
     end else begin
-      dith_enable_q <= lane_enable[HK_LANES-1];
-      dith_level_q <= lane_level[(HK_LANES-1)*HK_QZ_LEVEL_W+:HK_QZ_LEVEL_W];
+      dith_enable_q <= lane_enable[LANES-1];
+      dith_level_q <= lane_level[(LANES-1)*HK_QZ_LEVEL_W+:HK_QZ_LEVEL_W];
       dith_enable_hist <= {dith_enable_hist[HK_QZ_HIST-2:0], dith_enable_q};
       dith_level_hist <= {dith_level_hist[(HK_QZ_HIST-1)*HK_QZ_LEVEL_W-1:0], dith_level_q};
     end
@@ -129,9 +136,9 @@ module hk_qz_dither (
   // Dither register, block at D = 3
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qz_dither <= {(HK_LANES * HK_DITH_W) {1'b0}};
+      qz_dither <= {(LANES * HK_DITH_W) {1'b0}};
     end else if (time_restart) begin
-      qz_dither <= {(HK_LANES * HK_DITH_W) {1'b0}};
+      qz_dither <= {(LANES * HK_DITH_W) {1'b0}};
     end else begin
       qz_dither <= lane_dither;
     end

@@ -2,7 +2,8 @@
 // threshold of the bank that computed it, straight from its carry-save pair,
 // and each base value of the block at D = 2 is checked after a full add of
 // its halves. A flag restarts the loop one cycle later at lane 0 of the block
-// then at D = 3.
+// then at D = 3. At one lane the oscillator entries of the slot are also
+// checked against 2.0.
 module hk_stab (
     clk,
     rst_n,
@@ -11,6 +12,8 @@ module hk_stab (
     lf_state_valid,
     lf_state_thr,
     lf_state_mask,
+    lf_osc_sum,
+    lf_osc_carry,
     lf_base_sum,
     lf_base_carry,
     time_restart,
@@ -20,10 +23,14 @@ module hk_stab (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "hk_defs.vh"
+  `include "hk_osc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer BBLOCK_W = HK_LANES * HK_B_W;
+  parameter integer LANES = HK_LANES;
+
+  localparam integer BBLOCK_W = LANES * HK_B_W;
   localparam integer SBLOCK_W = HK_STATES * HK_S_W;
+  localparam integer OBLOCK_W = HK_OSC_STATES * HK_OSC_W;
 
   input wire clk;
   input wire rst_n;
@@ -32,6 +39,8 @@ module hk_stab (
   input wire lf_state_valid;
   input wire [HK_S_W-1:0] lf_state_thr;
   input wire [HK_STATES-1:0] lf_state_mask;
+  input wire [OBLOCK_W-1:0] lf_osc_sum;
+  input wire [OBLOCK_W-1:0] lf_osc_carry;
   input wire [BBLOCK_W-1:0] lf_base_sum;
   input wire [BBLOCK_W-1:0] lf_base_carry;
   input wire time_restart;
@@ -75,16 +84,40 @@ module hk_stab (
   endgenerate
 
   // Base values outside [-2^26, 2^26) have their top two bits unequal
-  wire [HK_LANES-1:0] base_over;
+  wire [LANES-1:0] base_over;
 
   generate
-    for (i = 0; i < HK_LANES; i = i + 1) begin : base
+    for (i = 0; i < LANES; i = i + 1) begin : base
       wire [HK_B_W-1:0] value = lf_base_sum[i*HK_B_W+:HK_B_W] + lf_base_carry[i*HK_B_W+:HK_B_W];
       assign base_over[i] = value[HK_B_W-1] ^ value[HK_B_W-2];
     end
   endgenerate
 
-  wire flag = (lf_state_valid && |state_over) || |base_over;
+  // Oscillator entries against +-2^57, one lane only
+  // The pair is added in full here. The carry tree of the state compare is
+  // sized for the narrow words, and this add is off the quantizer loop.
+  localparam [HK_OSC_W-1:0] OSC_LIMIT = {{(HK_OSC_W - 1) {1'b0}}, 1'b1} << HK_OSC_LIMIT_LOG2;
+
+  wire [HK_OSC_STATES-1:0] osc_over;
+
+  generate
+    if (LANES == 1) begin : g_osc
+      for (i = 0; i < HK_OSC_STATES; i = i + 1) begin : entry
+        wire [HK_OSC_W-1:0] value = lf_osc_sum[i*HK_OSC_W+:HK_OSC_W] +
+            lf_osc_carry[i*HK_OSC_W+:HK_OSC_W];
+        wire above = $signed(value) > $signed(OSC_LIMIT);
+        wire below = $signed(value) < -$signed(OSC_LIMIT);
+        assign osc_over[i] = above | below;
+      end
+    end else begin : g_no_osc
+      assign osc_over = {HK_OSC_STATES{1'b0}};
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused = &{1'b0, lf_osc_sum, lf_osc_carry};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  wire flag = (lf_state_valid && (|state_over || |osc_over)) || |base_over;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) stab_restart <= 1'b0;

@@ -1,2 +1,2 @@
 // Attach the loop core checker
-bind hk_lf hk_lf_sva u_sva (.*);
+bind hk_lf hk_lf_sva #(.LANES(LANES)) u_sva (.*);

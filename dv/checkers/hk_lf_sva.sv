@@ -21,6 +21,8 @@ module hk_lf_sva (
   `include "hk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter int LANES = HK_LANES;
+
   localparam logic signed [25:0] STATE_LIMIT = 26'sd16777216;
   localparam logic signed [27:0] BASE_LIMIT = 28'sd100663296;
 
@@ -29,24 +31,24 @@ module hk_lf_sva (
   input logic time_phase;
   input logic time_restart;
   input logic stab_restart;
-  input logic [HK_LANES*HK_DITH_W-1:0] qz_dither;
-  input logic [HK_LANES-1:0] seg_rv_d3;
-  input logic [HK_LANES-1:0] seg_rv_d2;
-  input logic [HK_LANES*HK_X_W-1:0] xt_x_d3;
-  input logic [HK_LANES*HK_B_W-1:0] xt_own_d3;
-  input logic [HK_LANES*HK_B_W-1:0] lf_base_sum;
-  input logic [HK_LANES*HK_B_W-1:0] lf_base_carry;
+  input logic [LANES*HK_DITH_W-1:0] qz_dither;
+  input logic [LANES-1:0] seg_rv_d3;
+  input logic [LANES-1:0] seg_rv_d2;
+  input logic [LANES*HK_X_W-1:0] xt_x_d3;
+  input logic [LANES*HK_B_W-1:0] xt_own_d3;
+  input logic [LANES*HK_B_W-1:0] lf_base_sum;
+  input logic [LANES*HK_B_W-1:0] lf_base_carry;
   input logic [HK_STATES*HK_S_W-1:0] lf_state;
   input logic lf_state_valid;
   input logic [HK_STATES-1:0] lf_state_mask;
 
   // Values as the quantizer and the stage A compare see them
-  logic signed [HK_B_W-1:0] base[HK_LANES];
-  logic signed [HK_B_W-1:0] own_only[HK_LANES];
+  logic signed [HK_B_W-1:0] base[LANES];
+  logic signed [HK_B_W-1:0] own_only[LANES];
   logic signed [HK_S_W-1:0] state[HK_STATES];
 
   always_comb begin
-    for (int k = 0; k < HK_LANES; k++) begin
+    for (int k = 0; k < LANES; k++) begin
       base[k] = lf_base_sum[k*HK_B_W+:HK_B_W] + lf_base_carry[k*HK_B_W+:HK_B_W];
       own_only[k] = xt_own_d3[k*HK_B_W+:HK_B_W] + HK_B_W'($signed(xt_x_d3[k*HK_X_W+:HK_X_W])) +
           HK_B_W'($signed(qz_dither[k*HK_DITH_W+:HK_DITH_W]));
@@ -54,13 +56,13 @@ module hk_lf_sva (
     for (int i = 0; i < HK_STATES; i++) state[i] = lf_state[i*HK_S_W+:HK_S_W];
   end
 
-  function automatic bit bases_match(input logic [HK_LANES*HK_B_W-1:0] expected);
-    for (int k = 0; k < HK_LANES; k++) if (base[k] != expected[k*HK_B_W+:HK_B_W]) return 1'b0;
+  function automatic bit bases_match(input logic [LANES*HK_B_W-1:0] expected);
+    for (int k = 0; k < LANES; k++) if (base[k] != expected[k*HK_B_W+:HK_B_W]) return 1'b0;
     return 1'b1;
   endfunction
 
-  logic [HK_LANES*HK_B_W-1:0] own_flat;
-  always_comb for (int k = 0; k < HK_LANES; k++) own_flat[k*HK_B_W+:HK_B_W] = own_only[k];
+  logic [LANES*HK_B_W-1:0] own_flat;
+  always_comb for (int k = 0; k < LANES; k++) own_flat[k*HK_B_W+:HK_B_W] = own_only[k];
 
   function automatic bit states_within();
     for (int i = 0; i < HK_STATES; i++)
@@ -69,8 +71,7 @@ module hk_lf_sva (
   endfunction
 
   function automatic bit bases_within();
-    for (int k = 0; k < HK_LANES; k++)
-    if (base[k] > BASE_LIMIT || base[k] < -BASE_LIMIT) return 1'b0;
+    for (int k = 0; k < LANES; k++) if (base[k] > BASE_LIMIT || base[k] < -BASE_LIMIT) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -79,29 +80,32 @@ module hk_lf_sva (
     return 1'b1;
   endfunction
 
-  // The registered tree parity follows the timebase
-  a_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) lf_state_valid == !time_phase);
+  // Four-lane tree parity and restart lanes
+  if (LANES > 1) begin : g_four
+    // The registered tree parity follows the timebase
+    a_parity :
+    assert property (@(posedge clk) disable iff (!rst_n) lf_state_valid == !time_phase);
 
-  // An overload restart sits at lane 0 of the block at D = 3
-  a_restart_lane0 :
-  assert property (@(posedge clk) disable iff (!rst_n) stab_restart |-> seg_rv_d3[0]);
+    // An overload restart sits at lane 0 of the block at D = 3
+    a_restart_lane0 :
+    assert property (@(posedge clk) disable iff (!rst_n) stab_restart |-> seg_rv_d3[0]);
 
-  a_restart_travels :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stab_restart && !time_restart |=> seg_rv_d2[0]);
+    a_restart_travels :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stab_restart && !time_restart |=> seg_rv_d2[0]);
 
-  // A restart at lane 0 leaves only x, dither and the own-block x terms in the base
-  a_restart_masks_base :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seg_rv_d3[0] && !time_restart |=> bases_match(
-      $past(own_flat)
-  ));
+    // A restart at lane 0 leaves only x, dither and the own-block x terms in the base
+    a_restart_masks_base :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seg_rv_d3[0] && !time_restart |=> bases_match(
+        $past(own_flat)
+    ));
 
-  // The chain state at a lane-0 restart of an even block is zero
-  a_restart_masks_state :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seg_rv_d3[0] && time_phase && !time_restart |=> lf_state_valid && lf_state == '0);
+    // The chain state at a lane-0 restart of an even block is zero
+    a_restart_masks_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seg_rv_d3[0] && time_phase && !time_restart |=> lf_state_valid && lf_state == '0);
+  end
 
   // Ranges the thresholds guarantee
   a_state_range :

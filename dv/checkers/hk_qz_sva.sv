@@ -1,14 +1,16 @@
 // Assertions for hk_qz
-module hk_qz_sva (
+module hk_qz_sva #(
+    parameter int LANES = 4
+) (
     input logic clk,
     input logic rst_n,
     input logic seq_dith_valid,
     input logic [3:0] seq_dith_level,
     input logic [30:0] reg_dither_seed,
     input logic time_restart,
-    input logic [3:0] qz_y,
-    input logic [3:0] qz_dec,
-    input logic [79:0] qz_dither
+    input logic [LANES-1:0] qz_y,
+    input logic [LANES-1:0] qz_dec,
+    input logic [LANES*20-1:0] qz_dither
 );
 
   // Decision register follows the quantizer
@@ -33,7 +35,7 @@ module hk_qz_sva (
   assert property (@(posedge clk) disable iff (!rst_n) time_restart |-> reg_dither_seed != '0);
 
   // Every lane stays within r << 11
-  for (genvar lane = 0; lane < 4; lane++) begin : g_lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     a_dither_range :
     assert property (@(posedge clk) disable iff (!rst_n) $signed(
         qz_dither[lane*20+:20]

@@ -7,6 +7,8 @@ module hk_stab_sva (
     lf_state_valid,
     lf_state_thr,
     lf_state_mask,
+    lf_osc_sum,
+    lf_osc_carry,
     lf_base_sum,
     lf_base_carry,
     time_restart,
@@ -16,7 +18,10 @@ module hk_stab_sva (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "hk_defs.vh"
+  `include "hk_osc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  parameter int LANES = HK_LANES;
 
   input logic clk;
   input logic rst_n;
@@ -25,8 +30,10 @@ module hk_stab_sva (
   input logic lf_state_valid;
   input logic [HK_S_W-1:0] lf_state_thr;
   input logic [HK_STATES-1:0] lf_state_mask;
-  input logic [HK_LANES*HK_B_W-1:0] lf_base_sum;
-  input logic [HK_LANES*HK_B_W-1:0] lf_base_carry;
+  input logic [HK_OSC_STATES*HK_OSC_W-1:0] lf_osc_sum;
+  input logic [HK_OSC_STATES*HK_OSC_W-1:0] lf_osc_carry;
+  input logic [LANES*HK_B_W-1:0] lf_base_sum;
+  input logic [LANES*HK_B_W-1:0] lf_base_carry;
   input logic time_restart;
   input logic stab_restart;
   input logic stab_overload;
@@ -35,7 +42,7 @@ module hk_stab_sva (
   function automatic bit flag_model();
     longint thr;
     thr = longint'(lf_state_thr);
-    for (int k = 0; k < HK_LANES; k++) begin
+    for (int k = 0; k < LANES; k++) begin
       longint value;
       value = longint'($signed(lf_base_sum[k*HK_B_W+:HK_B_W])) +
           longint'($signed(lf_base_carry[k*HK_B_W+:HK_B_W]));
@@ -49,6 +56,12 @@ module hk_stab_sva (
         resolved = lf_state_sum[i*HK_S_W+:HK_S_W] + lf_state_carry[i*HK_S_W+:HK_S_W];
         value = longint'($signed(resolved));
         if (lf_state_mask[i] && (value > thr || value < -thr)) return 1'b1;
+      end
+      // Oscillator entries of the one-lane loop against 2.0
+      for (int i = 0; i < HK_OSC_STATES && LANES == 1; i++) begin
+        logic signed [HK_OSC_W-1:0] wide;
+        wide = lf_osc_sum[i*HK_OSC_W+:HK_OSC_W] + lf_osc_carry[i*HK_OSC_W+:HK_OSC_W];
+        if (wide > (64'sd1 <<< 57) || wide < -(64'sd1 <<< 57)) return 1'b1;
       end
     end
     return 1'b0;

@@ -40,3 +40,23 @@ localparam integer HK_OSC_W = 62;
 localparam integer HK_OSC_FRAC = 56;
 localparam integer HK_OSC_STATES = 2;
 localparam integer HK_OSC_SETS = HK_OSC_BANKS * HK_OSC_SLOTS;
+
+// Slot loop of the one-lane build
+localparam integer HK_OSC_DIGITS = HK_OSC_W / 2;
+localparam integer HK_OSC_IC_SHIFT = HK_OSC_FRAC - HK_V_FRAC;
+localparam integer HK_OSC_LIMIT_LOG2 = HK_OSC_FRAC + 1;
+localparam integer HK_OSC_COLS = HK_STATES + HK_OSC_STATES;
+localparam integer HK_OSC_VARIANTS = 2;
+localparam integer HK_OSC_SET_W = 3;
+
+// Words per slot set on the constant buses
+localparam integer HK_OSC_F_WORDS = HK_STATES * HK_OSC_COLS;
+localparam integer HK_OSC_FO_WORDS = HK_OSC_STATES * HK_OSC_STATES;
+localparam integer HK_OSC_R_WORDS = 2 * HK_OSC_COLS;
+localparam integer HK_OSC_G_WORDS = HK_OSC_VARIANTS * 2 * HK_STATES;
+localparam integer HK_OSC_GO_WORDS = 2 * HK_OSC_STATES;
+localparam integer HK_OSC_H_WORDS = HK_OSC_VARIANTS * 3;
+localparam integer HK_OSC_L_WORDS = HK_STATES;
+localparam integer HK_OSC_LO_WORDS = HK_OSC_STATES;
+localparam integer HK_OSC_Z_WORDS = 2;
+localparam integer HK_OSC_IC_WORDS = 2;

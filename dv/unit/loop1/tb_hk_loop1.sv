@@ -1,0 +1,186 @@
+// Slot loop at one lane (hk_loop with LANES = 1) against the OSC1 model
+`timescale 1ns / 1ps
+module tb_hk_loop1;
+
+  localparam int K_W = 24;
+  localparam int OSC_W = 62;
+  localparam int SHOW = 10;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // Loop inputs of one cycle
+  logic time_restart = 1'b0;
+  logic seq_swap_valid = 1'b0;
+  logic seq_dith_valid = 1'b0;
+  logic seq_dith_enable = 1'b0;
+  logic [3:0] seq_dith_level = '0;
+  logic [30:0] reg_dither_seed = 31'd1;
+  logic [1:0] osc_slot = '0;
+  logic osc_round_odd = 1'b1;
+  logic [2:0] osc_running = '0;
+  logic osc_load_valid = 1'b0;
+  logic osc_load_run = 1'b0;
+  logic osc_clear = 1'b0;
+  logic [0:0] qz_dec;
+  logic stab_overload;
+  logic lf_prep_busy;
+  logic lf_prep_done;
+  logic lf_prep_error;
+
+  hk_loop #(
+      .LANES(1)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .nco_x          ('0),
+      .time_phase     (1'b0),
+      .time_restart   (time_restart),
+      .seq_swap_valid (seq_swap_valid),
+      .seq_swap_lane  (1'b0),
+      .osc_slot       (osc_slot),
+      .osc_round_odd  (osc_round_odd),
+      .osc_running    (osc_running),
+      .osc_load_valid (osc_load_valid),
+      .osc_load_run   (osc_load_run),
+      .osc_clear      (osc_clear),
+      .osc_prep_k0    ('0),
+      .osc_prep_k1    ('0),
+      .osc_prep_ic1   ('0),
+      .osc_prep_ic2   ('0),
+      .seq_dith_valid (seq_dith_valid),
+      .seq_dith_lane  (1'b0),
+      .seq_dith_enable(seq_dith_enable),
+      .seq_dith_level (seq_dith_level),
+      .reg_dither_seed(reg_dither_seed),
+      .reg_prep_start (1'b0),
+      .reg_prep_set   (1'b0),
+      .reg_prep_cfg   ('0),
+      .reg_prep_kc    ('0),
+      .reg_prep_d     ('0),
+      .reg_prep_a     ('0),
+      .reg_prep_b     ('0),
+      .qz_dec         (qz_dec),
+      .stab_overload  (stab_overload),
+      .lf_prep_busy   (lf_prep_busy),
+      .lf_prep_done   (lf_prep_done),
+      .lf_prep_error  (lf_prep_error)
+  );
+
+  // Slot sets into the constant-set stand-in
+  task automatic load_sets(input string path);
+    int fd;
+    int seed;
+    logic [63:0] w;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    void'($fscanf(fd, "%d", seed));
+    reg_dither_seed = 31'(seed);
+    for (int b = 0; b < 2; b++) begin
+      void'($fscanf(fd, "%h", w));
+      u_dut.u_lf.g_one.u_cset.mask_word[b] = w[7:0];
+      for (int s = 0; s < 3; s++) begin
+        int q = 3 * b + s;
+        for (int i = 0; i < 80; i++) begin
+          void'($fscanf(fd, "%h", w));
+          u_dut.u_lf.g_one.u_cset.f_word[q][i] = w[K_W-1:0];
+        end
+        for (int i = 0; i < 4; i++) begin
+          void'($fscanf(fd, "%h", w));
+          u_dut.u_lf.g_one.u_cset.fo_word[q][i] = w[OSC_W-1:0];
+        end
+        for (int i = 0; i < 20; i++) begin
+          void'($fscanf(fd, "%h", w));
+          u_dut.u_lf.g_one.u_cset.r_word[q][i] = w[K_W-1:0];
+        end
+        for (int i = 0; i < 32; i++) begin
+          void'($fscanf(fd, "%h", w));
+          u_dut.u_lf.g_one.u_cset.g_word[q][i] = w[K_W-1:0];
+        end
+        for (int i = 0; i < 4; i++) begin
+          void'($fscanf(fd, "%h", w));
+          u_dut.u_lf.g_one.u_cset.go_word[q][i] = w[OSC_W-1:0];
+        end
+        for (int i = 0; i < 6; i++) begin
+          void'($fscanf(fd, "%h", w));
+          u_dut.u_lf.g_one.u_cset.h_word[q][i] = w[K_W-1:0];
+        end
+        for (int i = 0; i < 8; i++) begin
+          void'($fscanf(fd, "%h", w));
+          u_dut.u_lf.g_one.u_cset.l_word[q][i] = w[K_W-1:0];
+        end
+        for (int i = 0; i < 2; i++) begin
+          void'($fscanf(fd, "%h", w));
+          u_dut.u_lf.g_one.u_cset.lo_word[q][i] = w[OSC_W-1:0];
+        end
+        for (int i = 0; i < 2; i++) begin
+          void'($fscanf(fd, "%h", w));
+          u_dut.u_lf.g_one.u_cset.z_word[q][i] = w[K_W-1:0];
+        end
+        for (int i = 0; i < 2; i++) begin
+          void'($fscanf(fd, "%h", w));
+          u_dut.u_lf.g_one.u_cset.ic_word[q][i] = w[19:0];
+        end
+        void'($fscanf(fd, "%h", w));
+        u_dut.u_lf.g_one.u_cset.thr_word[q] = w[25:0];
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // Cycle loop
+  int fd;
+  int cycles;
+  int checked = 0;
+  int errors = 0;
+  int overloads = 0;
+  int v[13];
+  string sets_path;
+  string stim_path;
+
+  always @(posedge clk) if (rst_n && stab_overload) overloads++;
+
+  initial begin
+    if (!$value$plusargs("sets=%s", sets_path)) sets_path = "sets.txt";
+    if (!$value$plusargs("stim=%s", stim_path)) stim_path = "stim.txt";
+    load_sets(sets_path);
+    fd = $fopen(stim_path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", stim_path);
+    void'($fscanf(fd, "%d", cycles));
+
+    repeat (3) @(negedge clk);
+    for (int c = 0; c < cycles; c++) begin
+      for (int k = 0; k < 13; k++) begin
+        if ($fscanf(fd, "%d", v[k]) != 1) $fatal(1, "stimulus ends at cycle %0d", c);
+      end
+      rst_n           = 1'b1;
+      time_restart    = v[0][0];
+      seq_swap_valid  = v[1][0];
+      seq_dith_valid  = v[2][0];
+      seq_dith_enable = v[3][0];
+      seq_dith_level  = v[4][3:0];
+      osc_slot        = v[5][1:0];
+      osc_round_odd   = v[6][0];
+      osc_running     = v[7][2:0];
+      osc_load_valid  = v[8][0];
+      osc_load_run    = v[9][0];
+      osc_clear       = v[10][0];
+      if (v[11] != 0) begin
+        checked++;
+        if (qz_dec[0] !== v[12][0]) begin
+          errors++;
+          if (errors <= SHOW) $display("cycle %0d: decision %b, model %0d", c, qz_dec[0], v[12]);
+        end
+      end
+      @(negedge clk);
+    end
+
+    $display("%0d cycles, %0d decisions checked, %0d mismatches, %0d overload restarts", cycles,
+             checked, errors, overloads);
+    if (errors == 0 && checked > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,23 @@
+# One-lane slot loop: hk_loop with LANES = 1 against the OSC1 model
+LOOP1_RTL := rtl/hk_loop.v rtl/hk_lf.v $(sort $(wildcard rtl/hk_lf_slot*.v)) rtl/hk_lf_csa.v \
+             rtl/hk_lf_seg.v rtl/hk_lf_xterm.v rtl/hk_lf_core.v rtl/hk_lf_tree.v rtl/hk_lf_prod.v \
+             rtl/hk_qz.v rtl/hk_qz_sign.v rtl/hk_qz_dither.v rtl/hk_stab.v
+LOOP1_SVA := $(wildcard dv/checkers/hk_lf_slot_sva.sv dv/checkers/hk_lf_slot_bind.sv \
+                        dv/checkers/hk_qz_sva.sv dv/checkers/hk_qz_bind.sv \
+                        dv/checkers/hk_stab_sva.sv dv/checkers/hk_stab_bind.sv \
+                        dv/checkers/hk_lf_sva.sv dv/checkers/hk_lf_bind.sv)
+LOOP1_SRC := $(LOOP1_RTL) dv/unit/loop1/hk_lf_cset_stub.sv $(LOOP1_SVA) dv/unit/loop1/tb_hk_loop1.sv
+
+# The trees make large C++ files, so the build is split and lightly optimized
+LOOP1_VFLAGS := --build-jobs 2 --output-groups 8 --output-split 20000 --output-split-cfuncs 500 \
+                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+define LOOP1_TEST
+TESTS += loop1_$(1)
+loop1_$(1)_TOP    := tb_hk_loop1
+loop1_$(1)_SRC    := $$(LOOP1_SRC)
+loop1_$(1)_VFLAGS := $$(LOOP1_VFLAGS)
+loop1_$(1)_PRE    := $$(PYTHON) $$(CURDIR)/dv/unit/loop1/gen_loop1_case.py --test $(2) --seed $(3) --out .
+endef
+
+$(eval $(call LOOP1_TEST,n1,n1,1))

@@ -1,0 +1,294 @@
+// Constant selection of the slot loop. In the cycle before the tree we pick
+// the set of the sample at D = 4 (bank and slot, running or stopped variant),
+// turn its state constants into radix-4 digits, clear the terms that a
+// restart drops and register everything, so the trees start from flops.
+module hk_lf_slot_sel (
+    clk,
+    rst_n,
+    cset_f,
+    cset_fo,
+    cset_r,
+    cset_g,
+    cset_go,
+    cset_h,
+    cset_l,
+    cset_lo,
+    cset_z,
+    ctl_set_d4,
+    ctl_run_d4,
+    ctl_keep_d4,
+    ctl_init_d4,
+    sel_f_digits,
+    sel_fo_digits,
+    sel_r0_digits,
+    sel_r1_digits,
+    sel_f_fixed,
+    sel_fo_fixed,
+    sel_r0_fixed,
+    sel_r1_fixed,
+    sel_g0,
+    sel_g1,
+    sel_g0o,
+    sel_g1o,
+    sel_h0,
+    sel_h1_base,
+    sel_h1_part,
+    sel_h2,
+    sel_l,
+    sel_lo,
+    sel_z1,
+    sel_z2
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hk_defs.vh"
+  `include "hk_lf_defs.vh"
+  `include "hk_osc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SETS = HK_OSC_SETS;
+  localparam integer SET_W = HK_OSC_SET_W;
+  localparam integer COLS = HK_OSC_COLS;
+  localparam integer OSC_DSEL_W = HK_OSC_DIGITS * LF_DIGIT_W;
+  localparam integer ROW_DIGITS_W = COLS * LF_DSEL_W;
+  localparam integer OSC_ROUNDED = HK_OSC_FRAC / 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SETS*HK_OSC_F_WORDS*HK_K_W-1:0] cset_f;
+  input wire [SETS*HK_OSC_FO_WORDS*HK_OSC_W-1:0] cset_fo;
+  input wire [SETS*HK_OSC_R_WORDS*HK_K_W-1:0] cset_r;
+  input wire [SETS*HK_OSC_G_WORDS*HK_K_W-1:0] cset_g;
+  input wire [SETS*HK_OSC_GO_WORDS*HK_OSC_W-1:0] cset_go;
+  input wire [SETS*HK_OSC_H_WORDS*HK_K_W-1:0] cset_h;
+  input wire [SETS*HK_OSC_L_WORDS*HK_K_W-1:0] cset_l;
+  input wire [SETS*HK_OSC_LO_WORDS*HK_OSC_W-1:0] cset_lo;
+  input wire [SETS*HK_OSC_Z_WORDS*HK_K_W-1:0] cset_z;
+  input wire [SET_W-1:0] ctl_set_d4;
+  input wire ctl_run_d4;
+  input wire ctl_keep_d4;
+  input wire ctl_init_d4;
+  output reg [HK_STATES*ROW_DIGITS_W-1:0] sel_f_digits;
+  output reg [HK_OSC_FO_WORDS*OSC_DSEL_W-1:0] sel_fo_digits;
+  output reg [ROW_DIGITS_W-1:0] sel_r0_digits;
+  output reg [ROW_DIGITS_W-1:0] sel_r1_digits;
+  output reg [HK_STATES*LF_FIXED_W-1:0] sel_f_fixed;
+  output reg [HK_OSC_STATES*LF_FIXED_W-1:0] sel_fo_fixed;
+  output reg [LF_FIXED_W-1:0] sel_r0_fixed;
+  output reg [LF_FIXED_W-1:0] sel_r1_fixed;
+  output reg [HK_STATES*HK_K_W-1:0] sel_g0;
+  output reg [HK_STATES*HK_K_W-1:0] sel_g1;
+  output reg [HK_OSC_STATES*HK_OSC_W-1:0] sel_g0o;
+  output reg [HK_OSC_STATES*HK_OSC_W-1:0] sel_g1o;
+  output reg [HK_K_W-1:0] sel_h0;
+  output reg [HK_K_W-1:0] sel_h1_base;
+  output reg [HK_K_W-1:0] sel_h1_part;
+  output reg [HK_K_W-1:0] sel_h2;
+  output reg [HK_STATES*HK_K_W-1:0] sel_l;
+  output reg [HK_OSC_STATES*HK_OSC_W-1:0] sel_lo;
+  output reg [HK_K_W-1:0] sel_z1;
+  output reg [HK_K_W-1:0] sel_z2;
+
+  function automatic [LF_DSEL_W-1:0] booth_short(input [HK_K_W-1:0] word);
+    reg [HK_K_W:0] padded;
+    integer d;
+    begin
+      padded = {word, 1'b0};
+      for (d = 0; d < LF_DIGITS; d = d + 1) begin
+        booth_short[LF_DIGIT_W*d+2] = padded[2*d+2] & ~(padded[2*d+1] & padded[2*d]);
+        booth_short[LF_DIGIT_W*d+1] = (padded[2*d+2] & ~padded[2*d+1] & ~padded[2*d]) |
+            (~padded[2*d+2] & padded[2*d+1] & padded[2*d]);
+        booth_short[LF_DIGIT_W*d] = padded[2*d+1] ^ padded[2*d];
+      end
+    end
+  endfunction
+
+  function automatic [OSC_DSEL_W-1:0] booth_long(input [HK_OSC_W-1:0] word);
+    reg [HK_OSC_W:0] padded;
+    integer d;
+    begin
+      padded = {word, 1'b0};
+      for (d = 0; d < HK_OSC_DIGITS; d = d + 1) begin
+        booth_long[LF_DIGIT_W*d+2] = padded[2*d+2] & ~(padded[2*d+1] & padded[2*d]);
+        booth_long[LF_DIGIT_W*d+1] = (padded[2*d+2] & ~padded[2*d+1] & ~padded[2*d]) |
+            (~padded[2*d+2] & padded[2*d+1] & padded[2*d]);
+        booth_long[LF_DIGIT_W*d] = padded[2*d+1] ^ padded[2*d];
+      end
+    end
+  endfunction
+
+  // Negation ones of the digits that shift left, over the first count products
+  function automatic [LF_FIXED_W-1:0] short_ones(input [ROW_DIGITS_W-1:0] digits,
+                                                 input integer count);
+    reg [LF_DIGIT_W-1:0] code;
+    integer p;
+    integer d;
+    begin
+      short_ones = {LF_FIXED_W{1'b0}};
+      for (p = 0; p < HK_STATES; p = p + 1) begin
+        for (d = LF_ROUNDED; d < LF_DIGITS; d = d + 1) begin
+          code = digits[(p*LF_DIGITS+d)*LF_DIGIT_W+:LF_DIGIT_W];
+          if (p < count) begin
+            short_ones = short_ones + {{(LF_FIXED_W - 2) {1'b0}}, code[2] & code[1], code[2] & code[0]};
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic [LF_FIXED_W-1:0] long_ones(input [2*OSC_DSEL_W-1:0] digits);
+    reg [LF_DIGIT_W-1:0] code;
+    integer p;
+    integer d;
+    begin
+      long_ones = {LF_FIXED_W{1'b0}};
+      for (p = 0; p < HK_OSC_STATES; p = p + 1) begin
+        for (d = OSC_ROUNDED; d < HK_OSC_DIGITS; d = d + 1) begin
+          code = digits[(p*HK_OSC_DIGITS+d)*LF_DIGIT_W+:LF_DIGIT_W];
+          long_ones = long_ones + {{(LF_FIXED_W - 2) {1'b0}}, code[2] & code[1], code[2] & code[0]};
+        end
+      end
+    end
+  endfunction
+
+  wire [SET_W-1:0] q = ctl_set_d4;
+  wire variant = ~ctl_run_d4;
+
+  // State constants, cleared unless the sample's state products are kept
+  wire [HK_STATES*ROW_DIGITS_W-1:0] f_digits;
+  wire [HK_OSC_FO_WORDS*OSC_DSEL_W-1:0] fo_digits;
+  wire [ROW_DIGITS_W-1:0] r0_digits;
+  wire [ROW_DIGITS_W-1:0] r1_digits;
+  wire [HK_STATES*LF_FIXED_W-1:0] f_fixed;
+  wire [HK_OSC_STATES*LF_FIXED_W-1:0] fo_fixed;
+
+  genvar i, l;
+  generate
+    for (i = 0; i < HK_STATES; i = i + 1) begin : f_row
+      // Resonator i only sees resonators up to its own, so the rest of the row is zero
+      localparam integer USED = (i / 2 + 1) * 2;
+      for (l = 0; l < COLS; l = l + 1) begin : f_col
+        if (l < USED || l >= HK_STATES) begin : used
+          wire [HK_K_W-1:0] word = cset_f[(q*HK_OSC_F_WORDS+COLS*i+l)*HK_K_W+:HK_K_W];
+          assign f_digits[(i*COLS+l)*LF_DSEL_W+:LF_DSEL_W] = ctl_keep_d4 ? booth_short(
+              word
+          ) : {LF_DSEL_W{1'b0}};
+        end else begin : zero
+          assign f_digits[(i*COLS+l)*LF_DSEL_W+:LF_DSEL_W] = {LF_DSEL_W{1'b0}};
+        end
+      end
+      assign f_fixed[i*LF_FIXED_W+:LF_FIXED_W] = short_ones(
+          f_digits[i*ROW_DIGITS_W+:ROW_DIGITS_W], USED
+      );
+    end
+
+    for (i = 0; i < HK_OSC_FO_WORDS; i = i + 1) begin : fo_word
+      wire [HK_OSC_W-1:0] word = cset_fo[(q*HK_OSC_FO_WORDS+i)*HK_OSC_W+:HK_OSC_W];
+      assign fo_digits[i*OSC_DSEL_W+:OSC_DSEL_W] = ctl_keep_d4 ? booth_long(
+          word
+      ) : {OSC_DSEL_W{1'b0}};
+    end
+
+    for (i = 0; i < HK_OSC_STATES; i = i + 1) begin : fo_row
+      assign fo_fixed[i*LF_FIXED_W+:LF_FIXED_W] = long_ones(
+          fo_digits[2*i*OSC_DSEL_W+:2*OSC_DSEL_W]
+      );
+    end
+
+    for (l = 0; l < COLS; l = l + 1) begin : r_col
+      wire [HK_K_W-1:0] word_0 = cset_r[(q*HK_OSC_R_WORDS+l)*HK_K_W+:HK_K_W];
+      wire [HK_K_W-1:0] word_1 = cset_r[(q*HK_OSC_R_WORDS+COLS+l)*HK_K_W+:HK_K_W];
+      assign r0_digits[l*LF_DSEL_W+:LF_DSEL_W] = ctl_keep_d4 ? booth_short(
+          word_0
+      ) : {LF_DSEL_W{1'b0}};
+      assign r1_digits[l*LF_DSEL_W+:LF_DSEL_W] = ctl_keep_d4 ? booth_short(
+          word_1
+      ) : {LF_DSEL_W{1'b0}};
+    end
+  endgenerate
+
+  // Decision and initial-condition constants
+  wire [HK_STATES*HK_K_W-1:0] g0_next;
+  wire [HK_STATES*HK_K_W-1:0] g1_next;
+  wire [HK_STATES*HK_K_W-1:0] l_next;
+  wire [HK_OSC_STATES*HK_OSC_W-1:0] g0o_next;
+  wire [HK_OSC_STATES*HK_OSC_W-1:0] g1o_next;
+  wire [HK_OSC_STATES*HK_OSC_W-1:0] lo_next;
+
+  generate
+    for (i = 0; i < HK_STATES; i = i + 1) begin : g_entry
+      localparam integer BASE_0 = i;
+      localparam integer BASE_1 = HK_STATES + i;
+      wire [HK_K_W-1:0] g0 = cset_g[(q*HK_OSC_G_WORDS+2*HK_STATES*variant+BASE_0)*HK_K_W+:HK_K_W];
+      wire [HK_K_W-1:0] g1 = cset_g[(q*HK_OSC_G_WORDS+2*HK_STATES*variant+BASE_1)*HK_K_W+:HK_K_W];
+      wire [HK_K_W-1:0] lw = cset_l[(q*HK_OSC_L_WORDS+i)*HK_K_W+:HK_K_W];
+      assign g0_next[i*HK_K_W+:HK_K_W] = ctl_keep_d4 ? g0 : {HK_K_W{1'b0}};
+      assign g1_next[i*HK_K_W+:HK_K_W] = g1;
+      assign l_next[i*HK_K_W+:HK_K_W]  = (ctl_init_d4 & ctl_run_d4) ? lw : {HK_K_W{1'b0}};
+    end
+
+    // Oscillator entries have no stopped variant, they are zero there
+    for (i = 0; i < HK_OSC_STATES; i = i + 1) begin : go_entry
+      wire [HK_OSC_W-1:0] g0 = cset_go[(q*HK_OSC_GO_WORDS+i)*HK_OSC_W+:HK_OSC_W];
+      wire [HK_OSC_W-1:0] g1 = cset_go[(q*HK_OSC_GO_WORDS+HK_OSC_STATES+i)*HK_OSC_W+:HK_OSC_W];
+      wire [HK_OSC_W-1:0] lw = cset_lo[(q*HK_OSC_LO_WORDS+i)*HK_OSC_W+:HK_OSC_W];
+      assign g0o_next[i*HK_OSC_W+:HK_OSC_W] = (ctl_keep_d4 & ctl_run_d4) ? g0 : {HK_OSC_W{1'b0}};
+      assign g1o_next[i*HK_OSC_W+:HK_OSC_W] = ctl_run_d4 ? g1 : {HK_OSC_W{1'b0}};
+      assign lo_next[i*HK_OSC_W+:HK_OSC_W]  = (ctl_init_d4 & ctl_run_d4) ? lw : {HK_OSC_W{1'b0}};
+    end
+  endgenerate
+
+  wire [HK_K_W-1:0] h0 = cset_h[(q*HK_OSC_H_WORDS+3*variant)*HK_K_W+:HK_K_W];
+  wire [HK_K_W-1:0] h1 = cset_h[(q*HK_OSC_H_WORDS+3*variant+1)*HK_K_W+:HK_K_W];
+  wire [HK_K_W-1:0] h2 = cset_h[(q*HK_OSC_H_WORDS+3*variant+2)*HK_K_W+:HK_K_W];
+  wire [HK_K_W-1:0] z1 = cset_z[(q*HK_OSC_Z_WORDS)*HK_K_W+:HK_K_W];
+  wire [HK_K_W-1:0] z2 = cset_z[(q*HK_OSC_Z_WORDS+1)*HK_K_W+:HK_K_W];
+  wire init_run = ctl_init_d4 & ctl_run_d4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_f_digits  <= {(HK_STATES * ROW_DIGITS_W) {1'b0}};
+      sel_fo_digits <= {(HK_OSC_FO_WORDS * OSC_DSEL_W) {1'b0}};
+      sel_r0_digits <= {ROW_DIGITS_W{1'b0}};
+      sel_r1_digits <= {ROW_DIGITS_W{1'b0}};
+      sel_f_fixed   <= {(HK_STATES * LF_FIXED_W) {1'b0}};
+      sel_fo_fixed  <= {(HK_OSC_STATES * LF_FIXED_W) {1'b0}};
+      sel_r0_fixed  <= {LF_FIXED_W{1'b0}};
+      sel_r1_fixed  <= {LF_FIXED_W{1'b0}};
+      sel_g0        <= {(HK_STATES * HK_K_W) {1'b0}};
+      sel_g1        <= {(HK_STATES * HK_K_W) {1'b0}};
+      sel_g0o       <= {(HK_OSC_STATES * HK_OSC_W) {1'b0}};
+      sel_g1o       <= {(HK_OSC_STATES * HK_OSC_W) {1'b0}};
+      sel_h0        <= {HK_K_W{1'b0}};
+      sel_h1_base   <= {HK_K_W{1'b0}};
+      sel_h1_part   <= {HK_K_W{1'b0}};
+      sel_h2        <= {HK_K_W{1'b0}};
+      sel_l         <= {(HK_STATES * HK_K_W) {1'b0}};
+      sel_lo        <= {(HK_OSC_STATES * HK_OSC_W) {1'b0}};
+      sel_z1        <= {HK_K_W{1'b0}};
+      sel_z2        <= {HK_K_W{1'b0}};
+    end else begin
+      sel_f_digits  <= f_digits;
+      sel_fo_digits <= fo_digits;
+      sel_r0_digits <= r0_digits;
+      sel_r1_digits <= r1_digits;
+      sel_f_fixed   <= f_fixed;
+      sel_fo_fixed  <= fo_fixed;
+      sel_r0_fixed  <= short_ones(r0_digits, HK_STATES);
+      sel_r1_fixed  <= short_ones(r1_digits, HK_STATES);
+      sel_g0        <= g0_next;
+      sel_g1        <= g1_next;
+      sel_g0o       <= g0o_next;
+      sel_g1o       <= g1o_next;
+      sel_h0        <= h0;
+      sel_h1_base   <= ctl_keep_d4 ? h1 : {HK_K_W{1'b0}};
+      sel_h1_part   <= h1;
+      sel_h2        <= ctl_keep_d4 ? h2 : {HK_K_W{1'b0}};
+      sel_l         <= l_next;
+      sel_lo        <= lo_next;
+      sel_z1        <= init_run ? z1 : {HK_K_W{1'b0}};
+      sel_z2        <= init_run ? z2 : {HK_K_W{1'b0}};
+    end
+  end
+
+endmodule
