@@ -522,7 +522,10 @@ bits (``HK_OSC_W``, ``HK_OSC_FRAC``). The ports that differ from four lanes:
 
 ``nco_x`` and ``time_phase`` are not connected at one lane. ``hk_loop`` passes
 the ``osc_*`` inputs and ``lf_osc_*`` through, and ``hk_stab`` takes
-``lf_osc_sum`` and ``lf_osc_carry`` for the compare with 2.0.
+``lf_osc_sum`` and ``lf_osc_carry`` for the compare with 2.0. The ``osc_*``
+ports of ``hk_loop`` and ``hk_lf`` and the ``lf_osc_*`` ports of ``hk_stab``
+exist at four lanes too. There they are unused and the outputs are zero, so
+``hk_tx4`` ties the ``osc_*`` inputs of ``hk_loop`` to zero.
 
 At one lane ``hk_lf_cset`` takes ``osc_prep_*`` with ``reg_prep_*`` and holds
 two bank sets, each of three slot sets. Set ``q = 3b + s`` is slot s of bank
@@ -572,6 +575,105 @@ set b. Every bus holds set 0 in its low bits:
 The four-lane buses ``cset_f``, ``cset_r``, ``cset_g`` and ``cset_h`` keep
 their layout at ``LANES = 4``, and the OSC1-only buses are one word wide and
 zero there. After reset every set is zero with ``THR = 2^23`` and mask zero.
+
+The slot core
+~~~~~~~~~~~~~
+
+At one lane ``hk_lf`` holds ``hk_lf_cset`` and the slot core ``hk_lf_slot``.
+The core is one pipeline shared by up to three slots. Each slot keeps its own
+resolved chain state (eight loop entries and ``S_8``, ``S_9``), the carry-save
+partial base of its next odd round, its last two decisions and a flag that its
+last round was a restart. The pipeline itself holds no slot state, so N can
+change between any two samples.
+
+Every sample carries its slot, round parity, bank and running bit from the
+loop input (D = 7) down to the tree. The stages are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - D
+     - what happens
+   * - 7 to 5
+     - ``hk_lf_slot_ctl`` shifts the sample, its events and the bank in effect (a swap toggles it)
+   * - 4
+     - ``hk_lf_slot_sel`` selects the set ``q = 3b + s`` and its running or stopped variant, forms the radix-4 digits and clears the terms a restart drops. The slot's resolved state is loaded into the tree register
+   * - 3
+     - the trees compute ``S(r+2)``, ``base(r+2)`` and the partial ``base(r+3)`` of an even round, or partial base plus dither of an odd round, with the previous round's decision in the last 3:2 level
+   * - 2
+     - stage A resolves the state pair into the slot's register, ``hk_qz`` decides, ``hk_stab`` compares
+   * - 1, 0
+     - decision register and lane port, the bank is kept for the revert at a load
+
+The decision of the slot's previous round is ``qz_y`` itself at N = 1, and
+``y_last`` of the slot otherwise. The quantizer loop at N = 1 is therefore the
+base register, the sign in ``hk_qz``, the decision-selected constant ``h_0``,
+the last 3:2 level and the restart mux in front of the base register. The
+resolved state of the same slot is bypassed into the tree register at N = 1,
+because it leaves stage A one cycle before the tree needs it. At N = 2 and 3
+it comes from the slot register.
+
+A restart is known in one of two ways. A start or stop, a swap, a slot-count
+change and a pending restart of the slot are known at D = 4, so the select
+stage takes the new set and the restart is recorded there. An overload flag
+of the previous cycle and the load cycle are known only in the tree cycle,
+so every restart, whatever its source, replaces the tree results at the
+registers with ``g IC2 + d`` (base), ``g I`` (state) and ``g Z_1`` (partial
+base of an even restart round). The terms the restart drops from later rounds
+(``S(ρ-1)``, ``y(ρ-1)``) are cleared at D = 4 of the slot's next round from the
+restart flag. A restart of every slot (swap, slot-count change, overload, load)
+sets one pending bit per slot, which the slot's next sample in the tree
+consumes.
+
+In a load cycle the samples 3 to 6 of the new numbering are still in the
+pipeline with the old slot numbers. Their slots and parities follow from N,
+and N follows from the slot and parity of sample 7 at the loop input:
+``(0, odd)`` for N = 1, ``(1, odd)`` for 2 and ``(1, even)`` for 3. Sample 3
+is an odd round for every N, so its restart needs only ``g IC2``, which the
+core selects in the tree cycle from the derived slot.
+
+``hk_qz`` at one lane takes the sign of the base pair. Its dither sequence
+advances 8 bits a cycle instead of 32, so the sample of the lane port is the
+sequence byte of the same sample as in TX4. ``hk_stab`` adds the oscillator
+pair in full (62 bits) before the compare with ``2^57``, because the carry
+tree of the narrow compare is sized for 26 bits.
+
+We expect stage A (a 62-bit add, a 2:1 bypass and the register) and stage B
+(about 220 operands into a 26-bit word, or 122 into a 62-bit one) to fit
+1450 ps, and the quantizer loop above to match the TX4 loop at one lane.
+No synthesis of the slot core has been run.
+
+Tests
+~~~~~
+
+``dv/unit/loop1`` runs ``hk_loop`` with ``LANES = 1`` and a stand-in for
+``hk_lf_cset`` that the testbench loads with the six slot sets of the model.
+``gen_loop1_case.py`` runs the OSC1 model (``OscModel``) and writes, per
+cycle, the inputs of ``hk_osc`` at D = 7, the swap and dither taps and the
+expected decision. Every decision of a valid sample and the number of
+overload restarts are compared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - make target
+     - scenario
+   * - ``run-loop1_n1``
+     - N = 1, order 4, swap, start, dither, stop and start again
+   * - ``run-loop1_n2``, ``run-loop1_n3``
+     - N = 2 and 3, a tone on every slot, stops and restarts of one slot
+   * - ``run-loop1_overload``
+     - initial conditions above the stable amplitude at N = 1 and 3, repeated overload restarts
+   * - ``run-loop1_swap``
+     - two prepared bank sets of different order, swaps every 301 samples while three slots run
+   * - ``run-loop1_load``
+     - sync loads while a slot runs, and a load that applies a pending slot-count write
+   * - ``run-loop1_idle``
+     - stopped slots only (idle bitstream) at N = 1, 3 and 2 with dither
+   * - ``run-loop1_random_1`` to ``_3``
+     - drawn banks, tones, starts, stops, swaps, dither commands, slot-count writes and loads
 
 hk_osc
 ------

@@ -136,10 +136,10 @@ module tb_hk_lf;
       for (int i = 0; i < STATES; i++) begin
         logic [S_W-1:0] value;
         logic [S_W-1:0] big;
-        value = u_lf.u_core.state_sum[i*S_W+:S_W] + u_lf.u_core.state_carry[i*S_W+:S_W];
+        value = u_lf.g_four.u_core.state_sum[i*S_W+:S_W] + u_lf.g_four.u_core.state_carry[i*S_W+:S_W];
         big = (i % 2) ? 26'h1ff_fff1 : 26'h200_000f;
-        u_lf.u_core.state_sum[i*S_W+:S_W] = value + big;
-        u_lf.u_core.state_carry[i*S_W+:S_W] = -big;
+        u_lf.g_four.u_core.state_sum[i*S_W+:S_W] = value + big;
+        u_lf.g_four.u_core.state_carry[i*S_W+:S_W] = -big;
       end
       splits++;
     end
@@ -149,8 +149,8 @@ module tb_hk_lf;
         logic [B_W-1:0] big;
         value = lf_base_sum[k*B_W+:B_W] + lf_base_carry[k*B_W+:B_W];
         big = (k % 2) ? 28'h7ff_fff3 : 28'h800_0005;
-        u_lf.u_core.lf_base_sum[k*B_W+:B_W] = value + big;
-        u_lf.u_core.lf_base_carry[k*B_W+:B_W] = -big;
+        u_lf.g_four.u_core.lf_base_sum[k*B_W+:B_W] = value + big;
+        u_lf.g_four.u_core.lf_base_carry[k*B_W+:B_W] = -big;
       end
     end
   endtask
@@ -213,15 +213,15 @@ module tb_hk_lf;
     int w;
     s = words[0];
     w = 3;
-    u_lf.u_cset.thr_word[s] = words[1];
-    u_lf.u_cset.mask_word[s] = words[2];
-    for (int i = 0; i < 64; i++) u_lf.u_cset.f_word[s][i] = words[w+i];
+    u_lf.g_four.u_cset.thr_word[s] = words[1];
+    u_lf.g_four.u_cset.mask_word[s] = words[2];
+    for (int i = 0; i < 64; i++) u_lf.g_four.u_cset.f_word[s][i] = words[w+i];
     w += 64;
-    for (int i = 0; i < 64; i++) u_lf.u_cset.r_word[s][i] = words[w+i];
+    for (int i = 0; i < 64; i++) u_lf.g_four.u_cset.r_word[s][i] = words[w+i];
     w += 64;
-    for (int i = 0; i < 64; i++) u_lf.u_cset.g_word[s][i] = words[w+i];
+    for (int i = 0; i < 64; i++) u_lf.g_four.u_cset.g_word[s][i] = words[w+i];
     w += 64;
-    for (int i = 0; i < 15; i++) u_lf.u_cset.h_word[s][i] = words[w+i];
+    for (int i = 0; i < 15; i++) u_lf.g_four.u_cset.h_word[s][i] = words[w+i];
 `endif
   endtask
 

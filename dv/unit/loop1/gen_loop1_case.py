@@ -330,7 +330,8 @@ def main():
     out = pathlib.Path(args.out)
     write_sets(out / "sets.txt", run.model.sets, run.model.seed)
     lines = cycles(run)
-    (out / "stim.txt").write_text(f"{len(lines)}\n" + "\n".join(lines) + "\n")
+    header = f"{len(lines)} {run.model.overload_count}\n"
+    (out / "stim.txt").write_text(header + "\n".join(lines) + "\n")
     checked = sum(1 for line in lines if line.split()[11] == "1")
     print(f"{args.test}: {len(lines)} cycles, {checked} decisions checked, "
           f"{run.model.overload_count} overload restarts")

@@ -132,6 +132,7 @@ module tb_hk_loop1;
   // Cycle loop
   int fd;
   int cycles;
+  int model_overloads;
   int checked = 0;
   int errors = 0;
   int overloads = 0;
@@ -147,7 +148,7 @@ module tb_hk_loop1;
     load_sets(sets_path);
     fd = $fopen(stim_path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", stim_path);
-    void'($fscanf(fd, "%d", cycles));
+    void'($fscanf(fd, "%d %d", cycles, model_overloads));
 
     repeat (3) @(negedge clk);
     for (int c = 0; c < cycles; c++) begin
@@ -178,6 +179,10 @@ module tb_hk_loop1;
 
     $display("%0d cycles, %0d decisions checked, %0d mismatches, %0d overload restarts", cycles,
              checked, errors, overloads);
+    if (overloads != model_overloads) begin
+      $display("overload restarts %0d, model %0d", overloads, model_overloads);
+      errors++;
+    end
     if (errors == 0 && checked > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -21,3 +21,12 @@ loop1_$(1)_PRE    := $$(PYTHON) $$(CURDIR)/dv/unit/loop1/gen_loop1_case.py --tes
 endef
 
 $(eval $(call LOOP1_TEST,n1,n1,1))
+$(eval $(call LOOP1_TEST,n2,n2,1))
+$(eval $(call LOOP1_TEST,n3,n3,1))
+$(eval $(call LOOP1_TEST,overload,overload,1))
+$(eval $(call LOOP1_TEST,swap,swap,1))
+$(eval $(call LOOP1_TEST,load,load,1))
+$(eval $(call LOOP1_TEST,idle,idle,1))
+$(eval $(call LOOP1_TEST,random_1,random,11))
+$(eval $(call LOOP1_TEST,random_2,random,12))
+$(eval $(call LOOP1_TEST,random_3,random,13))

@@ -1,0 +1,2 @@
+// Attach the slot core checker
+bind hk_lf_slot hk_lf_slot_sva u_sva (.*);

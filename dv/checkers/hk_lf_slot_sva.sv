@@ -1,0 +1,94 @@
+// Bound assertions for the one-lane slot core
+module hk_lf_slot_sva (
+    clk,
+    rst_n,
+    time_restart,
+    stab_restart,
+    qz_y,
+    ctl_slot_d4,
+    ctl_even_d4,
+    ctl_slot_d3,
+    ctl_even_d3,
+    ctl_restart_d3,
+    ctl_same_d3,
+    ctl_slot_d2,
+    ctl_valid_d2,
+    lf_state,
+    lf_osc_sum,
+    lf_osc_carry
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hk_defs.vh"
+  `include "hk_osc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int SLOTS = HK_OSC_SLOTS;
+  localparam logic signed [HK_OSC_W-1:0] OSC_RANGE = HK_OSC_W'(1) <<< (HK_OSC_W - 2);
+
+  input logic clk;
+  input logic rst_n;
+  input logic time_restart;
+  input logic stab_restart;
+  input logic qz_y;
+  input logic [HK_OSC_SLOT_W-1:0] ctl_slot_d4;
+  input logic ctl_even_d4;
+  input logic [HK_OSC_SLOT_W-1:0] ctl_slot_d3;
+  input logic ctl_even_d3;
+  input logic ctl_restart_d3;
+  input logic ctl_same_d3;
+  input logic [HK_OSC_SLOT_W-1:0] ctl_slot_d2;
+  input logic ctl_valid_d2;
+  input logic [HK_STATES*HK_S_W-1:0] lf_state;
+  input logic [HK_OSC_STATES*HK_OSC_W-1:0] lf_osc_sum;
+  input logic [HK_OSC_STATES*HK_OSC_W-1:0] lf_osc_carry;
+
+  logic signed [HK_OSC_W-1:0] osc[HK_OSC_STATES];
+  always_comb
+    for (int i = 0; i < HK_OSC_STATES; i++)
+      osc[i] = lf_osc_sum[i*HK_OSC_W+:HK_OSC_W] + lf_osc_carry[i*HK_OSC_W+:HK_OSC_W];
+
+  // Round parity of each slot's last sample in the tree
+  logic [SLOTS-1:0] last_even;
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) last_even <= '0;
+    else if (!time_restart) last_even[ctl_slot_d3] <= ctl_even_d3;
+
+  a_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_slot_d4 < SLOTS && ctl_slot_d3 < SLOTS && ctl_slot_d2 < SLOTS);
+
+  a_y_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(qz_y));
+
+  // A slot's rounds alternate in parity between restarts
+  a_parity_alternates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ctl_restart_d3 |-> ctl_even_d3 != last_even[ctl_slot_d3]);
+
+  // An overload flag restarts the sample that enters the tree next
+  a_overload_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n) stab_restart |-> ctl_restart_d3);
+
+  // With N = 1 the sample in the tree follows its own slot's previous round
+  a_same_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !time_restart && !$past(
+      time_restart
+  ) && ctl_same_d3 |-> ctl_slot_d3 == ctl_slot_d2);
+
+  // An even restart round holds zero loop states and the initial oscillator states
+  a_restart_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_restart_d3 && ctl_even_d3 && !time_restart |=> ctl_valid_d2 && lf_state == '0);
+
+  // Oscillator entries stay within a quarter of their range, far from a wrap
+  a_osc_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_valid_d2 |-> osc[0] <= OSC_RANGE && osc[0] >= -OSC_RANGE &&
+      osc[1] <= OSC_RANGE && osc[1] >= -OSC_RANGE);
+
+  // Every slot restarts after a load
+  a_load_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) time_restart |=> ctl_restart_d3);
+
+endmodule
