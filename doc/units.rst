@@ -524,8 +524,8 @@ bits (``HK_OSC_W``, ``HK_OSC_FRAC``). The ports that differ from four lanes:
 the ``osc_*`` inputs and ``lf_osc_*`` through, and ``hk_stab`` takes
 ``lf_osc_sum`` and ``lf_osc_carry`` for the compare with 2.0. The ``osc_*``
 ports of ``hk_loop`` and ``hk_lf`` and the ``lf_osc_*`` ports of ``hk_stab``
-exist at four lanes too. There they are unused and the outputs are zero, so
-``hk_tx4`` ties the ``osc_*`` inputs of ``hk_loop`` to zero.
+exist at four lanes too, where they are unused and the outputs are zero.
+``hk_tx4`` must tie the ``osc_*`` inputs of ``hk_loop`` to zero.
 
 At one lane ``hk_lf_cset`` takes ``osc_prep_*`` with ``reg_prep_*`` and holds
 two bank sets, each of three slot sets. Set ``q = 3b + s`` is slot s of bank

@@ -105,11 +105,14 @@ module hk_lf (
   output wire lf_prep_done;
   output wire lf_prep_error;
 
-  // Four-lane tree taps, read by the bound checker
+  // Four-lane tree taps, also read by the bound checker. They are zero and
+  // have no other reader at one lane.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [LANES-1:0] seg_rv_d3;
   wire [LANES-1:0] seg_rv_d2;
   wire [XBLOCK_W-1:0] xt_x_d3;
   wire [BBLOCK_W-1:0] xt_own_d3;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     if (LANES > 1) begin : g_four

@@ -268,6 +268,28 @@ def scenario(name, seed):
         run.run_to(2500)
         run.write_slots(2)
         run.run_to(3500)
+    elif name == "mixed":
+        # Overload restarts of a loud slot meet swaps, starts, stops and a load
+        words_a = [tone(0.3, 1.3), tone(0.302, 0.3), tone(0.298, 0.25)]
+        words_b = [tone(0.301, 0.4), tone(0.299, 1.4, 1.0), tone(0.3, 0.2, -1.0)]
+        sets = [prepared(banks, "butter_0.3_0.02_6", words_a),
+                prepared(banks, "butter_0.3_0.02_4", words_b)]
+        run = Runner(1, sets)
+        run.write_slots(3)
+        run.run_to(16)
+        t = 30
+        for s in range(3):
+            t = run.oscillator(t, s, True)
+        for t in range(300, 2000, 97):
+            run.swap(t)
+        run.dither(700, True, 5)
+        t = run.oscillator(900, 1, False)
+        run.oscillator(t + 130, 1, True)
+        run.run_to(1500)
+        run.load(1 << 20)
+        run.swap((1 << 20) + 40)
+        run.oscillator((1 << 20) + 200, 2, False)
+        run.run_to((1 << 20) + 1200)
     elif name == "random":
         run = random_run(rng, banks, zero, seed)
     else:

@@ -140,8 +140,6 @@ module tb_hk_loop1;
   string sets_path;
   string stim_path;
 
-  always @(posedge clk) if (rst_n && stab_overload) overloads++;
-
   initial begin
     if (!$value$plusargs("sets=%s", sets_path)) sets_path = "sets.txt";
     if (!$value$plusargs("stim=%s", stim_path)) stim_path = "stim.txt";
@@ -167,8 +165,10 @@ module tb_hk_loop1;
       osc_load_valid  = v[8][0];
       osc_load_run    = v[9][0];
       osc_clear       = v[10][0];
+      // A restart pulse belongs to the sample now at D = 1, counted only if the model has it
       if (v[11] != 0) begin
         checked++;
+        if (stab_overload) overloads++;
         if (qz_dec[0] !== v[12][0]) begin
           errors++;
           if (errors <= SHOW) $display("cycle %0d: decision %b, model %0d", c, qz_dec[0], v[12]);
