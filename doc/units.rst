@@ -649,6 +649,9 @@ Tests
 
 ``dv/unit/loop1`` runs ``hk_loop`` with ``LANES = 1`` and a stand-in for
 ``hk_lf_cset`` that the testbench loads with the six slot sets of the model.
+The ``prep`` tests use the real ``hk_lf_cset`` instead. They prepare bank set 1
+after reset and then start the loop with a load, which from the zero set and
+stopped slots is the same start as a reset.
 ``gen_loop1_case.py`` runs the OSC1 model (``OscModel``) and writes, per
 cycle, the inputs of ``hk_osc`` at D = 7, the swap and dither taps and the
 expected decision. Every decision of a valid sample and the number of
@@ -672,8 +675,12 @@ overload restarts are compared.
      - sync loads while a slot runs, and a load that applies a pending slot-count write
    * - ``run-loop1_idle``
      - stopped slots only (idle bitstream) at N = 1, 3 and 2 with dither
+   * - ``run-loop1_mixed``
+     - overload restarts of a loud slot meeting swaps, starts, stops and a load at N = 3
    * - ``run-loop1_random_1`` to ``_3``
      - drawn banks, tones, starts, stops, swaps, dither commands, slot-count writes and loads
+   * - ``run-loop1_prep_n1``, ``run-loop1_prep_n3``
+     - as ``n1`` and ``n3``, with bank set 1 prepared by ``hk_lf_cset`` from the bank image and the slot words in place of the stand-in
 
 hk_osc
 ------

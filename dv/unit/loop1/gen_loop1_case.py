@@ -172,11 +172,30 @@ def tone(freq, amplitude, phase=math.pi / 2):
     return oscfloat.program_tone(freq, amplitude, phase)
 
 
+PREPARED = {}
+
+
 def prepared(banks, name, words):
     sets = osc.prepare(banks[name], words)
     if sets[0].error:
         raise ValueError(f"bank {name} does not prepare")
+    PREPARED[id(sets)] = (banks[name], words)
     return sets
+
+
+def write_prep(path, sets):
+    """Bank image and slot words of bank set 1, for a run through the real constant sets."""
+    if id(sets[1]) not in PREPARED or any(cset.error for cset in sets[0]) or \
+            any(int(cset.thr) != loop.RESET_THR or cset.mask for cset in sets[0]):
+        raise ValueError("a preparation run needs the zero set in bank set 0")
+    image, words = PREPARED[id(sets[1])]
+    fields = [image.get(name, 0) for name in loop.BANK_FIELDS]
+    slot_words = []
+    for s in range(osc.SLOTS):
+        regs = words[s] if s < len(words) else osc.SlotRegs()
+        slot_words += [regs.k0, regs.k1, regs.ic1, regs.ic2]
+    with open(path, "w") as handle:
+        handle.write(" ".join(f"{w:x}" for w in fields + slot_words) + "\n")
 
 
 def scenario(name, seed):
@@ -347,10 +366,14 @@ def main():
     parser.add_argument("--test", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default=".")
+    parser.add_argument("--prep", action="store_true",
+                        help="also write the bank image and slot words of bank set 1")
     args = parser.parse_args()
     run = scenario(args.test, args.seed)
     out = pathlib.Path(args.out)
     write_sets(out / "sets.txt", run.model.sets, run.model.seed)
+    if args.prep:
+        write_prep(out / "prep.txt", run.model.sets)
     lines = cycles(run)
     header = f"{len(lines)} {run.model.overload_count}\n"
     (out / "stim.txt").write_text(header + "\n".join(lines) + "\n")

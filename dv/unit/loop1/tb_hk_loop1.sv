@@ -23,6 +23,17 @@ module tb_hk_loop1;
   logic osc_load_valid = 1'b0;
   logic osc_load_run = 1'b0;
   logic osc_clear = 1'b0;
+  logic reg_prep_start = 1'b0;
+  logic reg_prep_set = 1'b0;
+  logic [31:0] reg_prep_cfg = '0;
+  logic [47:0] reg_prep_kc = '0;
+  logic [95:0] reg_prep_d = '0;
+  logic [95:0] reg_prep_a = '0;
+  logic [95:0] reg_prep_b = '0;
+  logic [3*32-1:0] osc_prep_k0 = '0;
+  logic [3*30-1:0] osc_prep_k1 = '0;
+  logic [3*20-1:0] osc_prep_ic1 = '0;
+  logic [3*20-1:0] osc_prep_ic2 = '0;
   logic [0:0] qz_dec;
   logic stab_overload;
   logic lf_prep_busy;
@@ -45,22 +56,22 @@ module tb_hk_loop1;
       .osc_load_valid (osc_load_valid),
       .osc_load_run   (osc_load_run),
       .osc_clear      (osc_clear),
-      .osc_prep_k0    ('0),
-      .osc_prep_k1    ('0),
-      .osc_prep_ic1   ('0),
-      .osc_prep_ic2   ('0),
+      .osc_prep_k0    (osc_prep_k0),
+      .osc_prep_k1    (osc_prep_k1),
+      .osc_prep_ic1   (osc_prep_ic1),
+      .osc_prep_ic2   (osc_prep_ic2),
       .seq_dith_valid (seq_dith_valid),
       .seq_dith_lane  (1'b0),
       .seq_dith_enable(seq_dith_enable),
       .seq_dith_level (seq_dith_level),
       .reg_dither_seed(reg_dither_seed),
-      .reg_prep_start (1'b0),
-      .reg_prep_set   (1'b0),
-      .reg_prep_cfg   ('0),
-      .reg_prep_kc    ('0),
-      .reg_prep_d     ('0),
-      .reg_prep_a     ('0),
-      .reg_prep_b     ('0),
+      .reg_prep_start (reg_prep_start),
+      .reg_prep_set   (reg_prep_set),
+      .reg_prep_cfg   (reg_prep_cfg),
+      .reg_prep_kc    (reg_prep_kc),
+      .reg_prep_d     (reg_prep_d),
+      .reg_prep_a     (reg_prep_a),
+      .reg_prep_b     (reg_prep_b),
       .qz_dec         (qz_dec),
       .stab_overload  (stab_overload),
       .lf_prep_busy   (lf_prep_busy),
@@ -68,6 +79,7 @@ module tb_hk_loop1;
       .lf_prep_error  (lf_prep_error)
   );
 
+`ifndef LOOP1_REAL_CSET
   // Slot sets into the constant-set stand-in
   task automatic load_sets(input string path);
     int fd;
@@ -128,6 +140,55 @@ module tb_hk_loop1;
     end
     $fclose(fd);
   endtask
+`else
+  // Bank set 1 prepared by the expansion engine from the bank image and slot words
+  task automatic prepare_bank(input string path);
+    int fd;
+    logic [31:0] w[27];
+    int cycles_busy;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    for (int i = 0; i < 27; i++) begin
+      if ($fscanf(fd, "%h", w[i]) != 1) $fatal(1, "short preparation file");
+    end
+    $fclose(fd);
+    reg_prep_cfg = w[0];
+    reg_prep_kc  = {w[2][23:0], w[1][23:0]};
+    for (int r = 0; r < 4; r++) begin
+      reg_prep_d[r*24+:24] = w[3+r][23:0];
+      reg_prep_a[r*24+:24] = w[7+r][23:0];
+      reg_prep_b[r*24+:24] = w[11+r][23:0];
+    end
+    for (int s = 0; s < 3; s++) begin
+      osc_prep_k0[s*32+:32]  = w[15+4*s];
+      osc_prep_k1[s*30+:30]  = w[16+4*s][29:0];
+      osc_prep_ic1[s*20+:20] = w[17+4*s][19:0];
+      osc_prep_ic2[s*20+:20] = w[18+4*s][19:0];
+    end
+    reg_prep_set   = 1'b1;
+    reg_prep_start = 1'b1;
+    @(negedge clk);
+    reg_prep_start = 1'b0;
+    cycles_busy = 0;
+    while (!lf_prep_done) begin
+      @(negedge clk);
+      cycles_busy++;
+      if (cycles_busy > 4096) $fatal(1, "preparation takes over 4096 cycles");
+    end
+    if (lf_prep_error) $fatal(1, "preparation ends with an error");
+    $display("bank set 1 prepared in %0d cycles", cycles_busy);
+  endtask
+
+  task automatic read_seed(input string path);
+    int fd;
+    int seed;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    void'($fscanf(fd, "%d", seed));
+    reg_dither_seed = 31'(seed);
+    $fclose(fd);
+  endtask
+`endif
 
   // Cycle loop
   int fd;
@@ -143,12 +204,24 @@ module tb_hk_loop1;
   initial begin
     if (!$value$plusargs("sets=%s", sets_path)) sets_path = "sets.txt";
     if (!$value$plusargs("stim=%s", stim_path)) stim_path = "stim.txt";
-    load_sets(sets_path);
     fd = $fopen(stim_path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", stim_path);
     void'($fscanf(fd, "%d %d", cycles, model_overloads));
 
+`ifndef LOOP1_REAL_CSET
+    load_sets(sets_path);
     repeat (3) @(negedge clk);
+`else
+    // Prepare after reset, then restart the loop with a load, which from the
+    // zero set and stopped slots is the same start as a reset
+    read_seed(sets_path);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    prepare_bank("prep.txt");
+    time_restart = 1'b1;
+    @(negedge clk);
+`endif
     for (int c = 0; c < cycles; c++) begin
       for (int k = 0; k < 13; k++) begin
         if ($fscanf(fd, "%d", v[k]) != 1) $fatal(1, "stimulus ends at cycle %0d", c);

@@ -31,3 +31,19 @@ $(eval $(call LOOP1_TEST,mixed,mixed,1))
 $(eval $(call LOOP1_TEST,random_1,random,11))
 $(eval $(call LOOP1_TEST,random_2,random,12))
 $(eval $(call LOOP1_TEST,random_3,random,13))
+
+# Bank set 1 prepared by hk_lf_cset and its expansion engine from the bank image and slot words
+LOOP1_PREP_SRC := $(filter-out dv/unit/loop1/hk_lf_cset_stub.sv,$(LOOP1_SRC)) rtl/hk_lf_cset.v \
+                  $(sort $(wildcard rtl/hk_lf_eng*.v))
+
+define LOOP1_PREP_TEST
+TESTS += loop1_$(1)
+loop1_$(1)_TOP    := tb_hk_loop1
+loop1_$(1)_SRC    := $$(LOOP1_PREP_SRC)
+loop1_$(1)_VFLAGS := $$(LOOP1_VFLAGS) +define+LOOP1_REAL_CSET
+loop1_$(1)_PRE    := $$(PYTHON) $$(CURDIR)/dv/unit/loop1/gen_loop1_case.py --test $(2) --seed $(3) \
+                     --prep --out .
+endef
+
+$(eval $(call LOOP1_PREP_TEST,prep_n1,n1,1))
+$(eval $(call LOOP1_PREP_TEST,prep_n3,n3,1))
