@@ -179,6 +179,10 @@ module tb_hk_loop1;
     $display("bank set 1 prepared in %0d cycles", cycles_busy);
   endtask
 
+  // The loop runs idle at N = 1 while the bank is prepared, so the round parity alternates
+  logic idle_run = 1'b0;
+  always @(posedge clk) if (idle_run) osc_round_odd <= ~osc_round_odd;
+
   task automatic read_seed(input string path);
     int fd;
     int seed;
@@ -217,8 +221,10 @@ module tb_hk_loop1;
     read_seed(sets_path);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    idle_run = 1'b1;
     repeat (2) @(negedge clk);
     prepare_bank("prep.txt");
+    idle_run = 1'b0;
     time_restart = 1'b1;
     @(negedge clk);
 `endif
