@@ -1,11 +1,9 @@
 // One-lane loop core: up to three slots share one pipeline, each with its own
-// resolved chain state, partial base and decision history. The trees compute
-// S(r+2), base(r+2) and the partial base(r+3) of the slot in the tree stage
-// from that slot's state, and an odd round adds only its partial base, its
-// dither and the last decision. The decision of the slot's previous round
-// enters the last compressor level: the quantizer output itself at N = 1, a
-// register otherwise. A restart of the sample in the tree replaces the tree
-// results at the registers with the initial-condition words.
+// resolved chain state, partial base and decision history. In an even round
+// the trees compute S(r+2), base(r+2) and the partial base(r+3) of the slot in
+// the tree stage, and an odd round adds only its partial base, its dither and
+// the decision of the slot's previous round, which always enters the last
+// compressor level. A restart replaces the tree results at the registers.
 module hk_lf_slot (
     clk,
     rst_n,

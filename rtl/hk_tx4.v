@@ -31,6 +31,7 @@ module hk_tx4 (
 
   `include "hk_defs.vh"
   `include "hk_obs_defs.vh"
+  `include "hk_osc_defs.vh"
 
   // Reset
   wire core_rst_n;
@@ -311,6 +312,16 @@ module hk_tx4 (
       .time_restart   (time_restart),
       .seq_swap_valid (seq_swap_valid),
       .seq_swap_lane  (seq_swap_lane),
+      .osc_slot       ({HK_OSC_SLOT_W{1'b0}}),
+      .osc_round_odd  (1'b0),
+      .osc_running    ({HK_OSC_SLOTS{1'b0}}),
+      .osc_load_valid (1'b0),
+      .osc_load_run   (1'b0),
+      .osc_clear      (1'b0),
+      .osc_prep_k0    ({(HK_OSC_SLOTS * HK_OSC_K0_W) {1'b0}}),
+      .osc_prep_k1    ({(HK_OSC_SLOTS * HK_OSC_K1_W) {1'b0}}),
+      .osc_prep_ic1   ({(HK_OSC_SLOTS * HK_OSC_IC_W) {1'b0}}),
+      .osc_prep_ic2   ({(HK_OSC_SLOTS * HK_OSC_IC_W) {1'b0}}),
       .seq_dith_valid (seq_dith_valid),
       .seq_dith_lane  (seq_dith_lane),
       .seq_dith_enable(seq_dith_enable),
