@@ -451,7 +451,7 @@ OSC1
 
 ``hk_osc1`` is built from ``hk_rst_sync``, ``hk_reg``, ``hk_time``, ``hk_seq``,
 ``hk_osc``, ``hk_lf``, ``hk_qz``, ``hk_stab`` and ``hk_out``, every lane-counted
-unit with ``LANES = 1``. The top and the one-lane loop units are not built yet.
+unit with ``LANES = 1``. The top is not built yet.
 The file list ``rtl/hk_osc1.f`` holds the units that exist. The connections
 that differ from ``hk_tx4`` are these:
 
