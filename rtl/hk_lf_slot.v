@@ -232,7 +232,7 @@ module hk_lf_slot (
 
   // Resolved states per slot, and the state register of the trees
   // With N = 1 the state a tree needs is resolved in the cycle before, so it
-  // bypasses the slot register. Odd rounds load it too; their digits are zero.
+  // bypasses the slot register. Only even rounds read the state.
   reg [STATE_W-1:0] slot_state[0:SLOTS-1];
   reg [STATE_W-1:0] tree_state;
   integer index;
