@@ -677,8 +677,8 @@ overload restarts are compared.
      - stopped slots only (idle bitstream) at N = 1, 3 and 2 with dither
    * - ``run-loop1_mixed``
      - overload restarts of a loud slot meeting swaps, starts, stops and a load at N = 3
-   * - ``run-loop1_random_1`` to ``_3``
-     - drawn banks, tones, starts, stops, swaps, dither commands, slot-count writes and loads
+   * - ``run-loop1_random_1`` to ``_6``
+     - drawn banks, tones (some loud enough to overload, some with a small ``k0``), starts, stops, swaps, dither commands, slot-count writes and loads
    * - ``run-loop1_prep_n1``, ``run-loop1_prep_n3``
      - as ``n1`` and ``n3``, with bank set 1 prepared by ``hk_lf_cset`` from the bank image and the slot words in place of the stand-in
 

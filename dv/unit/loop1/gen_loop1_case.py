@@ -40,7 +40,7 @@ class Runner:
         self.model = osc.OscModel(seed=seed)
         self.model.sets = sets
         self.records = {}
-        self.segments = [[0, None]]
+        self.segments = [[0, None, None]]
         self.events = {}
         self.last_osc = -OSC_SPACING
 
@@ -92,22 +92,35 @@ class Runner:
     def write_slots(self, n):
         self.model.write_slots(n)
 
+    def close(self):
+        # N at the last sample and the slot-count changes still waiting, for
+        # the samples that follow it into the pipeline and are flushed
+        self.segments[-1][1] = self.model.t - 1
+        self.segments[-1][2] = (self.model.slots, list(self.model.slot_changes))
+
     def load(self, v):
         """A load after the last sample stepped, which becomes the last on the lane port."""
-        self.segments[-1][1] = self.model.t - 1
+        self.close()
         self.events = {}
         self.model.load(v)
-        self.segments.append([v, None])
+        self.segments.append([v, None, None])
         self.last_osc = v - OSC_SPACING
 
     def finish(self):
-        self.segments[-1][1] = self.model.t - 1
+        self.close()
 
 
-def extrapolate(model_slots, t_sync, t):
+def extrapolate(slots, t_sync, t):
+    """A sample past the last one on the lane port, as the slot counter of hk_osc numbers it."""
+    n, changes = slots
+    clear = False
+    for t_change, n_change in changes:
+        if t >= t_change:
+            n = n_change
+            clear = t == t_change
     u = (t - t_sync) % (1 << 64)
-    return {"y": 1, "valid": False, "slot": u % model_slots, "odd": (u // model_slots) & 1,
-            "running": 0, "load_valid": False, "load_run": 0, "clear": False, "swap": False,
+    return {"y": 1, "valid": False, "slot": u % n, "odd": (u // n) & 1,
+            "running": 0, "load_valid": False, "load_run": 0, "clear": clear, "swap": False,
             "dither": None}
 
 
@@ -115,13 +128,13 @@ def cycles(runner):
     """One line per cycle: the loop inputs of the cycle and the decision expected on qz_dec."""
     lines = []
     records = runner.records
-    for index, (start, end) in enumerate(runner.segments):
+    for index, (start, end, slots) in enumerate(runner.segments):
         last_segment = index == len(runner.segments) - 1
         for t_out in range(start, end + 1):
             ahead = t_out + D_LOOP
             rec = records.get(ahead) if ahead <= end else None
             if rec is None:
-                rec = extrapolate(runner.model.slots, start, ahead)
+                rec = extrapolate(slots, start, ahead)
                 rec["running"] = records[end]["running"]
             dith = records.get(t_out + D_DITHER) if t_out + D_DITHER <= end else None
             dith_cmd = dith["dither"] if dith else None
@@ -324,8 +337,13 @@ def random_run(rng, banks, zero, seed):
     def pick():
         name = rng.choice(names)
         center = float(name.split("_")[1])
-        words = [tone(center + rng.uniform(-0.003, 0.003), rng.uniform(0.05, 0.5),
-                      rng.uniform(-math.pi, math.pi)) for _ in range(osc.SLOTS)]
+        # Some slots are loud enough to overload, and some carry a small k0
+        words = []
+        for _ in range(osc.SLOTS):
+            amplitude = rng.uniform(1.2, 1.9) if rng.random() < 0.15 else rng.uniform(0.05, 0.5)
+            k0 = rng.choice([0.0, 0.0, 1e-6, -2e-6])
+            words.append(oscfloat.program_tone(center + rng.uniform(-0.003, 0.003), amplitude,
+                                               rng.uniform(-math.pi, math.pi), k0))
         return prepared(banks, name, words)
 
     # The reset seed is fixed in hardware, so the drawn seed takes over at the first load

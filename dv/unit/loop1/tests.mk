@@ -31,6 +31,9 @@ $(eval $(call LOOP1_TEST,mixed,mixed,1))
 $(eval $(call LOOP1_TEST,random_1,random,11))
 $(eval $(call LOOP1_TEST,random_2,random,12))
 $(eval $(call LOOP1_TEST,random_3,random,13))
+$(eval $(call LOOP1_TEST,random_4,random,14))
+$(eval $(call LOOP1_TEST,random_5,random,15))
+$(eval $(call LOOP1_TEST,random_6,random,16))
 
 # Bank set 1 prepared by hk_lf_cset and its expansion engine from the bank image and slot words
 LOOP1_PREP_SRC := $(filter-out dv/unit/loop1/hk_lf_cset_stub.sv,$(LOOP1_SRC)) rtl/hk_lf_cset.v \
