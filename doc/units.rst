@@ -637,7 +637,7 @@ core selects in the tree cycle from the derived slot.
 advances 8 bits a cycle instead of 32, so the sample of the lane port is the
 sequence byte of the same sample as in TX4. ``hk_stab`` adds the oscillator
 pair in full (62 bits) before the compare with ``2^57``, because the carry
-tree of the narrow compare is sized for 26 bits.
+tree of the narrow compare (``hk_qz_sign``) is only 32 bits wide.
 
 We expect stage A (a 62-bit add, a 2:1 bypass and the register) and stage B
 (about 220 operands into a 26-bit word, or 122 into a 62-bit one) to fit
