@@ -1,9 +1,10 @@
-// APB4 register block of the TX4 build.
+// APB4 register block of the TX4 and OSC1 builds.
 // Writes other than a command push complete in their first access cycle, with
 // refused writes answered by PSLVERR and no state change. Reads hold pready low
 // for one cycle and return data registered from the first access cycle. A push
-// is handed to hk_seq and its access is held until seq_push_done returns the
-// outcome. Status, interrupt and counter updates follow the unit events.
+// is handed on and its access is held until seq_push_done returns the outcome.
+// In OSC1 the oscillator range 0x300 to 0x3FC is decoded by hk_osc, which
+// answers in the same cycle, and one more counter counts off-slot starts.
 module hk_reg (
     clk,
     rst_n,
@@ -32,6 +33,10 @@ module hk_reg (
     seq_swap_reject,
     seq_swap_done,
     seq_flush_inc,
+    osc_rdata,
+    osc_error,
+    osc_bank_write,
+    osc_rej_slot,
     ing_late_inc,
     ing_flush_inc,
     ing_underflow,
@@ -58,6 +63,8 @@ module hk_reg (
     reg_cmd_arg0,
     reg_cmd_arg1,
     reg_ready,
+    reg_active,
+    reg_prep_busy,
     reg_prep_start,
     reg_prep_set,
     reg_prep_cfg,
@@ -69,6 +76,10 @@ module hk_reg (
     reg_obs_ftw,
     reg_obs_ratio_log2,
     reg_obs_length,
+    reg_osc_sel,
+    reg_osc_write,
+    reg_osc_addr,
+    reg_osc_wdata,
     irq
 );
 
@@ -79,10 +90,17 @@ module hk_reg (
   `include "hk_reg_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Build of the enclosing top, coded as BUILD[15:8]
+  parameter integer BUILD_TYPE = HK_BUILD_TX4;
+
+  localparam [0:0] OSC1 = BUILD_TYPE == HK_BUILD_OSC1;
+  localparam integer CNT_NUM = OSC1 ? HK_CNT_NUM_OSC1 : HK_CNT_NUM;
+  localparam [HK_DATA_W-1:0] BUILD_VALUE = OSC1 ? HK_BUILD_OSC1_VALUE : HK_BUILD_VALUE;
+  localparam integer OSC_ADDR_W = 6;
   localparam integer BANK_INDEX_W = 4;
   localparam [BANK_INDEX_W-1:0] BANK_INDEX_HOLE = 4'd15;
   localparam [3:0] STRB_ALL = 4'hF;
-  localparam [4:0] CNT_INDEX_END = 5'd13;
+  localparam [4:0] CNT_INDEX_END = CNT_NUM[4:0];
   localparam [HK_MARKER_W-1:0] MARKER_MIN = 5'd2;
   localparam integer OBS_INDEX_W = 4;
   localparam integer CH = HK_OBS_CHANNELS;
@@ -126,6 +144,10 @@ module hk_reg (
   input wire seq_swap_reject;
   input wire seq_swap_done;
   input wire [HK_QLEVEL_W-1:0] seq_flush_inc;
+  input wire [HK_DATA_W-1:0] osc_rdata;
+  input wire osc_error;
+  input wire osc_bank_write;
+  input wire osc_rej_slot;
   input wire [HK_EV_INC_W-1:0] ing_late_inc;
   input wire [HK_EV_INC_W-1:0] ing_flush_inc;
   input wire ing_underflow;
@@ -158,6 +180,8 @@ module hk_reg (
 
   // Preparation
   output wire reg_ready;
+  output wire reg_active;
+  output wire reg_prep_busy;
   output reg reg_prep_start;
   output wire reg_prep_set;
   output wire [HK_DATA_W-1:0] reg_prep_cfg;
@@ -171,6 +195,12 @@ module hk_reg (
   output wire [CH*HK_OBS_FTW_W-1:0] reg_obs_ftw;
   output wire [CH*HK_OBS_RATIO_W-1:0] reg_obs_ratio_log2;
   output wire [CH*HK_OBS_LENGTH_W-1:0] reg_obs_length;
+
+  // Oscillator range
+  output wire reg_osc_sel;
+  output wire reg_osc_write;
+  output wire [OSC_ADDR_W-1:0] reg_osc_addr;
+  output wire [HK_DATA_W-1:0] reg_osc_wdata;
 
   output reg irq;
 
@@ -258,6 +288,9 @@ module hk_reg (
   wire sel_obs_power_lo = sel_obs && (obs_index == HK_OBS_POWER_LO[OBS_INDEX_W-1:0]);
   wire sel_obs_power_hi = sel_obs && (obs_index == HK_OBS_POWER_HI[OBS_INDEX_W-1:0]);
 
+  // Oscillator range, decoded by hk_osc in OSC1
+  wire sel_osc = OSC1 && (word_addr[HK_ADDR_W-1:8] == HK_REG_OSC_BASE[HK_ADDR_W-1:8]);
+
   wire sel_rw = sel_ctrl | sel_irq_status | sel_irq_enable | sel_sync_load_lo |
       sel_sync_load_hi | sel_nco_phase0 | sel_dither_seed | sel_mute_pattern | sel_marker |
       sel_cmd_time_lo | sel_cmd_time_hi | sel_cmd_arg0 | sel_cmd_arg1 | sel_bank | sel_obs_ctrl |
@@ -279,13 +312,21 @@ module hk_reg (
       (sel_dither_seed & seed_refused) | (sel_marker & marker_refused) |
       (sel_bank & bank_locked) | (sel_obs_setup & obs_ratio_refused);
   wire wr_ok = wr_access & strb_ok & sel_rw & ~wr_refused;
-  wire wr_error = ~strb_ok | ~(sel_rw | sel_cmd_push) | wr_refused;
-  wire rd_error = ~(sel_rw | sel_ro | sel_cmd_push);
+  wire osc_refused = sel_osc & osc_error;
+  wire wr_error = ~strb_ok | ~(sel_rw | sel_cmd_push | sel_osc) | wr_refused | osc_refused;
+  wire rd_error = ~(sel_rw | sel_ro | sel_cmd_push | sel_osc) | osc_refused;
 
   wire wr_ctrl = wr_ok & sel_ctrl;
   wire prep_accept = wr_ctrl & pwdata[HK_CTRL_PREPARE];
   wire cnt_clear = wr_ctrl & pwdata[HK_CTRL_CLEAR_COUNTERS];
   wire bank_wr_en = wr_ok & sel_bank;
+  wire osc_bank_wr = OSC1 & osc_bank_write;
+
+  // Oscillator access, held back from writes with partial strobes
+  assign reg_osc_sel   = sel_osc & ((wr_access & strb_ok) | rd_first);
+  assign reg_osc_write = pwrite;
+  assign reg_osc_addr  = word_addr[OSC_ADDR_W+1:2];
+  assign reg_osc_wdata = pwdata;
 
   // Command push handshake
   wire push_access = wr_access & strb_ok & sel_cmd_push;
@@ -398,7 +439,7 @@ module hk_reg (
         active_q <= ~active_q;
       end
 
-      if (seq_swap_done | bank_wr_en | prep_accept) begin
+      if (seq_swap_done | bank_wr_en | osc_bank_wr | prep_accept) begin
         ready_q <= 1'b0;
       end else if (lf_prep_done & ~lf_prep_error) begin
         ready_q <= 1'b1;
@@ -420,6 +461,8 @@ module hk_reg (
   end
 
   assign reg_ready = ready_q;
+  assign reg_active = active_q;
+  assign reg_prep_busy = prep_busy;
   assign reg_prep_set = ~active_q;
 
   wire [HK_DATA_W-1:0] bank_rd_data;
@@ -446,7 +489,10 @@ module hk_reg (
   wire [HK_IRQ_NUM-1:0] irq_set;
   wire [HK_IRQ_NUM-1:0] irq_clear;
 
-  assign irq_set[HK_IRQ_CMD_REJECT] = seq_rej_late | seq_rej_order | seq_rej_spacing | seq_rej_full;
+  wire rej_slot = OSC1 & osc_rej_slot;
+
+  assign irq_set[HK_IRQ_CMD_REJECT] = seq_rej_late | seq_rej_order | seq_rej_spacing |
+      seq_rej_full | rej_slot;
   assign irq_set[HK_IRQ_SWAP_REJECT] = seq_swap_reject;
   assign irq_set[HK_IRQ_SYNC_LOAD] = time_restart;
   assign irq_set[HK_IRQ_SYNC_UNARMED] = time_sync_unarmed;
@@ -470,8 +516,8 @@ module hk_reg (
   end
 
   // Event counters
-  wire [HK_CNT_NUM*HK_EV_INC_W-1:0] cnt_inc;
-  wire [HK_CNT_NUM*HK_CNT_W-1:0] cnt_value;
+  wire [CNT_NUM*HK_EV_INC_W-1:0] cnt_inc;
+  wire [CNT_NUM*HK_CNT_W-1:0] cnt_value;
   localparam integer PULSE_PAD = HK_EV_INC_W - 1;
   localparam integer LEVEL_PAD = HK_EV_INC_W - HK_QLEVEL_W;
 
@@ -495,7 +541,15 @@ module hk_reg (
   };
   assign cnt_inc[HK_CNT_SYNC_LOAD*HK_EV_INC_W+:HK_EV_INC_W] = {{PULSE_PAD{1'b0}}, time_restart};
 
-  hk_reg_cnt u_cnt (
+  generate
+    if (OSC1) begin : g_osc_cnt
+      assign cnt_inc[HK_CNT_OSC_SLOT*HK_EV_INC_W+:HK_EV_INC_W] = {{PULSE_PAD{1'b0}}, rej_slot};
+    end
+  endgenerate
+
+  hk_reg_cnt #(
+      .COUNTERS(CNT_NUM)
+  ) u_cnt (
       .clk      (clk),
       .rst_n    (rst_n),
       .cnt_clear(cnt_clear),
@@ -572,7 +626,7 @@ module hk_reg (
     rd_mux = {HK_DATA_W{1'b0}};
     case (1'b1)
       sel_id: rd_mux = HK_ID_VALUE;
-      sel_build: rd_mux = HK_BUILD_VALUE;
+      sel_build: rd_mux = BUILD_VALUE;
       sel_ctrl: rd_mux[HK_CTRL_SYNC_ARM] = sync_arm_q;
       sel_status: rd_mux = status_word;
       sel_irq_status: rd_mux[HK_IRQ_NUM-1:0] = irq_status_q;
@@ -596,6 +650,7 @@ module hk_reg (
       sel_obs_setup: rd_mux = obs_setup_word;
       sel_obs_power_lo: rd_mux = obs_power_lo;
       sel_obs_power_hi: rd_mux = obs_power_hi_q[obs_channel];
+      sel_osc: rd_mux = osc_rdata;
       default: rd_mux = {HK_DATA_W{1'b0}};
     endcase
   end

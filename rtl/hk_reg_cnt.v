@@ -13,15 +13,18 @@ module hk_reg_cnt (
   `include "hk_reg_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // TX4 has 13 counters, OSC1 adds CNT_OSC_SLOT
+  parameter integer COUNTERS = HK_CNT_NUM;
+
   input wire clk;
   input wire rst_n;
   input wire cnt_clear;
-  input wire [HK_CNT_NUM*HK_EV_INC_W-1:0] cnt_inc;
-  output wire [HK_CNT_NUM*HK_CNT_W-1:0] cnt_value;
+  input wire [COUNTERS*HK_EV_INC_W-1:0] cnt_inc;
+  output wire [COUNTERS*HK_CNT_W-1:0] cnt_value;
 
   genvar index;
   generate
-    for (index = 0; index < HK_CNT_NUM; index = index + 1) begin : g_cnt
+    for (index = 0; index < COUNTERS; index = index + 1) begin : g_cnt
       reg  [   HK_CNT_W-1:0] count_q;
       wire [HK_EV_INC_W-1:0] step;
       wire [     HK_CNT_W:0] sum;

@@ -69,6 +69,16 @@ module hk_tx4 (
   wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
   wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
 
+  // Oscillator side of hk_reg, read only by hk_osc in OSC1
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire reg_active;
+  wire reg_prep_busy;
+  wire reg_osc_sel;
+  wire reg_osc_write;
+  wire [5:0] reg_osc_addr;
+  wire [31:0] reg_osc_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Sequencer
   wire seq_push_done;
   wire seq_push_error;
@@ -175,6 +185,8 @@ module hk_tx4 (
       .reg_cmd_arg0      (reg_cmd_arg0),
       .reg_cmd_arg1      (reg_cmd_arg1),
       .reg_ready         (reg_ready),
+      .reg_active        (reg_active),
+      .reg_prep_busy     (reg_prep_busy),
       .reg_prep_start    (reg_prep_start),
       .reg_prep_set      (reg_prep_set),
       .reg_prep_cfg      (reg_prep_cfg),
@@ -193,6 +205,10 @@ module hk_tx4 (
       .seq_swap_reject   (seq_swap_reject),
       .seq_swap_done     (seq_swap_done),
       .seq_flush_inc     (seq_flush_inc),
+      .osc_rdata         (32'd0),
+      .osc_error         (1'b0),
+      .osc_bank_write    (1'b0),
+      .osc_rej_slot      (1'b0),
       .ing_late_inc      (ing_late_inc),
       .ing_flush_inc     (ing_flush_inc),
       .ing_underflow     (ing_underflow),
@@ -210,7 +226,11 @@ module hk_tx4 (
       .reg_obs_start     (reg_obs_start),
       .reg_obs_ftw       (reg_obs_ftw),
       .reg_obs_ratio_log2(reg_obs_ratio_log2),
-      .reg_obs_length    (reg_obs_length)
+      .reg_obs_length    (reg_obs_length),
+      .reg_osc_sel       (reg_osc_sel),
+      .reg_osc_write     (reg_osc_write),
+      .reg_osc_addr      (reg_osc_addr),
+      .reg_osc_wdata     (reg_osc_wdata)
   );
 
   hk_seq u_seq (

@@ -30,12 +30,17 @@ module hk_reg_sva (
     reg_obs_start,
     reg_obs_ftw,
     reg_obs_ratio_log2,
-    reg_obs_length
+    reg_obs_length,
+    reg_osc_sel,
+    osc_bank_write,
+    ready_q
 );
 
   `include "hk_defs.vh"
   `include "hk_obs_defs.vh"
   `include "hk_reg_map.vh"
+
+  parameter int COUNTERS = HK_CNT_NUM;
 
   input logic clk;
   input logic rst_n;
@@ -63,11 +68,14 @@ module hk_reg_sva (
   input logic [HK_IRQ_NUM-1:0] irq_clear;
   input logic irq;
   input logic cnt_clear;
-  input logic [HK_CNT_NUM*HK_CNT_W-1:0] cnt_value;
+  input logic [COUNTERS*HK_CNT_W-1:0] cnt_value;
   input logic [HK_OBS_CHANNELS-1:0] reg_obs_start;
   input logic [HK_OBS_CHANNELS*HK_OBS_FTW_W-1:0] reg_obs_ftw;
   input logic [HK_OBS_CHANNELS*HK_OBS_RATIO_W-1:0] reg_obs_ratio_log2;
   input logic [HK_OBS_CHANNELS*HK_OBS_LENGTH_W-1:0] reg_obs_length;
+  input logic reg_osc_sel;
+  input logic osc_bank_write;
+  input logic ready_q;
 
   wire access = psel & penable;
   wire push_write = access & pwrite & (pstrb == 4'hF) &&
@@ -207,6 +215,17 @@ module hk_reg_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_prev |-> active_q == (active_prev ^ swap_done_prev));
 
+  // Oscillator range: one select per access, in its first cycle, full strobes on writes
+  wire osc_addr = {paddr[HK_ADDR_W-1:8], 8'h00} == HK_REG_OSC_BASE;
+
+  a_osc_sel_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_osc_sel |-> access & osc_addr & (!pwrite | (pstrb == 4'hF)));
+  a_osc_sel_first :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_prev & access_prev |-> !reg_osc_sel);
+  a_osc_bank_write_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_osc_sel & osc_bank_write |=> !ready_q);
+
   // Interrupts
   a_irq_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -225,7 +244,7 @@ module hk_reg_sva (
   // Counters only rise, apart from a clear
   genvar index;
   generate
-    for (index = 0; index < HK_CNT_NUM; index = index + 1) begin : g_cnt
+    for (index = 0; index < COUNTERS; index = index + 1) begin : g_cnt
       wire [HK_CNT_W-1:0] count = cnt_value[index*HK_CNT_W+:HK_CNT_W];
 
       logic [HK_CNT_W-1:0] count_prev;

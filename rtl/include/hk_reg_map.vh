@@ -1,4 +1,4 @@
-// Register map of the TX4 build, byte addresses and field positions
+// Register map of the TX4 and OSC1 builds, byte addresses and field positions
 
 // Address decode
 localparam integer HK_ADDR_W = 12;
@@ -44,6 +44,10 @@ localparam integer HK_CNT_OVERLOAD = 10;
 localparam integer HK_CNT_SYNC_UNARMED = 11;
 localparam integer HK_CNT_SYNC_LOAD = 12;
 
+// OSC1 adds one counter at 0x0B4
+localparam integer HK_CNT_NUM_OSC1 = 14;
+localparam integer HK_CNT_OSC_SLOT = 13;
+
 // Coefficient banks, bank 1 sits one stride above bank 0
 localparam [HK_ADDR_W-1:0] HK_REG_BANK0 = 12'h100;
 localparam [HK_ADDR_W-1:0] HK_REG_BANK1 = 12'h140;
@@ -67,17 +71,22 @@ localparam integer HK_OBS_SETUP = 3;
 localparam integer HK_OBS_POWER_LO = 4;
 localparam integer HK_OBS_POWER_HI = 5;
 
-// Reserved range
+// Oscillator range, handed to hk_osc in OSC1 and reserved in TX4
 localparam [HK_ADDR_W-1:0] HK_REG_OSC_BASE = 12'h300;
 
 // Constant and reset values
 localparam [HK_DATA_W-1:0] HK_ID_VALUE = 32'h484B_4453;
 localparam [HK_DATA_W-1:0] HK_BUILD_VALUE = 32'h0001_0004;
+localparam [HK_DATA_W-1:0] HK_BUILD_OSC1_VALUE = 32'h0001_0101;
 localparam [HK_DATA_W-1:0] HK_DITHER_SEED_RESET = 32'h0000_0001;
 localparam [HK_DATA_W-1:0] HK_MUTE_PATTERN_RESET = 32'h0000_0005;
 localparam [HK_DATA_W-1:0] HK_MARKER_RESET = 32'h0000_0008;
 localparam integer HK_MARKER_MIN = 2;
 localparam [HK_DATA_W-1:0] HK_OBS_SETUP_RESET = 32'h0000_0004;
+
+// Builds, as in BUILD[15:8]
+localparam integer HK_BUILD_TX4 = 0;
+localparam integer HK_BUILD_OSC1 = 1;
 
 // CTRL fields
 localparam integer HK_CTRL_SYNC_ARM = 0;

@@ -4,6 +4,12 @@ module tb_hk_reg;
   `include "hk_defs.vh"
   `include "hk_reg_map.vh"
 
+  // Build under test, set with -GBUILD_TYPE
+  parameter int BUILD_TYPE = HK_BUILD_TX4;
+
+  localparam bit OSC1 = BUILD_TYPE == HK_BUILD_OSC1;
+  localparam int NCNT = OSC1 ? HK_CNT_NUM_OSC1 : HK_CNT_NUM;
+  localparam bit [31:0] BUILD_WORD = OSC1 ? 32'h00010101 : 32'h00010004;
   localparam int MAX_CYCLES = 200_000;
   localparam int PERIOD = 10;
 
@@ -62,6 +68,10 @@ module tb_hk_reg;
   logic [1:0] obs_aborted = '0;
   logic [1:0] obs_end = '0;
   logic [127:0] obs_power = '0;
+  logic osc_rej_slot;
+  wire [31:0] osc_rdata;
+  wire osc_error;
+  wire osc_bank_write;
 
   wire reg_sync_arm;
   wire [63:0] reg_sync_load;
@@ -86,9 +96,17 @@ module tb_hk_reg;
   wire [63:0] reg_obs_ftw;
   wire [7:0] reg_obs_ratio_log2;
   wire [31:0] reg_obs_length;
+  wire reg_active;
+  wire reg_prep_busy;
+  wire reg_osc_sel;
+  wire reg_osc_write;
+  wire [5:0] reg_osc_addr;
+  wire [31:0] reg_osc_wdata;
   wire irq;
 
-  hk_reg dut (
+  hk_reg #(
+      .BUILD_TYPE(BUILD_TYPE)
+  ) dut (
       .clk               (clk),
       .rst_n             (rst_n),
       .paddr             (paddr),
@@ -116,6 +134,10 @@ module tb_hk_reg;
       .seq_swap_reject   (seq_swap_reject),
       .seq_swap_done     (seq_swap_done),
       .seq_flush_inc     (seq_flush_inc),
+      .osc_rdata         (osc_rdata),
+      .osc_error         (osc_error),
+      .osc_bank_write    (osc_bank_write),
+      .osc_rej_slot      (osc_rej_slot),
       .ing_late_inc      (ing_late_inc),
       .ing_flush_inc     (ing_flush_inc),
       .ing_underflow     (ing_underflow),
@@ -146,6 +168,8 @@ module tb_hk_reg;
       .reg_cmd_arg0      (reg_cmd_arg0),
       .reg_cmd_arg1      (reg_cmd_arg1),
       .reg_ready         (reg_ready),
+      .reg_active        (reg_active),
+      .reg_prep_busy     (reg_prep_busy),
       .reg_prep_start    (reg_prep_start),
       .reg_prep_set      (reg_prep_set),
       .reg_prep_cfg      (reg_prep_cfg),
@@ -153,8 +177,37 @@ module tb_hk_reg;
       .reg_prep_d        (reg_prep_d),
       .reg_prep_a        (reg_prep_a),
       .reg_prep_b        (reg_prep_b),
+      .reg_osc_sel       (reg_osc_sel),
+      .reg_osc_write     (reg_osc_write),
+      .reg_osc_addr      (reg_osc_addr),
+      .reg_osc_wdata     (reg_osc_wdata),
       .irq               (irq)
   );
+
+  // Oscillator range stand-in. Each word index has its own refusal and bank
+  // flags, so hk_reg must pass on whatever hk_osc answers.
+  bit [31:0] osc_mem[64];
+  bit osc_refuse[64];
+  bit osc_bank[64];
+
+  assign osc_rdata = osc_mem[reg_osc_addr];
+  assign osc_error = reg_osc_sel & osc_refuse[reg_osc_addr];
+  assign osc_bank_write = reg_osc_sel & reg_osc_write & !osc_refuse[reg_osc_addr] &
+      osc_bank[reg_osc_addr];
+
+  task automatic osc_flags_draw(input int refuse_pct, input int bank_pct);
+    foreach (osc_refuse[i]) begin
+      osc_refuse[i] = $urandom_range(0, 99) < refuse_pct;
+      osc_bank[i]   = $urandom_range(0, 99) < bank_pct;
+    end
+  endtask
+
+  // Preload of the OSC1 counter, which only exists in that build
+  event osc_cnt_poke;
+  bit [31:0] osc_cnt_poke_value;
+  if (OSC1) begin : g_osc_cnt_poke
+    always @(osc_cnt_poke) dut.u_cnt.g_cnt[HK_CNT_OSC_SLOT].count_q = osc_cnt_poke_value;
+  end
 
   // Failure reporting
   int checks = 0;
@@ -190,8 +243,8 @@ module tb_hk_reg;
   bit [15:0] m_obs_length[2];
   bit m_irq;
   bit m_active, m_ready, m_prep_error, m_prep_flag;
-  bit [31:0] m_cnt [13];
-  bit [31:0] m_bank[ 2] [15];
+  bit [31:0] m_cnt[NCNT];
+  bit [31:0] m_bank[2][15];
 
   function automatic bit m_prep_busy();
     return m_prep_flag | lf_prep_busy;
@@ -225,6 +278,7 @@ module tb_hk_reg;
       m_obs_length[c] = 0;
     end
     foreach (m_bank[b, i]) m_bank[b][i] = 0;
+    foreach (osc_mem[i]) osc_mem[i] = 0;
   endtask
 
   // Register lookup: read value, error and whether a write is stored
@@ -234,7 +288,8 @@ module tb_hk_reg;
     K_RW,
     K_WO,
     K_BANK,
-    K_CNT
+    K_CNT,
+    K_OSC
   } kind_t;
 
   function automatic kind_t reg_kind(input bit [11:0] a);
@@ -246,7 +301,8 @@ module tb_hk_reg;
       12'h050: return K_WO;
       default: ;
     endcase
-    if (w >= 12'h080 && w <= 12'h0B0) return K_CNT;
+    if (w >= 12'h080 && w <= (OSC1 ? 12'h0B4 : 12'h0B0)) return K_CNT;
+    if (OSC1 && w >= 12'h300 && w <= 12'h3FC) return K_OSC;
     if (w >= 12'h100 && w <= 12'h138) return K_BANK;
     if (w >= 12'h140 && w <= 12'h178) return K_BANK;
     if (w >= 12'h200 && w <= 12'h27C) begin
@@ -263,7 +319,7 @@ module tb_hk_reg;
     bit [11:0] w = {a[11:2], 2'b00};
     case (w)
       12'h000: return 32'h484B4453;
-      12'h004: return 32'h00010004;
+      12'h004: return BUILD_WORD;
       12'h008: return {31'd0, m_sync_arm};
       12'h00C:
       return {
@@ -295,6 +351,7 @@ module tb_hk_reg;
     endcase
     if (reg_kind(a) == K_CNT) return m_cnt[(w-12'h080)>>2];
     if (reg_kind(a) == K_BANK) return m_bank[w[6]][w[5:2]];
+    if (reg_kind(a) == K_OSC) return osc_mem[w[7:2]];
     if (w >= 12'h200 && w <= 12'h27C) begin
       case (w[5:2])
         4'd1: return {29'd0, obs_aborted[w[6]], obs_done[w[6]], obs_busy[w[6]]};
@@ -324,8 +381,9 @@ module tb_hk_reg;
                                      input bit [3:0] s);
     kind_t k = reg_kind(a);
     if (k == K_NONE) return 1;
-    if (!wr) return 0;
+    if (!wr) return (k == K_OSC) && osc_refuse[a[7:2]];
     if (s != 4'hF) return 1;
+    if (k == K_OSC) return osc_refuse[a[7:2]];
     if (k == K_RO || k == K_CNT) return 1;
     return model_refused(a, d);
   endfunction
@@ -357,7 +415,8 @@ module tb_hk_reg;
     bit [31:0] exp_rd;
     bit [10:0] set, clr;
     bit [1:0] obs_start_expect;
-    int inc[13];
+    int inc[NCNT];
+    bit osc_sel_expect;
     bit clear_cnt, prep_go;
 
     if (!rst_n) begin
@@ -377,6 +436,8 @@ module tb_hk_reg;
       if (reg_marker_log2 !== m_marker) fail("reg_marker_log2");
       if (reg_ready !== m_ready) fail("reg_ready");
       if (reg_prep_set !== !m_active) fail("reg_prep_set");
+      if (reg_active !== m_active) fail("reg_active");
+      if (reg_prep_busy !== m_prep_busy()) fail("reg_prep_busy");
       if (irq !== m_irq) fail("irq");
       if (reg_prep_cfg !== m_bank[!m_active][0]) fail("reg_prep_cfg");
       for (int c = 0; c < 2; c++) begin
@@ -399,6 +460,16 @@ module tb_hk_reg;
       w = {paddr[11:2], 2'b00};
       accepted = 0;
       rd_first = 0;
+
+      // Oscillator select: first access cycle, full strobes on a write
+      osc_sel_expect = acc && reg_kind(paddr) == K_OSC && (wr ? pstrb == 4'hF : !rd_pending);
+      if (reg_osc_sel !== osc_sel_expect) fail("reg_osc_sel");
+      if (osc_sel_expect) begin
+        if (reg_osc_write !== wr) fail("reg_osc_write");
+        if (reg_osc_addr !== w[7:2]) fail("reg_osc_addr");
+        if (reg_osc_wdata !== pwdata) fail("reg_osc_wdata");
+      end
+
       if (acc && !wr) begin
         // A read waits one cycle and returns what the first cycle saw
         if (reg_cmd_push !== 1'b0) fail("reg_cmd_push outside a push");
@@ -460,7 +531,8 @@ module tb_hk_reg;
 
       // Events of this cycle
       set = 0;
-      set[0] = seq_rej_late | seq_rej_order | seq_rej_spacing | seq_rej_full;
+      set[0] = seq_rej_late | seq_rej_order | seq_rej_spacing | seq_rej_full |
+          (OSC1 & osc_rej_slot);
       set[1] = seq_swap_reject;
       set[2] = time_restart;
       set[3] = time_sync_unarmed;
@@ -471,21 +543,20 @@ module tb_hk_reg;
       set[8] = stab_overload;
       set[9] = lf_prep_done;
       set[10] = |obs_end;
-      inc = '{
-          seq_rej_late,
-          seq_rej_order,
-          seq_rej_spacing,
-          seq_rej_full,
-          seq_swap_reject,
-          seq_flush_inc,
-          ing_flush_inc,
-          ing_drop,
-          ing_late_inc,
-          ing_underflow,
-          stab_overload,
-          time_sync_unarmed,
-          time_restart
-      };
+      inc[HK_CNT_CMD_LATE] = seq_rej_late;
+      inc[HK_CNT_CMD_ORDER] = seq_rej_order;
+      inc[HK_CNT_CMD_SPACING] = seq_rej_spacing;
+      inc[HK_CNT_CMD_FULL] = seq_rej_full;
+      inc[HK_CNT_SWAP_REJECT] = seq_swap_reject;
+      inc[HK_CNT_CMD_FLUSH] = seq_flush_inc;
+      inc[HK_CNT_ING_FLUSH] = ing_flush_inc;
+      inc[HK_CNT_BURST_DROP] = ing_drop;
+      inc[HK_CNT_LATE] = ing_late_inc;
+      inc[HK_CNT_UNDERFLOW] = ing_underflow;
+      inc[HK_CNT_OVERLOAD] = stab_overload;
+      inc[HK_CNT_SYNC_UNARMED] = time_sync_unarmed;
+      inc[HK_CNT_SYNC_LOAD] = time_restart;
+      if (OSC1) inc[HK_CNT_OSC_SLOT] = osc_rej_slot;
       clr = 0;
       clear_cnt = 0;
       prep_go = 0;
@@ -530,7 +601,8 @@ module tb_hk_reg;
         end
       end
       m_irq_status = (m_irq_status & ~clr) | set;
-      for (int c = 0; c < 13; c++) m_cnt[c] = clear_cnt ? 32'd0 : sat_add(m_cnt[c], inc[c]);
+      for (int c = 0; c < NCNT; c++) m_cnt[c] = clear_cnt ? 32'd0 : sat_add(m_cnt[c], inc[c]);
+      if (accepted && reg_kind(paddr) == K_OSC) osc_mem[w[7:2]] = pwdata;
 
       // Bank bookkeeping
       if (prep_go) begin
@@ -541,6 +613,7 @@ module tb_hk_reg;
         if (prep_req >= 0) prep_req--;
       end
       if (seq_swap_done || (accepted && reg_kind(paddr) == K_BANK) || prep_go) m_ready = 0;
+      else if (accepted && reg_kind(paddr) == K_OSC && osc_bank[w[7:2]]) m_ready = 0;
       else if (lf_prep_done && !lf_prep_error) m_ready = 1;
       if (prep_go) m_prep_error = 0;
       else if (lf_prep_done) m_prep_error = lf_prep_error;
@@ -575,6 +648,7 @@ module tb_hk_reg;
     ing_drop = 0;
     stab_overload = 0;
     obs_end = 0;
+    osc_rej_slot = 0;
     time_jump = 0;
     if (lf_auto) lf_prep_done = 0;
 
@@ -597,6 +671,7 @@ module tb_hk_reg;
             2: seq_rej_order = 1;
             3: seq_rej_spacing = 1;
             4: seq_rej_full = 1;
+            5: osc_rej_slot = 1;
             default: ;
           endcase
         end
@@ -658,6 +733,7 @@ module tb_hk_reg;
         end
         if ($urandom_range(0, 999) < ev_rate) ing_drop = 1;
         if ($urandom_range(0, 999) < ev_rate) stab_overload = 1;
+        if ($urandom_range(0, 999) < ev_rate) osc_rej_slot = 1;
         if ($urandom_range(0, 999) < ev_rate) out_muted = !out_muted;
         if ($urandom_range(0, 999) < ev_rate) seq_level = $urandom_range(0, 32);
       end
@@ -741,7 +817,7 @@ module tb_hk_reg;
     // Reset values of the whole map
     for (int a = 0; a < 12'h180; a += 4) apb(0, a[11:0], 0);
     rd_expect(12'h000, 32'h484B4453);
-    rd_expect(12'h004, 32'h00010004);
+    rd_expect(12'h004, BUILD_WORD);
     rd_expect(12'h02C, 32'h1);
     rd_expect(12'h030, 32'h5);
     rd_expect(12'h034, 32'h8);
@@ -793,7 +869,7 @@ module tb_hk_reg;
     end
     for (int a = 12'h300; a <= 12'h3FC; a += 4) begin
       apb(0, a[11:0], 0);
-      if (!last_error) fail("oscillator range read");
+      if (last_error != (OSC1 ? osc_refuse[a[7:2]] : 1'b1)) fail("oscillator range read");
       apb(1, a[11:0], 0);
     end
     for (int a = 12'h400; a <= 12'hFFC; a += 4)
@@ -997,25 +1073,30 @@ module tb_hk_reg;
       if (c != HK_CNT_CMD_FLUSH && c != HK_CNT_ING_FLUSH && c != HK_CNT_LATE)
         m_cnt[c] = 32'hFFFF_FFF0 + c;
     end
-    dut.u_cnt.g_cnt[0].count_q = 32'hFFFF_FFF0;
-    dut.u_cnt.g_cnt[1].count_q = 32'hFFFF_FFF1;
-    dut.u_cnt.g_cnt[2].count_q = 32'hFFFF_FFF2;
-    dut.u_cnt.g_cnt[3].count_q = 32'hFFFF_FFF3;
-    dut.u_cnt.g_cnt[4].count_q = 32'hFFFF_FFF4;
-    dut.u_cnt.g_cnt[7].count_q = 32'hFFFF_FFF7;
-    dut.u_cnt.g_cnt[9].count_q = 32'hFFFF_FFF9;
+    dut.u_cnt.g_cnt[0].count_q  = 32'hFFFF_FFF0;
+    dut.u_cnt.g_cnt[1].count_q  = 32'hFFFF_FFF1;
+    dut.u_cnt.g_cnt[2].count_q  = 32'hFFFF_FFF2;
+    dut.u_cnt.g_cnt[3].count_q  = 32'hFFFF_FFF3;
+    dut.u_cnt.g_cnt[4].count_q  = 32'hFFFF_FFF4;
+    dut.u_cnt.g_cnt[7].count_q  = 32'hFFFF_FFF7;
+    dut.u_cnt.g_cnt[9].count_q  = 32'hFFFF_FFF9;
     dut.u_cnt.g_cnt[10].count_q = 32'hFFFF_FFFA;
     dut.u_cnt.g_cnt[11].count_q = 32'hFFFF_FFFB;
     dut.u_cnt.g_cnt[12].count_q = 32'hFFFF_FFFC;
+    if (OSC1) begin
+      m_cnt[HK_CNT_OSC_SLOT] = 32'hFFFF_FFFD;
+      osc_cnt_poke_value = 32'hFFFF_FFFD;
+      ->osc_cnt_poke;
+    end
     ev_rate = 500;
     for (int n = 0; n < 400; n++) begin
-      if (n % 2 == 0) push(3'($urandom), 1, 1, 1 + n % 8 / 2);
+      if (n % 2 == 0) push(3'($urandom), 1, 1, 1 + n % (OSC1 ? 10 : 8) / 2);
       else apb(0, 12'h080 + 4 * $urandom_range(0, 12), 0);
     end
     ev_rate = 0;
-    for (int c = 0; c < 13; c++) rd_expect(12'h080 + 4 * c, 32'hFFFF_FFFF);
+    for (int c = 0; c < NCNT; c++) rd_expect(12'h080 + 4 * c, 32'hFFFF_FFFF);
     wr(12'h008, 32'h4);
-    for (int c = 0; c < 13; c++) rd_expect(12'h080 + 4 * c, 32'h0);
+    for (int c = 0; c < NCNT; c++) rd_expect(12'h080 + 4 * c, 32'h0);
     rd(12'h008, d);
   endtask
 
@@ -1127,7 +1208,7 @@ module tb_hk_reg;
         0: wr(12'h040 + 4 * $urandom_range(0, 3), $urandom);
         default:
         push(3'($urandom), $urandom_range(1, 2), ($urandom_range(0, 99) < push_error_rate),
-             $urandom_range(0, 4));
+             $urandom_range(0, OSC1 ? 5 : 4));
       endcase
     end
     rd_expect(12'h080, m_cnt[0]);
@@ -1203,12 +1284,95 @@ module tb_hk_reg;
       ))
         0: apb(1, 12'h008, $urandom & 32'h7);
         1: apb(1, 12'h010, $urandom);
-        2: push(3'($urandom), $urandom_range(1, 2), $urandom, $urandom_range(0, 4));
+        2: push(3'($urandom), $urandom_range(1, 2), $urandom, $urandom_range(0, OSC1 ? 5 : 4));
         3, 4: apb(1, a, $urandom, ($urandom_range(0, 9) == 0) ? 4'($urandom) : 4'hF);
         default: apb(0, a, 0);
       endcase
       if ($urandom_range(0, 999) == 0) do_reset();
     end
+  endtask
+
+  // Oscillator range, READY, NCO_PHASE0 and CNT_OSC_SLOT of the OSC1 build
+  function automatic int osc_word_find(input bit refuse, input bit bank);
+    int hits[$];
+    foreach (osc_refuse[i]) if (osc_refuse[i] == refuse && osc_bank[i] == bank) hits.push_back(i);
+    if (hits.size() == 0) return -1;
+    return hits[$urandom_range(0, hits.size()-1)];
+  endfunction
+
+  task automatic test_osc();
+    bit [31:0] d;
+    int index;
+    if (!OSC1) fail("the osc test needs the OSC1 build");
+
+    // Every word read and written, refusals and bank flags drawn per word
+    osc_flags_draw(25, 50);
+    for (int a = 12'h300; a <= 12'h3FC; a += 4) begin
+      apb(1, a[11:0], $urandom);
+      apb(0, a[11:0], 0);
+      apb(0, a[11:0] | 12'($urandom_range(1, 3)), 0);
+    end
+
+    // Partial strobes never reach hk_osc
+    repeat (40)
+      apb(1, 12'h300 + 12'(4 * $urandom_range(0, 63)), $urandom, 4'($urandom_range(0, 14)));
+
+    // A stored bank word clears READY, a refused or non-bank write does not
+    osc_flags_draw(30, 50);
+    for (int round = 0; round < 6; round++) begin
+      prep_and_wait();
+      rd(12'h00C, d);
+      if (!d[2]) fail("READY after preparation");
+      index = osc_word_find(1'b0, 1'b0);
+      if (index >= 0) wr(12'h300 + 12'(4 * index), $urandom);
+      index = osc_word_find(1'b1, 1'b1);
+      if (index >= 0) wr(12'h300 + 12'(4 * index), $urandom, 1);
+      rd(12'h00C, d);
+      if (!d[2]) fail("READY cleared without a stored bank word");
+      index = osc_word_find(1'b0, 1'b1);
+      if (index < 0) fail("no bank word drawn");
+      wr(12'h300 + 12'(4 * index), $urandom);
+      rd(12'h00C, d);
+      if (d[2]) fail("READY after an oscillator bank write");
+      osc_flags_draw(30, 50);
+    end
+
+    // NCO_PHASE0 is kept and read back
+    wr(12'h028, 32'hCAFE_F00D);
+    rd_expect(12'h028, 32'hCAFE_F00D);
+
+    // Off-slot starts count in CNT_OSC_SLOT and raise CMD_REJECT
+    wr(12'h010, 32'h7FF);
+    rd_expect(12'h010, 32'h0);
+    push(3'd5, 1, 1, 5);
+    push(3'd5, 1, 1, 0);
+    push(3'd5, 2, 1, 5);
+    rd_expect(12'h0B4, 32'd2);
+    rd_expect(12'h010, 32'h1);
+    wr(12'h008, 32'h4);
+    rd_expect(12'h0B4, 32'd0);
+
+    // Random traffic over the whole map, flags redrawn now and then
+    swap_auto = 1;
+    ev_rate   = 30;
+    repeat (3000) begin
+      if ($urandom_range(0, 199) == 0)
+        osc_flags_draw($urandom_range(0, 60), $urandom_range(0, 100));
+      case ($urandom_range(
+          0, 7
+      ))
+        0: apb(1, 12'h008, $urandom & 32'h7);
+        1: push(3'($urandom), $urandom_range(1, 2), $urandom, $urandom_range(0, 5));
+        2, 3:
+        apb(1, 12'h300 + 12'(4 * $urandom_range(0, 63)), $urandom, ($urandom_range(0, 9
+            ) == 0) ? 4'($urandom) : 4'hF);
+        4: apb(1, 12'($urandom_range(0, 12'h3FF) & 12'hFFC), $urandom);
+        default: apb(0, 12'($urandom_range(0, 12'h3FF) & 12'hFFC), 0);
+      endcase
+    end
+    swap_auto = 0;
+    ev_rate   = 0;
+    wait_cycles(50);
   endtask
 
   // Test selection
@@ -1234,6 +1398,7 @@ module tb_hk_reg;
       "push": test_push();
       "reset": test_reset();
       "random": test_random();
+      "osc": test_osc();
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(5);
