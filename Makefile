@@ -10,6 +10,7 @@ RTL_INC    := rtl/include
 TX4_F      := rtl/hk_tx4.f
 TX4_TOP    := hk_tx4
 OSC1_F     := rtl/hk_osc1.f
+OSC1_TOP   := hk_osc1
 
 VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -I$(RTL_INC) \
@@ -68,14 +69,18 @@ list-tests:
 test:
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) $(TESTS) $(PY_TESTS)
 
-# The OSC1 top is not built yet, so its one finished unit is checked alone
+# Both builds are checked whole, and the OSC1 build is checked even when TX4 fails
 lint:
-	$(PYTHON) dv/scripts/lint.py --filelist $(TX4_F) --top $(TX4_TOP) --include $(RTL_INC) --build $(BUILD)/lint
-	$(PYTHON) dv/scripts/lint.py --filelist $(OSC1_F) --top hk_osc --include $(RTL_INC) --build $(BUILD)/lint_osc
+	@status=0; \
+	$(PYTHON) dv/scripts/lint.py --filelist $(TX4_F) --top $(TX4_TOP) --include $(RTL_INC) --build $(BUILD)/lint || status=1; \
+	$(PYTHON) dv/scripts/lint.py --filelist $(OSC1_F) --top $(OSC1_TOP) --include $(RTL_INC) --build $(BUILD)/lint_osc1 || status=1; \
+	exit $$status
 
 elab:
-	$(PYTHON) dv/scripts/elab.py --filelist $(TX4_F) --top $(TX4_TOP) --include $(RTL_INC) --build $(BUILD)/elab
-	$(PYTHON) dv/scripts/elab.py --filelist $(OSC1_F) --top hk_osc --include $(RTL_INC) --build $(BUILD)/elab_osc
+	@status=0; \
+	$(PYTHON) dv/scripts/elab.py --filelist $(TX4_F) --top $(TX4_TOP) --include $(RTL_INC) --build $(BUILD)/elab || status=1; \
+	$(PYTHON) dv/scripts/elab.py --filelist $(OSC1_F) --top $(OSC1_TOP) --include $(RTL_INC) --build $(BUILD)/elab_osc1 || status=1; \
+	exit $$status
 
 mutants:
 	$(PYTHON) dv/scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs 4

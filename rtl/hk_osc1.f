@@ -10,6 +10,14 @@ rtl/hk_lf_prod.v
 rtl/hk_lf_seg.v
 rtl/hk_lf_tree.v
 rtl/hk_lf_xterm.v
+rtl/hk_loop.v
+rtl/hk_obs.v
+rtl/hk_obs_chan.v
+rtl/hk_obs_cic.v
+rtl/hk_obs_mix.v
+rtl/hk_obs_power.v
+rtl/hk_obs_presum.v
+rtl/hk_obs_table.v
 rtl/hk_osc.v
 rtl/hk_osc_mod3.v
 rtl/hk_out.v
@@ -23,3 +31,4 @@ rtl/hk_rst_sync.v
 rtl/hk_seq.v
 rtl/hk_stab.v
 rtl/hk_time.v
+rtl/hk_osc1.v
