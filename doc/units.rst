@@ -450,16 +450,26 @@ OSC1
 ----
 
 ``hk_osc1`` is built from ``hk_rst_sync``, ``hk_reg``, ``hk_time``, ``hk_seq``,
-``hk_osc``, ``hk_lf``, ``hk_qz``, ``hk_stab`` and ``hk_out``, every lane-counted
-unit with ``LANES = 1``. The top and the one-lane loop units are not built yet.
-The file list ``rtl/hk_osc1.f`` holds the units that exist. The connections
-that differ from ``hk_tx4`` are these:
+``hk_osc``, ``hk_loop`` (``hk_lf``, ``hk_qz``, ``hk_stab``), ``hk_out`` and
+``hk_obs``, every lane-counted unit with ``LANES = 1``. The file list
+``rtl/hk_osc1.f`` holds every file of the build. ``time_ing`` of ``hk_time``,
+``reg_nco_phase0`` of ``hk_reg`` and the gain tap and the lane and phase fields
+of the retune tap of ``hk_seq`` have no reader, the ingress inputs of
+``hk_reg`` are tied low, and ``hk_loop`` gets zero for ``nco_x`` and
+``time_phase``. The connections that differ from ``hk_tx4`` are these:
 
-* ``hk_reg`` hands accesses to 0x300 to 0x3FC to ``hk_osc`` (``reg_osc_*``
-  below) and returns ``osc_rdata`` and ``osc_error`` in the same access cycle.
-  A write that ``hk_osc`` reports with ``osc_bank_write`` clears ``READY`` like a
-  bank write. ``CNT_OSC_SLOT`` counts ``osc_rej_slot`` and raises
-  ``IRQ.CMD_REJECT``. ``BUILD`` reads 0x00010101.
+* ``hk_reg`` has the parameter ``BUILD_TYPE`` (0 TX4, the default, and 1
+  OSC1, as in ``BUILD[15:8]``), and ``hk_osc1`` sets it to 1. In OSC1 it hands
+  accesses to 0x300 to 0x3FC to ``hk_osc`` (``reg_osc_*`` below) and returns
+  ``osc_rdata`` and ``osc_error`` in the same access cycle. A write with partial
+  strobes does not reach ``hk_osc``, and a read raises ``reg_osc_sel`` in its
+  first access cycle only. A write that ``hk_osc`` reports with
+  ``osc_bank_write`` clears ``READY`` like a bank write. ``CNT_OSC_SLOT`` counts
+  ``osc_rej_slot`` and raises ``IRQ.CMD_REJECT``. ``BUILD`` reads 0x00010101.
+  For ``hk_osc`` it drives ``reg_active`` (``STATUS.ACTIVE``) and
+  ``reg_prep_busy`` (``STATUS.PREP_BUSY``). In TX4 the ``osc_*`` inputs are
+  tied low and ignored, 0x300 to 0x3FC and 0x0B4 complete with PSLVERR, and
+  these outputs have no reader.
 * The push passes through ``hk_osc``. ``hk_seq`` receives ``osc_cmd_push`` and
   ``osc_cmd_type`` in place of ``reg_cmd_push`` and ``reg_cmd_type``, and
   ``hk_reg`` receives ``osc_push_done`` and ``osc_push_error`` in place of

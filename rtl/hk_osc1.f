@@ -8,6 +8,11 @@ rtl/hk_lf_eng_thr.v
 rtl/hk_lf_engine.v
 rtl/hk_lf_prod.v
 rtl/hk_lf_seg.v
+rtl/hk_lf_slot.v
+rtl/hk_lf_slot_ctl.v
+rtl/hk_lf_slot_prod.v
+rtl/hk_lf_slot_sel.v
+rtl/hk_lf_slot_tree.v
 rtl/hk_lf_tree.v
 rtl/hk_lf_xterm.v
 rtl/hk_loop.v

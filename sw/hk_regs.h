@@ -1,4 +1,4 @@
-/* Hakodate-DSM TX4 register map */
+/* Hakodate-DSM register map of the TX4 and OSC1 builds */
 #ifndef HK_REGS_H
 #define HK_REGS_H
 
@@ -41,6 +41,7 @@
 #define HK_CNT_OVERLOAD       0x0A8u
 #define HK_CNT_SYNC_UNARMED   0x0ACu
 #define HK_CNT_SYNC_LOAD      0x0B0u
+#define HK_CNT_OSC_SLOT       0x0B4u  /* OSC1 only */
 
 /* Coefficient banks, b is 0 or 1 and i is 0 to 3 */
 #define HK_BANK_BASE(b)       (0x100u + 0x40u * (uint32_t)(b))
@@ -60,13 +61,23 @@
 #define HK_OBS_POWER_LO(c)    (HK_OBS_BASE(c) + 0x10u)
 #define HK_OBS_POWER_HI(c)    (HK_OBS_BASE(c) + 0x14u)
 
-/* Reserved range, every access completes with PSLVERR */
+/* Oscillator range. OSC1 maps the registers below, and in TX4 every access
+ * completes with PSLVERR. b is the bank (0 or 1) and s the slot (0 to 2) */
 #define HK_OSC_BASE           0x300u
 #define HK_OSC_LAST           0x3FCu
+#define HK_OSC_SLOTS          0x300u
+#define HK_OSC_STATUS         0x304u
+#define HK_OSC_BANK_BASE(b)   (0x340u + 0x40u * (uint32_t)(b))
+#define HK_OSC_K0(b, s)       (HK_OSC_BANK_BASE(b) + 0x10u * (uint32_t)(s) + 0x0u)
+#define HK_OSC_K1(b, s)       (HK_OSC_BANK_BASE(b) + 0x10u * (uint32_t)(s) + 0x4u)
+#define HK_OSC_IC1(b, s)      (HK_OSC_BANK_BASE(b) + 0x10u * (uint32_t)(s) + 0x8u)
+#define HK_OSC_IC2(b, s)      (HK_OSC_BANK_BASE(b) + 0x10u * (uint32_t)(s) + 0xCu)
 
 /* Constant and reset values */
 #define HK_ID_VALUE           0x484B4453u
 #define HK_BUILD_VALUE        0x00010004u
+#define HK_BUILD_OSC1_VALUE   0x00010101u
+#define HK_OSC_SLOTS_RESET    0x00000001u
 #define HK_DITHER_SEED_RESET  0x00000001u
 #define HK_MUTE_PATTERN_RESET 0x00000005u
 #define HK_MARKER_RESET       0x00000008u
@@ -154,6 +165,28 @@
 #define HK_DITHER_LEVEL_SHIFT   4u
 #define HK_DITHER_LEVEL_MASK    0x000000F0u
 #define HK_DITHER_LEVEL_MAX     11u
+
+/* Oscillator fields. K0 is signed and K1 unsigned, both with 28 fraction
+ * bits, and IC1 and IC2 are signed with 18 fraction bits */
+#define HK_OSC_SLOTS_N_MASK          0x00000003u
+#define HK_OSC_SLOTS_N_MIN           1u
+#define HK_OSC_SLOTS_N_MAX           3u
+#define HK_OSC_STATUS_RUNNING_MASK   0x00000007u
+#define HK_OSC_STATUS_RUNNING(s)     (1u << (uint32_t)(s))
+#define HK_OSC_STATUS_PENDING_SHIFT  8u
+#define HK_OSC_STATUS_PENDING_MASK   0x00003F00u
+#define HK_OSC_STATUS_PENDING(v) \
+  (((uint32_t)(v) & HK_OSC_STATUS_PENDING_MASK) >> HK_OSC_STATUS_PENDING_SHIFT)
+#define HK_OSC_K_FRAC                28u
+#define HK_OSC_K1_MASK               0x3FFFFFFFu
+#define HK_OSC_IC_FRAC               18u
+#define HK_OSC_IC_MASK               0x000FFFFFu
+#define HK_OSC_START                 (1u << 0)
+#define HK_OSC_ARG_SLOT_SHIFT        4u
+#define HK_OSC_ARG_SLOT_MASK         0x00000030u
+#define HK_OSC_ARG0(slot, start) \
+  ((((uint32_t)(slot) << HK_OSC_ARG_SLOT_SHIFT) & HK_OSC_ARG_SLOT_MASK) | \
+   ((start) ? HK_OSC_START : 0u))
 
 /* Bank word fields */
 #define HK_CSD_MASK             0x00FFFFFFu

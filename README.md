@@ -67,11 +67,13 @@ top level, the loop testbenches and the timing slice all use it.
 * Bank format with signed digit positions (-8 to 31) and 5-bit state scales,
   and a threshold rule that bounds every state and base value for every legal
   input.
-* OSC1 groundwork: the specification (`doc/interface.rst`, section "OSC1
-  build"), the lane count as a parameter of `hk_out`, `hk_time`, `hk_seq` and
-  `hk_obs` with one-lane unit tests, the oscillator unit `hk_osc` (file list
-  `rtl/hk_osc1.f`) with its unit tests, and the floating-point and bit-exact
-  OSC1 models with their tone and noise tests.
+* OSC1 build (`hk_osc1`, file list `rtl/hk_osc1.f`), specified in
+  `doc/interface.rst`, section "OSC1 build": the oscillator unit `hk_osc` with
+  its unit tests, the lane count as a parameter of the shared units, and
+  `hk_reg` in its OSC1 map (`BUILD` 0x00010101, the oscillator registers at
+  0x300 to 0x3FC, `CNT_OSC_SLOT`), with the OSC1 rows in `sw/hk_regs.h`. The
+  floating-point and bit-exact OSC1 models have their own tone and noise
+  tests.
 
 ## Building and testing
 
@@ -81,9 +83,9 @@ come with the machine image, and the Python packages are listed in
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `rtl/hk_tx4.f` and on `hk_osc` from `rtl/hk_osc1.f`, waivers with reasons in `rtl/lint_waivers.vlt` |
+| `make lint` | Verilator `-Wall` and slang on each build, `hk_tx4` from `rtl/hk_tx4.f` and `hk_osc1` from `rtl/hk_osc1.f`, waivers with reasons in `rtl/lint_waivers.vlt` |
 | `make test` | every unit and top-level test and the Python model tests, ending with a line `N passed, N failed` |
-| `make elab` | Yosys reads each build and fails on latches, combinational loops, undriven or multiply driven nets |
+| `make elab` | Yosys reads each build (`hk_tx4` and `hk_osc1`) and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy, against its test |
 | `make loop-snr` | the twelve SNR test points on the floating-point model |
 | `make loop-edges` | the band-edge banks at centers 0.02 and 0.48, with their thresholds |
