@@ -105,11 +105,14 @@ module hk_lf (
   output wire lf_prep_done;
   output wire lf_prep_error;
 
-  // Four-lane tree taps, read by the bound checker
+  // Four-lane tree taps, also read by the bound checker. They are zero and
+  // have no other reader at one lane.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [LANES-1:0] seg_rv_d3;
   wire [LANES-1:0] seg_rv_d2;
   wire [XBLOCK_W-1:0] xt_x_d3;
   wire [BBLOCK_W-1:0] xt_own_d3;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     if (LANES > 1) begin : g_four
@@ -121,7 +124,19 @@ module hk_lf (
       wire [2*HK_S_W-1:0] cset_thr;
       wire [2*HK_STATES-1:0] cset_mask;
 
-      hk_lf_cset u_cset (
+      // Slot buses of the one-lane build, one zero word each here
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [HK_OSC_W-1:0] cset_fo;
+      wire [HK_OSC_W-1:0] cset_go;
+      wire [HK_K_W-1:0] cset_l;
+      wire [HK_OSC_W-1:0] cset_lo;
+      wire [HK_K_W-1:0] cset_z;
+      wire [HK_OSC_IC_W-1:0] cset_ic;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      hk_lf_cset #(
+          .LANES(LANES)
+      ) u_cset (
           .clk           (clk),
           .rst_n         (rst_n),
           .reg_prep_start(reg_prep_start),
@@ -131,6 +146,10 @@ module hk_lf (
           .reg_prep_d    (reg_prep_d),
           .reg_prep_a    (reg_prep_a),
           .reg_prep_b    (reg_prep_b),
+          .osc_prep_k0   (osc_prep_k0),
+          .osc_prep_k1   (osc_prep_k1),
+          .osc_prep_ic1  (osc_prep_ic1),
+          .osc_prep_ic2  (osc_prep_ic2),
           .lf_prep_busy  (lf_prep_busy),
           .lf_prep_done  (lf_prep_done),
           .lf_prep_error (lf_prep_error),
@@ -138,6 +157,12 @@ module hk_lf (
           .cset_r        (cset_r),
           .cset_g        (cset_g),
           .cset_h        (cset_h),
+          .cset_fo       (cset_fo),
+          .cset_go       (cset_go),
+          .cset_l        (cset_l),
+          .cset_lo       (cset_lo),
+          .cset_z        (cset_z),
+          .cset_ic       (cset_ic),
           .cset_thr      (cset_thr),
           .cset_mask     (cset_mask)
       );
@@ -248,7 +273,7 @@ module hk_lf (
       assign lf_osc_carry = {OBLOCK_W{1'b0}};
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused = &{1'b0, osc_slot, osc_round_odd, osc_running, osc_load_valid, osc_load_run,
-                      osc_clear, osc_prep_k0, osc_prep_k1, osc_prep_ic1, osc_prep_ic2};
+                      osc_clear};
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_one
       // Constant sets, three slot sets per bank set

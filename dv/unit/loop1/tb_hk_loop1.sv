@@ -132,6 +132,7 @@ module tb_hk_loop1;
   // Cycle loop
   int fd;
   int cycles;
+  int model_overloads;
   int checked = 0;
   int errors = 0;
   int overloads = 0;
@@ -139,15 +140,13 @@ module tb_hk_loop1;
   string sets_path;
   string stim_path;
 
-  always @(posedge clk) if (rst_n && stab_overload) overloads++;
-
   initial begin
     if (!$value$plusargs("sets=%s", sets_path)) sets_path = "sets.txt";
     if (!$value$plusargs("stim=%s", stim_path)) stim_path = "stim.txt";
     load_sets(sets_path);
     fd = $fopen(stim_path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", stim_path);
-    void'($fscanf(fd, "%d", cycles));
+    void'($fscanf(fd, "%d %d", cycles, model_overloads));
 
     repeat (3) @(negedge clk);
     for (int c = 0; c < cycles; c++) begin
@@ -166,8 +165,10 @@ module tb_hk_loop1;
       osc_load_valid  = v[8][0];
       osc_load_run    = v[9][0];
       osc_clear       = v[10][0];
+      // A restart pulse belongs to the sample now at D = 1, counted only if the model has it
       if (v[11] != 0) begin
         checked++;
+        if (stab_overload) overloads++;
         if (qz_dec[0] !== v[12][0]) begin
           errors++;
           if (errors <= SHOW) $display("cycle %0d: decision %b, model %0d", c, qz_dec[0], v[12]);
@@ -178,6 +179,10 @@ module tb_hk_loop1;
 
     $display("%0d cycles, %0d decisions checked, %0d mismatches, %0d overload restarts", cycles,
              checked, errors, overloads);
+    if (overloads != model_overloads) begin
+      $display("overload restarts %0d, model %0d", overloads, model_overloads);
+      errors++;
+    end
     if (errors == 0 && checked > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
