@@ -37,8 +37,8 @@ $(eval $(call REG_OSC1_TEST,random,68))
 $(eval $(call REG_OSC1_TEST,osc,69))
 
 # Smoke test of the whole OSC1 top, with every bound checker
-OSC1_RTL_SRC := $(shell test -f $(OSC1_F) && sed -e 's://.*::' -e 's:#.*::' $(OSC1_F) | grep .)
-OSC1_SMOKE_SRC := $(OSC1_RTL_SRC) $(wildcard dv/checkers/hk_*_sva.sv) \
+OSC1_SMOKE_RTL := $(shell test -f $(OSC1_F) && sed -e 's://.*::' -e 's:#.*::' $(OSC1_F) | grep .)
+OSC1_SMOKE_SRC := $(OSC1_SMOKE_RTL) $(wildcard dv/checkers/hk_*_sva.sv) \
                   $(wildcard dv/checkers/hk_*_bind.sv) dv/unit/reg/tb_hk_osc1_smoke.sv
 
 TESTS += reg_osc1_top
