@@ -465,7 +465,9 @@ of the retune tap of ``hk_seq`` have no reader, the ingress inputs of
   strobes does not reach ``hk_osc``, and a read raises ``reg_osc_sel`` in its
   first access cycle only. A write that ``hk_osc`` reports with
   ``osc_bank_write`` clears ``READY`` like a bank write. ``CNT_OSC_SLOT`` counts
-  ``osc_rej_slot`` and raises ``IRQ.CMD_REJECT``. ``BUILD`` reads 0x00010101.
+  ``osc_rej_slot`` and raises ``IRQ.CMD_REJECT``. ``CNT_CMD_FLUSH`` counts
+  ``osc_flush`` on top of ``seq_flush_inc``, and ``osc_flush`` also raises
+  ``IRQ.SYNC_FLUSH``. ``BUILD`` reads 0x00010101.
   For ``hk_osc`` it drives ``reg_active`` (``STATUS.ACTIVE``) and
   ``reg_prep_busy`` (``STATUS.PREP_BUSY``). In TX4 the ``osc_*`` inputs are
   tied low and ignored, 0x300 to 0x3FC and 0x0B4 complete with PSLVERR, and
@@ -778,6 +780,10 @@ push falls in a load cycle or the cycle after one.
      - out
      - 1
      - with ``osc_push_done``, the push was refused for check 2
+   * - ``osc_flush``
+     - out
+     - 1
+     - in the ``time_restart`` cycle, an oscillator command between the command stage and the lane port is dropped by the load
    * - ``osc_prep_k0``, ``osc_prep_k1``
      - out
      - 3 x 32, 3 x 30

@@ -122,6 +122,7 @@ module hk_osc1 (
   wire osc_push_done;
   wire osc_push_error;
   wire osc_rej_slot;
+  wire osc_flush;
   wire [HK_OSC_SLOT_W-1:0] osc_slot;
   wire osc_round_odd;
   wire [HK_OSC_SLOTS-1:0] osc_running;
@@ -227,6 +228,7 @@ module hk_osc1 (
       .osc_error         (osc_error),
       .osc_bank_write    (osc_bank_write),
       .osc_rej_slot      (osc_rej_slot),
+      .osc_flush         (osc_flush),
       .ing_late_inc      ({HK_EV_INC_W{1'b0}}),
       .ing_flush_inc     ({HK_EV_INC_W{1'b0}}),
       .ing_underflow     (1'b0),
@@ -289,7 +291,8 @@ module hk_osc1 (
       .osc_prep_k0     (osc_prep_k0),
       .osc_prep_k1     (osc_prep_k1),
       .osc_prep_ic1    (osc_prep_ic1),
-      .osc_prep_ic2    (osc_prep_ic2)
+      .osc_prep_ic2    (osc_prep_ic2),
+      .osc_flush       (osc_flush)
   );
 
   // Pushes reach hk_seq through the screen of hk_osc, with type 5 given as 0

@@ -209,6 +209,7 @@ module hk_tx4 (
       .osc_error         (1'b0),
       .osc_bank_write    (1'b0),
       .osc_rej_slot      (1'b0),
+      .osc_flush         (1'b0),
       .ing_late_inc      (ing_late_inc),
       .ing_flush_inc     (ing_flush_inc),
       .ing_underflow     (ing_underflow),

@@ -69,6 +69,7 @@ module tb_hk_reg;
   logic [1:0] obs_end = '0;
   logic [127:0] obs_power = '0;
   logic osc_rej_slot;
+  logic osc_flush;
   wire [31:0] osc_rdata;
   wire osc_error;
   wire osc_bank_write;
@@ -138,6 +139,7 @@ module tb_hk_reg;
       .osc_error         (osc_error),
       .osc_bank_write    (osc_bank_write),
       .osc_rej_slot      (osc_rej_slot),
+      .osc_flush         (osc_flush),
       .ing_late_inc      (ing_late_inc),
       .ing_flush_inc     (ing_flush_inc),
       .ing_underflow     (ing_underflow),
@@ -536,7 +538,7 @@ module tb_hk_reg;
       set[1] = seq_swap_reject;
       set[2] = time_restart;
       set[3] = time_sync_unarmed;
-      set[4] = (seq_flush_inc != 0) || (ing_flush_inc != 0);
+      set[4] = (seq_flush_inc != 0) || (ing_flush_inc != 0) || (OSC1 && osc_flush);
       set[5] = ing_drop;
       set[6] = ing_late_inc != 0;
       set[7] = ing_underflow;
@@ -548,7 +550,7 @@ module tb_hk_reg;
       inc[HK_CNT_CMD_SPACING] = seq_rej_spacing;
       inc[HK_CNT_CMD_FULL] = seq_rej_full;
       inc[HK_CNT_SWAP_REJECT] = seq_swap_reject;
-      inc[HK_CNT_CMD_FLUSH] = seq_flush_inc;
+      inc[HK_CNT_CMD_FLUSH] = seq_flush_inc + (OSC1 ? int'(osc_flush) : 0);
       inc[HK_CNT_ING_FLUSH] = ing_flush_inc;
       inc[HK_CNT_BURST_DROP] = ing_drop;
       inc[HK_CNT_LATE] = ing_late_inc;
@@ -649,6 +651,7 @@ module tb_hk_reg;
     stab_overload = 0;
     obs_end = 0;
     osc_rej_slot = 0;
+    osc_flush = 0;
     time_jump = 0;
     if (lf_auto) lf_prep_done = 0;
 
@@ -734,6 +737,7 @@ module tb_hk_reg;
         if ($urandom_range(0, 999) < ev_rate) ing_drop = 1;
         if ($urandom_range(0, 999) < ev_rate) stab_overload = 1;
         if ($urandom_range(0, 999) < ev_rate) osc_rej_slot = 1;
+        if ($urandom_range(0, 999) < ev_rate) osc_flush = 1;
         if ($urandom_range(0, 999) < ev_rate) out_muted = !out_muted;
         if ($urandom_range(0, 999) < ev_rate) seq_level = $urandom_range(0, 32);
       end
@@ -1055,6 +1059,7 @@ module tb_hk_reg;
     force ing_late_inc = 8'hFF;
     force ing_flush_inc = 8'hFF;
     force seq_flush_inc = 6'h3F;
+    force osc_flush = 1'b1;
     wait_cycles(200);
     rd(12'h0A0, d);
     if (d == 32'hFFFF_FFFF) fail("CNT_LATE saturated early");
@@ -1062,6 +1067,7 @@ module tb_hk_reg;
     release ing_late_inc;
     release ing_flush_inc;
     release seq_flush_inc;
+    release osc_flush;
     rd_expect(12'h0A0, 32'hFFFF_FFFF);
     rd_expect(12'h098, 32'hFFFF_FFFF);
     rd_expect(12'h094, 32'hFFFF_FFFF);
@@ -1336,6 +1342,19 @@ module tb_hk_reg;
       if (d[2]) fail("READY after an oscillator bank write");
       osc_flags_draw(30, 50);
     end
+
+    // A command dropped from the oscillator line counts as flushed
+    wr(12'h008, 32'h4);
+    wr(12'h010, 32'h7FF);
+    pulse(osc_flush);
+    @(posedge clk)
+      #2 begin
+        seq_flush_inc = 6'd3;
+        osc_flush = 1;
+      end
+    wait_cycles(2);
+    rd_expect(12'h094, 32'd5);
+    rd_expect(12'h010, 32'h10);
 
     // NCO_PHASE0 is kept and read back
     wr(12'h028, 32'hCAFE_F00D);
