@@ -1,11 +1,9 @@
 // One-lane loop core: up to three slots share one pipeline, each with its own
-// resolved chain state, partial base and decision history. The trees compute
-// S(r+2), base(r+2) and the partial base(r+3) of the slot in the tree stage
-// from that slot's state, and an odd round adds only its partial base, its
-// dither and the last decision. The decision of the slot's previous round
-// enters the last compressor level: the quantizer output itself at N = 1, a
-// register otherwise. A restart of the sample in the tree replaces the tree
-// results at the registers with the initial-condition words.
+// resolved chain state, partial base and decision history. In an even round
+// the trees compute S(r+2), base(r+2) and the partial base(r+3) of the slot in
+// the tree stage, and an odd round adds only its partial base, its dither and
+// the decision of the slot's previous round, which always enters the last
+// compressor level. A restart replaces the tree results at the registers.
 module hk_lf_slot (
     clk,
     rst_n,
@@ -234,7 +232,7 @@ module hk_lf_slot (
 
   // Resolved states per slot, and the state register of the trees
   // With N = 1 the state a tree needs is resolved in the cycle before, so it
-  // bypasses the slot register. Odd rounds load it too; their digits are zero.
+  // bypasses the slot register. Only even rounds read the state.
   reg [STATE_W-1:0] slot_state[0:SLOTS-1];
   reg [STATE_W-1:0] tree_state;
   integer index;
