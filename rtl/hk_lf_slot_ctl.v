@@ -77,9 +77,9 @@ module hk_lf_slot_ctl (
   output reg ctl_valid_d2;
   output wire ctl_bank_d3;
 
-  function automatic [SET_W-1:0] set_of(input bank, input [SLOT_W-1:0] slot);
+  function automatic [SET_W-1:0] set_of(input bank_set, input [SLOT_W-1:0] slot);
     begin
-      set_of = bank ? {1'b0, slot} + SLOTS[SET_W-1:0] : {1'b0, slot};
+      set_of = bank_set ? {1'b0, slot} + SLOTS[SET_W-1:0] : {1'b0, slot};
     end
   endfunction
 
