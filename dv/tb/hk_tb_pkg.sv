@@ -286,19 +286,21 @@ package hk_tb_pkg;
     endfunction
   endclass
 
-  // Serializer: lanes into the 2.4 GS/s stream, marker framing
+  // Serializer: lanes into the 2.4 GS/s stream (600 MS/s with one lane), marker framing
   class serializer;
     scoreboard sb;
     byte samples[];
+    int lanes;
     int count;
     int period;
     int last_marker;
     bit framed;
     int frames;
 
-    function new(scoreboard sb, int cycles);
+    function new(scoreboard sb, int cycles, int lanes = 4);
       this.sb = sb;
-      samples = new[4 * cycles + 4];
+      this.lanes = lanes;
+      samples = new[lanes * cycles + lanes];
       last_marker = -1;
     endfunction
 
@@ -307,13 +309,13 @@ package hk_tb_pkg;
     endfunction
 
     function void sample (int cycle, bit [3:0] lane, bit marker, bit checked);
-      for (int k = 0; k < 4; k++) samples[4*cycle+k] = lane[k] ? 8'sd1 : -8'sd1;
+      for (int k = 0; k < lanes; k++) samples[lanes*cycle+k] = lane[k] ? 8'sd1 : -8'sd1;
       if (marker) begin
-        if (framed && checked && period > 0 && 4 * (cycle - last_marker) != period)
+        if (framed && checked && period > 0 && lanes * (cycle - last_marker) != period)
           sb.fail($sformatf(
                   "cycle %0d marker after %0d samples, period %0d",
                   cycle,
-                  4 * (cycle - last_marker),
+                  lanes * (cycle - last_marker),
                   period
                   ), "marker framing");
         frames++;

@@ -1,0 +1,609 @@
+"""Cycle model of hk_osc1 driven by a scenario."""
+
+from . import loop, osc, top
+from . import regs as rg
+from . import seqtime as sq
+
+MASK32 = rg.MASK32
+WINDOW = top.WINDOW
+PREP_CYCLES = top.PREP_CYCLES
+TIME_MOD = 1 << 64
+
+BUILD_VALUE = 0x00010101
+CNT_OSC_SLOT = 0x0B4
+OSC_SLOTS, OSC_STATUS = 0x300, 0x304
+OSC_SPACE = (0x300, 0x400)
+SLOT_BASE = (0x340, 0x380)
+SLOT_FIELDS = ("K0", "K1", "IC1", "IC2")
+SLOT_MASKS = (MASK32, (1 << osc.K1_W) - 1, (1 << osc.IC_W) - 1, (1 << osc.IC_W) - 1)
+COUNTERS = rg.COUNTERS + ["osc_slot"]
+
+D_CMD = 14
+PREWINDOW = 22
+LOAD_MUTE = 3
+SLOTS_GAP = 8
+# Accepted pushes count in PENDING from the cycle after pready, one cycle
+# after the access phase begins, and reads near that edge are masked.
+PUSH_ANSWER = 1
+
+# A flushed command counts while its own stage is not behind it. An
+# oscillator command counts until its sample reaches the lane port, because
+# it acts there on RUNNING as well as on the loop.
+STAGE = {sq.SWAP: 7, sq.DITHER: 4, sq.MUTE: 1, sq.OSC: 1}
+TYPES = (sq.SWAP, sq.MUTE, sq.DITHER, sq.OSC)
+
+
+def slot_word_address(bank, slot, field):
+    return SLOT_BASE[bank] + 0x10 * slot + 4 * SLOT_FIELDS.index(field)
+
+
+def decode_slot(addr):
+    """(bank, slot, word) of a slot word address, else None."""
+    for bank, base in enumerate(SLOT_BASE):
+        if base <= addr < base + 0x10 * osc.SLOTS:
+            return bank, (addr - base) >> 4, (addr >> 2) & 3
+    return None
+
+
+def slot_of(time, t_sync, slots):
+    return ((time - t_sync) % TIME_MOD) % slots
+
+
+def check_push(kind, time, arg0, t_out, slots, t_sync, last_any, last_same, level):
+    """OSC1 write-time checks 1 to 6, returns None or the refusal reason."""
+    if kind not in TYPES or (kind == sq.DITHER and ((arg0 >> 4) & 0xF) > 11):
+        return "type"
+    if kind == sq.OSC:
+        slot = (arg0 >> 4) & 3
+        if slot >= slots:
+            return "type"
+        if slot_of(time, t_sync, slots) != slot:
+            return "osc_slot"
+    if time < t_out + sq.MIN_LEAD:
+        return "late"
+    if last_any is not None and time < last_any:
+        return "order"
+    if last_same.get(kind) is not None and time < last_same[kind] + sq.SPACING:
+        return "spacing"
+    if level >= sq.QDEPTH:
+        return "full"
+    return None
+
+
+class Registers(rg.Registers):
+    def __init__(self):
+        super().__init__()
+        self.counters["osc_slot"] = 0
+        self.slot_words = [[[0] * len(SLOT_FIELDS) for _ in range(osc.SLOTS)] for _ in range(2)]
+        self.osc_slots = 1
+        self.slots_cycle = None
+
+    def read(self, addr, view):
+        addr &= 0xFFC
+        if addr == rg.BUILD:
+            return BUILD_VALUE, False
+        if addr == CNT_OSC_SLOT:
+            return self.counters["osc_slot"], False
+        if OSC_SPACE[0] <= addr < OSC_SPACE[1]:
+            if addr == OSC_SLOTS:
+                return self.osc_slots, False
+            if addr == OSC_STATUS:
+                return view["running"] | (view["pending"] << 8), False
+            slot = decode_slot(addr)
+            if slot is None:
+                return 0, True
+            bank, s, word = slot
+            return self.slot_words[bank][s][word], False
+        return super().read(addr, view)
+
+    def write_error(self, addr, data, strobe, view):
+        addr &= 0xFFC
+        if strobe != 0xF:
+            return "strobe"
+        if OSC_SPACE[0] <= addr < OSC_SPACE[1]:
+            if addr == OSC_SLOTS:
+                if data & 3 == 0:
+                    return "slots"
+                if view["running"] or view["pending"]:
+                    return "slots busy"
+                if self.slots_cycle is not None and view["cycle"] - self.slots_cycle <= SLOTS_GAP:
+                    return "slots spacing"
+                return None
+            slot = decode_slot(addr)
+            if slot is None:
+                return "address"
+            if slot[0] == self.active:
+                return "active"
+            if self.prep_busy or view["swap_pending"]:
+                return "busy"
+            return None
+        return super().write_error(addr, data, strobe, view)
+
+    def write(self, addr, data):
+        addr &= 0xFFC
+        if addr == OSC_SLOTS:
+            self.osc_slots = data & 3
+            return {"slots"}
+        slot = decode_slot(addr)
+        if slot is not None:
+            bank, s, word = slot
+            self.slot_words[bank][s][word] = data & SLOT_MASKS[word]
+            self.ready = False
+            return set()
+        return super().write(addr, data)
+
+    def end_cycle(self, events, requests):
+        events = dict(events)
+        refused = events.pop("osc_slot", 0)
+        super().end_cycle(events, requests)
+        if refused > 0:
+            if "clear" not in requests:
+                self.counters["osc_slot"] = min(MASK32, self.counters["osc_slot"] + refused)
+            self.irq_status |= 1 << rg.IRQ_BITS["cmd_reject"]
+
+    def image(self, bank):
+        """Bank words and slot words of one bank, as preparation reads them."""
+        image = {name: self.banks[bank][index] for index, name in enumerate(loop.BANK_FIELDS)}
+        for s in range(osc.SLOTS):
+            for word, name in enumerate(SLOT_FIELDS):
+                image[f"{name}_{s}"] = self.slot_words[bank][s][word]
+        return image
+
+
+class Timebase(sq.Timebase):
+    """t_out advances by one sample a cycle and wraps at 2^64."""
+
+    def advance(self, cycle):
+        if self.pending_load is not None and self.pending_load[0] == cycle + 1:
+            self.t_out = self.pending_load[1]
+            self.pending_load = None
+            return True
+        self.t_out = (self.t_out + 1) % TIME_MOD
+        return False
+
+
+class Sequencer(sq.Sequencer):
+    """The TX4 queue with one sample per cycle and the oscillator checks."""
+
+    def push(self, kind, time, arg0, arg1, t_out, cycle, slots=1, t_sync=0):
+        reason = check_push(kind, time, arg0, t_out, slots, t_sync, self.last_any,
+                            self.last_same, self.level)
+        if reason is not None:
+            return reason
+        command = sq.Command(kind, time, arg0, arg1, cycle)
+        self.queue.append(command)
+        self.accepted.append(command)
+        self.history.append(command)
+        self.last_any = time
+        self.last_same[kind] = time
+        return None
+
+    def step(self, cycle, t_out, ready):
+        applied = []
+        for kind in list(self.staged):
+            command = self.staged[kind]
+            if command.time == t_out + D_CMD:
+                del self.staged[kind]
+                command.apply_cycle = cycle
+                if kind == sq.SWAP and not ready:
+                    command.rejected = True
+                else:
+                    self.inflight.append(command)
+                applied.append(command)
+        if self.queue and self.queue[0].time < t_out + PREWINDOW:
+            command = self.queue.popleft()
+            self.staged[command.kind] = command
+        self.inflight = [c for c in self.inflight if c.time >= t_out + 1]
+        return applied
+
+    def pending(self, cycle, t_out):
+        """Oscillator commands whose push is answered and whose sample is still ahead."""
+        return sum(1 for c in self.accepted
+                   if c.kind == sq.OSC and not c.undone and c.cycle + PUSH_ANSWER < cycle
+                   and c.time > t_out)
+
+    def flush(self, restart_t_out):
+        counted = 0
+        for command in self.accepted:
+            if command.rejected or command.undone or command.time <= restart_t_out:
+                continue
+            command.undone = True
+            if command.time >= restart_t_out + STAGE[command.kind]:
+                command.flushed = True
+                counted += 1
+        self.queue.clear()
+        self.staged.clear()
+        self.inflight = []
+        self.last_any = None
+        self.last_same = {}
+        self.accepted = []
+        return counted
+
+
+class Epoch(top.Epoch):
+    def __init__(self, kind, first_cycle, start):
+        super().__init__(kind, first_cycle, start)
+        self.slot_writes = []       # (t_w, N)
+
+
+class Control:
+    """Everything but the loop, for one run between resets."""
+
+    def __init__(self, model, first_cycle):
+        self.time = Timebase()
+        self.seq = Sequencer()
+        self.regs = Registers()
+        self.t_sync = 0
+        self.running = 0
+        self.prep_end = None
+        self.prep_error = False
+        self.epoch = Epoch("reset", first_cycle, 0)
+        model.epochs.append(self.epoch)
+
+    def view(self, cycle):
+        t = self.time.t_out
+        return {"t_out": t, "swap_pending": int(self.seq.swap_pending(t)),
+                "level": self.seq.level, "muted": 0, "epoch": self.epoch, "cycle": cycle,
+                "running": self.running, "pending": self.seq.pending(cycle, t)}
+
+
+class Osc1Top:
+    def __init__(self, scenario):
+        self.sc = scenario
+        self.epochs = []
+        self.overloads = set()
+        self.log = []
+
+    # control pass
+
+    def run_control(self):
+        sc = self.sc
+        n = sc.cycles
+        rst = [1] * n
+        in_reset = [False] * n
+        run_start = set()
+        for assert_cycle, release_cycle in sc.resets:
+            for c in range(assert_cycle, min(n, release_cycle)):
+                rst[c] = 0
+            for c in range(assert_cycle, min(n, release_cycle + 2)):
+                in_reset[c] = True
+            run_start.add(release_cycle + 2)
+
+        self.rst = rst
+        self.in_reset = in_reset
+        self.t_out = [None] * n
+        self.epoch_of = [None] * n
+        self.irq_level = [0] * n
+        self.irq_enable_prep = [False] * n
+        self.running_of = [0] * n
+        self.prep_windows = []
+        self.snap = {}
+        self.patterns = {}
+        self.markers = {}
+        by_begin = {}
+        for access in sc.accesses:
+            by_begin.setdefault(access.cycle + 1, []).append(access)
+        wanted = set()
+        for access in sc.accesses:
+            for c in range(access.cycle + 1 - WINDOW, access.cycle + 2 + WINDOW):
+                wanted.add(c)
+
+        ctl = None
+        for c in range(n):
+            if in_reset[c]:
+                ctl = None
+                for access in by_begin.get(c, []):
+                    access.aborted = True
+                continue
+            if c in run_start or ctl is None:
+                ctl = Control(self, c)
+            self._cycle(ctl, c, by_begin.get(c, []), wanted)
+
+    def _cycle(self, ctl, c, accesses, wanted):
+        sc = self.sc
+        regs = ctl.regs
+        seq = ctl.seq
+        t = ctl.time.t_out
+        self.t_out[c] = t
+        self.epoch_of[c] = ctl.epoch
+        events = {}
+        requests = set()
+        self.patterns[c] = regs.rw[rg.MUTE_PATTERN]
+        self.markers[c] = regs.rw[rg.MARKER]
+
+        def count(name, value=1):
+            if value:
+                events[name] = events.get(name, 0) + value
+
+        # RUNNING follows the sample on the lane port
+        for command in seq.accepted:
+            if command.kind == sq.OSC and command.time == t and not command.undone:
+                slot = (command.arg0 >> 4) & 3
+                if command.arg0 & 1:
+                    ctl.running |= 1 << slot
+                else:
+                    ctl.running &= ~(1 << slot)
+        self.running_of[c] = ctl.running
+
+        # APB access phase
+        view = ctl.view(c)
+        for access in accesses:
+            if access.write and access.addr & 0xFFC == rg.CMD_PUSH:
+                if access.strobe != 0xF:
+                    access.error = True
+                    access.reason = "strobe"
+                    continue
+                reason = seq.push(access.data & 0x7, regs.cmd_time, regs.rw[rg.CMD_ARG0],
+                                  regs.rw[rg.CMD_ARG1], t, c, regs.osc_slots, ctl.t_sync)
+                access.error = reason is not None
+                access.reason = reason
+                if reason in ("late", "order", "spacing", "full"):
+                    count("cmd_" + reason)
+                elif reason == "osc_slot":
+                    count("osc_slot")
+            elif access.write:
+                reason = regs.write_error(access.addr, access.data, access.strobe, view)
+                access.error = reason is not None
+                access.reason = reason
+                if reason is None:
+                    access.pending = True
+            else:
+                access.rdata, access.error = regs.read(access.addr, view)
+
+        # sync pulse, sampled at the edge that starts this cycle
+        armed, unarmed = ctl.time.step(c, int((c - 1) in sc.sync_high), regs.sync_arm,
+                                       regs.sync_load)
+        count("sync_unarmed", int(unarmed))
+
+        # command stage and swap bookkeeping
+        for command in seq.step(c, t, regs.ready):
+            if command.rejected:
+                count("swap_reject")
+            else:
+                ctl.epoch.commands.append(command)
+        swap_done = any(command.kind == sq.SWAP and not command.rejected and command.time == t
+                        and not command.undone for command in seq.accepted)
+
+        # preparation
+        prep_done = ctl.prep_end == c
+        if prep_done:
+            ctl.prep_end = None
+
+        if c in wanted:
+            self.snap[c] = self._snapshot(ctl, c)
+
+        # edge at the end of the cycle
+        for access in accesses:
+            if getattr(access, "pending", False):
+                requests |= regs.write(access.addr, access.data)
+                if access.addr & 0xFFC == OSC_SLOTS:
+                    regs.slots_cycle = c
+                    ctl.epoch.slot_writes.append((t, access.data & 3))
+            if not access.write and not access.error:
+                regs.read_side_effect(access.addr, view)
+        if armed:
+            regs.rw[rg.CTRL] &= ~1
+        if swap_done:
+            regs.active ^= 1
+            regs.ready = False
+        if prep_done:
+            regs.prep_busy = False
+            regs.ready = not ctl.prep_error
+            regs.prep_error = ctl.prep_error
+            count("prep_done")
+        if "prepare" in requests:
+            image = regs.image(1 - regs.active)
+            sets = osc.prepare(image)
+            ctl.prep_error = sets[0].error
+            regs.prep_busy = True
+            regs.ready = False
+            regs.prep_error = False
+            ctl.prep_end = c + PREP_CYCLES
+            ctl.epoch.prepares.append((c, 1 - regs.active, image))
+            self.prep_windows.append((c, c + PREP_CYCLES + 2 * WINDOW))
+        if c in self.overloads:
+            count("overload")
+        regs.end_cycle(events, requests)
+        self.irq_level[c] = regs.irq_level()
+        self.irq_enable_prep[c] = bool(regs.rw[rg.IRQ_ENABLE] >> 9 & 1)
+
+        # timebase
+        loading = ctl.time.pending_load is not None and ctl.time.pending_load[0] == c + 1
+        if loading:
+            counted = seq.flush(t)
+            if counted:
+                regs.end_cycle({"cmd_flush": counted}, set())
+        ctl.time.advance(c)
+        if loading:
+            ctl.epoch.last_cycle = c
+            ctl.t_sync = ctl.time.t_out
+            epoch = Epoch("load", c + 1, ctl.time.t_out)
+            epoch.seed = regs.rw[rg.DITHER_SEED]
+            regs.end_cycle({"sync_load": 1}, set())
+            ctl.epoch = epoch
+            self.epochs.append(epoch)
+        else:
+            ctl.epoch.last_cycle = c
+
+    def _snapshot(self, ctl, c):
+        regs = ctl.regs
+        copy = Registers()
+        copy.rw = dict(regs.rw)
+        copy.banks = [list(bank) for bank in regs.banks]
+        copy.slot_words = [[list(words) for words in bank] for bank in regs.slot_words]
+        copy.osc_slots = regs.osc_slots
+        copy.time_hi = regs.time_hi
+        copy.counters = dict(regs.counters)
+        copy.irq_status = regs.irq_status
+        copy.active = regs.active
+        copy.prep_busy = regs.prep_busy
+        copy.ready = regs.ready
+        copy.prep_error = regs.prep_error
+        return copy, ctl.view(c)
+
+    # loop and lanes
+
+    def run_data(self):
+        n = self.sc.cycles
+        self.lanes = [1] * n
+        self.y = [None] * n
+        self.muted_cycle = {}
+        self.restart_samples = []
+        self.overload_restarts = []
+        self.views = {}
+        model = None
+        mute = True
+        for epoch in self.epochs:
+            if epoch.kind == "reset":
+                model = osc.OscModel(seed=1)
+                mute = True
+            else:
+                model.seed = epoch.seed
+                model.load(epoch.start)
+            mute = self._run_epoch(epoch, model, mute)
+
+    def _run_epoch(self, epoch, model, mute):
+        start = epoch.start
+        commands = [c for c in epoch.commands if not c.undone]
+        events = {}
+        for command in commands:
+            entry = events.setdefault(command.time, {})
+            if command.kind == sq.SWAP:
+                entry["swap"] = True
+            elif command.kind == sq.OSC:
+                entry["osc"] = (command.arg0 & 1, (command.arg0 >> 4) & 3)
+            elif command.kind == sq.DITHER:
+                entry["dither"] = (command.arg0 & 1, (command.arg0 >> 4) & 0xF)
+        mutes = {c.time: bool(c.arg0 & 1) for c in commands if c.kind == sq.MUTE}
+        slot_writes = dict(epoch.slot_writes)
+        prepares = list(epoch.prepares)
+        for cycle in range(epoch.first_cycle, epoch.last_cycle + 1):
+            t = (start + cycle - epoch.first_cycle) % TIME_MOD
+            while prepares and prepares[0][0] + 2 <= cycle:
+                _, index, image = prepares.pop(0)
+                if index != 1 - model.active:
+                    raise ValueError("preparation of the active bank at cycle %d" % cycle)
+                model.prepare(image)
+            # The stop of a slot on this sample is applied only by step(), so
+            # the accepted write is queued directly instead of by write_slots().
+            if t in slot_writes:
+                model.slot_changes.append((model.t + osc.SLOT_DELAY, slot_writes[t]))
+            y = model.step(**events.get(t, {}))
+            view = model.last
+            self.views[cycle] = view
+            if view.restart:
+                self.restart_samples.append((cycle, t, view.slot))
+            if view.state_flag or view.base_flag:
+                self.overload_cycles.add(cycle - 2)
+                self.overload_restarts.append(t + 2)
+            running = sum(1 << s for s in range(osc.SLOTS) if model.running[s])
+            if running != self.running_of[cycle]:
+                raise ValueError("RUNNING differs between the passes at cycle %d" % cycle)
+            if t in mutes:
+                mute = mutes[t]
+            muted = mute or (epoch.kind == "load" and t - start < LOAD_MUTE)
+            pattern = self.patterns.get(cycle - 1, 0x5)
+            self.y[cycle] = y
+            self.lanes[cycle] = (pattern >> (t % 4)) & 1 if muted else int(y > 0)
+            self.muted_cycle[cycle] = int(muted)
+        for _, index, image in prepares:
+            model.prepare(image)
+        return mute
+
+    # results
+
+    def run(self):
+        self.overload_cycles = set()
+        self.run_control()
+        self.run_data()
+        if self.overload_cycles:
+            self.overloads = set(self.overload_cycles)
+            for access in self.sc.accesses:
+                access.aborted = False
+            first = self.overload_cycles
+            self.epochs = []
+            self.overload_cycles = set()
+            self.run_control()
+            self.run_data()
+            if self.overload_cycles != first:
+                self.log.append("overload cycles moved between passes")
+        self._finish_reads()
+        return self
+
+    def _read_value(self, cycle, addr):
+        regs, view = self.snap[cycle]
+        view = dict(view)
+        view["muted"] = self.muted_cycle.get(cycle, 1)
+        return regs.read(addr, view)[0]
+
+    def _finish_reads(self):
+        stable = {rg.CTRL, rg.STATUS, rg.IRQ_STATUS, OSC_STATUS}
+        stable.update(range(rg.COUNTER_BASE, rg.COUNTER_BASE + 4 * len(COUNTERS), 4))
+        for access in self.sc.accesses:
+            if access.aborted or access.write:
+                continue
+            begin = access.cycle + 1
+            addr = access.addr & 0xFFC
+            access.rdata = self._read_value(begin, addr)
+            access.rmask = MASK32
+            if addr in stable:
+                for c in range(begin - WINDOW, begin + WINDOW + 1):
+                    if c in self.snap and self.epoch_of[c] is self.epoch_of[begin]:
+                        access.rmask &= ~(self._read_value(c, addr) ^ access.rdata)
+            near_prep = any(a <= begin <= b for a, b in self.prep_windows)
+            if near_prep and addr == rg.STATUS:
+                access.rmask &= ~0xE
+            if near_prep and addr == rg.IRQ_STATUS:
+                access.rmask &= ~(1 << 9)
+            access.rdata &= access.rmask
+
+    def expected(self, cycle):
+        """(lane, marker, irq, check mask) of one cycle."""
+        if self.in_reset[cycle]:
+            return 1, 0, 0, 0x1B
+        check = 0x3
+        t = self.t_out[cycle]
+        log2 = self.markers.get(cycle - 1, 8)
+        marker = int(t % (1 << log2) == 0)
+        levels = [self.irq_level[c] for c in range(cycle - 2 - WINDOW, cycle - 1 + WINDOW)
+                  if 0 <= c < self.sc.cycles and not self.in_reset[c]]
+        irq = self.irq_level[cycle - 2] if cycle >= 2 and not self.in_reset[cycle - 2] else 0
+        if all(level == irq for level in levels):
+            check |= 0x8
+        if any(a <= cycle <= b for a, b in self.prep_windows) and self.irq_enable_prep[cycle - 1]:
+            check &= ~0x8
+        return self.lanes[cycle], marker, irq, check
+
+    def cycle_of(self, time, after=0):
+        for c in range(after, self.sc.cycles):
+            if self.t_out[c] == time:
+                return c
+        raise ValueError("time %d never reaches the lane port" % time)
+
+    def write_bits(self, path):
+        """t_out, lane and unmuted decision of every cycle out of reset."""
+        with open(path, "w") as out:
+            for c in range(self.sc.cycles):
+                if self.in_reset[c]:
+                    continue
+                y = self.y[c]
+                out.write("%d %d %d %d\n" % (c, self.t_out[c], self.lanes[c],
+                                              int(y is not None and y > 0)))
+
+    def write_files(self, stim_path, apb_path):
+        with open(stim_path, "w") as out:
+            for c in range(self.sc.cycles):
+                lane, marker, irq, check = self.expected(c)
+                restart = int(self.epoch_of[c] is not None and self.epoch_of[c].first_cycle == c)
+                out.write("%d %d %d %d %d %x %d\n" % (
+                    self.rst[c], int(c in self.sc.sync_high), lane, marker, irq, check, restart))
+        ordered = sorted(self.sc.accesses, key=lambda a: a.cycle)
+        for before, after in zip(ordered, ordered[1:]):
+            if after.cycle - before.cycle < top.APB_SPAN:
+                raise ValueError("APB accesses at cycles %d and %d overlap" % (before.cycle, after.cycle))
+        with open(apb_path, "w") as out:
+            for access in ordered:
+                out.write("%d %d %03x %08x %x %08x %08x %d %d\n" % (
+                    access.cycle, int(access.write), access.addr, access.data,
+                    access.strobe, access.rdata, access.rmask if not access.write else 0,
+                    int(access.error), int(access.aborted)))

@@ -1,0 +1,42 @@
+# hk_osc1 top-level tests
+OSC1_RTL_SRC := $(shell test -f $(OSC1_F) && sed -e 's://.*::' -e 's:#.*::' $(OSC1_F) | grep -v '^[[:space:]]*[-+]' | grep .)
+OSC1_MODULES := $(basename $(notdir $(OSC1_RTL_SRC)))
+OSC1_CHECKERS := $(foreach m,$(OSC1_MODULES),$(wildcard dv/checkers/$(m)_sva.sv dv/checkers/$(m)_bind.sv))
+OSC1_TB_SRC := dv/tb/hk_tb_if.sv dv/tb/hk_tb_pkg.sv $(OSC1_RTL_SRC) $(OSC1_CHECKERS) dv/tb/tb_hk_osc1.sv
+OSC1_CASES := $(CURDIR)/dv/tests/cases/osc1_scenarios.py
+
+# Compiled at -O0 in small files, as the TX4 top, because of the loop filter
+OSC1_VFLAGS := -Wno-TIMESCALEMOD --build-jobs 2 --output-groups 0 --output-split 5000 \
+               --output-split-cfuncs 200 -MAKEFLAGS OPT_FAST=-O0
+
+# The image must hold the range assertions of hk_lf, which Verilator would
+# drop silently without --assert, so the test fails before it runs otherwise.
+OSC1_SVA := u_lf.u_sva.a_state_range u_lf.u_sva.a_base_range
+osc1_sva_check = for name in $(OSC1_SVA); do \
+  grep -aqE "u_dut\.([A-Za-z0-9_]+\.)*$$name" $(1) \
+  || { echo "$$name missing from $(1)"; exit 1; }; done
+
+define OSC1_TEST
+TESTS += $(1)
+$(1)_TOP    := tb_hk_osc1
+$(1)_SRC    := $$(OSC1_TB_SRC)
+$(1)_PRE     = $$(call osc1_sva_check,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP)) \
+               && $$(PYTHON) $$(OSC1_CASES) $(1) --seed $(2)
+$(1)_ARGS   := +stim=stim.txt +apb=apb.txt +dump=lanes.txt $(3)
+$(1)_VFLAGS := $$(OSC1_VFLAGS)
+endef
+
+$(eval $(call OSC1_TEST,osc1_tones_n1,101,))
+$(eval $(call OSC1_TEST,osc1_tones_n2,102,))
+$(eval $(call OSC1_TEST,osc1_tones_n3,103,))
+$(eval $(call OSC1_TEST,osc1_start_slots,104,))
+$(eval $(call OSC1_TEST,osc1_cmd_checks,105,))
+$(eval $(call OSC1_TEST,osc1_sync_pending,106,))
+$(eval $(call OSC1_TEST,osc1_overload,107,))
+$(eval $(call OSC1_TEST,osc1_overload_swap,108,))
+$(eval $(call OSC1_TEST,osc1_swap,109,))
+$(eval $(call OSC1_TEST,osc1_stop_idle,110,))
+$(eval $(call OSC1_TEST,osc1_slots_write,111,))
+$(eval $(call OSC1_TEST,osc1_reset,112,))
+
+PY_TESTS += py:dv/model/tests/test_osc1top.py
