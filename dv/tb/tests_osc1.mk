@@ -38,5 +38,6 @@ $(eval $(call OSC1_TEST,osc1_swap,109,))
 $(eval $(call OSC1_TEST,osc1_stop_idle,110,))
 $(eval $(call OSC1_TEST,osc1_slots_write,111,))
 $(eval $(call OSC1_TEST,osc1_reset,112,))
+$(eval $(call OSC1_TEST,osc1_apb_regs,113,))
 
 PY_TESTS += py:dv/model/tests/test_osc1top.py

@@ -25,6 +25,8 @@ SLOTS_GAP = 8
 # Accepted pushes count in PENDING from the cycle after pready, one cycle
 # after the access phase begins, and reads near that edge are masked.
 PUSH_ANSWER = 1
+# RUNNING follows the lane port exactly, so only PENDING is masked near a change
+RUNNING_MASK = 0x7
 
 # A flushed command counts while its own stage is not behind it. An
 # oscillator command counts until its sample reaches the lane port, because
@@ -550,6 +552,8 @@ class Osc1Top:
                 for c in range(begin - WINDOW, begin + WINDOW + 1):
                     if c in self.snap and self.epoch_of[c] is self.epoch_of[begin]:
                         access.rmask &= ~(self._read_value(c, addr) ^ access.rdata)
+            if addr == OSC_STATUS:
+                access.rmask |= RUNNING_MASK
             near_prep = any(a <= begin <= b for a, b in self.prep_windows)
             if near_prep and addr == rg.STATUS:
                 access.rmask &= ~0xE

@@ -529,6 +529,63 @@ def osc1_slots_write(rng):
     return sc
 
 
+# Register map of OSC1
+
+def osc1_apb_regs(rng):
+    sc = Osc1Scenario(0)
+
+    def bad_write(addr, value, strobe=0xF):
+        sc.write(addr, value, strobe=strobe, note="error")
+
+    for addr in (rg.ID, rg.BUILD, ot.OSC_SLOTS, ot.OSC_STATUS, ot.CNT_OSC_SLOT, rg.MARKER):
+        sc.read(addr)
+    for addr in (rg.BUILD, ot.OSC_STATUS, ot.CNT_OSC_SLOT):
+        bad_write(addr, 0xFFFFFFFF)
+    for addr in (0x308, 0x30C, 0x33C, 0x370, 0x37C, 0x3B0, 0x3FC):
+        bad_write(addr, 0x1)
+        sc.read(addr, note="error")
+    bad_write(ot.OSC_SLOTS, 2, strobe=0x1)
+    bad_write(ot.slot_word_address(1, 0, "K1"), 0x1234, strobe=0x7)
+    sc.write(rg.NCO_PHASE0, 0x89ABCDEF)
+    sc.read(rg.NCO_PHASE0)
+
+    # slot words of the inactive bank keep their fields, the active bank is locked
+    for s in range(3):
+        for field in ot.SLOT_FIELDS:
+            address = ot.slot_word_address(1, s, field)
+            sc.write(address, rng.getrandbits(32))
+            sc.read(address)
+            bad_write(ot.slot_word_address(0, s, field), 0x5)
+            sc.read(ot.slot_word_address(0, s, field))
+
+    # preparation, then the same words while it runs and after READY
+    program_bank(sc, 1, bank_image("o4"), tone_words(TONES))
+    access = sc.write(rg.CTRL, 0x2)
+    bad_write(ot.slot_word_address(1, 1, "IC1"), 0x1)
+    sc.read(rg.STATUS)
+    sc.next_apb = max(sc.next_apb, access.cycle + top.PREP_CYCLES + 40)
+    sc.read(rg.STATUS)
+    sc.write(ot.slot_word_address(1, 1, "IC1"), 0x2)
+    sc.read(rg.STATUS)
+    prepare(sc)
+
+    # a pending swap locks the inactive slot words
+    swap = sc.now() + 400
+    sc.push(sq.SWAP, swap)
+    bad_write(ot.slot_word_address(1, 2, "K0"), 0x1)
+    bad_write(rg.CTRL, 0x2)
+    wait_for(sc, swap)
+    sc.read(rg.STATUS)
+    bad_write(ot.slot_word_address(1, 2, "K0"), 0x1)
+    sc.write(ot.slot_word_address(0, 2, "K0"), 0x1)
+    sc.read(ot.slot_word_address(0, 2, "K0"))
+    sc.read(rg.STATUS)
+    sc.wait(200)
+    status_reads(sc)
+    sc.cycles = sc.next_apb + 50
+    return sc
+
+
 # Reset in mid-tone
 
 def osc1_reset(rng):
