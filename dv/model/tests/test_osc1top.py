@@ -5,7 +5,9 @@ import pytest
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
+from hkmodel import coef, osc  # noqa: E402
 from hkmodel import osc1top as ot  # noqa: E402
+from hkmodel import oscfloat as of  # noqa: E402
 from hkmodel import regs as rg  # noqa: E402
 from hkmodel import seqtime as sq  # noqa: E402
 from hkmodel import top  # noqa: E402
@@ -242,3 +244,26 @@ def test_osc_command_on_the_lane_port_in_the_last_cycle_is_kept():
     model = run(sc)
     assert flushed.rdata == 0
     assert model.running_of[320] == 1
+
+
+# Overload restarts of running slots
+
+def test_overload_restart_reloads_the_initial_conditions():
+    image = coef.design_bank("butter", 0.3, 0.02, 6).image
+    words = [of.program_tone(0.3, 1.2)]
+    model = osc.OscModel()
+    model.prepare(dict(image, K0_0=words[0].k0, K1_0=words[0].k1, IC1_0=words[0].ic1,
+                       IC2_0=words[0].ic2))
+    ic2 = osc.signed(words[0].ic2, osc.IC_W)
+    events = {20: {"swap": True}, 30: {"osc": (1, 0)}}
+    flagged = []
+    bases = {}
+    for t in range(4000):
+        model.step(**events.get(t, {}))
+        bases[t] = model.last.base
+        if model.last.state_flag or model.last.base_flag:
+            flagged.append(t)
+    assert flagged
+    for t in flagged:
+        if t + 2 < 4000:
+            assert bases[t + 2] == ic2
