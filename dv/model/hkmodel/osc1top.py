@@ -503,7 +503,7 @@ class Osc1Top:
                 raise ValueError("RUNNING differs between the passes at cycle %d" % cycle)
             if t in mutes:
                 mute = mutes[t]
-            muted = mute or (epoch.kind == "load" and t - start < LOAD_MUTE)
+            muted = mute or (epoch.kind == "load" and (t - start) % TIME_MOD < LOAD_MUTE)
             pattern = self.patterns.get(cycle - 1, 0x5)
             self.y[cycle] = y
             self.lanes[cycle] = (pattern >> (t % 4)) & 1 if muted else int(y > 0)

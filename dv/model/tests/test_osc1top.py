@@ -267,3 +267,14 @@ def test_overload_restart_reloads_the_initial_conditions():
     for t in flagged:
         if t + 2 < 4000:
             assert bases[t + 2] == ic2
+
+
+def test_load_mute_counts_samples_across_the_wrap():
+    sc = top.Scenario(300)
+    value = (1 << 64) - 16
+    sc.push(sq.MUTE, 200, 0, cycle=10)
+    load(sc, 250, value)
+    model = run(sc)
+    assert [model.muted_cycle[c] for c in range(248, 256)] == [0, 0, 1, 1, 1, 0, 0, 0]
+    assert model.t_out[250 + 16] == 0
+    assert model.muted_cycle[250 + 16] == 0
