@@ -529,6 +529,122 @@ def osc1_slots_write(rng):
     return sc
 
 
+# Drawn sequences of commands, loads and slot counts
+
+class Planner:
+    """Command times that pass the order and spacing checks of the accepted ones."""
+
+    def __init__(self, sc):
+        self.sc = sc
+        self.forget()
+
+    def forget(self):
+        self.last_any = 0
+        self.last_same = {}
+
+    def earliest(self, kind, lead):
+        time = max(self.sc.now() + lead, self.last_any)
+        if kind in self.last_same:
+            time = max(time, self.last_same[kind] + sq.SPACING)
+        return time
+
+    def push(self, kind, time, arg0=0):
+        self.sc.push(kind, time, arg0)
+        self.last_any = time
+        self.last_same[kind] = time
+
+    def osc(self, start, slot, lead):
+        sc = self.sc
+        time = self.earliest(sq.OSC, lead)
+        time += (slot - ot.slot_of(time, sc.timeline.t_sync(sc.next_apb), sc.slots)) % sc.slots
+        self.push(sq.OSC, time, (start & 1) | (slot << 4))
+        return time
+
+
+def osc1_random(rng):
+    sc = Osc1Scenario(0)
+    slots = rng.randint(2, 3)
+    tones = [(0.3 + rng.uniform(-0.001, 0.001), rng.uniform(0.1, 0.4), rng.uniform(-3.0, 3.0))
+             for _ in range(3)]
+    others = [(0.3 + rng.uniform(-0.001, 0.001), rng.uniform(0.1, 0.3), rng.uniform(-3.0, 3.0))
+              for _ in range(3)]
+    swap = bring_up(sc, rng, 1, bank_image("o4"), tone_words(tones), slots)
+    wait_for(sc, swap)
+    plan = Planner(sc)
+    plan.last_any = swap + 1
+
+    # bank 0 is prepared while the commands run
+    program_bank(sc, 0, bank_image("o6"), tone_words(others))
+    prep = sc.write(rg.CTRL, 0x2)
+    ready_cycle = prep.cycle + top.PREP_CYCLES + 40
+    swap_time = None
+    need_prepare = False
+    muted = False
+    end = sc.next_apb + 16000
+    while sc.next_apb < end:
+        now = sc.now()
+        if now > ot.TIME_MOD - 2000:
+            sc.next_apb = sc.timeline.cycle_of(0, sc.next_apb) + 10
+            continue
+        if swap_time is not None and sc.timeline.cycle_of(swap_time, sc.next_apb) < sc.next_apb:
+            swap_time = None
+            need_prepare = True
+        if need_prepare:
+            need_prepare = False
+            prep = sc.write(rg.CTRL, 0x2)
+            ready_cycle = prep.cycle + top.PREP_CYCLES + 40
+        action = rng.choice(["osc"] * 5 + ["dither", "mute", "swap", "load", "reads", "slots"])
+        if action == "osc":
+            plan.osc(rng.randint(0, 1) if rng.random() < 0.8 else 1, rng.randrange(sc.slots),
+                     rng.randint(200, 400))
+        elif action == "dither":
+            plan.push(sq.DITHER, plan.earliest(sq.DITHER, rng.randint(200, 400)),
+                      rng.randint(0, 1) | (rng.randint(0, 6) << 4))
+        elif action == "mute":
+            muted = not muted
+            plan.push(sq.MUTE, plan.earliest(sq.MUTE, rng.randint(200, 400)), int(muted))
+        elif action == "swap" and swap_time is None and sc.next_apb > ready_cycle:
+            swap_time = plan.earliest(sq.SWAP, rng.randint(200, 400))
+            plan.push(sq.SWAP, swap_time)
+        elif action == "load":
+            if rng.random() < 0.3:
+                value = ot.TIME_MOD - 16 * rng.randint(1, 60)
+            else:
+                value = 16 * rng.getrandbits(40)
+            load_cycle = sc.next_apb + rng.randint(40, 250)
+            sc.load(load_cycle, value)
+            # a swap still ahead of the lane port is undone and keeps READY,
+            # one that has passed needs a new preparation
+            last = sc.timeline.time_of(load_cycle - 1)
+            if swap_time is not None:
+                ahead = (swap_time - last) % ot.TIME_MOD
+                need_prepare = ahead == 0 or ahead >= 1 << 63
+                swap_time = None
+            sc.next_apb = max(sc.next_apb, load_cycle + 1)
+            plan.forget()
+        elif action == "reads":
+            status_reads(sc)
+        elif action == "slots":
+            times = [plan.osc(0, s, 200) for s in range(sc.slots)]
+            wait_for(sc, max(times), 2)
+            sc.set_slots(rng.randint(1, 3))
+            sc.wait(30)
+            times = [plan.osc(1, s, 200) for s in range(sc.slots)]
+        sc.next_apb += rng.randint(0, 120)
+    sc.wait(400)
+    status_reads(sc)
+    sc.cycles = sc.next_apb + 50
+    return sc
+
+
+def osc1_random_1(rng):
+    return osc1_random(rng)
+
+
+def osc1_random_2(rng):
+    return osc1_random(rng)
+
+
 # Register map of OSC1
 
 def osc1_apb_regs(rng):
