@@ -1,6 +1,6 @@
 """Cycle model of hk_osc1 driven by a scenario."""
 
-from . import loop, osc, top
+from . import loop, obs, osc, top
 from . import regs as rg
 from . import seqtime as sq
 
@@ -241,6 +241,8 @@ class Control:
         self.prep_error = False
         self.epoch = Epoch("reset", first_cycle, 0)
         model.epochs.append(self.epoch)
+        self.obs = obs.ObsRegisters(lanes=1)
+        model.obs_units.append(self.obs)
 
     def view(self, cycle):
         t = self.time.t_out
@@ -273,6 +275,7 @@ class Osc1Top:
 
         self.rst = rst
         self.in_reset = in_reset
+        self.obs_units = []
         self.t_out = [None] * n
         self.epoch_of = [None] * n
         self.irq_level = [0] * n
@@ -330,7 +333,9 @@ class Osc1Top:
         # APB access phase
         view = ctl.view(c)
         for access in accesses:
-            if access.write and access.addr & 0xFFC == rg.CMD_PUSH:
+            if obs.owns(access.addr):
+                access.error = ctl.obs.access(access, c)
+            elif access.write and access.addr & 0xFFC == rg.CMD_PUSH:
                 if access.strobe != 0xF:
                     access.error = True
                     access.reason = "strobe"
@@ -405,6 +410,10 @@ class Osc1Top:
             self.prep_windows.append((c, c + PREP_CYCLES + 2 * WINDOW))
         if c in self.overloads:
             count("overload")
+
+        # observation path, whose time_restart is high in the cycle before a load
+        restart = ctl.time.pending_load is not None and ctl.time.pending_load[0] == c + 1
+        count("obs_done", ctl.obs.step(c, restart))
         regs.end_cycle(events, requests)
         self.irq_level[c] = regs.irq_level()
         self.irq_enable_prep[c] = bool(regs.rw[rg.IRQ_ENABLE] >> 9 & 1)
@@ -529,8 +538,19 @@ class Osc1Top:
             self.run_data()
             if self.overload_cycles != first:
                 self.log.append("overload cycles moved between passes")
+        for unit in self.obs_units:
+            unit.resolve(self._decision_word)
         self._finish_reads()
         return self
+
+    def _decision_word(self, cycle):
+        """qz_dec of a cycle, the decision that reaches the lane port one cycle later."""
+        epoch = self.epoch_of[cycle]
+        if epoch.first_cycle == cycle:
+            return 0
+        if self.epoch_of[cycle + 1] is not epoch:
+            raise ValueError("observation reads decisions across a load at cycle %d" % cycle)
+        return int(self.y[cycle + 1] > 0)
 
     def _read_value(self, cycle, addr):
         regs, view = self.snap[cycle]
@@ -542,7 +562,7 @@ class Osc1Top:
         stable = {rg.CTRL, rg.STATUS, rg.IRQ_STATUS, OSC_STATUS}
         stable.update(range(rg.COUNTER_BASE, rg.COUNTER_BASE + 4 * len(COUNTERS), 4))
         for access in self.sc.accesses:
-            if access.aborted or access.write:
+            if access.aborted or access.write or obs.owns(access.addr):
                 continue
             begin = access.cycle + 1
             addr = access.addr & 0xFFC

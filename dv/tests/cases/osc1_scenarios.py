@@ -23,6 +23,7 @@ CNT_CMD_FLUSH = rg.COUNTER_BASE + 4 * rg.COUNTERS.index("cmd_flush")
 CNT_OVERLOAD = rg.COUNTER_BASE + 4 * rg.COUNTERS.index("overload")
 CNT_CMD_LATE = rg.COUNTER_BASE
 CNT_SWAP_REJECT = rg.COUNTER_BASE + 4 * rg.COUNTERS.index("swap_reject")
+OBS_BASE, OBS_STRIDE = 0x200, 0x40
 
 # Tones at the slot rate inside the band of both banks
 TONES = [(0.3, 0.4, math.pi / 2), (0.3004, 0.3, 0.4), (0.2996, 0.25, -2.0)]
@@ -685,16 +686,38 @@ def osc1_apb_regs(rng):
     sc.read(rg.STATUS)
     prepare(sc)
 
+    # the observation path on the one-lane bitstream
+    swap = sc.now() + 300
+    sc.push(sq.SWAP, swap)
+    sc.push(sq.OSC, slot_time(sc, 0, 400), 1)
+    for channel, (freq, setup) in enumerate(((0.3, 0x007F0005), (0.1, 0x001F0007))):
+        base = OBS_BASE + OBS_STRIDE * channel
+        sc.write(base + 0x08, int(freq * 2 ** 32))
+        sc.write(base + 0x0C, setup)
+        sc.read(base + 0x0C)
+    sc.next_apb += 300
+    for channel in range(2):
+        sc.write(OBS_BASE + OBS_STRIDE * channel, 0x1)
+    bad_write(OBS_BASE + 0x0C, 0x3)
+    sc.read(OBS_BASE + 0x04)
+    sc.wait(8000)
+    for channel in range(2):
+        base = OBS_BASE + OBS_STRIDE * channel
+        for offset in (0x04, 0x10, 0x14):
+            sc.read(base + offset)
+    sc.read(rg.IRQ_STATUS)
+    prepare(sc)
+
     # a pending swap locks the inactive slot words
     swap = sc.now() + 400
     sc.push(sq.SWAP, swap)
-    bad_write(ot.slot_word_address(1, 2, "K0"), 0x1)
+    bad_write(ot.slot_word_address(0, 2, "K0"), 0x1)
     bad_write(rg.CTRL, 0x2)
     wait_for(sc, swap)
     sc.read(rg.STATUS)
-    bad_write(ot.slot_word_address(1, 2, "K0"), 0x1)
-    sc.write(ot.slot_word_address(0, 2, "K0"), 0x1)
-    sc.read(ot.slot_word_address(0, 2, "K0"))
+    bad_write(ot.slot_word_address(0, 2, "K0"), 0x1)
+    sc.write(ot.slot_word_address(1, 2, "K0"), 0x1)
+    sc.read(ot.slot_word_address(1, 2, "K0"))
     sc.read(rg.STATUS)
     sc.wait(200)
     status_reads(sc)
