@@ -381,20 +381,38 @@ def osc1_overload(rng):
 
 
 def osc1_overload_swap(rng):
-    """Overload restarts every few samples at N = 2, then a swap on one of them.
+    """Overload restarts every few samples at N = 2, with commands placed on them.
 
-    The swap goes to a bank with stable tones, so the tones come back after it.
+    A stop and a bank swap each fall on the sample of an overload restart, and
+    the stopped slot starts again in between. The swap goes to a bank with
+    stable tones, so the tones come back after it.
     """
     sc = overload_run(rng, 2, 1.3)
     program_bank(sc, 0, bank_image("o4"), tone_words(TONES))
     prepare(sc)
-    sc.cycles = sc.next_apb + 2000
-    model = ot.Osc1Top(sc).run()
-    earliest = sc.now() + 300
-    restart = min(t for t in model.overload_restarts if t >= earliest)
-    sc.push(sq.SWAP, restart)
-    sc.placed = [restart]
-    wait_for(sc, restart)
+    sc.placed = []
+
+    def on_restart():
+        sc.cycles = sc.next_apb + 2000
+        model = ot.Osc1Top(sc).run()
+        earliest = sc.now() + 300
+        return min(t for t in model.overload_restarts if t >= earliest)
+
+    stop = on_restart()
+    slot = ot.slot_of(stop, 0, 2)
+    sc.osc(0, slot, stop)
+    sc.placed.append(stop)
+    wait_for(sc, stop)
+    sc.read(ot.OSC_STATUS)
+    start = slot_time(sc, slot, 300)
+    sc.osc(1, slot, start)
+    wait_for(sc, start)
+    sc.read(ot.OSC_STATUS)
+    sc.wait(200)
+    swap = on_restart()
+    sc.push(sq.SWAP, swap)
+    sc.placed.append(swap)
+    wait_for(sc, swap)
     sc.read(rg.STATUS)
     for n in range(3):
         sc.wait(600)
@@ -811,7 +829,7 @@ def main():
     print("restarts:", len(model.restart_samples))
     for time in getattr(scenario, "placed", []):
         if time not in model.overload_restarts:
-            print("swap at %d is not on an overload restart" % time)
+            print("command at %d is not on an overload restart" % time)
             failed = True
     if getattr(scenario, "expect_overloads", False) and overloads == 0:
         print("no overload restart in a scenario made for them")
