@@ -121,13 +121,16 @@ module tb_hk_osc1;
     string stim_path;
     string apb_path;
     string dump_path;
+    string check_path;
     int period;
+    int status;
 
     // let the interface handles settle before the first drive
     #0.01;
     if (!$value$plusargs("stim=%s", stim_path)) stim_path = "stim.txt";
     if (!$value$plusargs("apb=%s", apb_path)) apb_path = "apb.txt";
     if (!$value$plusargs("marker_period=%d", period)) period = 0;
+    if (!$value$plusargs("check=%s", check_path)) check_path = "";
     if ($value$plusargs("dump=%s", dump_path)) begin
       dump_fd = $fopen(dump_path, "w");
       if (dump_fd == 0) $fatal(1, "TEST FAILED: cannot write %s", dump_path);
@@ -160,6 +163,16 @@ module tb_hk_osc1;
       observe(cycle);
     end
     if (dump_fd != 0) $fclose(dump_fd);
+
+    // A script given with +check measures the dumped bitstream, and its exit status decides
+    if (check_path != "") begin
+      if (dump_fd == 0) sb.fail("+check needs +dump", "check");
+      else begin
+        status = $system(check_path);
+        $display("%s exited with %0d", check_path, status);
+        if (status != 0) sb.fail($sformatf("%s failed", check_path), "check");
+      end
+    end
 
     if (!master.done()) sb.fail("APB script not finished");
     $display(
