@@ -10,7 +10,7 @@ import sys
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "model"))
 
-from hkmodel import coef, loop, osc, top  # noqa: E402
+from hkmodel import coef, loop, top  # noqa: E402
 from hkmodel import osc1top as ot  # noqa: E402
 from hkmodel import oscfloat as of  # noqa: E402
 from hkmodel import regs as rg  # noqa: E402
@@ -197,7 +197,7 @@ def osc1_tones_n3(rng):
 
 # Starts on their samples, before and after syncs
 
-def start_rounds(sc, slots, note_refused=True):
+def start_rounds(sc, slots):
     """Per slot an off-slot start that is refused, then the start on its sample."""
     for s in range(slots):
         time = slot_time(sc, s, 300)
@@ -221,7 +221,7 @@ def osc1_start_slots(rng):
     swap = bring_up(sc, rng, 1, image, words, 3)
     wait_for(sc, swap)
 
-    # N = 3 from reset
+    # N = 3 in the timebase of the reset
     start_rounds(sc, 3)
     for s in range(3):
         time = slot_time(sc, s)
@@ -230,7 +230,7 @@ def osc1_start_slots(rng):
     sc.wait(300)
     sc.read(ot.OSC_STATUS)
 
-    # a sync that moves the slot phase by one
+    # a sync that moves the slot phase
     load_cycle = sc.next_apb + 40
     sc.load(load_cycle, 0x1000 + 16)
     sc.next_apb = load_cycle + 10
@@ -293,7 +293,7 @@ def osc1_cmd_checks(rng):
     wait_for(sc, time + 200)
     sc.read(ot.OSC_STATUS)
 
-    # counters clear, and an off-slot push in the same window is counted after it
+    # a counter clear, then one off-slot push counted from zero
     sc.write(rg.CTRL, 0x4)
     sc.osc(0, 0, slot_time(sc, 1, 400), note="error off slot")
     sc.read(ot.CNT_OSC_SLOT)
@@ -432,17 +432,19 @@ def osc1_swap(rng):
     wait_for(sc, times[-1])
     sc.wait(600)
 
-    # bank 0 with other tones and the order-6 bank, swapped in while the tones run
+    # bank 0 with other tones and the order-6 bank, swapped in while the tones
+    # run, with a start of the running slot 1 on the sample of the swap
     program_bank(sc, 0, bank_image("o6"), tone_words(OTHER_TONES))
     prepare(sc)
-    swap = sc.now() + 300
+    swap = slot_time(sc, 1, 300)
     sc.push(sq.SWAP, swap)
+    sc.osc(1, 1, swap)
     sc.read(rg.STATUS)
     wait_for(sc, swap)
     sc.read(rg.STATUS)
     sc.wait(1500)
 
-    # back to bank 1, with a stop and a start on the sample of the swap
+    # back to bank 1, with a stop of slot 2 on the sample of the swap
     prepare(sc)
     swap = slot_time(sc, 2, 300)
     sc.push(sq.SWAP, swap)
