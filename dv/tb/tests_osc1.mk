@@ -40,3 +40,33 @@ $(eval $(call OSC1_TEST,osc1_slots_write,111,))
 $(eval $(call OSC1_TEST,osc1_reset,112,))
 
 PY_TESTS += py:dv/model/tests/test_osc1top.py
+
+# OSC1 measurements: slot tones and their images, multitone SNR and noise, and
+# the observation path. osc1_measure.py writes the scenario and checks the
+# figures of the model's bitstream before the run, and the testbench runs
+# check.sh on its dump after it.
+OSC1_MEASURE := $(CURDIR)/dv/tests/cases/osc1_measure.py
+
+# Without a +check plusarg the testbench would pass on the bits alone and the
+# figures of the DUT would never be measured, so the test fails before the run.
+osc1_check_hook = grep -aq 'check=%s' $(1) \
+  || { echo "tb_hk_osc1 has no +check plusarg, so the DUT's figures cannot be measured"; exit 1; }
+
+define OSC1_MEASURE_TEST
+TESTS += $(1)
+$(1)_TOP    := tb_hk_osc1
+$(1)_SRC    := $$(OSC1_TB_SRC)
+$(1)_PRE     = $$(call osc1_sva_check,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP)) \
+               && $$(call osc1_check_hook,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP)) \
+               && $$(PYTHON) $$(OSC1_MEASURE) make $(1) --seed $(2)
+$(1)_ARGS   := +stim=stim.txt +apb=apb.txt +dump=lanes.txt +check=./check.sh
+$(1)_VFLAGS := $$(OSC1_VFLAGS)
+endef
+
+$(eval $(call OSC1_MEASURE_TEST,osc1_tone_measure_n1,131))
+$(eval $(call OSC1_MEASURE_TEST,osc1_tone_measure_n2,132))
+$(eval $(call OSC1_MEASURE_TEST,osc1_tone_measure_n3,133))
+$(eval $(call OSC1_MEASURE_TEST,osc1_multitone,134))
+$(eval $(call OSC1_MEASURE_TEST,osc1_obs_tone,135))
+
+PY_TESTS += py:dv/model/tests/test_osc1_measure.py

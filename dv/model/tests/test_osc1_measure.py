@@ -92,7 +92,7 @@ def test_envelope_gives_the_tone_in_the_bitstream():
 @pytest.mark.parametrize("slots", [2, 3])
 def test_images_of_a_slot_tone(slots):
     """A tone on every N-th sample has N images of amplitude A/N at the phases given."""
-    plan = om.plan(f"osc1_tone_n{slots}")
+    plan = om.plan(f"osc1_tone_measure_n{slots}")
     count = plan.slots * 8192 + 4000
     stream = om.synthetic_bitstream(plan, plan.words, count)
     first = 2000
@@ -110,7 +110,7 @@ def test_images_of_a_slot_tone(slots):
 
 # Checks on the bit-exact model
 
-@pytest.mark.parametrize("name", ["osc1_tone_n1", "osc1_tone_n2", "osc1_tone_n3"])
+@pytest.mark.parametrize("name", ["osc1_tone_measure_n1", "osc1_tone_measure_n2", "osc1_tone_measure_n3"])
 def test_tones_of_the_bit_exact_model(name, image, model_runs, capsys):
     plan = om.plan(name)
     assert om.analyse(plan, bits_of(model_runs, name, image), image) == []
@@ -120,7 +120,7 @@ def test_tones_of_the_bit_exact_model(name, image, model_runs, capsys):
 
 def test_tone_check_sees_a_wrong_tone(image):
     """The float loop run with slot 1 a degree late fails that slot and its images only."""
-    plan = om.plan("osc1_tone_n2")
+    plan = om.plan("osc1_tone_measure_n2")
     tones = list(plan.tones)
     tones[1] = (tones[1][0], tones[1][1], tones[1][2] + math.radians(1))
     wrong = om.Plan(plan.name, plan.slots, tones, starts=plan.starts)
@@ -166,3 +166,27 @@ def test_obs_of_the_bit_exact_model(image, capsys):
     second = obs.power(bits[starts[1]:], om.OBS_SETUPS[1].ftw, om.OBS_RATIO_LOG2, om.OBS_LENGTH)
     assert om.analyse(plan, bits, image, starts, [first, second]) == []
     assert om.analyse(plan, bits, image, starts, [first + 1, second]) == ["channel 0 POWER"]
+
+
+# Files of the top-level tests
+
+def test_top_level_files_and_the_dump_check(tmp_path, capsys):
+    """The observation test's scenario and its check on a dump equal to the expected lanes."""
+    assert om.make("osc1_obs_tone", 7, tmp_path) == 0
+    record = om.json.loads((tmp_path / "plan.json").read_text())
+    assert len(record["powers"]) == 2 and len(record["obs_starts"]) == 2
+    assert (tmp_path / "check.sh").stat().st_mode & 0o100
+
+    lines = (tmp_path / "stim.txt").read_text().splitlines()
+    dump = [f"{c} {line.split()[2]} {line.split()[3]}" for c, line in enumerate(lines)]
+    (tmp_path / "lanes.txt").write_text("\n".join(dump) + "\n")
+    assert om.check("osc1_obs_tone", tmp_path) == 0
+
+    # One sample flipped inside the tone channel's measurement changes its POWER
+    s0 = record["obs_starts"][0] + record["first_cycle"] + 100
+    level = int(lines[s0].split()[2])
+    dump[s0] = f"{s0} {1 - level} {lines[s0].split()[3]}"
+    (tmp_path / "lanes.txt").write_text("\n".join(dump) + "\n")
+    capsys.readouterr()
+    assert om.check("osc1_obs_tone", tmp_path) == 1
+    assert "channel 0 POWER" in capsys.readouterr().out

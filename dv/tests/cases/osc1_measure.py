@@ -14,7 +14,10 @@ HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "model"))
 
 from hkmodel import coef, floatloop, loop, obs, osc  # noqa: E402
+from hkmodel import osc1top as ot  # noqa: E402
 from hkmodel import oscfloat as of  # noqa: E402
+from hkmodel import regs as rg  # noqa: E402
+from hkmodel import seqtime as sq  # noqa: E402
 
 # Bank and tones, at the slot rate
 FAMILY, CENTER, BANDWIDTH, ORDER = "butter", 0.3, 0.02, 6
@@ -23,10 +26,11 @@ SETTLE = 256
 START = 48
 SWAP = 20
 
-# Tones sit on bins of WINDOW, 80 bins apart, so every window holds whole
-# cycles and the Hann window of one tone has its zeros on the others. At
-# order 6 the amplitudes stay at or below the stable 0.25 of the specification.
-TONES = [(9831, 0.25, math.pi / 2), (9751, 0.2, 0.4), (9911, 0.15, -2.0)]
+# Tones sit on even bins of WINDOW, 80 bins apart, so every window of WINDOW
+# or WINDOW / 2 holds whole cycles and the Hann window of one tone has its
+# zeros on the others. At order 6 the amplitudes stay at or below the stable
+# 0.25 of the specification.
+TONES = [(9830, 0.25, math.pi / 2), (9750, 0.2, 0.4), (9910, 0.15, -2.0)]
 
 # Tolerances
 SIGMAS = 5.0
@@ -35,7 +39,12 @@ NEAR_BINS = 4
 SEARCH_BINS = 1.0
 SNR_LIMIT_DB = 1.0
 NOISE_LIMIT_DB = 2.0
-MULTITONE_WINDOWS = 4
+# The testbench takes at most 2^18 cycles, so the DUT gives five windows of
+# 2^14 per slot. One window scatters by about 0.5 dB, and the float reference
+# is the mean over many more windows of the same run.
+MULTITONE_WINDOW = 1 << 14
+MULTITONE_WINDOWS = 5
+REFERENCE_WINDOWS = 40
 
 # Amplifier of the testbench (class amplifier of hk_tb_pkg)
 AMP_TAPS = 257
@@ -48,6 +57,7 @@ OBS_TONE_STEP = 307
 OBS_NOISE_STEP = 369
 OBS_RATIO_LOG2 = 5
 OBS_LENGTH = 1020
+OBS_GAP = 8
 OBS_AMPLITUDE = 0.25
 OBS_NOISE_BANDWIDTH = 0.431
 TABLE_DB = 0.001
@@ -61,6 +71,7 @@ class Plan:
     name: str
     slots: int
     tones: list
+    window: int = WINDOW
     windows: int = 1
     images: bool = True
     snr: bool = False
@@ -87,29 +98,42 @@ class Plan:
     @property
     def count(self):
         """Samples from reset that cover every window and the amplifier's margin."""
-        count = self.span_first + self.slots * WINDOW * self.windows + AMP_HALF + 1
+        count = self.span_first + self.slots * self.window * self.windows + AMP_HALF + 1
         if self.obs:
-            count = max(count, self.first_sample(0) + sum(
+            count = max(count, self.first_sample(0) + OBS_GAP + max(
                 obs.span(setup.ratio_log2, setup.length) for setup in OBS_SETUPS))
         return count
 
 
 def plan(name, starts=None):
-    if name.startswith("osc1_tone_n"):
-        slots = int(name[len("osc1_tone_n"):])
+    if name.startswith("osc1_tone_measure_n"):
+        slots = int(name[len("osc1_tone_measure_n"):])
         result = Plan(name, slots, TONES[:slots])
     elif name == "osc1_multitone":
-        result = Plan(name, 3, TONES, windows=MULTITONE_WINDOWS, images=False, snr=True)
+        result = Plan(name, 3, TONES, window=MULTITONE_WINDOW, windows=MULTITONE_WINDOWS,
+                      images=False, snr=True)
     elif name == "osc1_obs_tone":
         tone_bin = OBS_TONE_STEP * WINDOW // 1024
         result = Plan(name, 1, [(tone_bin, OBS_AMPLITUDE, 0.0)], images=False, obs=True)
     else:
         raise ValueError(f"no plan named {name}")
-    result.starts = list(starts) if starts else [(s, START + s) for s in range(result.slots)]
+    result.starts = list(starts) if starts else spaced_starts(result.slots, START)
     return result
 
 
-PLANS = ("osc1_tone_n1", "osc1_tone_n2", "osc1_tone_n3", "osc1_multitone", "osc1_obs_tone")
+def spaced_starts(slots, after):
+    """A start per slot on its own sample, SPACING apart as oscillator commands must be."""
+    starts = []
+    time = after
+    for s in range(slots):
+        time += (s - time % slots) % slots
+        starts.append((s, time))
+        time += sq.SPACING
+    return starts
+
+
+PLANS = ("osc1_tone_measure_n1", "osc1_tone_measure_n2", "osc1_tone_measure_n3", "osc1_multitone",
+         "osc1_obs_tone")
 
 
 def bank():
@@ -121,8 +145,8 @@ def realized_of(image):
 
 
 def slot_samples(values, plan_, slot, window=0):
-    first = plan_.first_sample(slot) + plan_.slots * WINDOW * window
-    return np.asarray(values[first:first + plan_.slots * WINDOW:plan_.slots], dtype=float)
+    first = plan_.first_sample(slot) + plan_.slots * plan_.window * window
+    return np.asarray(values[first:first + plan_.slots * plan_.window:plan_.slots], dtype=float)
 
 
 # Expected tones
@@ -418,33 +442,36 @@ def report_tones(rows, plan_):
 
 def check_multitone(bits, plan_, image, float_run):
     realized = realized_of(image)
+    window = plan_.window
     failures = []
     print(f"{plan_.name}: N = {plan_.slots}, Hann SNR in {CENTER} +- {BANDWIDTH / 2} of the slot "
-          f"rate, means over {plan_.windows} windows of {WINDOW} slot samples, targets "
-          f"|SNR - float| <= {SNR_LIMIT_DB} dB and |noise - prediction| <= {NOISE_LIMIT_DB} dB")
+          f"rate, means over {plan_.windows} windows of {window} slot samples (float over "
+          f"{REFERENCE_WINDOWS}), targets |SNR - float| <= {SNR_LIMIT_DB} dB and "
+          f"|noise - prediction| <= {NOISE_LIMIT_DB} dB")
     for s, regs in enumerate(plan_.words):
         k0, k1, _, _ = of.slot_values(regs)
-        tone_bin = plan_.tones[s][0]
+        tone_bin = plan_.tones[s][0] * window // WINDOW
         freq = of.slot_tone(regs).freq
-        snr, snr_float, noise, predicted = [], [], [], []
+        guard = (floatloop.SIGNAL_BINS + 0.5) / window
+        snr, noise = [], []
         for w in range(plan_.windows):
             y = slot_samples(bits, plan_, s, w)
-            y_float = slot_samples(float_run.y, plan_, s, w)
             snr.append(floatloop.snr_db(y, CENTER, BANDWIDTH, tone_bin))
-            snr_float.append(floatloop.snr_db(y_float, CENTER, BANDWIDTH, tone_bin))
             noise.append(floatloop.band_power(y, CENTER, BANDWIDTH, tone_bin)[1])
+        snr_float, predicted = [], []
+        for w in range(REFERENCE_WINDOWS):
+            y = slot_samples(float_run.y, plan_, s, w)
+            snr_float.append(floatloop.snr_db(y, CENTER, BANDWIDTH, tone_bin))
             predicted.append(of.predicted_noise(realized, k0, k1,
                                                 slot_samples(float_run.v, plan_, s, w),
-                                                CENTER, BANDWIDTH, freq,
-                                                (floatloop.SIGNAL_BINS + 0.5) / WINDOW))
+                                                CENTER, BANDWIDTH, freq, guard))
         snr_diff = float(np.mean(snr) - np.mean(snr_float))
         noise_diff = 10 * math.log10(np.mean(noise) / np.mean(predicted))
-        spread = float(np.std(np.array(snr) - np.array(snr_float), ddof=1)) \
-            if plan_.windows > 1 else 0.0
+        spread = float(np.std(snr, ddof=1)) if plan_.windows > 1 else 0.0
         ok = abs(snr_diff) <= SNR_LIMIT_DB and abs(noise_diff) <= NOISE_LIMIT_DB
-        print(f"  slot {s} tone {freq:.6f}: SNR {np.mean(snr):6.2f} dB, float {np.mean(snr_float):6.2f} "
-              f"dB, difference {snr_diff:+.2f} dB (std of one window {spread:.2f}), noise "
-              f"{10 * math.log10(np.mean(noise)):7.2f} dB, prediction "
+        print(f"  slot {s} tone {freq:.6f}: SNR {np.mean(snr):6.2f} dB (std of one window "
+              f"{spread:.2f}), float {np.mean(snr_float):6.2f} dB, difference {snr_diff:+.2f} dB, "
+              f"noise {10 * math.log10(np.mean(noise)):7.2f} dB, prediction "
               f"{10 * math.log10(np.mean(predicted)):7.2f} dB, difference {noise_diff:+.2f} dB  "
               f"{'ok' if ok else 'FAIL'}")
         if not ok:
@@ -505,7 +532,7 @@ def check_obs(bits, plan_, image, float_run, starts, powers=None):
         same = read is None or read == expected
         print(f"  channel {channel}: LO {setup.ftw / 2.0 ** 32:.6f}, r {setup.ratio_log2}, "
               f"L {setup.length}, s0 {s0}, POWER from obs.py {expected}"
-              + ("" if read is None else f", from the registers {read}")
+              + ("" if read is None else f", expected in the reads {read}")
               + f", reading {reading:.6g}  {'ok' if same else 'FAIL'}")
         if not same:
             failures.append(f"channel {channel} POWER")
@@ -547,7 +574,10 @@ def check_obs(bits, plan_, image, float_run, starts, powers=None):
 # Model runs
 
 def float_run(plan_, image):
-    run = of.run(image, plan_.words, plan_.slots, plan_.count, starts=plan_.starts,
+    count = plan_.count
+    if plan_.snr:
+        count = plan_.span_first + plan_.slots * plan_.window * REFERENCE_WINDOWS
+    run = of.run(image, plan_.words, plan_.slots, count, starts=plan_.starts,
                  restart_all=[SWAP])
     if run.overloads or run.blown:
         raise RuntimeError(f"{plan_.name}: the float loop overloads at these tones")
@@ -564,9 +594,9 @@ def model_bits(plan_, image):
 
 
 def model_obs_starts(plan_):
-    """s0 of both channels, one after the other, from the first analysed sample on."""
+    """s0 of both channels, started OBS_GAP samples apart as two APB writes are."""
     first = plan_.first_sample(0)
-    return [first, first + obs.span(OBS_SETUPS[0].ratio_log2, OBS_SETUPS[0].length)]
+    return [first, first + OBS_GAP]
 
 
 def analyse(plan_, bits, image, obs_starts=None, powers=None):
@@ -581,43 +611,181 @@ def analyse(plan_, bits, image, obs_starts=None, powers=None):
     return report_tones(check_tones(bits, plan_, image, run), plan_)
 
 
-# Top-level test files
+# Top-level tests
 
-def write_plan(plan_, folder, extra=None):
-    record = {"name": plan_.name, "slots": plan_.slots, "starts": plan_.starts,
-              "count": plan_.count}
-    record.update(extra or {})
+class ObsTop(ot.Osc1Top):
+    """The OSC1 top-level model with hk_obs at one lane behind the OBS registers."""
+
+    def run_control(self):
+        self.obs_units = []
+        super().run_control()
+
+    def _cycle(self, ctl, c, accesses, wanted):
+        if not hasattr(ctl, "obs"):
+            ctl.obs = obs.ObsRegisters(lanes=1)
+            self.obs_units.append(ctl.obs)
+        rest = []
+        for access in accesses:
+            if obs.owns(access.addr):
+                access.error = ctl.obs.access(access, c)
+            else:
+                rest.append(access)
+        super()._cycle(ctl, c, rest, wanted)
+        ctl.obs.step(c, False)
+
+    def resolve_obs(self):
+        """Results of the OBS reads, from obs.py on the decisions of the model."""
+        def decisions_at(cycle):
+            return int(self.y[cycle + 1] > 0)
+
+        for unit in self.obs_units:
+            unit.resolve(decisions_at)
+
+    def bits(self):
+        """Decision of every sample from reset, before the mute, as +-1."""
+        times = [t for t in self.t_out if t is not None]
+        out = np.zeros(max(times) + 1)
+        for cycle, t in enumerate(self.t_out):
+            if t is not None and self.y[cycle] is not None:
+                out[t] = self.y[cycle]
+        return out
+
+
+def scenario(plan_, rng):
+    """Bring-up, the starts of the plan and, for the observation test, two measurements."""
+    import osc1_scenarios as scenarios
+
+    sc = scenarios.Osc1Scenario(0)
+    swap = scenarios.bring_up(sc, rng, 1, bank().image, plan_.words, plan_.slots)
+    times = scenarios.start_all(sc, plan_.slots, swap + 300)
+    plan_.starts = list(enumerate(times))
+    extra = {"unmuted_from": swap + 1}
+
+    if plan_.obs:
+        # OBS_DONE stays off the irq pin, so the register model needs no hk_obs events
+        sc.write(rg.IRQ_ENABLE, 0x3FF)
+        scenarios.wait_for(sc, plan_.first_sample(0))
+        for channel, setup in enumerate(OBS_SETUPS):
+            sc.write(obs.BASE + obs.STRIDE * channel + obs.FTW, setup.ftw)
+            sc.write(obs.BASE + obs.STRIDE * channel + obs.SETUP,
+                     setup.ratio_log2 | (setup.length - 1) << 16)
+        writes = [sc.write(obs.BASE + obs.STRIDE * channel + obs.CTRL, 1) for channel in (0, 1)]
+        extra["obs_starts"] = [obs_first_sample(sc.timeline.time_of(access.cycle + 2))
+                               for access in writes]
+        sc.next_apb = writes[1].cycle + 1 + obs.end_offset(OBS_RATIO_LOG2, OBS_LENGTH, 1) + 20
+        for channel in (0, 1):
+            for offset in (obs.STATUS, obs.POWER_LO, obs.POWER_HI):
+                sc.read(obs.BASE + obs.STRIDE * channel + offset)
+    else:
+        scenarios.wait_for(sc, plan_.count)
+        scenarios.status_reads(sc)
+    sc.read(ot.OSC_STATUS)
+    sc.cycles = sc.next_apb + 50
+    return sc, extra
+
+
+def obs_results(sc):
+    """POWER of each channel from the expected POWER_LO and POWER_HI reads."""
+    halves = {}
+    for access in sc.accesses:
+        if not access.write and obs.owns(access.addr):
+            channel, offset = obs.decode(access.addr)
+            halves[(channel, offset)] = access.rdata
+    return [halves[(channel, obs.POWER_HI)] << 32 | halves[(channel, obs.POWER_LO)]
+            for channel in (0, 1)]
+
+
+def make(test, seed, folder):
+    """Stimulus, expected values and the plan of a top-level test, with the model's figures."""
+    import random
+
+    plan_ = plan(test)
+    sc, extra = scenario(plan_, random.Random(seed))
+    model = ObsTop(sc).run()
+    model.resolve_obs()
+    extra["first_cycle"] = model.cycle_of(0)
+    model.write_files(folder / "stim.txt", folder / "apb.txt")
+    for line in model.log:
+        print(line)
+    refused = [access for access in sc.accesses if access.error and not access.aborted]
+    if refused or model.overloads:
+        print(f"{test}: {len(refused)} refused accesses and {len(model.overloads)} overloads "
+              f"in the model, the scenario expects none")
+        return 1
+    if plan_.obs:
+        extra["powers"] = obs_results(sc)
+    record = {"name": test, "seed": seed, "starts": plan_.starts, "count": plan_.count}
+    record.update(extra)
     (folder / "plan.json").write_text(json.dumps(record, indent=1) + "\n")
+    check = folder / "check.sh"
+    check.write_text(f"#!/bin/sh\nexec {sys.executable} {pathlib.Path(__file__).resolve()} "
+                     f"check {test} --dir .\n")
+    check.chmod(0o755)
+
+    print(f"{test}: figures of the model's bitstream, which the testbench compares bit for bit")
+    failures = analyse(plan_, model.bits(), bank().image, extra.get("obs_starts"),
+                       extra.get("powers"))
+    if failures:
+        print(f"{test}: the model misses: " + ", ".join(failures))
+        return 1
+    print(f"wrote {test}")
+    return 0
 
 
-def read_bits(path):
-    """One bit per line, 1 for +1 and 0 for -1, sample 0 first."""
-    values = [line.strip() for line in path.read_text().split()]
-    return np.array([1.0 if value == "1" else -1.0 for value in values])
+def read_dump(folder, record):
+    """Bits of the DUT by sample from the testbench dump (cycle, lane, marker per line)."""
+    cycles = {}
+    for line in (folder / "lanes.txt").read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 3:
+            raise ValueError(f"lanes.txt line does not parse: {line!r}")
+        cycles[int(fields[0])] = int(fields[1])
+    first = record["first_cycle"]
+    last = max(cycles)
+    return np.array([1.0 if cycles[c] else -1.0 for c in range(first, last + 1)])
+
+
+def check(test, folder):
+    """Figures of the DUT's bitstream from the testbench dump."""
+    record = json.loads((folder / "plan.json").read_text())
+    plan_ = plan(test, [tuple(pair) for pair in record["starts"]])
+    bits = read_dump(folder, record)
+    first = min(record.get("obs_starts") or [plan_.span_first])
+    if first < record["unmuted_from"] or min(t for _, t in plan_.starts) < record["unmuted_from"]:
+        print(f"{test}: the analysed samples are not all unmuted")
+        return 1
+    needed = plan_.count
+    if plan_.obs:
+        needed = max(s0 + obs.span(setup.ratio_log2, setup.length)
+                     for s0, setup in zip(record["obs_starts"], OBS_SETUPS))
+    if len(bits) < needed:
+        print(f"{test}: the dump holds {len(bits)} samples, the analysis needs {needed}")
+        return 1
+    print(f"{test}: figures of the DUT's bitstream")
+    failures = analyse(plan_, bits, bank().image, record.get("obs_starts"), record.get("powers"))
+    if failures:
+        print(f"{test}: failing: " + ", ".join(failures))
+        return 1
+    print(f"{test}: every figure within its limit")
+    return 0
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("action", choices=("model", "check"))
+    parser.add_argument("action", choices=("model", "make", "check"))
     parser.add_argument("test", choices=PLANS)
+    parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--dir", default=".")
     args = parser.parse_args()
     folder = pathlib.Path(args.dir)
-    image = bank().image
+    if args.action == "make":
+        return make(args.test, args.seed, folder)
+    if args.action == "check":
+        return check(args.test, folder)
 
-    if args.action == "model":
-        plan_ = plan(args.test)
-        bits = model_bits(plan_, image)
-        failures = analyse(plan_, bits, image)
-    else:
-        record = json.loads((folder / "plan.json").read_text())
-        plan_ = plan(args.test, [tuple(pair) for pair in record["starts"]])
-        bits = read_bits(folder / "bits.txt")
-        if len(bits) < plan_.count:
-            print(f"{args.test}: the dump holds {len(bits)} samples, the analysis needs "
-                  f"{plan_.count}")
-            return 1
-        failures = analyse(plan_, bits, image, record.get("obs_starts"), record.get("powers"))
+    image = bank().image
+    plan_ = plan(args.test)
+    failures = analyse(plan_, model_bits(plan_, image), image)
     if failures:
         print(f"{args.test}: failing: " + ", ".join(failures))
         return 1
