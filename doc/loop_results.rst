@@ -596,3 +596,200 @@ The quantizer gain of the noise prediction is taken from the floating-point
 run, because the RTL quantizer input is not dumped. The bound checkers of the
 three units are not compiled into this testbench, because they slow the long
 runs by about a quarter and the loop unit tests already run them.
+
+OSC1 tones and the observation path
+-----------------------------------
+
+These figures check the OSC1 bitstream against the oscillator of *Signal
+generation using high-order delta-sigma modulation*, sections 3.1 to 3.5, as
+the specification states it, against the floating-point OSC1 model and
+against the observation path model. Every run uses the Butterworth bank at
+0.3, bandwidth 0.02, order 6 (at the slot rate) with ``k0 = 0``, and the slot
+tones below. The tones sit on even bins of 2^15 slot samples, 80 bins apart,
+so every analysis window holds whole cycles. The amplitudes stay at the
+stable limit of 0.25 for order 6 or below it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - bin of 2^15
+     - frequency (slot rate)
+     - amplitude
+     - phase (rad)
+   * - 0
+     - 9830
+     - 0.29998779
+     - 0.25
+     - pi/2
+   * - 1
+     - 9750
+     - 0.29754639
+     - 0.2
+     - 0.4
+   * - 2
+     - 9910
+     - 0.30242920
+     - 0.15
+     - -2.0
+
+``dv/tests/cases/osc1_measure.py`` holds the scenarios and the analysis. A
+scenario brings the block up through APB with the OSC1 top-level model, swaps
+the bank in, unmutes and starts each slot on its own sample, 64 samples or
+more after the previous start. The analysis of a slot begins 256 of its own
+samples after its start. Before the run the script measures the model's
+bitstream, which the testbench then compares with the DUT bit for bit. After
+the run the testbench is meant to call ``check.sh`` through ``+check`` to
+measure its own dump of ``out_lane`` the same way.
+
+Tones and their images
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each slot's tone is measured in its own samples. Its N images at
+``(W + 2 pi j) / N`` are measured in the complex envelope of the testbench's
+amplifier model (class ``amplifier`` of ``hk_tb_pkg``: demodulation at a
+carrier and a 257-tap Blackman windowed sinc with cutoff 0.02). The script
+rebuilds that envelope from the bitstream with the same taps, puts the
+carrier on the image of the band center, and divides out the filter's gain
+at each image, which differs from 1 by less than 0.0003 there. A Hann-weighted
+phasor gives the amplitude and the phase at the middle of the window, and
+the frequency is the one that maximizes the phasor within one bin.
+
+The expected tone comes from the slot words. W is ``arccos(1 - k/2)`` with
+``k = k1`` as rounded to 28 fraction bits, and A and the phase come from the
+rounded ``IC1`` and ``IC2``. Each image has amplitude A/N, and an image above
+half the output rate is seen folded with its phase mirrored. The limit of each
+figure is the sum of three terms:
+
+* Noise. For a one-sided noise density S near the tone, the in-phase and
+  quadrature parts of the phasor each have the variance
+  ``S sum(w^2) / sum(w)^2``, and the frequency, which is the weighted slope of
+  the phase, has the variance ``S sum(n^2 w^2) / (A^2 sum(n^2 w)^2)`` in
+  rad^2 per sample^2. We take S from the linear prediction of
+  ``oscfloat.predicted_noise``, as the larger of its mean over the band and
+  its largest value within 4 bins of the tone, raise it by 2 dB (the
+  tolerance of that prediction) and allow 5 standard deviations. In the
+  bitstream each slot's noise fills 1/N of the samples, so the density at an
+  image is the mean of the slots' densities.
+* Signal gain. The thesis takes STF = 1, which holds for a quantizer of unit
+  gain. The one-bit quantizer has an effective gain kappa of about 6 here, and
+  the linear model then gives ``STF = 1 - (1 - kappa) NTF_kappa``, which is 1
+  only on the NTF zeros. We allow ``|1 - STF|`` at the tone, raised by 2 dB,
+  on amplitude and on phase.
+* Method. The same analysis run on the noiseless expected signal gives the
+  error of the window, the search and the envelope, which is added as is.
+
+For slot 0, on the NTF zeros, the limits come to 0.004 bins, 0.050 dB and
+0.0058 rad over 2^15 samples. Slots 1 and 2 lie 80 bins off the center, where
+the signal gain term dominates. There the tones come out 0.04 to 0.06 dB low
+and about 0.01 rad off, and the linear model predicts 0.064 dB and 0.013 rad
+for slot 1, so this is the quantizer and not the oscillator.
+``dv/model/tests/test_osc1_measure.py`` checks the noise terms against 300
+white-noise draws (each spread within 20 % of the formula) and shows that a
+tone one degree late fails its slot and its images.
+
+The table gives the worst figure of each kind relative to its limit, measured
+on the bit-exact model by ``py:dv/model/tests/test_osc1_measure.py`` in
+``make test``. Frequencies are in bins of the window (2^15 slot samples, or
+N 2^15 output samples for the images).
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - measured in
+     - frequency (bins)
+     - amplitude (dB)
+     - phase (rad)
+   * - 1
+     - slot samples and envelope
+     - 0.00000 (limit 0.00400)
+     - 0.00000 (limit 0.050)
+     - 0.000005 (limit 0.0058)
+   * - 2
+     - slot samples
+     - 0.00004 (limit 0.00475)
+     - -0.057 (limit 0.218)
+     - 0.0114 (limit 0.0254)
+   * - 2
+     - envelope, 4 images
+     - -0.00007 (limit 0.00690)
+     - -0.057 (limit 0.244)
+     - 0.0115 (limit 0.0285)
+   * - 3
+     - slot samples
+     - -0.00006 (limit 0.00607)
+     - -0.058 (limit 0.218)
+     - 0.0113 (limit 0.0254)
+   * - 3
+     - envelope, 9 images
+     - -0.00020 (limit 0.00826)
+     - -0.058 (limit 0.261)
+     - 0.0115 (limit 0.0305)
+
+Three tones at once
+~~~~~~~~~~~~~~~~~~~
+
+With N = 3 and all three slots running, each slot's in-band SNR is taken with
+``floatloop.snr_db`` on its own samples in 0.3 +- 0.01 of the slot rate, and
+its in-band noise is compared with ``oscfloat.predicted_noise``, which is the
+NTF' of section 3.2 with the quantizer gain of the floating-point run. The
+testbench takes at most 2^18 cycles, so the DUT gives five windows of 2^14
+samples per slot. One window scatters by up to 0.7 dB, which is close to the
+1 dB target, so we compare the mean over the five windows with the mean of the
+floating-point model over 40 windows of the same run. Measured on the
+bit-exact model by ``py:dv/model/tests/test_osc1_measure.py``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - SNR (dB)
+     - float SNR (dB)
+     - difference (dB)
+     - noise against prediction (dB)
+   * - 0
+     - 31.51
+     - 31.66
+     - -0.15
+     - -0.18
+   * - 1
+     - 29.10
+     - 29.22
+     - -0.12
+     - +0.62
+   * - 2
+     - 27.14
+     - 26.71
+     - +0.43
+     - +0.52
+
+The targets are 1 dB for the SNR and 2 dB for the noise.
+
+Observation path
+~~~~~~~~~~~~~~~~
+
+With N = 1 a tone of amplitude 0.25 sits at 307/1024 of the output rate, on
+the LO grid. Channel 0 is tuned to it and channel 1 to 369/1024 in the shaped
+noise, both with r = 5 and L = 1020, started by two writes 8 cycles apart.
+``hk_obs`` has one lane here, so ``s0 = t_out(a + 1) + 1``. The expected
+``POWER_LO`` and ``POWER_HI`` reads come from ``obs.py`` on the model's
+decisions, and the testbench compares them bit for bit. The tone channel
+reads ``A^2/2`` plus the noise that the CIC passes, which we predict from the
+linear model and raise by 2 dB, and its limit adds the tone-noise cross term
+at 5 standard deviations, the rounding bound of the specification and
+0.001 dB for the table. The ratio of the channels is held to the FFT as in
+the specification. On the bit-exact model the tone reads 0.031261 against
+0.031250 (+0.0015 dB, limit 0.029 dB), and the ratio is 7.471 dB against
+7.478 dB from the FFT (limit 0.120 dB).
+
+Top-level runs
+~~~~~~~~~~~~~~
+
+The top-level tests are ``make run-osc1_tone_measure_n1``,
+``run-osc1_tone_measure_n2``, ``run-osc1_tone_measure_n3``,
+``run-osc1_multitone`` and ``run-osc1_obs_tone``. They were not run against
+RTL, because ``hk_osc1`` is not in ``rtl/hk_osc1.f`` yet and the testbench
+fails at build. ``tb_hk_osc1`` also has no ``+check`` plusarg yet, and each
+of these tests fails before its run until it has one, so that a run can
+never pass without its figures. All five are in ``dv/known_failures.txt``.
