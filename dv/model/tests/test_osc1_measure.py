@@ -21,18 +21,6 @@ def image():
     return om.bank().image
 
 
-@pytest.fixture(scope="module")
-def model_runs(image):
-    """Bit-exact bitstreams of the plans, shared by the tests below."""
-    return {}
-
-
-def bits_of(model_runs, name, image):
-    if name not in model_runs:
-        model_runs[name] = om.model_bits(om.plan(name), image)
-    return model_runs[name]
-
-
 # The estimators and their noise
 
 def test_noise_limits_match_white_noise():
@@ -110,10 +98,10 @@ def test_images_of_a_slot_tone(slots):
 
 # Checks on the bit-exact model
 
-@pytest.mark.parametrize("name", ["osc1_tone_measure_n1", "osc1_tone_measure_n2", "osc1_tone_measure_n3"])
-def test_tones_of_the_bit_exact_model(name, image, model_runs, capsys):
+@pytest.mark.parametrize("name", [f"osc1_tone_measure_n{n}" for n in (1, 2, 3)])
+def test_tones_of_the_bit_exact_model(name, image, capsys):
     plan = om.plan(name)
-    assert om.analyse(plan, bits_of(model_runs, name, image), image) == []
+    assert om.analyse(plan, om.model_bits(plan, image), image) == []
     out = capsys.readouterr().out
     assert out.count(" ok") == plan.slots * (1 + plan.slots)
 

@@ -40,7 +40,7 @@ SEARCH_BINS = 1.0
 SNR_LIMIT_DB = 1.0
 NOISE_LIMIT_DB = 2.0
 # The testbench takes at most 2^18 cycles, so the DUT gives five windows of
-# 2^14 per slot. One window scatters by about 0.5 dB, and the float reference
+# 2^14 per slot. One window scatters by up to 0.7 dB, and the float reference
 # is the mean over many more windows of the same run.
 MULTITONE_WINDOW = 1 << 14
 MULTITONE_WINDOWS = 5
@@ -59,7 +59,6 @@ OBS_RATIO_LOG2 = 5
 OBS_LENGTH = 1020
 OBS_GAP = 8
 OBS_AMPLITUDE = 0.25
-OBS_NOISE_BANDWIDTH = 0.431
 TABLE_DB = 0.001
 DENSITY_POINTS = 1 << 18
 
@@ -511,8 +510,8 @@ def predicted_reading(image, regs, v, ftw, ratio_log2):
 def check_obs(bits, plan_, image, float_run, starts, powers=None):
     """POWER of both channels against obs.py on the same bits, the tone's reading and the FFT.
 
-    starts holds s0 of each channel and powers the results read from the
-    registers, if there are any to compare.
+    starts holds s0 of each channel and powers the results that the POWER
+    reads of the scenario expect, if there are any to compare.
     """
     failures = []
     regs = plan_.words[0]
@@ -556,10 +555,10 @@ def check_obs(bits, plan_, image, float_run, starts, powers=None):
 
     # In-band over out-of-band ratio against the FFT of the same decisions
     (p0, band0, spread0), (p1, band1, spread1) = results
+    lengths = [setup.length for setup in OBS_SETUPS]
     tolerance = obs.ratio_tolerance_db(
         (spread0, spread1),
-        (obs.rounding_bound(p0, OBS_SETUPS[0].length), obs.rounding_bound(p1, OBS_SETUPS[1].length)),
-        (OBS_SETUPS[0].length, OBS_SETUPS[1].length))
+        (obs.rounding_bound(p0, lengths[0]), obs.rounding_bound(p1, lengths[1])), lengths)
     from_registers = 10 * math.log10(p0 / p1)
     from_fft = 10 * math.log10(band0 / band1)
     ok = abs(from_registers - from_fft) <= tolerance
