@@ -23,6 +23,7 @@ CNT_CMD_FLUSH = rg.COUNTER_BASE + 4 * rg.COUNTERS.index("cmd_flush")
 CNT_OVERLOAD = rg.COUNTER_BASE + 4 * rg.COUNTERS.index("overload")
 CNT_CMD_LATE = rg.COUNTER_BASE
 CNT_SWAP_REJECT = rg.COUNTER_BASE + 4 * rg.COUNTERS.index("swap_reject")
+OBS_BASE, OBS_STRIDE = 0x200, 0x40
 
 # Tones at the slot rate inside the band of both banks
 TONES = [(0.3, 0.4, math.pi / 2), (0.3004, 0.3, 0.4), (0.2996, 0.25, -2.0)]
@@ -380,20 +381,38 @@ def osc1_overload(rng):
 
 
 def osc1_overload_swap(rng):
-    """Overload restarts every few samples at N = 2, then a swap on one of them.
+    """Overload restarts every few samples at N = 2, with commands placed on them.
 
-    The swap goes to a bank with stable tones, so the tones come back after it.
+    A stop and a bank swap each fall on the sample of an overload restart, and
+    the stopped slot starts again in between. The swap goes to a bank with
+    stable tones, so the tones come back after it.
     """
     sc = overload_run(rng, 2, 1.3)
     program_bank(sc, 0, bank_image("o4"), tone_words(TONES))
     prepare(sc)
-    sc.cycles = sc.next_apb + 2000
-    model = ot.Osc1Top(sc).run()
-    earliest = sc.now() + 300
-    restart = min(t for t in model.overload_restarts if t >= earliest)
-    sc.push(sq.SWAP, restart)
-    sc.placed = [restart]
-    wait_for(sc, restart)
+    sc.placed = []
+
+    def on_restart():
+        sc.cycles = sc.next_apb + 2000
+        model = ot.Osc1Top(sc).run()
+        earliest = sc.now() + 300
+        return min(t for t in model.overload_restarts if t >= earliest)
+
+    stop = on_restart()
+    slot = ot.slot_of(stop, 0, 2)
+    sc.osc(0, slot, stop)
+    sc.placed.append(stop)
+    wait_for(sc, stop)
+    sc.read(ot.OSC_STATUS)
+    start = slot_time(sc, slot, 300)
+    sc.osc(1, slot, start)
+    wait_for(sc, start)
+    sc.read(ot.OSC_STATUS)
+    sc.wait(200)
+    swap = on_restart()
+    sc.push(sq.SWAP, swap)
+    sc.placed.append(swap)
+    wait_for(sc, swap)
     sc.read(rg.STATUS)
     for n in range(3):
         sc.wait(600)
@@ -529,6 +548,122 @@ def osc1_slots_write(rng):
     return sc
 
 
+# Drawn sequences of commands, loads and slot counts
+
+class Planner:
+    """Command times that pass the order and spacing checks of the accepted ones."""
+
+    def __init__(self, sc):
+        self.sc = sc
+        self.forget()
+
+    def forget(self):
+        self.last_any = 0
+        self.last_same = {}
+
+    def earliest(self, kind, lead):
+        time = max(self.sc.now() + lead, self.last_any)
+        if kind in self.last_same:
+            time = max(time, self.last_same[kind] + sq.SPACING)
+        return time
+
+    def push(self, kind, time, arg0=0):
+        self.sc.push(kind, time, arg0)
+        self.last_any = time
+        self.last_same[kind] = time
+
+    def osc(self, start, slot, lead):
+        sc = self.sc
+        time = self.earliest(sq.OSC, lead)
+        time += (slot - ot.slot_of(time, sc.timeline.t_sync(sc.next_apb), sc.slots)) % sc.slots
+        self.push(sq.OSC, time, (start & 1) | (slot << 4))
+        return time
+
+
+def osc1_random(rng):
+    sc = Osc1Scenario(0)
+    slots = rng.randint(2, 3)
+    tones = [(0.3 + rng.uniform(-0.001, 0.001), rng.uniform(0.1, 0.4), rng.uniform(-3.0, 3.0))
+             for _ in range(3)]
+    others = [(0.3 + rng.uniform(-0.001, 0.001), rng.uniform(0.1, 0.3), rng.uniform(-3.0, 3.0))
+              for _ in range(3)]
+    swap = bring_up(sc, rng, 1, bank_image("o4"), tone_words(tones), slots)
+    wait_for(sc, swap)
+    plan = Planner(sc)
+    plan.last_any = swap + 1
+
+    # bank 0 is prepared while the commands run
+    program_bank(sc, 0, bank_image("o6"), tone_words(others))
+    prep = sc.write(rg.CTRL, 0x2)
+    ready_cycle = prep.cycle + top.PREP_CYCLES + 40
+    swap_time = None
+    need_prepare = False
+    muted = False
+    end = sc.next_apb + 16000
+    while sc.next_apb < end:
+        now = sc.now()
+        if now > ot.TIME_MOD - 2000:
+            sc.next_apb = sc.timeline.cycle_of(0, sc.next_apb) + 10
+            continue
+        if swap_time is not None and sc.timeline.cycle_of(swap_time, sc.next_apb) < sc.next_apb:
+            swap_time = None
+            need_prepare = True
+        if need_prepare:
+            need_prepare = False
+            prep = sc.write(rg.CTRL, 0x2)
+            ready_cycle = prep.cycle + top.PREP_CYCLES + 40
+        action = rng.choice(["osc"] * 5 + ["dither", "mute", "swap", "load", "reads", "slots"])
+        if action == "osc":
+            plan.osc(rng.randint(0, 1) if rng.random() < 0.8 else 1, rng.randrange(sc.slots),
+                     rng.randint(200, 400))
+        elif action == "dither":
+            plan.push(sq.DITHER, plan.earliest(sq.DITHER, rng.randint(200, 400)),
+                      rng.randint(0, 1) | (rng.randint(0, 6) << 4))
+        elif action == "mute":
+            muted = not muted
+            plan.push(sq.MUTE, plan.earliest(sq.MUTE, rng.randint(200, 400)), int(muted))
+        elif action == "swap" and swap_time is None and sc.next_apb > ready_cycle:
+            swap_time = plan.earliest(sq.SWAP, rng.randint(200, 400))
+            plan.push(sq.SWAP, swap_time)
+        elif action == "load":
+            if rng.random() < 0.3:
+                value = ot.TIME_MOD - 16 * rng.randint(1, 60)
+            else:
+                value = 16 * rng.getrandbits(40)
+            load_cycle = sc.next_apb + rng.randint(40, 250)
+            sc.load(load_cycle, value)
+            # a swap still ahead of the lane port is undone and keeps READY,
+            # one that has passed needs a new preparation
+            last = sc.timeline.time_of(load_cycle - 1)
+            if swap_time is not None:
+                ahead = (swap_time - last) % ot.TIME_MOD
+                need_prepare = ahead == 0 or ahead >= 1 << 63
+                swap_time = None
+            sc.next_apb = max(sc.next_apb, load_cycle + 1)
+            plan.forget()
+        elif action == "reads":
+            status_reads(sc)
+        elif action == "slots":
+            times = [plan.osc(0, s, 200) for s in range(sc.slots)]
+            wait_for(sc, max(times), 2)
+            sc.set_slots(rng.randint(1, 3))
+            sc.wait(30)
+            times = [plan.osc(1, s, 200) for s in range(sc.slots)]
+        sc.next_apb += rng.randint(0, 120)
+    sc.wait(400)
+    status_reads(sc)
+    sc.cycles = sc.next_apb + 50
+    return sc
+
+
+def osc1_random_1(rng):
+    return osc1_random(rng)
+
+
+def osc1_random_2(rng):
+    return osc1_random(rng)
+
+
 # Register map of OSC1
 
 def osc1_apb_regs(rng):
@@ -569,16 +704,38 @@ def osc1_apb_regs(rng):
     sc.read(rg.STATUS)
     prepare(sc)
 
+    # the observation path on the one-lane bitstream
+    swap = sc.now() + 300
+    sc.push(sq.SWAP, swap)
+    sc.push(sq.OSC, slot_time(sc, 0, 400), 1)
+    for channel, (freq, setup) in enumerate(((0.3, 0x007F0005), (0.1, 0x001F0007))):
+        base = OBS_BASE + OBS_STRIDE * channel
+        sc.write(base + 0x08, int(freq * 2 ** 32))
+        sc.write(base + 0x0C, setup)
+        sc.read(base + 0x0C)
+    sc.next_apb += 300
+    for channel in range(2):
+        sc.write(OBS_BASE + OBS_STRIDE * channel, 0x1)
+    bad_write(OBS_BASE + 0x0C, 0x3)
+    sc.read(OBS_BASE + 0x04)
+    sc.wait(8000)
+    for channel in range(2):
+        base = OBS_BASE + OBS_STRIDE * channel
+        for offset in (0x04, 0x10, 0x14):
+            sc.read(base + offset)
+    sc.read(rg.IRQ_STATUS)
+    prepare(sc)
+
     # a pending swap locks the inactive slot words
     swap = sc.now() + 400
     sc.push(sq.SWAP, swap)
-    bad_write(ot.slot_word_address(1, 2, "K0"), 0x1)
+    bad_write(ot.slot_word_address(0, 2, "K0"), 0x1)
     bad_write(rg.CTRL, 0x2)
     wait_for(sc, swap)
     sc.read(rg.STATUS)
-    bad_write(ot.slot_word_address(1, 2, "K0"), 0x1)
-    sc.write(ot.slot_word_address(0, 2, "K0"), 0x1)
-    sc.read(ot.slot_word_address(0, 2, "K0"))
+    bad_write(ot.slot_word_address(0, 2, "K0"), 0x1)
+    sc.write(ot.slot_word_address(1, 2, "K0"), 0x1)
+    sc.read(ot.slot_word_address(1, 2, "K0"))
     sc.read(rg.STATUS)
     sc.wait(200)
     status_reads(sc)
@@ -672,7 +829,7 @@ def main():
     print("restarts:", len(model.restart_samples))
     for time in getattr(scenario, "placed", []):
         if time not in model.overload_restarts:
-            print("swap at %d is not on an overload restart" % time)
+            print("command at %d is not on an overload restart" % time)
             failed = True
     if getattr(scenario, "expect_overloads", False) and overloads == 0:
         print("no overload restart in a scenario made for them")
