@@ -639,8 +639,8 @@ the bank in, unmutes and starts each slot on its own sample, 64 samples or
 more after the previous start. The analysis of a slot begins 256 of its own
 samples after its start. Before the run the script measures the model's
 bitstream, which the testbench then compares with the DUT bit for bit. After
-the run the testbench is meant to call ``check.sh`` through ``+check`` to
-measure its own dump of ``out_lane`` the same way.
+the run the testbench calls ``check.sh`` through ``+check``, which measures its
+dump of ``out_lane`` the same way.
 
 Tones and their images
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -786,39 +786,34 @@ the specification. On the bit-exact model the tone reads 0.031261 against
 Top-level runs
 ~~~~~~~~~~~~~~
 
-The top-level tests are ``make run-osc1_tone_measure_n1``,
-``run-osc1_tone_measure_n2``, ``run-osc1_tone_measure_n3``,
-``run-osc1_multitone`` and ``run-osc1_obs_tone``. Each of them fails before
-its run for now, because ``tb_hk_osc1`` has no ``+check`` plusarg to call
-``check.sh`` on its dump, and a run must never pass without its figures. All
-five are in ``dv/known_failures.txt``.
-
-We ran the five scenarios by hand against ``hk_osc1``, in the steps of the
-make target: the scenario, the simulation with ``+dump=lanes.txt``, then
-``check.sh`` on the dump. Every output bit, marker, irq and read equalled the
-model, the ``POWER`` reads included, and every figure of the DUT's bitstream
-was within its limit:
+Each top-level test writes its scenario, checks the model's figures, runs
+``tb_hk_osc1`` with ``+dump=lanes.txt`` and lets the testbench call
+``check.sh`` on the dump through ``+check``. It passes only when every output
+bit, marker, irq and read equals the model, the ``POWER`` reads included, and
+every figure of the DUT's bitstream is within its limit. The test also fails
+before its run if the testbench has no ``+check`` plusarg, so that it cannot
+pass on the bits alone. All five passed:
 
 .. list-table::
    :header-rows: 1
 
-   * - test
+   * - make target
      - cycles
      - worst figures against their limits
-   * - ``osc1_tone_measure_n1``
+   * - ``run-osc1_tone_measure_n1``
      - 38,097
      - 0.00000 bins, 0.00000 dB, 0.000005 rad (limits 0.00400, 0.050, 0.0058)
-   * - ``osc1_tone_measure_n2``
+   * - ``run-osc1_tone_measure_n2``
      - 71,226
      - -0.00007 bins (0.00690), -0.057 dB (0.218), 0.0114 rad (0.0254)
-   * - ``osc1_tone_measure_n3``
+   * - ``run-osc1_tone_measure_n3``
      - 104,346
      - 0.00015 bins (0.00826), -0.057 dB (0.218), 0.0114 rad (0.0254)
-   * - ``osc1_multitone``
+   * - ``run-osc1_multitone``
      - 251,802
      - SNR against float +0.07, +0.32 and +0.47 dB (1 dB), noise against
        prediction -0.39, +0.14 and +0.47 dB (2 dB)
-   * - ``osc1_obs_tone``
+   * - ``run-osc1_obs_tone``
      - 38,085
      - tone reading +0.0017 dB (0.029 dB), ratio against the FFT -0.008 dB
        (0.120 dB)
