@@ -689,8 +689,8 @@ white-noise draws (each spread within 20 % of the formula) and shows that a
 tone one degree late fails its slot and its images.
 
 The table gives the worst figure of each kind relative to its limit, measured
-on the bit-exact model by ``py:dv/model/tests/test_osc1_measure.py`` in
-``make test``. Frequencies are in bins of the window (2^15 slot samples, or
+on the bit-exact model with ``osc1_measure.py model <test>``, the run that
+``py:dv/model/tests/test_osc1_measure.py`` makes in ``make test``. Frequencies are in bins of the window (2^15 slot samples, or
 N 2^15 output samples for the images).
 
 .. list-table::
@@ -738,7 +738,8 @@ testbench takes at most 2^18 cycles, so the DUT gives five windows of 2^14
 samples per slot. One window scatters by up to 0.7 dB, which is close to the
 1 dB target, so we compare the mean over the five windows with the mean of the
 floating-point model over 40 windows of the same run. Measured on the
-bit-exact model by ``py:dv/model/tests/test_osc1_measure.py``:
+bit-exact model with ``osc1_measure.py model osc1_multitone``, which
+``py:dv/model/tests/test_osc1_measure.py`` also runs:
 
 .. list-table::
    :header-rows: 1
@@ -779,7 +780,8 @@ reads ``A^2/2`` plus the noise that the CIC passes, which we predict from the
 linear model and raise by 2 dB, and its limit adds the tone-noise cross term
 at 5 standard deviations, the rounding bound of the specification and
 0.001 dB for the table. The ratio of the channels is held to the FFT as in
-the specification. On the bit-exact model the tone reads 0.031261 against
+the specification. On the bit-exact model (``osc1_measure.py model
+osc1_obs_tone``) the tone reads 0.031261 against
 0.031250 (+0.0015 dB, limit 0.029 dB), and the ratio is 7.471 dB against
 7.478 dB from the FFT (limit 0.120 dB).
 
