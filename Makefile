@@ -23,8 +23,9 @@ PY_TESTS := py:dv/unit/eng/test_eng_ref.py py:dv/model/tests/test_coef.py \
             py:dv/unit/snr/test_snr_run.py
 include $(sort $(wildcard dv/unit/*/tests.mk))
 include $(wildcard dv/tb/tests.mk)
+include dv/tb/tests_osc1.mk
 
-.PHONY: all lint elab test list-tests clean mutants mutants-ci synth timing-loop
+.PHONY: all lint elab test list-tests clean mutants mutants-ci synth synth-osc1 timing-loop
 
 all: lint test elab
 
@@ -98,6 +99,9 @@ LOOP_SRC := syn/hk_loop_slice.v rtl/hk_loop.v $(sort $(wildcard rtl/hk_lf*.v rtl
 
 synth:
 	syn/run_flow.sh hk_tx4 synth $(abspath $(shell grep -v '^#' $(TX4_F)))
+
+synth-osc1:
+	syn/run_flow.sh hk_osc1 synth $(abspath $(shell grep -v '^#' $(OSC1_F)))
 
 timing-loop:
 	syn/run_flow.sh hk_loop_slice synth $(abspath $(LOOP_SRC))

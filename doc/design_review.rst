@@ -55,12 +55,12 @@ threshold rule (rows D1 to D6), and the OSC1 specification (rows S1 to S7).
      - An OSC1 start off its oscillator's slot had no defined outcome, and the slot phase after a sync depended on history.
      - breaks exact-sample commands in OSC1
      - Slot = (t - t_sync) mod N from a counter cleared at reset and sync. Off-slot starts are refused at write and counted.
-     - ``py:dv/model/tests/test_osc.py`` (the tone returns after an overload restart in the bit-exact OSC1 model). The OSC1 top and its one-lane loop are not built, so no RTL test yet
+     - ``osc1_start_slots`` (a start on every slot before and after syncs, and after a load just before the 2^64 wrap), ``osc1_cmd_checks`` (off-slot starts refused with PSLVERR, ``CNT_OSC_SLOT`` and ``IRQ.CMD_REJECT``), ``osc1_sync_pending``
    * - R8
      - In OSC1 the oscillator's next output depends on the latest decision, but it was fed from a section ahead of the loop, so its terms were missing or a cycle late.
      - breaks OSC1
      - The oscillator integrators are extra states of the one-lane block machine, with k0 a decision-selected constant.
-     - OSC1 is not built in this release, no test yet
+     - ``osc1_tones_n1``, ``osc1_tones_n2``, ``osc1_tones_n3`` (every output bit against the bit-exact model), ``loop1_*`` unit tests, ``osc1_tone_measure_n1`` to ``_n3`` (frequency, amplitude and phase against the thesis's linear model)
    * - R9
      - Restarting in the cycle of the overload flag needs the flag to mask about 2,900 row selects, which breaks the tree budget.
      - misses the clock
@@ -95,7 +95,7 @@ threshold rule (rows D1 to D6), and the OSC1 specification (rows S1 to S7).
      - In OSC1 an overload or bank-swap restart zeroes the oscillator integrators, so the programmed tone is lost until software starts it again.
      - breaks OSC1
      - In OSC1 these restarts clear only the loop-filter states and reload the initial conditions of each running slot.
-     - ``py:dv/model/tests/test_osc.py`` (the tone returns after an overload restart in the bit-exact OSC1 model). The OSC1 top and its one-lane loop are not built, so no RTL test yet
+     - ``py:dv/model/tests/test_osc.py`` (the tone returns after an overload restart in the bit-exact OSC1 model), ``osc1_overload`` and ``osc1_overload_swap`` (every output bit through the restarts at the top level), ``loop1_overload``
    * - C4
      - A retune applied at the NCO stage survives a sync while the bank swap for the same sample is flushed in flight, so the carrier leaves the noise notch and two chips disagree.
      - breaks target 1

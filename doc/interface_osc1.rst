@@ -205,6 +205,13 @@ A slot's tone at W radians per slot sample appears in the bitstream at
 with amplitude ``A / N``. With N = 1 the loop closes every cycle exactly as the
 TX4 loop closes every block.
 
+These are the amplitude and phase at the modulator input. In the bitstream a
+tone that is not on an NTF zero comes out a little lower and later, because
+with the quantizer's effective gain kappa the loop's signal transfer is
+``kappa (1 + L) / (1 + kappa L)``, which is 1 only where L is infinite. For the
+tones of ``osc1_tone_measure_n2`` and ``_n3`` this is 0.06 dB and 0.01 rad, and
+the tolerances of those tests include it.
+
 Dither, mute and the marker follow the output sample, not the slot. A slot
 that is stopped keeps running its loop with ``o1 = o2 = 0`` and ``k0 = 0``, so
 its samples carry the idle bitstream of the modulator, bit for bit that of the
