@@ -211,7 +211,8 @@ loop of the specification and not to the RTL. Two things add up:
   fixed-point loop reaches 17.8 at block 4084, above the bank's threshold of
   16.0, and the loop restarts once. That run loses 11.5 dB. The
   floating-point loop on the same input peaks at 10.2 and never restarts, and
-  the fixed-point loop peaks at 8.4 to 10.2 in the other three runs.
+  the fixed-point loop peaks at 8.4 to 10.1 in the other three runs (state
+  peaks of the bit-exact model from ``make snr-const-rounding``).
 * The other three runs have the same signal power as the floating-point loop
   but 1.7 to 3.3 dB more in-band noise.
 
