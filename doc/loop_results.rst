@@ -216,8 +216,8 @@ loop of the specification and not to the RTL. Two things add up:
 * The other three runs have the same signal power as the floating-point loop
   but 1.7 to 3.3 dB more in-band noise.
 
-The loss comes from the rounding of the derived constants to 18 fraction
-bits. ``make snr-const-rounding`` (``dv/unit/snr/const_rounding.py``, outside
+The difference comes from the rounding of the derived constants to 18
+fraction bits, to which this bank is very sensitive. ``make snr-const-rounding`` (``dv/unit/snr/const_rounding.py``, outside
 CI) runs the block machine in floating point on the same inputs, once with
 the exact constants and once with the constants of ``loop.prepare``, and
 without any rounding of products or partial sums. With the exact constants it
@@ -228,11 +228,12 @@ check on the elliptic bank of order 4 at 0 dBFS scatters by up to 1.7 dB per
 run with a mean of +0.3 dB. This bank has the largest out-of-band NTF gain of
 the test points (9.1) and poles that are very sensitive to its coefficients
 (see *Loop coefficient design*, section "Stability findings"), so a change
-far below the constant LSB moves its in-band noise. At -20 dBFS the RTL is
-within 0.21 dB, with one phase 1.45 dB better than the floating-point loop,
-so four runs of 65536 samples leave a scatter of a dB or more at this bank.
-More fraction bits in the derived constants would be the fix to try, which
-is a change of the specification's widths.
+far below the constant LSB moves its in-band noise. The direction is not
+fixed. At -20 dBFS the RTL is within 0.21 dB, with one phase 1.45 dB better
+than the floating-point loop, and in the longer runs below the RTL is 1.14 dB
+better than the floating-point loop at -10 dBFS. More fraction bits in the
+derived constants would be the fix to try, which is a change of the
+specification's widths.
 
 The inverse Chebyshev bank of order 8 now meets the target at both levels
 (-0.40 and -0.78 dB). Its scales changed with the threshold rule, to
@@ -298,11 +299,17 @@ phases of 262144 samples each, on the same banks and levels.
      - 0.27 / 0.26
      - yes / yes
    * - inverse Chebyshev 80 dB, 0.4, 0.01
+     - 4
+     - -10 / -20
+     - +1.14 / +0.22
+     - 1.15 / 0.61
+     - **no** / yes
+   * - inverse Chebyshev 80 dB, 0.4, 0.01
      - 8
      - -14 / -24
-     - -6.55 / -0.64
-     - 16.92 / 0.26
-     - **no** / yes
+     - -0.45 / -0.71
+     - 0.17 / 0.15
+     - yes / yes
    * - elliptic 1 dB, 80 dB, 0.1, 0.01
      - 4
      - 0 / -10
@@ -322,14 +329,20 @@ phases of 262144 samples each, on the same banks and levels.
      - 0.31 / 0.22
      - yes / yes
 
-With eight phases of four times the length, every level of the other banks
-has a spread of 0.13 to 0.48 dB and a mean difference within 0.34 dB. That bank comes out at -0.64 dB at
--24 dBFS, so its miss in ``run-snr_points`` is a fixed-point loss of about
-0.6 dB plus scatter. At -14 dBFS one of its eight RTL runs restarts once on
-overload, which the floating-point loop does not, and that run loses 48 dB.
-The RTL equals the bit-exact model in all eight runs, so over 262144 samples
-the fixed-point loop itself reaches its threshold at this level. The peak
-level comes from the sweep of 65536-sample runs, and we left it there.
+
+With eight phases of four times the length, every level but one has a spread
+of 0.13 to 0.61 dB and a mean difference within 0.71 dB. The inverse
+Chebyshev bank of order 8 is at -0.45 and -0.71 dB, so with its new scales it
+meets the target here too.
+
+The inverse Chebyshev bank of order 4 at -10 dBFS misses again, but now the
+RTL is 1.14 dB above the floating-point model (spread 1.15 dB, the eight runs
+from -0.55 to +2.69 dB). One RTL run of the eight restarts on overload and the
+floating-point loop never does. The RTL equals the bit-exact model in all
+eight runs. The floating-point model itself comes out at 50.6 dB here against
+54.1 dB in the 65536-sample runs, so at this level the SNR of a run depends
+strongly on the run, and the rounding of the constants moves the fixed-point
+loop up or down by more than the target.
 
 Noise shape
 -----------

@@ -154,10 +154,13 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   scaled state reaches 17.8 against the threshold of 16 and the loop restarts
   once, while the floating-point loop peaks at 10.2. The other three phases
   have 1.7 to 3.3 dB more in-band noise. The cause is the rounding of the
-  derived constants to 18 fraction bits: the block machine in floating point
-  loses 3.5 dB with the rounded constants and nothing with exact ones
-  (`make snr-const-rounding`, outside CI). The same bank is within 0.21 dB at
-  -20 dBFS, and every other level is within 0.78 dB.
+  derived constants to 18 fraction bits, to which this bank is very
+  sensitive: the block machine in floating point equals the floating-point
+  loop with exact constants and moves by 2.6 to 5.7 dB per run with the
+  rounded ones (`make snr-const-rounding`, outside CI). Over eight phases of
+  262,144 samples (`make snr-points-long`, outside CI) the same level misses
+  the other way, with the RTL 1.14 dB above the floating-point model. The same
+  bank is within 0.21 dB at -20 dBFS, and every other level is within 0.78 dB.
 * `snr_shape`: without dither, the Chebyshev and elliptic banks of order 4
   have up to 3.1 dB less in-band noise than the linear prediction, and the
   floating-point model shows the same. Their quantization error is not white
