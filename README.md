@@ -87,7 +87,8 @@ come with the machine image, and the Python packages are listed in
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy, against its test |
 | `make loop-snr` | the twelve SNR test points on the floating-point model |
 | `make loop-edges` | the band-edge banks at centers 0.02 and 0.48, with their thresholds |
-| `make snr-points-long` | the SNR test points over eight tone phases of 262,144 samples (about 37 minutes, outside CI) |
+| `make snr-points-long` | the SNR test points over eight tone phases of 262,144 samples (about 30 minutes, outside CI) |
+| `make snr-const-rounding` | the loop's block machine in floating point with exact and with rounded constants at the inverse-Chebyshev order-4 point (about 3 minutes, outside CI) |
 | `make timing-loop`, `make synth` | OpenROAD flow synthesis and slow-corner timing (outside CI, see `doc/timing.rst`) |
 
 CI runs `bash .ci/run`, which installs the Python packages and runs
