@@ -35,7 +35,7 @@ threshold rule (rows D1 to D6), and the OSC1 specification (rows S1 to S7).
      - The inverse-Chebyshev point (0.4, 0.01, 80 dB) is reported unstable at order 6 and at order 8 for two and four paths (Time-interleaved variable bandpass sigma-delta modulators, Table 8), so the 1 dB target may be undefined there.
      - target may be unmeasurable
      - The floating-point model runs all twelve points before the loop RTL. Unstable points are recorded with the citation and the target stays.
-     - ``make loop-snr`` runs all twelve points on the floating-point model. The inverse-Chebyshev point is unstable at every amplitude at order 6 and overloads at every amplitude at order 4, and both are recorded in *Loop coefficient design*. ``snr_points`` reports them as unmeasurable
+     - ``make loop-snr`` runs all twelve points on the floating-point model. The inverse-Chebyshev point is unstable at every amplitude at order 6, recorded in *Loop coefficient design*, and ``snr_points`` reports it as unmeasurable. At order 4 it runs with the 29-bit base word (row D3) and is measured by ``snr_points``, with its miss at -10 dBFS in the known issues
    * - R4
      - An armed sync left old-timebase commands and samples in place. A backward jump made a stale entry block new writes, stale samples held tready low, in-flight commands landed off their sample, and two chips diverged.
      - breaks latency and alignment, hangs the port
