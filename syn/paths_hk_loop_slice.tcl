@@ -2,6 +2,7 @@
 
 # A flat netlist joins instance names with ".", a hierarchical one keeps "/"
 # at every module boundary that ABC mapped on its own, so we try each join.
+# A generate block such as g_four is one more level.
 proc joins {levels} {
   if {[llength $levels] == 1} {
     return $levels
@@ -35,14 +36,14 @@ proc unit_pins {unit name} {
   return {}
 }
 
-set base [concat [registers u_loop.u_lf.u_core lf_base_sum] \
-  [registers u_loop.u_lf.u_core lf_base_carry]]
-set state [concat [registers u_loop.u_lf.u_core state_sum] \
-  [registers u_loop.u_lf.u_core state_carry]]
+set base [concat [registers u_loop.u_lf.g_four.u_core lf_base_sum] \
+  [registers u_loop.u_lf.g_four.u_core lf_base_carry]]
+set state [concat [registers u_loop.u_lf.g_four.u_core state_sum] \
+  [registers u_loop.u_lf.g_four.u_core state_carry]]
 if {[llength $state] == 0} {
   # The chain state flops can take the name of the output they drive
-  set state [concat [registers u_loop.u_lf.u_core lf_state_sum] \
-    [registers u_loop.u_lf.u_core lf_state_carry]]
+  set state [concat [registers u_loop.u_lf.g_four.u_core lf_state_sum] \
+    [registers u_loop.u_lf.g_four.u_core lf_state_carry]]
 }
 # Every product of the trees holds its own copy of the resolved state
 set resolved [get_cells -hierarchical -quiet *state_res*]
@@ -53,12 +54,12 @@ if {[llength $flag] == 0} {
 }
 set restart {}
 foreach name {set_pre swap load_d3 seg_rv_d} {
-  set restart [concat $restart [registers u_loop.u_lf.u_seg $name]]
+  set restart [concat $restart [registers u_loop.u_lf.g_four.u_seg $name]]
 }
 set masks {}
 foreach name {tree_even keep_ dec_inc_d3 state_dec_inc_d3 base_pair_d3 state_pair_d3 \
   r_digits_d3 f_digits_d3 base_fixed_d3 state_fixed_d3} {
-  set masks [concat $masks [registers u_loop.u_lf.u_core $name]]
+  set masks [concat $masks [registers u_loop.u_lf.g_four.u_core $name]]
 }
 set decisions [unit_pins u_loop.u_qz qz_y]
 puts "\nloop registers: base [llength $base], state [llength $state],\
