@@ -200,6 +200,20 @@ def mutate(text):
     return name, code[:match.start()] + replacement + code[match.end():] + sep + comment
 
 
+# Files of a unit: those named after it, less those of a longer unit name, and
+# the files listed for it under another prefix
+OWN_FILES = {"hk_lf_eng_slot": ("hk_lf_eng_rows.v",)}
+NOT_OWN = {"hk_lf": ("hk_lf_cset", "hk_lf_engine", "hk_lf_eng_", "hk_lf_slot"),
+           "hk_lf_eng": ("hk_lf_eng_slot", "hk_lf_eng_rows")}
+
+
+def unit_files(unit):
+    paths = [p for p in (ROOT / "rtl").glob(f"{unit}*.v")
+             if not p.name.startswith(NOT_OWN.get(unit, ()))]
+    paths += [ROOT / "rtl" / name for name in OWN_FILES.get(unit, ())]
+    return sorted(paths)
+
+
 def draw(args):
     table = ROOT / args.table
     rows = read_table(table) if table.exists() else []
@@ -207,9 +221,7 @@ def draw(args):
     units = [u.split("=", 1) for u in args.units]
     pools = {"control": [], "data": []}
     for unit, test in units:
-        for path in sorted((ROOT / "rtl").glob(f"{unit}*.v")):
-            if unit == "hk_lf" and path.name.startswith(("hk_lf_cset", "hk_lf_engine", "hk_lf_eng_")):
-                continue
+        for path in unit_files(unit):
             rel = str(path.relative_to(ROOT))
             for number, text in candidate_lines(path):
                 if (rel, str(number)) in taken:
@@ -244,9 +256,10 @@ def draw(args):
     return 0
 
 
-# A mutated file is built by slang in the first build whose file list names it. The
-# OSC1 top does not exist yet, so its oscillator unit is built alone.
-BUILDS = [("rtl/hk_tx4.f", "hk_tx4"), ("rtl/hk_osc1.f", "hk_osc")]
+# A mutated file is built by slang in every build whose file list names it. The
+# one-lane loop and engine sit in a generate branch that only hk_osc1 takes, so
+# a file in both lists must pass both builds.
+BUILDS = [("rtl/hk_tx4.f", "hk_tx4"), ("rtl/hk_osc1.f", "hk_osc1")]
 
 
 def file_list(name):
@@ -278,13 +291,14 @@ def run_one(row, build):
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     # The build of the product is slang's: a line that slang refuses does not build
-    product = next(((f, top) for f, top in BUILDS if row["file"] in file_list(f)), None)
-    if product is None:
+    products = [(f, top) for f, top in BUILDS if row["file"] in file_list(f)]
+    if not products:
         return row, "no-file-list", f"{row['file']} is in none of {[f for f, _ in BUILDS]}"
-    proc = subprocess.run(["slang", "-Irtl/include", "--top", product[1], "-f", product[0],
-                           "-q"], cwd=work, capture_output=True, text=True)
-    if proc.returncode != 0:
-        return row, "no-build", proc.stdout[-400:] + proc.stderr[-400:]
+    for listing, top in products:
+        proc = subprocess.run(["slang", "-Irtl/include", "--top", top, "-f", listing, "-q"],
+                              cwd=work, capture_output=True, text=True)
+        if proc.returncode != 0:
+            return row, "no-build", proc.stdout[-400:] + proc.stderr[-400:]
     build_cmd = ["make", "-s", "--no-print-directory", f"BUILD={work}/build",
                  f"build-{row['test']}"]
     proc = subprocess.run(build_cmd, cwd=work, capture_output=True, text=True)
