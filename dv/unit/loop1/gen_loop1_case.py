@@ -324,13 +324,15 @@ def scenario(name, seed):
         run.run_to((1 << 20) + 1200)
     elif name == "random":
         run = random_run(rng, banks, zero, seed)
+    elif name == "random_slots":
+        run = random_run(rng, banks, zero, seed, first_slots=rng.randint(2, osc.SLOTS))
     else:
         raise ValueError(f"unknown test {name}")
     run.finish()
     return run
 
 
-def random_run(rng, banks, zero, seed):
+def random_run(rng, banks, zero, seed, first_slots=None):
     names = ["butter_0.3_0.02_4", "butter_0.3_0.02_6", "cheby1_0.4_0.01_4", "ellip_0.1_0.01_4",
              "butter_0.23_0.02_6", "ellip_0.308_0.01_4"]
 
@@ -349,6 +351,9 @@ def random_run(rng, banks, zero, seed):
     # The reset seed is fixed in hardware, so the drawn seed takes over at the first load
     run = Runner(1, [pick(), pick()])
     run.model.seed = seed
+    if first_slots:
+        run.write_slots(first_slots)
+        run.run_to(16)
     t = 0
     v = 0
     running = [False] * osc.SLOTS

@@ -35,6 +35,10 @@ $(eval $(call LOOP1_TEST,random_4,random,14))
 $(eval $(call LOOP1_TEST,random_5,random,15))
 $(eval $(call LOOP1_TEST,random_6,random,16))
 
+# Random runs that start with two or three slots, so that restarts pend for other slots
+$(eval $(call LOOP1_TEST,random_slots_1,random_slots,21))
+$(eval $(call LOOP1_TEST,random_slots_2,random_slots,22))
+
 # Bank set 1 prepared by hk_lf_cset and its expansion engine from the bank image and slot words
 LOOP1_PREP_SRC := $(filter-out dv/unit/loop1/hk_lf_cset_stub.sv,$(LOOP1_SRC)) rtl/hk_lf_cset.v \
                   $(sort $(wildcard rtl/hk_lf_eng*.v))
