@@ -426,8 +426,89 @@ flops) to save 96 recoders, which by our estimate take less area than that.
 Whole block (hk_tx4)
 ~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` was not run. Its ``hk_lf`` would need the same hierarchical
-synthesis as the slice.
+``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make synth`` was run once, on the RTL of
+commit ``3f65a19``. That RTL holds every loop change above except the
+resolved state copies and the 29-bit base word, so its loop is the one of
+attempt 1. The netlist has 980,955 cells and 129,425 um2 before placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - setup slack, WC
+     - hold slack, BC
+   * - ``reg2reg``
+     - -327,701.7
+     - 2.4
+   * - ``in2reg``
+     - -890.0
+     - 73.4
+   * - ``reg2out``
+     - -329,082.5
+     - 121.8
+   * - ``in2out``
+     - -2,913.5
+     - 193.6
+
+The group figures say little about the logic. The synchronized reset
+``core_rst_n`` leaves the reset synchronizer through one INVx1 that drives
+57,258 loads, because no buffer tree is built before placement, and the worst
+paths of every group pass through that net. The in2out path from ``psel`` to
+``pready`` meets the same net in the APB decode. The worst path into each
+unit shows where the logic stands:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - worst setup slack, WC
+     - note
+   * - ``u_lf.u_core``
+     - -130.3
+     - stage B, as in the slice
+   * - ``u_nco``
+     - -460.0
+     - ``time_restart`` fans out unbuffered
+   * - ``u_obs``
+     - -493.5
+     - through the reset net
+   * - ``u_reg``
+     - -890.0
+     - through the reset net
+   * - ``u_seq``
+     - -558.6
+     - APB select through a gate with the reset net
+   * - ``u_lf.u_xterm``
+     - 177.1
+     -
+   * - ``u_int``
+     - 426.2
+     -
+   * - ``u_ing``
+     - 623.2
+     -
+   * - ``u_qz``
+     - 695.4
+     -
+   * - ``u_stab``
+     - 741.0
+     -
+   * - ``u_lf.u_cset``
+     - 761.1
+     -
+   * - ``u_out``
+     - 885.4
+     -
+   * - ``u_time``
+     - 1,136.9
+     -
+
+Apart from the loop's stage B, the misses are fanout of nets that the
+resizer buffers after placement (the synchronized reset and
+``time_restart``), so they have to be judged again after the floorplan.
+The largest modules by their own cells are ``hk_lf_xterm`` (137,120),
+``hk_lf_core`` without its trees (77,548), ``hk_lf_cset`` (47,909) and
+``hk_seq`` (24,935).
 
 Next steps
 ----------

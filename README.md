@@ -10,10 +10,10 @@ change, bank swap, mute and dither change land on its exact sample, with one
 latency (L_TX = 58 samples) that no event changes. An observation path
 measures the power of the bitstream around two programmable frequencies.
 
-A second build, OSC1, is a one-lane stimulus generator in which up to three
-delta-sigma oscillators drive the same loop. Its specification, its
-oscillator unit `hk_osc` and its models are in this release, and its top
-level is not (see Known issues).
+A second build, OSC1, is a one-lane stimulus generator at 600 MS/s in which
+up to three time-multiplexed delta-sigma oscillators drive the same loop, so
+it produces programmable multitones, for example for ADC self-test. It is
+built from the same unit files as TX4, with the lane count as a parameter.
 
 The specification is `doc/interface.rst`, with the unit ports in
 `doc/units.rst`. It decides every disagreement between the RTL, the reference
@@ -68,12 +68,15 @@ top level, the loop testbenches and the timing slice all use it.
   and a threshold rule that bounds every state and base value for every legal
   input.
 * OSC1 build (`hk_osc1`, file list `rtl/hk_osc1.f`), specified in
-  `doc/interface.rst`, section "OSC1 build": the oscillator unit `hk_osc` with
-  its unit tests, the lane count as a parameter of the shared units, and
+  `doc/interface.rst`, section "OSC1 build": up to three oscillator slots in
+  `hk_osc` whose integrators are states of the one-lane loop, timed slot
+  starts on their exact sample, restarts that reload the initial conditions
+  of every running slot, one constant set per slot from the expansion engine,
+  the one-lane `hk_lf`, `hk_qz`, `hk_stab`, `hk_out` and `hk_obs`, and
   `hk_reg` in its OSC1 map (`BUILD` 0x00010101, the oscillator registers at
   0x300 to 0x3FC, `CNT_OSC_SLOT`), with the OSC1 rows in `sw/hk_regs.h`. The
-  floating-point and bit-exact OSC1 models have their own tone and noise
-  tests.
+  floating-point and bit-exact models cover the oscillators, the slots, the
+  restart rules and the linear prediction of the oscillator noise.
 
 ## Building and testing
 
@@ -91,7 +94,7 @@ come with the machine image, and the Python packages are listed in
 | `make loop-edges` | the band-edge banks at centers 0.02 and 0.48, with their thresholds |
 | `make snr-points-long` | the SNR test points over eight tone phases of 262,144 samples (about 30 minutes, outside CI) |
 | `make snr-const-rounding` | the loop's block machine in floating point with exact and with rounded constants at the inverse-Chebyshev order-4 point (about 3 minutes, outside CI) |
-| `make timing-loop`, `make synth` | OpenROAD flow synthesis and slow-corner timing (outside CI, see `doc/timing.rst`) |
+| `make timing-loop`, `make synth`, `make synth-osc1` | OpenROAD flow synthesis and slow-corner timing of the loop slice, `hk_tx4` and `hk_osc1` (outside CI, see `doc/timing.rst`) |
 
 CI runs `bash .ci/run`, which installs the Python packages and runs
 `make lint`, `make elab`, `make mutants-ci` and `make test`. Tests that are
@@ -108,10 +111,11 @@ text, the new text and the test that must catch each. `dv/scripts/mutants.py
 draw` picks the lines once with `shuf` from the units it is given, half in
 control logic, and takes each fault from a fixed list of operators that sit
 between two signals. The new rows are committed before any run. A run applies
-each row to a copy of the tree, builds the copy with slang in the build whose
-file list names the file (`rtl/hk_tx4.f`, or `rtl/hk_osc1.f` with `hk_osc` as
-the top), and runs the row's test. A unit drawn after the first 30 rows gets
-four rows, two in control and two in data, as `hk_obs` and `hk_osc` did. Its
+each row to a copy of the tree, builds the copy with slang in every build
+whose file list names the file (`rtl/hk_tx4.f` with `hk_tx4`, `rtl/hk_osc1.f`
+with `hk_osc1`), and runs the row's test. A unit drawn after the first 30 rows gets
+four rows, two in control and two in data, as `hk_obs`, `hk_osc`,
+`hk_lf_slot` and `hk_lf_eng_slot` did. Its
 rows join `make mutants-ci` through `dv/mutants_ci.txt` in the landing where
 its own tests first pass. A survivor needs a new test, an eqy proof
 (`dv/scripts/mutant_eqy.py`, listed in `dv/mutants_equivalent.txt`) or one of
@@ -142,6 +146,11 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | observation path, in-band over out-of-band power against an FFT of the same bitstream (order-4 bank, L = 4092, r = 4) | 7.046 dB from the registers and from the FFT, difference 0.000 dB | within the specification's derived tolerance (0.031 dB here) | `run-tx4_obs_tone` |
 | observation path against the model | every result and status bit, both channels, every ratio, 1, 2 and 4 lanes, starts, aborts, setup writes while busy, reset in mid-measurement | every bit | `obs_*` unit tests, `run-tx4_obs_events`, `run-tx4_obs_setup` |
 | OSC1 tones in the bit-exact and floating-point models, N = 1 to 3 | frequency within 0.01 bin, phase within 0.01 rad, amplitude within 0.1 dB of the thesis's equations. Three tones at N = 3 (Butterworth order 6 at 0.3): bit-exact SNR within 0.45 dB of the floating-point model, noise within 1.4 dB of the prediction | 1 dB, 2 dB | `py:dv/model/tests/test_osc.py`, `py:dv/unit/osc/test_osc_exact_tones.py` in `make test` |
+| OSC1 bitstream against the model at the top level, N = 1 to 3 | every bit, marker, irq and read equal, through slot starts on every slot, off-slot, late and out-of-order starts (refused and counted), a sync with starts pending, amplitudes beyond the stable one, bank swaps while tones run, stops, slot-count writes, a reset in mid-tone with an access in the first cycle after it, and two random runs | every bit | `run-osc1_tones_n1` to `run-osc1_tones_n3`, `run-osc1_start_slots`, `run-osc1_cmd_checks`, `run-osc1_sync_pending`, `run-osc1_overload`, `run-osc1_overload_swap`, `run-osc1_swap`, `run-osc1_stop_idle`, `run-osc1_slots_write`, `run-osc1_reset`, `run-osc1_apb_regs`, `run-osc1_random_1`, `run-osc1_random_2` |
+| OSC1 tones from the DUT's bitstream against the thesis's equations, N = 1 to 3 | worst frequency 0.00015 bins (limit 0.00826), amplitude -0.057 dB (limit 0.218), phase 0.0114 rad (limit 0.0254), in the slot samples and in every image of the amplifier model's envelope | the specification's limits | `run-osc1_tone_measure_n1`, `run-osc1_tone_measure_n2`, `run-osc1_tone_measure_n3` |
+| OSC1 three tones at once, N = 3 | SNR against the floating-point model +0.07, +0.32 and +0.47 dB, noise against the prediction -0.39, +0.14 and +0.47 dB | 1 dB, 2 dB | `run-osc1_multitone` |
+| OSC1 observation of one tone | tone reading +0.0017 dB from the model's value (limit 0.029 dB), channel ratio -0.008 dB from the FFT (limit 0.120 dB), every read equal to the model | the specification's limits | `run-osc1_obs_tone` |
+| one-lane loop with the oscillator states against the bit-exact model | every decision bit at N = 1 to 3, with overload and swap restarts, sync loads, idle slots and random runs | every bit | `run-loop1_*` |
 | loop against the bit-exact model, orders 2 to 8 | every decision bit, swaps at every lane, about 4,100 overload restarts | every bit | `run-loop_basic`, `run-loop_swap_lanes`, `run-loop_random_1`, `run-loop_random_2`, `run-loop_overload` |
 | SNR against the floating-point model, mean of four tone phases | 21 of 22 levels within 1 dB, worst -4.77 dB (inverse Chebyshev order 4 at -10 dBFS, one overload restart in the fixed-point loop) | within 1 dB | `run-snr_points` |
 | in-band noise against the linear prediction | without dither 9 of 11 points within 2 dB, worst 3.1 dB. With dither 10 of 11, worst 2.4 dB | within 2 dB | `run-snr_shape` |
