@@ -304,9 +304,16 @@ def run_one(row, build):
     proc = subprocess.run(build_cmd, cwd=work, capture_output=True, text=True)
     if proc.returncode != 0:
         return row, "no-build", proc.stdout[-400:] + proc.stderr[-400:]
-    proc = subprocess.run(["make", "-s", "--no-print-directory", f"BUILD={work}/build",
-                           f"run-{row['test']}"], cwd=work, capture_output=True, text=True,
-                          timeout=1200)
+    try:
+        proc = subprocess.run(["make", "-s", "--no-print-directory", f"BUILD={work}/build",
+                               f"run-{row['test']}"], cwd=work, capture_output=True, text=True,
+                              timeout=1200)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", "no result within 1200 s"
+    # The simulation writes run.log only after the stimulus step has passed. A
+    # stimulus step that fails has not run the mutant, so it is no kill.
+    if not (work / "build" / "tests" / row["test"] / "run.log").exists():
+        return row, "no-run", proc.stdout[-400:] + proc.stderr[-400:]
     status = "killed" if proc.returncode != 0 else "survived"
     return row, status, proc.stdout[-400:]
 
@@ -350,7 +357,10 @@ def run(args):
     unbuilt = [i for i, s in other if s == "no-file-list"]
     if unbuilt:
         print("rows whose file is in no build were not run: " + ", ".join(unbuilt))
-    return 1 if unwaived or unbuilt else 0
+    unrun = [i for i, s in other if s in ("no-run", "timeout")]
+    if unrun:
+        print("rows whose test did not run or did not end: " + ", ".join(unrun))
+    return 1 if unwaived or unbuilt or unrun else 0
 
 
 def main():
