@@ -238,17 +238,52 @@ def prepare_slot(bank, regs):
     return out.digits()
 
 
+def wide_runs_fit(bank, words):
+    """True if every state word of the engine runs of every slot stays inside 48 bits."""
+    m = bank.resonators
+    one = 1 << WIDE_FRAC
+    for regs in words:
+        digits = radix4_digits(regs.k1 & ((1 << K1_W) - 1), 2 * K1_DIGITS, K1_DIGITS)
+        k0 = signed(regs.k0, K0_W)
+        starts = []
+        for l in list(range(2 * m)) + [O1, O2]:
+            state = [0] * STATES
+            state[l] = one
+            starts.append((state, 3))
+        for k0_entry in (k0 << 4, 0):
+            state = [0] * STATES
+            state[0] = rsh(one, bank.sigma[0])
+            state[O1] = state[O2] = k0_entry
+            starts.append((state, 2))
+        state = [0] * STATES
+        state[O1] = signed(regs.ic1, IC_W) << 14
+        state[O2] = signed(regs.ic2, IC_W) << 14
+        starts.append((state, 2))
+
+        # Every state a run reads, up to the one its last output is taken from
+        for state, steps in starts:
+            for step in range(steps + 1):
+                if not all(fits(v, loop.WIDE_W) for v in state):
+                    return False
+                if step < steps:
+                    state = _engine_step(state, bank, digits)
+    return True
+
+
 def prepare(image, words=None):
     """The three slot sets of a bank. words overrides the slot words of the image.
 
-    If any set is out of range or has no threshold, every set carries the
-    error flag, as PREP_ERROR covers the whole bank.
+    If any set is out of range or has no threshold, or the bank is outside the
+    format or a run leaves the 48-bit word, every set carries the error flag,
+    as PREP_ERROR covers the whole bank.
     """
     bank = loop.decode_bank(image)
     regs = slot_regs(image) if words is None else list(words)
-    sets = [prepare_slot(bank, regs[s] if s < len(regs) and regs[s] is not None
-                         else SlotRegs()) for s in range(SLOTS)]
-    if any(cset.error for cset in sets):
+    regs = [regs[s] if s < len(regs) and regs[s] is not None else SlotRegs()
+            for s in range(SLOTS)]
+    sets = [prepare_slot(bank, r) for r in regs]
+    outside = loop.format_error(bank) or not wide_runs_fit(bank, regs)
+    if outside or any(cset.error for cset in sets):
         for cset in sets:
             cset.error = True
     return sets

@@ -39,41 +39,13 @@ def with_slots(image, words):
 
 
 def wide_runs_fit(image, words):
-    """True if every state word of the engine runs stays inside 48 bits.
+    """True if the bank is in the format and every engine run stays inside 48 bits.
 
-    Outside that range the specification leaves the constants open, so such
-    cases are not used.
+    Outside that range the specification leaves the constants open, so only
+    the error flag of such a case is checked.
     """
     bank = loop.decode_bank(image)
-    if loop.format_error(bank):
-        return False
-    m = bank.resonators
-    one = 1 << loop.WIDE_FRAC
-    for regs in words:
-        digits = osc.radix4_digits(regs.k1, 32, osc.K1_DIGITS)
-        k0 = loop.signed(regs.k0, osc.K0_W)
-        starts = []
-        for l in list(range(2 * m)) + [osc.O1, osc.O2]:
-            state = [0] * osc.STATES
-            state[l] = one
-            starts.append((state, 3))
-        for k0_entry in (k0 << 4, 0):
-            state = [0] * osc.STATES
-            state[0] = loop.rsh(one, bank.sigma[0])
-            state[osc.O1] = state[osc.O2] = k0_entry
-            starts.append((state, 2))
-        state = [0] * osc.STATES
-        state[osc.O1] = loop.signed(regs.ic1, osc.IC_W) << 14
-        state[osc.O2] = loop.signed(regs.ic2, osc.IC_W) << 14
-        starts.append((state, 2))
-        # Every state a run reads, up to the one its last output is taken from
-        for state, steps in starts:
-            for step in range(steps + 1):
-                if not all(loop.fits(v, loop.WIDE_W) for v in state):
-                    return False
-                if step < steps:
-                    state = osc._engine_step(state, bank, digits)
-    return True
+    return not loop.format_error(bank) and osc.wide_runs_fit(bank, words)
 
 
 def set_words(cset):
