@@ -230,13 +230,15 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
 * SymbiYosys proves only the command queue at depth 4 over 22 cycles
   (`dv/formal/seq`), outside the make targets. The overload property has no
   proof yet.
-* OSC1 is not built as a block. The one-lane loop with the oscillator states
-  (`hk_lf`, `hk_qz` and `hk_stab` at one lane), the OSC1 preparation of the
-  slot constant sets, and the top `hk_osc1` with its register rows do not
-  exist, so the OSC1 top-level tests are not written. `hk_osc` and the OSC1
-  models are tested on their own. The specification departs from the plan in
-  one point: k1 is a word with 28 fraction bits instead of a three-digit word,
-  because no three-digit word keeps k0 small enough for a stable tone.
+* In OSC1, k1 is a word with 28 fraction bits and not a three-digit word
+  like the bank coefficients, because no three-digit k1 keeps k0 small
+  enough for a stable tone (`doc/interface.rst`, section "OSC1 build").
+* OSC1 amplitudes beyond the stable one are run bit for bit against the model
+  through their overload restarts and a swap back to stable tones
+  (`run-osc1_overload`, `run-osc1_overload_swap`), and the bit-exact model
+  shows the tone back after a restart (`py:dv/model/tests/test_osc.py`). The
+  top-level tests do not measure the tone from the DUT's bitstream after such
+  a recovery.
 * Mutant M31 in `hk_obs_power` changes only an internal settled flag that no
   port of `hk_obs` reads. It is killed by the bound checker's assertion that
   the power sum holds while that flag is up, not by a difference at the ports.
