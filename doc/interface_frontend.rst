@@ -115,8 +115,9 @@ and ``int_q`` holds ``y(t + k)``. The input of slot T is on ``ing_i``,
 ``ing_q`` with ``ing_stb`` in the cycle with ``t_out + 128 = T``, so the
 interpolator has a latency of exactly 18 cycles.
 
-Measured on the generated taps, the passband ripple over +-10 MHz is 0.015 dB
-and the highest image (at 150 MHz +-10 MHz) is 115.8 dB down.
+Measured on the generated taps by ``py:dv/unit/int/test_int_taps.py`` (in
+``make test``), the passband ripple over +-10 MHz is 0.015 dB and the highest
+image (at 150 MHz +-10 MHz) is 115.8 dB down.
 
 NCO phase, word and gain
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -201,8 +202,10 @@ on eight carrier words: 0x2468ACE1, 0x5A3C96E7, 0x7FFFFFFF, 0x0ACE1357,
 0x4CCCCCCD, 0x66666666). It fits out the static gain and phase error and
 reports the remaining error in the 20 MHz around the carrier relative to a
 full-scale sine (power 1/2), and the largest error spur relative to the tone.
-The band can be set with ``--band`` (in MHz), which gives the 24 MHz and
-48 MHz figures below. The table gives the worst case over the eight words.
+``py:dv/unit/nco/test_nco_table.py`` runs it in ``make test`` and checks the
+20 MHz band of every word. The band can be set with ``--band`` (in MHz), which
+gives the 24 MHz and 48 MHz figures below. The table gives the worst case over
+the eight words.
 
 .. list-table::
    :header-rows: 1
@@ -227,8 +230,9 @@ so nearly all of the remaining error is rounded in the stages ahead of it. In a
 48 MHz band the worst case is -117.1 dBFS.
 
 Against the modulator's own in-band noise, the margin is smallest at the
-inverse-Chebyshev order-8 test point. Its peak SNR of 89.1 dB at -12 dBFS
-(*Modulator loop results*) puts the in-band noise at about -101.1 dBFS over its
-24 MHz band, where the front-end error is about -119.8 dBFS. That is 18.7 dB
-lower, which meets the 15 dB that the front end must keep. Every other test
-point has an SNR of at most 50 dB, so its margin is above 50 dB.
+inverse-Chebyshev order-8 test point. Its peak SNR of 87.9 dB at -14 dBFS
+(``make run-snr_points``, *Modulator loop results*) puts the in-band noise at
+about -101.9 dBFS over its 24 MHz band, where the front-end error is about
+-119.8 dBFS. That is 17.9 dB lower, which meets the 15 dB that the front end
+must keep. Every other test point has a peak SNR of at most 55 dB at -10 dBFS
+or above, so its margin is above 50 dB.
