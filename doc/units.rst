@@ -1,7 +1,8 @@
 Unit ports
 ==========
 
-This page fixes the ports between the units of ``hk_tx4``. Every unit has
+This page fixes the ports between the units of ``hk_tx4`` and ``hk_osc1``.
+Every unit has
 ``clk`` and ``rst_n``, the internal reset from ``hk_rst_sync`` (asserted
 asynchronously, released on a clock edge). A signal is named after the unit
 that drives it. Lane k of a lane-packed bus sits in bits ``[W*k+W-1:W*k]``.
@@ -532,7 +533,7 @@ bits (``HK_OSC_W``, ``HK_OSC_FRAC``). The ports that differ from four lanes:
      - 2 x OSC_W each
      - carry-save pair of ``S_8`` and ``S_9`` beside ``lf_state_sum`` and ``lf_state_carry``, valid with ``lf_state_valid``
 
-``nco_x`` and ``time_phase`` are not connected at one lane. ``hk_loop`` passes
+``nco_x`` and ``time_phase`` have no reader at one lane. ``hk_loop`` passes
 the ``osc_*`` inputs and ``lf_osc_*`` through, and ``hk_stab`` takes
 ``lf_osc_sum`` and ``lf_osc_carry`` for the compare with 2.0. The ``osc_*``
 ports of ``hk_loop`` and ``hk_lf`` and the ``lf_osc_*`` ports of ``hk_stab``
@@ -587,6 +588,13 @@ set b. Every bus holds set 0 in its low bits:
 The four-lane buses ``cset_f``, ``cset_r``, ``cset_g`` and ``cset_h`` keep
 their layout at ``LANES = 4``, and the OSC1-only buses are one word wide and
 zero there. After reset every set is zero with ``THR = 2^23`` and mask zero.
+
+The one-lane engine (``hk_lf_eng_slot`` with ``hk_lf_eng_rows``) has its own
+testbench in ``dv/unit/eng``, with expected slot sets from the OSC1 model.
+``run-eng1_slot_sets`` prepares banks with tones on every slot,
+``run-eng1_slot_extremes`` slot words at the ends of their fields with resets
+in mid-preparation, and ``run-eng1_slot_errors`` banks that end with
+``PREP_ERROR`` followed by good ones.
 
 The slot core
 ~~~~~~~~~~~~~
@@ -691,6 +699,8 @@ overload restarts are compared.
      - overload restarts of a loud slot meeting swaps, starts, stops and a load at N = 3
    * - ``run-loop1_random_1`` to ``_6``
      - drawn banks, tones (some loud enough to overload, some with a small ``k0``), starts, stops, swaps, dither commands, slot-count writes and loads
+   * - ``run-loop1_random_slots_1``, ``_2``
+     - as the random tests, but starting with two or three slots, so that the pending restart bits of the other slots are exercised
    * - ``run-loop1_prep_n1``, ``run-loop1_prep_n3``
      - as ``n1`` and ``n3``, with bank set 1 prepared by ``hk_lf_cset`` from the bank image and the slot words in place of the stand-in
 
