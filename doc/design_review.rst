@@ -30,9 +30,9 @@ threshold rule (rows D1 to D6), and the OSC1 specification (rows S1 to S7).
      - Three-digit ``K = -2cos(w)`` cannot place resonator zeros: near 1.618 only 1.5625, 1.625 and 1.6875 exist (zeros at 0.393, 0.401, 0.410), so the spread zeros of the inverse-Chebyshev (0.4) and elliptic (0.1) points collapse and in-band noise rises about 15 dB.
      - breaks the SNR target
      - ``K_i = K_c + D_i`` with the center as the sum of two three-digit words and one offset word per resonator. The floating-point model and the linear prediction use the quantized bank.
-     - ``test_coef.py``: realized zeros of the inverse-Chebyshev 0.4 and elliptic 0.1 banks at orders 4, 6 and 8 within 0.0005 of the design (largest difference 4e-5). SNR at both points in ``snr_points``
+     - ``py:dv/model/tests/test_coef.py``: realized zeros of the inverse-Chebyshev 0.4 and elliptic 0.1 banks at orders 4, 6 and 8 within 0.0005 of the design (largest difference 4e-5). SNR at both points in ``snr_points``
    * - R3
-     - The inverse-Chebyshev point (0.4, 0.01, 80 dB) is reported unstable at order 6 and at order 8 for two and four paths (Time-interleaved variable bandpass sigma-delta modulators, Table 8), so the 1 dB target may be undefined there.
+     - The inverse-Chebyshev point (0.4, 0.01, 80 dB) is reported unstable at order 6 and at order 8 for two and four paths (*Time-interleaved variable bandpass sigma-delta modulators*, Table 8), so the 1 dB target may be undefined there.
      - target may be unmeasurable
      - The floating-point model runs all twelve points before the loop RTL. Unstable points are recorded with the citation and the target stays.
      - ``make loop-snr`` runs all twelve points on the floating-point model. The inverse-Chebyshev point is unstable at every amplitude at order 6, recorded in *Loop coefficient design*, and ``snr_points`` reports it as unmeasurable. At order 4 it runs with the 29-bit base word (row D3) and is measured by ``snr_points``, with its miss at -10 dBFS in the known issues
@@ -70,7 +70,7 @@ threshold rule (rows D1 to D6), and the OSC1 specification (rows S1 to S7).
      - hk_lf is about 2.5 times the first estimate, and a reduced-order layout would not contain the real critical loop.
      - misses the layout budget
      - Re-estimated at about 250,000 cells. Layout unit by unit, with a timing slice of hk_lf, hk_qz and hk_stab at full order 8.
-     - ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``: 713,999 cells and -128.8 ps of setup slack at the slow corner before placement (stage B), after the loop timing changes (747,115 cells and -1054.4 ps before them), so the cell budget and the clock are missed (see *Synthesis and timing*). No layout yet
+     - ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``: 713,999 cells and -128.8 ps of setup slack at the slow corner before placement (stage B), after the loop timing changes (747,115 cells and -1054.4 ps before them), so the cell budget and the clock are missed (see *Synthesis and timing*). These figures predate the copy of the resolved state per tree product in ``hk_lf_core``. No layout yet
    * - R11
      - Spacing was per unit, so a retune and a gain change on one sample were refused. Order and spacing looked only at queued entries.
      - wrong result in a common case
