@@ -832,9 +832,9 @@ linear model and raise by 2 dB, and its limit adds the tone-noise cross term
 at 5 standard deviations, the rounding bound of the specification and
 0.001 dB for the table. The ratio of the channels is held to the FFT as in
 the specification. On the bit-exact model (``osc1_measure.py model
-osc1_obs_tone``) the tone reads 0.031261 against
-0.031250 (+0.0015 dB, limit 0.029 dB), and the ratio is 7.471 dB against
-7.478 dB from the FFT (limit 0.120 dB).
+osc1_obs_tone``, which ``py:dv/model/tests/test_osc1_measure.py`` also runs)
+the tone reads 0.031261 against 0.031250 (+0.0015 dB, limit 0.029 dB), and the
+ratio is 7.471 dB against 7.478 dB from the FFT (limit 0.120 dB).
 
 Top-level runs
 ~~~~~~~~~~~~~~
