@@ -108,7 +108,9 @@ The elliptic bank at 0.1 with bandwidth 0.01 and order 6 has its zeros at
 0.09949, 0.09989 and 0.10030 of the output rate (SciPy 0.09949, 0.09989 and
 0.10030, largest difference 9e-7). The observed state maxima 4.6, 82 and 5007
 give ``sigma = (3, 7, 13)``, so ``CFG = 0x000D7302``. The maximum NTF magnitude
-deviation is 0.035 and the threshold is ``2^23`` LSBs (32.0).
+deviation is 0.035 and the threshold is ``2^23`` LSBs (32.0). ``make loop-snr``
+prints the scales, the threshold, the zero error and the deviation of every
+test point.
 
 .. list-table::
    :header-rows: 1
