@@ -6,8 +6,9 @@ on a programmable carrier. Each cycle of ``clk`` carries four output samples
 (lanes 0 to 3, lane 0 earliest), so at 600 MHz the bitstream runs at
 2.4 GS/s. This document is the specification of the TX4 build (``hk_tx4``),
 and its last section specifies the one-lane OSC1 build (``hk_osc1``) by its
-differences from TX4. It decides every disagreement between the RTL, the reference model and the
-tests. Numbers that verification needs are given here once.
+differences from TX4. It decides every disagreement between the RTL, the
+reference model and the tests. Numbers that verification needs are given here
+once.
 
 Throughout, a *sample* is one output sample (one lane of one cycle), a *block*
 is the four samples of one cycle, and block ``n`` holds samples ``4n`` to

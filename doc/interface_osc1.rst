@@ -71,7 +71,8 @@ sync pulse and load rules (load cycle at edge k+4, low nibble of
 ``SYNC_LOAD_LO`` zero), the bank registers and preparation with its bound of
 4096 cycles, bank swap bookkeeping, mute and dither commands, the dither
 sequence, the marker, the overload compares of loop-filter states and base
-values, counters and interrupts. ``NCO_PHASE0`` can be written and read and has no effect.
+values, counters and interrupts. ``NCO_PHASE0`` can be written and read and has
+no effect.
 
 Timebase and stage times
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -253,7 +253,7 @@ write-only, W1S write one to start (reads zero).
      - oscillators
      - \-
      - \-
-     - reserved for OSC1, PSLVERR in TX4
+     - OSC1 registers (see OSC1 build), PSLVERR in TX4
 
 Bank registers can always be read. A write to a register of the active bank
 completes with PSLVERR. A write to the inactive bank while ``PREP_BUSY`` or

@@ -314,11 +314,11 @@ to the feedforward words, and three-digit words cannot place them closer.
 Band edges
 ----------
 
-Centers of 0.02 and 0.48 are the hardest banks to hold. A resonator close to
-DC or Nyquist has a large gain over a wide band around its zero, and each
-resonator of the chain multiplies it, so the state maxima of an order-8 chain run from about 10 to
-1e8. The table lists every family at orders 2 to 8 and bandwidths 0.01 and
-0.02, at both ends. It was written by ``make loop-edges``
+Centers of 0.02 and 0.48 are the hardest banks to hold. A resonator close to DC
+or Nyquist has a large gain over a wide band around its zero, and each
+resonator of the chain multiplies it, so the state maxima of an order-8 chain
+run from about 10 to 1e8. The table lists every family at orders 2 to 8 and
+bandwidths 0.01 and 0.02, at both ends. It was written by ``make loop-edges``
 (``dv/unit/eng/edge_banks.py``, about one minute) into
 ``build/loop/edge_banks.rst``. *Stable to* is the top of the range from -40
 dBFS up, in 2 dB steps, in which the floating-point loop with the bank's
@@ -641,10 +641,10 @@ latter now run.
 ``dv/model/tests/test_coef_edges.py`` designs every bank, prepares it in the
 model and in the engine reference (``dv/unit/eng/eng_ref.py``), and requires
 every bank whose floating-point loop is stable to prepare and to run at -20
-dBFS without an overload restart. It fails for the four inverse Chebyshev
-banks named above and is in the known failures. ``eng_edge_banks`` prepares all 64 banks in the RTL
-and compares every constant, the threshold and the error flag with the
-engine reference.
+dBFS without an overload restart. It fails for the four inverse Chebyshev banks
+named above and is in the known failures. ``eng_edge_banks`` prepares all 64
+banks in the RTL and compares every constant, the threshold and the error flag
+with the engine reference.
 
 Bit-exact model and unit tests
 ------------------------------

@@ -216,24 +216,24 @@ loop of the specification and not to the RTL. Two things add up:
 * The other three runs have the same signal power as the floating-point loop
   but 1.7 to 3.3 dB more in-band noise.
 
-The difference comes from the rounding of the derived constants to 18
-fraction bits, to which this bank is very sensitive. ``make snr-const-rounding`` (``dv/unit/snr/const_rounding.py``, outside
-CI) runs the block machine in floating point on the same inputs, once with
-the exact constants and once with the constants of ``loop.prepare``, and
-without any rounding of products or partial sums. With the exact constants it
-equals the single-path loop to 0.01 dB in every run. With the rounded
-constants, whose largest error is 1.9e-6, it loses 2.6 to 5.7 dB per run at
--10 dBFS (3.5 dB on the mean) and 1.4 dB on the mean at -20 dBFS. The same
-check on the elliptic bank of order 4 at 0 dBFS scatters by up to 1.7 dB per
-run with a mean of +0.3 dB. This bank has the largest out-of-band NTF gain of
-the test points (9.1) and poles that are very sensitive to its coefficients
-(see *Loop coefficient design*, section "Stability findings"), so a change
-far below the constant LSB moves its in-band noise. The direction is not
-fixed. At -20 dBFS the RTL is within 0.21 dB, with one phase 1.45 dB better
-than the floating-point loop, and in the longer runs below the RTL is 1.14 dB
-better than the floating-point loop at -10 dBFS. More fraction bits in the
-derived constants would be the fix to try, which is a change of the
-specification's widths.
+The difference comes from the rounding of the derived constants to 18 fraction
+bits, to which this bank is very sensitive. ``make snr-const-rounding``
+(``dv/unit/snr/const_rounding.py``, outside CI) runs the block machine in
+floating point on the same inputs, once with the exact constants and once with
+the constants of ``loop.prepare``, and without any rounding of products or
+partial sums. With the exact constants it equals the single-path loop to 0.01
+dB in every run. With the rounded constants, whose largest error is 1.9e-6, it
+loses 2.6 to 5.7 dB per run at -10 dBFS (3.5 dB on the mean) and 1.4 dB on the
+mean at -20 dBFS. The same check on the elliptic bank of order 4 at 0 dBFS
+scatters by up to 1.7 dB per run with a mean of +0.3 dB. This bank has the
+largest out-of-band NTF gain of the test points (9.1) and poles that are very
+sensitive to its coefficients (see *Loop coefficient design*, section
+"Stability findings"), so a change far below the constant LSB moves its in-band
+noise. The direction is not fixed. At -20 dBFS the RTL is within 0.21 dB, with
+one phase 1.45 dB better than the floating-point loop, and in the longer runs
+below the RTL is 1.14 dB better than the floating-point loop at -10 dBFS. More
+fraction bits in the derived constants would be the fix to try, which is a
+change of the specification's widths.
 
 The inverse Chebyshev bank of order 8 now meets the target at both levels
 (-0.40 and -0.78 dB). Its scales changed with the threshold rule, to
@@ -515,14 +515,14 @@ do not explain the miss.
 
 Dither makes ``e`` white (in-band density within 0.7 dB of its mean at every
 point but the inverse Chebyshev ones, at -1.3 dB at order 8 and -2.2 dB at
-order 4), and then the other ten points track the prediction within 1.7 dB.
-The inverse Chebyshev bank of order 4 has ``kappa`` near 0.2, because its
-quantizer input reaches about 36 at -20 dBFS, and dither at level 7 (within
-2^-4) is far too small to whiten an error of that size. The dither costs SNR, for example about
-10 dB at the Chebyshev point of order 4 (44.9 dB without and 35.1 dB with
-dither), so it is not a remedy for the target. We keep the prediction as it
-is for the undithered runs, because its white-noise assumption is simply not
-met there, and the 2 dB target stays.
+order 4), and then the other ten points track the prediction within 1.7 dB. The
+inverse Chebyshev bank of order 4 has ``kappa`` near 0.2, because its quantizer
+input reaches about 36 at -20 dBFS, and dither at level 7 (within 2^-4) is far
+too small to whiten an error of that size. The dither costs SNR, for example
+about 10 dB at the Chebyshev point of order 4 (44.9 dB without and 35.1 dB with
+dither), so it is not a remedy for the target. We keep the prediction as it is
+for the undithered runs, because its white-noise assumption is simply not met
+there, and the 2 dB target stays.
 
 Spurs at a quarter of the output rate
 -------------------------------------
@@ -741,8 +741,9 @@ tone one degree late fails its slot and its images.
 
 The table gives the worst figure of each kind relative to its limit, measured
 on the bit-exact model with ``osc1_measure.py model <test>``, the run that
-``py:dv/model/tests/test_osc1_measure.py`` makes in ``make test``. Frequencies are in bins of the window (2^15 slot samples, or
-N 2^15 output samples for the images).
+``py:dv/model/tests/test_osc1_measure.py`` makes in ``make test``. Frequencies
+are in bins of the window (2^15 slot samples, or N 2^15 output samples for the
+images).
 
 .. list-table::
    :header-rows: 1

@@ -440,12 +440,12 @@ Lane count
 ``hk_time``, ``hk_seq`` and ``hk_out`` take the lane count as the parameter
 ``LANES`` (a power of two, default ``HK_LANES``). ``hk_tx4`` leaves it at 4 and
 OSC1 sets it to 1. Stage times and windows scale with it, so ``time_cmd`` is
-``t_out + 14 LANES`` and a tap at depth D carries the block
-``t_out + D LANES`` to ``t_out + D LANES + LANES - 1``. Every lane field
-(``seq_*_lane``) is ``log2(LANES)`` bits wide and at least 1 bit, and it reads 0
-with one lane. ``qz_dec`` and ``out_lane`` are ``LANES`` bits wide. A muted
-sample t carries ``MUTE_PATTERN`` bit ``t mod 4``, so ``hk_out`` uses the two low
-bits of ``time_out_next`` to pick each lane's pattern bit.
+``t_out + 14 LANES`` and a tap at depth D carries the block ``t_out + D LANES``
+to ``t_out + D LANES + LANES - 1``. Every lane field (``seq_*_lane``) is
+``log2(LANES)`` bits wide and at least 1 bit, and it reads 0 with one lane.
+``qz_dec`` and ``out_lane`` are ``LANES`` bits wide. A muted sample t carries
+``MUTE_PATTERN`` bit ``t mod 4``, so ``hk_out`` uses the two low bits of
+``time_out_next`` to pick each lane's pattern bit.
 
 OSC1
 ----
@@ -636,15 +636,14 @@ it comes from the slot register.
 
 A restart is known in one of two ways. A start or stop, a swap, a slot-count
 change and a pending restart of the slot are known at D = 4, so the select
-stage takes the new set and the restart is recorded there. An overload flag
-of the previous cycle and the load cycle are known only in the tree cycle,
-so every restart, whatever its source, replaces the tree results at the
-registers with ``g IC2 + d`` (base), ``g I`` (state) and ``g Z_1`` (partial
-base of an even restart round). The terms the restart drops from later rounds
-(``S(ρ-1)``, ``y(ρ-1)``) are cleared at D = 4 of the slot's next round from the
-restart flag. A restart of every slot (swap, slot-count change, overload, load)
-sets one pending bit per slot, which the slot's next sample in the tree
-consumes.
+stage takes the new set and the restart is recorded there. An overload flag of
+the previous cycle and the load cycle are known only in the tree cycle, so
+every restart, whatever its source, replaces the tree results at the registers
+with ``g IC2 + d`` (base), ``g I`` (state) and ``g Z_1`` (partial base of an
+even restart round). The terms the restart drops from later rounds (``S(ρ-1)``,
+``y(ρ-1)``) are cleared at D = 4 of the slot's next round from the restart
+flag. A restart of every slot (swap, slot-count change, overload, load) sets
+one pending bit per slot, which the slot's next sample in the tree consumes.
 
 In a load cycle the samples 3 to 6 of the new numbering are still in the
 pipeline with the old slot numbers. Their slots and parities follow from N,
