@@ -323,8 +323,8 @@ Restart
 A restart at sample ρ with bank B makes the loop behave from ρ on as if the
 state had been zero at ρ, using bank B. Samples below ρ finish with the older
 state and bank. For a target word (a base value of sample t, or the chain
-state at sample 4m) let ρ(t) be the latest restart at or below t; for a chain
-state at 4m use the latest restart at or below 4m - 1, and if a restart lies
+state at sample 4m) let ρ(t) be the latest restart at or below t. For a chain
+state at 4m we use the latest restart at or below 4m - 1, and if a restart lies
 exactly at 4m the state is zero. Then:
 
 * every term whose source sample lies below ρ(t) is left out: the whole state

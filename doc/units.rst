@@ -429,7 +429,7 @@ Wrappers
 --------
 
 ``hk_rst_sync`` (``rst_n_in``, ``rst_n_out``): two-flop reset synchronizer.
-``hk_ram_1r1w`` (parameters ``DEPTH``, ``ADDR_W``, ``WIDTH``; ports
+``hk_ram_1r1w`` (parameters ``DEPTH``, ``ADDR_W``, ``WIDTH``, and ports
 ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``, ``rd_data`` with
 one cycle of read latency): behavioral array in simulation, the ASAP7
 ``fakeregfile_128x64`` macro when ``HK_ASAP7`` is defined.
