@@ -487,6 +487,14 @@ of the retune tap of ``hk_seq`` have no reader, the ingress inputs of
   the inactive bank. Preparation derives the three slot sets from
   ``reg_prep_*`` and ``osc_prep_*``.
 
+The build is tested at three levels. ``hk_osc`` has its own testbench in
+``dv/unit/osc`` (the ``osc_*`` tests), and ``hk_reg`` runs with
+``BUILD_TYPE = 1`` in the ``reg_osc1_*`` tests, where ``reg_osc1_top`` is a
+smoke test of the whole ``hk_osc1`` with every bound checker. The top-level
+tests ``osc1_*`` run ``tb_hk_osc1`` on scenarios from
+``dv/tests/cases/osc1_scenarios.py`` and ``osc1_measure.py`` and compare every
+output bit with the OSC1 top-level model (``dv/model/hkmodel/osc1top.py``).
+
 hk_lf and hk_loop at one lane
 -----------------------------
 
