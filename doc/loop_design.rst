@@ -108,7 +108,9 @@ The elliptic bank at 0.1 with bandwidth 0.01 and order 6 has its zeros at
 0.09949, 0.09989 and 0.10030 of the output rate (SciPy 0.09949, 0.09989 and
 0.10030, largest difference 9e-7). The observed state maxima 4.6, 82 and 5007
 give ``sigma = (3, 7, 13)``, so ``CFG = 0x000D7302``. The maximum NTF magnitude
-deviation is 0.035 and the threshold is ``2^23`` LSBs (32.0).
+deviation is 0.035 and the threshold is ``2^23`` LSBs (32.0). ``make loop-snr``
+prints the scales, the threshold, the zero error and the deviation of every
+test point.
 
 .. list-table::
    :header-rows: 1
@@ -312,11 +314,11 @@ to the feedforward words, and three-digit words cannot place them closer.
 Band edges
 ----------
 
-Centers of 0.02 and 0.48 are the hardest banks to hold. A resonator close to
-DC or Nyquist has a large gain over a wide band around its zero, and each
-resonator of the chain multiplies it, so the state maxima of an order-8 chain run from about 10 to
-1e8. The table lists every family at orders 2 to 8 and bandwidths 0.01 and
-0.02, at both ends. It was written by ``make loop-edges``
+Centers of 0.02 and 0.48 are the hardest banks to hold. A resonator close to DC
+or Nyquist has a large gain over a wide band around its zero, and each
+resonator of the chain multiplies it, so the state maxima of an order-8 chain
+run from about 10 to 1e8. The table lists every family at orders 2 to 8 and
+bandwidths 0.01 and 0.02, at both ends. It was written by ``make loop-edges``
 (``dv/unit/eng/edge_banks.py``, about one minute) into
 ``build/loop/edge_banks.rst``. *Stable to* is the top of the range from -40
 dBFS up, in 2 dB steps, in which the floating-point loop with the bank's
@@ -639,10 +641,10 @@ latter now run.
 ``dv/model/tests/test_coef_edges.py`` designs every bank, prepares it in the
 model and in the engine reference (``dv/unit/eng/eng_ref.py``), and requires
 every bank whose floating-point loop is stable to prepare and to run at -20
-dBFS without an overload restart. It fails for the four inverse Chebyshev
-banks named above and is in the known failures. ``eng_edge_banks`` prepares all 64 banks in the RTL
-and compares every constant, the threshold and the error flag with the
-engine reference.
+dBFS without an overload restart. It fails for the four inverse Chebyshev banks
+named above and is in the known failures. ``eng_edge_banks`` prepares all 64
+banks in the RTL and compares every constant, the threshold and the error flag
+with the engine reference.
 
 Bit-exact model and unit tests
 ------------------------------

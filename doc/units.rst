@@ -1,7 +1,8 @@
 Unit ports
 ==========
 
-This page fixes the ports between the units of ``hk_tx4``. Every unit has
+This page fixes the ports between the units of ``hk_tx4`` and ``hk_osc1``.
+Every unit has
 ``clk`` and ``rst_n``, the internal reset from ``hk_rst_sync`` (asserted
 asynchronously, released on a clock edge). A signal is named after the unit
 that drives it. Lane k of a lane-packed bus sits in bits ``[W*k+W-1:W*k]``.
@@ -428,7 +429,7 @@ Wrappers
 --------
 
 ``hk_rst_sync`` (``rst_n_in``, ``rst_n_out``): two-flop reset synchronizer.
-``hk_ram_1r1w`` (parameters ``DEPTH``, ``ADDR_W``, ``WIDTH``; ports
+``hk_ram_1r1w`` (parameters ``DEPTH``, ``ADDR_W``, ``WIDTH``, and ports
 ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``, ``rd_data`` with
 one cycle of read latency): behavioral array in simulation, the ASAP7
 ``fakeregfile_128x64`` macro when ``HK_ASAP7`` is defined.
@@ -439,12 +440,12 @@ Lane count
 ``hk_time``, ``hk_seq`` and ``hk_out`` take the lane count as the parameter
 ``LANES`` (a power of two, default ``HK_LANES``). ``hk_tx4`` leaves it at 4 and
 OSC1 sets it to 1. Stage times and windows scale with it, so ``time_cmd`` is
-``t_out + 14 LANES`` and a tap at depth D carries the block
-``t_out + D LANES`` to ``t_out + D LANES + LANES - 1``. Every lane field
-(``seq_*_lane``) is ``log2(LANES)`` bits wide and at least 1 bit, and it reads 0
-with one lane. ``qz_dec`` and ``out_lane`` are ``LANES`` bits wide. A muted
-sample t carries ``MUTE_PATTERN`` bit ``t mod 4``, so ``hk_out`` uses the two low
-bits of ``time_out_next`` to pick each lane's pattern bit.
+``t_out + 14 LANES`` and a tap at depth D carries the block ``t_out + D LANES``
+to ``t_out + D LANES + LANES - 1``. Every lane field (``seq_*_lane``) is
+``log2(LANES)`` bits wide and at least 1 bit, and it reads 0 with one lane.
+``qz_dec`` and ``out_lane`` are ``LANES`` bits wide. A muted sample t carries
+``MUTE_PATTERN`` bit ``t mod 4``, so ``hk_out`` uses the two low bits of
+``time_out_next`` to pick each lane's pattern bit.
 
 OSC1
 ----
@@ -485,6 +486,14 @@ of the retune tap of ``hk_seq`` have no reader, the ingress inputs of
 * ``hk_lf`` takes the loop-input signals of ``hk_osc`` and the slot words of
   the inactive bank. Preparation derives the three slot sets from
   ``reg_prep_*`` and ``osc_prep_*``.
+
+The build is tested at three levels. ``hk_osc`` has its own testbench in
+``dv/unit/osc`` (the ``osc_*`` tests), and ``hk_reg`` runs with
+``BUILD_TYPE = 1`` in the ``reg_osc1_*`` tests, where ``reg_osc1_top`` is a
+smoke test of the whole ``hk_osc1`` with every bound checker. The top-level
+tests ``osc1_*`` run ``tb_hk_osc1`` on scenarios from
+``dv/tests/cases/osc1_scenarios.py`` and ``osc1_measure.py`` and compare every
+output bit with the OSC1 top-level model (``dv/model/hkmodel/osc1top.py``).
 
 hk_lf and hk_loop at one lane
 -----------------------------
@@ -532,7 +541,7 @@ bits (``HK_OSC_W``, ``HK_OSC_FRAC``). The ports that differ from four lanes:
      - 2 x OSC_W each
      - carry-save pair of ``S_8`` and ``S_9`` beside ``lf_state_sum`` and ``lf_state_carry``, valid with ``lf_state_valid``
 
-``nco_x`` and ``time_phase`` are not connected at one lane. ``hk_loop`` passes
+``nco_x`` and ``time_phase`` have no reader at one lane. ``hk_loop`` passes
 the ``osc_*`` inputs and ``lf_osc_*`` through, and ``hk_stab`` takes
 ``lf_osc_sum`` and ``lf_osc_carry`` for the compare with 2.0. The ``osc_*``
 ports of ``hk_loop`` and ``hk_lf`` and the ``lf_osc_*`` ports of ``hk_stab``
@@ -588,6 +597,13 @@ The four-lane buses ``cset_f``, ``cset_r``, ``cset_g`` and ``cset_h`` keep
 their layout at ``LANES = 4``, and the OSC1-only buses are one word wide and
 zero there. After reset every set is zero with ``THR = 2^23`` and mask zero.
 
+The one-lane engine (``hk_lf_eng_slot`` with ``hk_lf_eng_rows``) has its own
+testbench in ``dv/unit/eng``, with expected slot sets from the OSC1 model.
+``run-eng1_slot_sets`` prepares banks with tones on every slot,
+``run-eng1_slot_extremes`` slot words at the ends of their fields with resets
+in mid-preparation, and ``run-eng1_slot_errors`` banks that end with
+``PREP_ERROR`` followed by good ones.
+
 The slot core
 ~~~~~~~~~~~~~
 
@@ -628,15 +644,14 @@ it comes from the slot register.
 
 A restart is known in one of two ways. A start or stop, a swap, a slot-count
 change and a pending restart of the slot are known at D = 4, so the select
-stage takes the new set and the restart is recorded there. An overload flag
-of the previous cycle and the load cycle are known only in the tree cycle,
-so every restart, whatever its source, replaces the tree results at the
-registers with ``g IC2 + d`` (base), ``g I`` (state) and ``g Z_1`` (partial
-base of an even restart round). The terms the restart drops from later rounds
-(``S(ρ-1)``, ``y(ρ-1)``) are cleared at D = 4 of the slot's next round from the
-restart flag. A restart of every slot (swap, slot-count change, overload, load)
-sets one pending bit per slot, which the slot's next sample in the tree
-consumes.
+stage takes the new set and the restart is recorded there. An overload flag of
+the previous cycle and the load cycle are known only in the tree cycle, so
+every restart, whatever its source, replaces the tree results at the registers
+with ``g IC2 + d`` (base), ``g I`` (state) and ``g Z_1`` (partial base of an
+even restart round). The terms the restart drops from later rounds (``S(ρ-1)``,
+``y(ρ-1)``) are cleared at D = 4 of the slot's next round from the restart
+flag. A restart of every slot (swap, slot-count change, overload, load) sets
+one pending bit per slot, which the slot's next sample in the tree consumes.
 
 In a load cycle the samples 3 to 6 of the new numbering are still in the
 pipeline with the old slot numbers. Their slots and parities follow from N,
@@ -691,6 +706,8 @@ overload restarts are compared.
      - overload restarts of a loud slot meeting swaps, starts, stops and a load at N = 3
    * - ``run-loop1_random_1`` to ``_6``
      - drawn banks, tones (some loud enough to overload, some with a small ``k0``), starts, stops, swaps, dither commands, slot-count writes and loads
+   * - ``run-loop1_random_slots_1``, ``_2``
+     - as the random tests, but starting with two or three slots, so that the pending restart bits of the other slots are exercised
    * - ``run-loop1_prep_n1``, ``run-loop1_prep_n3``
      - as ``n1`` and ``n3``, with bank set 1 prepared by ``hk_lf_cset`` from the bank image and the slot words in place of the stand-in
 
