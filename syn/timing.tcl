@@ -54,6 +54,10 @@ foreach pin $register_data {
     set levels [lrange $levels 1 end]
   }
   set unit [lindex $levels 0]
+  # The sections of hk_lf sit in a generate block (g_four or g_one)
+  if {$unit eq "u_lf" && [string match g_* [lindex $levels 1]]} {
+    set levels [lreplace $levels 1 1]
+  }
   if {$unit eq "u_lf" && [string match u_* [lindex $levels 1]]} {
     set unit "u_lf.[lindex $levels 1]"
   }
