@@ -33,6 +33,9 @@ has its own work folder ``build/syn/<design>``, and the report is
    * - ``make synth``
      - ``hk_tx4``
      - ``rtl/hk_tx4.f``
+   * - ``make synth-osc1``
+     - ``hk_osc1``
+     - ``rtl/hk_osc1.f``
    * - ``syn/run_flow.sh hk_reg synth FILE...``
      - any unit
      - the unit's files, given as absolute paths
@@ -182,10 +185,12 @@ new worst reg2reg path is in ``hk_obs_power``, whose logic did not change, and
 ABC built that 47-bit adder as a chain of MAJ cells in this run. The report
 before the change lists only its worst path (to ``u_power.sum_high[31]``), so
 the earlier slack of the adder is not known. The reg2out path is the zero test
-of ``count``, which ABC built as a chain of eight AND gates in this run. ``hk_reg`` did not change and was not run
-again, so its figures above still apply. The full path through ``hk_reg`` and
-``hk_obs`` at the top can only be timed with ``make synth``, which was not
-run.
+of ``count``, which ABC built as a chain of eight AND gates in this run.
+``hk_reg`` did not change and was not run again, so its figures above still
+apply. Since this run, the two CIC decimators of a channel share one valid and
+first-sample control, and the unit was not synthesized again. The path
+through ``hk_reg`` and ``hk_obs`` at the top is part of the whole-block run
+below, where the unbuffered reset net hides it.
 
 Loop slice (hk_loop_slice)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

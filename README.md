@@ -157,7 +157,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | recovery after overload | 0 samples to match the model again (19 overloads) | at most 64 samples | `run-snr_recovery` |
 | tones at multiples of fs/4, center 0.25 | none above the limit (fs/4 at least 45 dB below the in-band floor), SNR within 0.3 dB of the floating-point model | no quarter-rate tones | `run-snr_quarter` |
 | interpolator passband ripple over +-10 MHz, images | 0.015 dB, highest image 115.8 dB down | 0.05 dB, 70 dB | `py:dv/unit/int/test_int_taps.py` in `make test` |
-| front-end arithmetic error | -120.4 dBFS in 20 MHz, largest spur -116.0 dBc, 18.7 dB below the modulator's in-band noise at the tightest test point | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
+| front-end arithmetic error | -120.4 dBFS in 20 MHz, largest spur -116.0 dBc. In the 24 MHz band of the tightest test point (inverse Chebyshev order 8) the error is 17.9 dB below the modulator's in-band noise, taken from its peak SNR in `run-snr_points` | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
 | mutants | 34 rows, all run in CI. 27 killed, among them the four `hk_osc` rows M36 to M39, 5 proved equivalent with eqy, 2 waived with reasons (M16, M19). Rows that left the table: three that slang refuses, and M01 and M34 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
