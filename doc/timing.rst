@@ -187,10 +187,38 @@ before the change lists only its worst path (to ``u_power.sum_high[31]``), so
 the earlier slack of the adder is not known. The reg2out path is the zero test
 of ``count``, which ABC built as a chain of eight AND gates in this run.
 ``hk_reg`` did not change and was not run again, so its figures above still
-apply. Since this run, the two CIC decimators of a channel share one valid and
-first-sample control, and the unit was not synthesized again. The path
-through ``hk_reg`` and ``hk_obs`` at the top is part of the whole-block run
-below, where the unbuffered reset net hides it.
+apply.
+
+Since then the two CIC decimators of a channel share one valid and
+first-sample control, and the unit was synthesized again with the same
+command on that RTL. It has 96,979 cells and 12,835 um2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - setup slack, WC
+     - hold slack, BC
+     - worst setup path
+   * - ``reg2reg``
+     - 144.4
+     - 30.8
+     - ``u_power.hl_i[0]`` to ``u_power.square_i[45]``, the squarer
+   * - ``in2reg``
+     - 820.4
+     - 73.4
+     - ``time_restart`` to a result register
+   * - ``reg2out``
+     - 705.7
+     - 136.8
+     - ``count[2]`` to ``obs_end[1]``
+   * - ``in2out``
+     - 507.6
+     - 198.2
+     - ``time_restart`` to ``obs_end[0]``
+
+The path through ``hk_reg`` and ``hk_obs`` at the top is part of the
+whole-block run below.
 
 Loop slice (hk_loop_slice)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -161,7 +161,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
 | mutants | 34 rows, all run in CI. 27 killed, among them the four `hk_osc` rows M36 to M39, 5 proved equivalent with eqy, 2 waived with reasons (M16, M19). Rows that left the table: three that slang refuses, and M01 and M34 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
-| `hk_obs` synthesis at the slow corner | 96,202 cells, worst setup slack +96.9 ps (WC, the 47-bit sum of the two squares in the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_obs synth` |
+| `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 713,999 cells. Worst setup slack at WC -128.8 ps (stage B, resolved state to base register), before the loop timing changes -1054.4 ps (restart control). Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
 
 `make test` ran 141 entries (Verilator tests and Python test files). 138
