@@ -230,6 +230,12 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
 * SymbiYosys proves only the command queue at depth 4 over 22 cycles
   (`dv/formal/seq`), outside the make targets. The overload property has no
   proof yet.
+* At one lane, `hk_lf` does not reuse the four-lane block core and engine.
+  Its branch for `LANES = 1` holds a slot core (`hk_lf_slot` with its stages)
+  and a slot engine (`hk_lf_eng_slot`), because the one-lane loop keeps a
+  state per slot and the 62-bit oscillator rows, for which the four-lane
+  core has no place. `hk_lf_cset`, `hk_qz`, `hk_stab`, `hk_out`, `hk_obs`,
+  `hk_seq` and `hk_time` are the same modules at both lane counts.
 * In OSC1, k1 is a word with 28 fraction bits and not a three-digit word
   like the bank coefficients, because no three-digit k1 keeps k0 small
   enough for a stable tone (`doc/interface.rst`, section "OSC1 build").
