@@ -71,5 +71,6 @@ $(eval $(call OSC1_MEASURE_TEST,osc1_tone_measure_n2,132))
 $(eval $(call OSC1_MEASURE_TEST,osc1_tone_measure_n3,133))
 $(eval $(call OSC1_MEASURE_TEST,osc1_multitone,134))
 $(eval $(call OSC1_MEASURE_TEST,osc1_obs_tone,135))
+$(eval $(call OSC1_MEASURE_TEST,osc1_overload_tone,136))
 
 PY_TESTS += py:dv/model/tests/test_osc1_measure.py

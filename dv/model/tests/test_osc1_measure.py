@@ -178,3 +178,27 @@ def test_top_level_files_and_the_dump_check(tmp_path, capsys):
     capsys.readouterr()
     assert om.check("osc1_obs_tone", tmp_path) == 1
     assert "channel 0 POWER" in capsys.readouterr().out
+
+
+def test_overload_and_the_tones_back(tmp_path, capsys):
+    """Overload restarts that reload the slots, and the check of a dump after the swap."""
+    assert om.make("osc1_overload_tone", 136, tmp_path) == 0
+    out = capsys.readouterr().out
+    assert "0 wrong  ok" in out and "FAIL" not in out
+    record = om.json.loads((tmp_path / "plan.json").read_text())
+    assert record["overloads"] > 0 and record["last_restart"] == record["swap"]
+    assert all(t % 3 == s and 0 <= t - record["swap"] < 3 for s, t in record["starts"])
+
+    lines = (tmp_path / "stim.txt").read_text().splitlines()
+    dump = [f"{c} {line.split()[2]} {line.split()[3]}" for c, line in enumerate(lines)]
+    (tmp_path / "lanes.txt").write_text("\n".join(dump) + "\n")
+    assert om.check("osc1_overload_tone", tmp_path) == 0
+    assert "recovery 0 samples" in capsys.readouterr().out
+
+    # A sample wrong 100 samples after the swap leaves the bits apart for 101
+    c = record["first_cycle"] + record["swap"] + 100
+    dump[c] = f"{c} {1 - int(lines[c].split()[2])} {lines[c].split()[3]}"
+    (tmp_path / "lanes.txt").write_text("\n".join(dump) + "\n")
+    assert om.check("osc1_overload_tone", tmp_path) == 1
+    out = capsys.readouterr().out
+    assert "recovery 101 samples" in out and "failing: recovery" in out

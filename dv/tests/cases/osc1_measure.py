@@ -6,6 +6,7 @@ import json
 import math
 import pathlib
 import sys
+import tempfile
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -62,6 +63,13 @@ OBS_AMPLITUDE = 0.25
 TABLE_DB = 0.001
 DENSITY_POINTS = 1 << 18
 
+# Overload and recovery. With k0 = 0 the models hold slot 0's tone up to an
+# amplitude of about 1.15, far above the stable 0.25 of the specification, so
+# we program five times that figure, where slot 0 overloads every four rounds.
+STABLE_AMPLITUDE = 0.25
+OVERLOAD_AMPLITUDE = 5 * STABLE_AMPLITUDE
+RECOVERY_LIMIT = 64
+
 
 # Plans
 
@@ -75,6 +83,7 @@ class Plan:
     images: bool = True
     snr: bool = False
     obs: bool = False
+    overload: bool = False
     starts: list = field(default_factory=list)
 
     @property
@@ -114,6 +123,8 @@ def plan(name, starts=None):
     elif name == "osc1_obs_tone":
         tone_bin = OBS_TONE_STEP * WINDOW // 1024
         result = Plan(name, 1, [(tone_bin, OBS_AMPLITUDE, 0.0)], images=False, obs=True)
+    elif name == "osc1_overload_tone":
+        result = Plan(name, 3, TONES, overload=True)
     else:
         raise ValueError(f"no plan named {name}")
     result.starts = list(starts) if starts else spaced_starts(result.slots, START)
@@ -132,7 +143,7 @@ def spaced_starts(slots, after):
 
 
 PLANS = ("osc1_tone_measure_n1", "osc1_tone_measure_n2", "osc1_tone_measure_n3", "osc1_multitone",
-         "osc1_obs_tone")
+         "osc1_obs_tone", "osc1_overload_tone")
 
 
 def bank():
@@ -694,12 +705,143 @@ def obs_results(sc):
             for channel in (0, 1)]
 
 
+# Overload, recovery and the tones back
+
+def overload_words():
+    """The slot words of TONES with slot 0 beyond the stable amplitude."""
+    tones = [(TONES[0][0], OVERLOAD_AMPLITUDE, TONES[0][2])] + TONES[1:]
+    return [of.program_tone(tone_bin / WINDOW, amplitude, phase)
+            for tone_bin, amplitude, phase in tones]
+
+
+def overload_scenario(plan_, rng):
+    """Every slot started with slot 0 overloading, then TONES swapped in on an overload restart."""
+    import osc1_scenarios as scenarios
+
+    sc = scenarios.Osc1Scenario(0)
+    swap = scenarios.bring_up(sc, rng, 1, bank().image, overload_words(), plan_.slots)
+    times = scenarios.start_all(sc, plan_.slots, swap + 300)
+    extra = {"unmuted_from": swap + 1, "overload_starts": times}
+    scenarios.wait_for(sc, times[-1])
+    sc.read(scenarios.CNT_OVERLOAD)
+    sc.read(ot.OSC_STATUS)
+
+    # Stable tones in bank 0
+    scenarios.program_bank(sc, 0, bank().image, plan_.words)
+    scenarios.prepare(sc)
+    sc.read(rg.STATUS)
+    sc.read(scenarios.CNT_OVERLOAD)
+
+    # Swap on the sample of an overload restart, which the swap wins
+    sc.cycles = sc.next_apb + 2000
+    restarts = ot.Osc1Top(sc).run().overload_restarts
+    swap = min(t for t in restarts if t >= sc.now() + 300)
+    sc.push(sq.SWAP, swap)
+    plan_.starts = [(s, swap + (s - ot.slot_of(swap, 0, plan_.slots)) % plan_.slots)
+                    for s in range(plan_.slots)]
+    extra["swap"] = swap
+    scenarios.wait_for(sc, swap)
+    sc.read(rg.STATUS)
+    sc.read(scenarios.CNT_OVERLOAD)
+
+    scenarios.wait_for(sc, plan_.count)
+    scenarios.status_reads(sc)
+    sc.read(ot.OSC_STATUS)
+    sc.cycles = sc.next_apb + 50
+    return sc, extra
+
+
+def reloaded_states(regs, running, y):
+    """Oscillator entries of the first chain state after a restart on an odd round.
+
+    They are one step of the resonator from (IC1, IC2), L - G_1 y with
+    56 fraction bits, and a stopped slot holds zero.
+    """
+    if not running:
+        return [0, 0]
+    ic1 = loop.signed(regs.ic1, osc.IC_W)
+    ic2 = loop.signed(regs.ic2, osc.IC_W)
+    k0 = loop.signed(regs.k0, osc.K0_W)
+    o1 = (ic1 << 38) - ((regs.k1 * ic2) << 10) - (k0 << 28) * y
+    return [o1, (ic2 << 38) + o1]
+
+
+def check_overloads(model, plan_, swap):
+    """Overload restarts before the swap, and every slot reloading its initial conditions.
+
+    A restart at rho acts on each slot at its first sample at or after rho,
+    with x = IC2 there, loop-filter states zero and (o1, o2) = (IC1, IC2)
+    in the chain state of an even round.
+    """
+    failures = []
+    restarts = sorted(set(model.overload_restarts))
+    print(f"{plan_.name}: slot 0 at amplitude {OVERLOAD_AMPLITUDE} "
+          f"({OVERLOAD_AMPLITUDE / STABLE_AMPLITUDE:.0f} times the stable {STABLE_AMPLITUDE}), "
+          f"{len(model.overloads)} overloads flagged, swap to TONES at {swap}")
+    if not restarts:
+        return ["no overload"]
+    print(f"  {len(restarts)} overload restarts from sample {restarts[0]} to {restarts[-1]}")
+    if restarts[-1] != swap:
+        failures.append("overload restart after the swap" if restarts[-1] > swap
+                        else "swap not on the last overload restart")
+
+    cycle_of = {t: c for c, t in enumerate(model.t_out) if t is not None}
+    slots = plan_.slots
+    checked = 0
+    wrong = []
+    for rho in restarts:
+        for s in range(slots):
+            t = rho + (s - ot.slot_of(rho, 0, slots)) % slots
+            words = (plan_.words if t >= swap else overload_words())[s]
+            view = model.views[cycle_of[t]]
+            running = model.running_of[cycle_of[t]] >> s & 1
+            ic1 = loop.signed(words.ic1, osc.IC_W)
+            ic2 = loop.signed(words.ic2, osc.IC_W)
+            good = view.restart and view.base == running * ic2 + view.dither
+            if view.round % 2 == 0:
+                good = good and not any(view.state[:osc.O1]) and view.state[osc.O1:] == [
+                    running * ic1 << 38, running * ic2 << 38]
+            else:
+                following = model.views[cycle_of[t + slots]]
+                if not following.restart:
+                    y = 1 if view.base >= 0 else -1
+                    good = good and following.state[osc.O1:] == reloaded_states(words, running, y)
+            checked += 1
+            if not good:
+                wrong.append((rho, s))
+    print(f"  initial conditions at {checked} slot restarts, {len(wrong)} wrong"
+          + (f", the first at restart {wrong[0][0]} of slot {wrong[0][1]}" if wrong else "")
+          + f"  {'ok' if not wrong else 'FAIL'}")
+    if wrong:
+        failures.append("initial conditions")
+    return failures
+
+
+def check_recovery(folder, record, bits, end):
+    """Samples after the last overload restart until the DUT's bits equal the model's for good."""
+    first = record["first_cycle"]
+    lines = (folder / "stim.txt").read_text().splitlines()[first:first + end]
+    expected = np.array([1.0 if line.split()[2] == "1" else -1.0 for line in lines])
+    begin = record["last_restart"]
+    unmuted = record["unmuted_from"]
+    wrong = np.flatnonzero(bits[begin:end] != expected[begin:end]) + begin
+    before = int(np.count_nonzero(bits[unmuted:begin] != expected[unmuted:begin]))
+    recovery = int(wrong[-1]) + 1 - begin if len(wrong) else 0
+    ok = recovery <= RECOVERY_LIMIT
+    print(f"  recovery {recovery} samples after the last overload restart at {begin} (limit "
+          f"{RECOVERY_LIMIT}), {len(wrong)} samples from there to {end} and {before} before it "
+          f"differ from the model" + (f", the first at {wrong[0]}" if len(wrong) else "")
+          + f"  {'ok' if ok else 'FAIL'}")
+    return [] if ok else ["recovery"]
+
+
 def make(test, seed, folder):
     """Stimulus, expected values and the plan of a top-level test, with the model's figures."""
     import random
 
     plan_ = plan(test)
-    sc, extra = scenario(plan_, random.Random(seed))
+    build = overload_scenario if plan_.overload else scenario
+    sc, extra = build(plan_, random.Random(seed))
     model = ObsTop(sc).run()
     model.resolve_obs()
     extra["first_cycle"] = model.cycle_of(0)
@@ -707,10 +849,17 @@ def make(test, seed, folder):
     for line in model.log:
         print(line)
     refused = [access for access in sc.accesses if access.error and not access.aborted]
-    if refused or model.overloads:
+    if refused or (model.overloads and not plan_.overload):
         print(f"{test}: {len(refused)} refused accesses and {len(model.overloads)} overloads "
               f"in the model, the scenario expects none")
         return 1
+    if plan_.overload:
+        failures = check_overloads(model, plan_, extra["swap"])
+        if failures:
+            print(f"{test}: the model misses: " + ", ".join(failures))
+            return 1
+        extra["last_restart"] = max(model.overload_restarts)
+        extra["overloads"] = len(model.overloads)
     if plan_.obs:
         extra["powers"] = obs_results(sc)
     record = {"name": test, "seed": seed, "starts": plan_.starts, "count": plan_.count}
@@ -762,6 +911,8 @@ def check(test, folder):
         return 1
     print(f"{test}: figures of the DUT's bitstream")
     failures = analyse(plan_, bits, bank().image, record.get("obs_starts"), record.get("powers"))
+    if plan_.overload:
+        failures += check_recovery(folder, record, bits, needed)
     if failures:
         print(f"{test}: failing: " + ", ".join(failures))
         return 1
@@ -784,6 +935,10 @@ def main():
 
     image = bank().image
     plan_ = plan(args.test)
+    if plan_.overload:
+        # The swap belongs to the scenario, so this model run is the top-level one
+        with tempfile.TemporaryDirectory() as temporary:
+            return make(args.test, args.seed, pathlib.Path(temporary))
     failures = analyse(plan_, model_bits(plan_, image), image)
     if failures:
         print(f"{args.test}: failing: " + ", ".join(failures))
