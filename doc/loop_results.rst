@@ -837,6 +837,25 @@ osc1_obs_tone``, which ``py:dv/model/tests/test_osc1_measure.py`` also runs)
 the tone reads 0.031261 against 0.031250 (+0.0015 dB, limit 0.029 dB), and the
 ratio is 7.471 dB against 7.478 dB from the FFT (limit 0.120 dB).
 
+Recovery from an amplitude beyond the stable one
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``osc1_overload_tone`` starts three slots with slot 0 at amplitude 1.25, five
+times the stable 0.25 of the specification, and the other two at their
+tones above. The loop overloads every 12 samples. Before the run the script
+checks on the model that every restart reloads the initial conditions of
+every running slot (base value IC2, loop-filter states zero, and the
+oscillator pair at IC1 and IC2 or one step from them). A timed swap placed on
+an overload restart brings in bank 0 with the stable tones, and no overload
+follows it. After the run, recovery is the number of samples after the last
+overload restart until the DUT's bitstream equals the model's for the rest of
+the run, and each slot and its images are measured as in
+``osc1_tone_measure_n3``, starting 256 rounds after the swap.
+
+With k0 = 0 these tones do not overload below an amplitude of about 1.15 in
+either model, so the stable 0.25 of the specification is a conservative
+figure there.
+
 Top-level runs
 ~~~~~~~~~~~~~~
 
@@ -846,7 +865,7 @@ Each top-level test writes its scenario, checks the model's figures, runs
 bit, marker, irq and read equals the model, the ``POWER`` reads included, and
 every figure of the DUT's bitstream is within its limit. The test also fails
 before its run if the testbench has no ``+check`` plusarg, so that it cannot
-pass on the bits alone. All five passed:
+pass on the bits alone. All six passed:
 
 .. list-table::
    :header-rows: 1
@@ -871,3 +890,8 @@ pass on the bits alone. All five passed:
      - 38,085
      - tone reading +0.0017 dB (0.029 dB), ratio against the FFT -0.008 dB
        (0.120 dB)
+   * - ``run-osc1_overload_tone``
+     - 109,055
+     - 403 overloads, 1,209 slot restarts with their initial conditions,
+       recovery 0 samples (64), then -0.00029 bins (0.01102), -0.060 dB
+       (0.261), 0.0116 rad (0.0305)

@@ -150,6 +150,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | OSC1 tones from the DUT's bitstream against the thesis's equations, N = 1 to 3 | worst frequency 0.00015 bins (limit 0.00826), amplitude -0.057 dB (limit 0.218), phase 0.0114 rad (limit 0.0254), in the slot samples and in every image of the amplifier model's envelope | the specification's limits | `run-osc1_tone_measure_n1`, `run-osc1_tone_measure_n2`, `run-osc1_tone_measure_n3` |
 | OSC1 three tones at once, N = 3 | SNR against the floating-point model +0.07, +0.32 and +0.47 dB, noise against the prediction -0.39, +0.14 and +0.47 dB | 1 dB, 2 dB | `run-osc1_multitone` |
 | OSC1 observation of one tone | tone reading +0.0017 dB from the model's value (limit 0.029 dB), channel ratio -0.008 dB from the FFT (limit 0.120 dB), every read equal to the model | the specification's limits | `run-osc1_obs_tone` |
+| OSC1 amplitude beyond the stable one, N = 3 | slot 0 at 1.25 (the stable amplitude is 0.25) overloads 403 times, every restart reloads the initial conditions of every running slot (1,209 slot restarts checked), recovery 0 samples after the last restart, and after a swap to stable tones every tone and image within its limit (worst amplitude -0.060 dB, limit 0.261) | match within 64 samples, tone back | `run-osc1_overload_tone` |
 | one-lane loop with the oscillator states against the bit-exact model | every decision bit at N = 1 to 3, with overload and swap restarts, sync loads, idle slots and random runs | every bit | `run-loop1_*` |
 | loop against the bit-exact model, orders 2 to 8 | every decision bit, swaps at every lane, about 4,100 overload restarts | every bit | `run-loop_basic`, `run-loop_swap_lanes`, `run-loop_random_1`, `run-loop_random_2`, `run-loop_overload` |
 | SNR against the floating-point model, mean of four tone phases | 21 of 22 levels within 1 dB, worst -4.77 dB (inverse Chebyshev order 4 at -10 dBFS, one overload restart in the fixed-point loop) | within 1 dB | `run-snr_points` |
@@ -239,12 +240,6 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
 * In OSC1, k1 is a word with 28 fraction bits and not a three-digit word
   like the bank coefficients, because no three-digit k1 keeps k0 small
   enough for a stable tone (`doc/interface.rst`, section "OSC1 build").
-* OSC1 amplitudes beyond the stable one are run bit for bit against the model
-  through their overload restarts and a swap back to stable tones
-  (`run-osc1_overload`, `run-osc1_overload_swap`), and the bit-exact model
-  shows the tone back after a restart (`py:dv/model/tests/test_osc.py`). The
-  top-level tests do not measure the tone from the DUT's bitstream after such
-  a recovery.
 * Mutant M31 in `hk_obs_power` changes only an internal settled flag that no
   port of `hk_obs` reads. It is killed by the bound checker's assertion that
   the power sum holds while that flag is up, not by a difference at the ports.
