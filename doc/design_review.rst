@@ -95,7 +95,7 @@ threshold rule (rows D1 to D6), and the OSC1 specification (rows S1 to S7).
      - In OSC1 an overload or bank-swap restart zeroes the oscillator integrators, so the programmed tone is lost until software starts it again.
      - breaks OSC1
      - In OSC1 these restarts clear only the loop-filter states and reload the initial conditions of each running slot.
-     - ``py:dv/model/tests/test_osc.py`` (the tone returns after an overload restart in the bit-exact OSC1 model), ``osc1_overload`` and ``osc1_overload_swap`` (every output bit through the restarts at the top level), ``loop1_overload``
+     - ``py:dv/model/tests/test_osc.py`` (the tone returns after an overload restart in the bit-exact OSC1 model), ``osc1_overload`` and ``osc1_overload_swap`` (every output bit through the restarts at the top level), ``osc1_overload_tone`` (initial conditions at every restart, recovery 0 samples, the tones measured back after a swap), ``loop1_overload``
    * - C4
      - A retune applied at the NCO stage survives a sync while the bank swap for the same sample is flushed in flight, so the carrier leaves the noise notch and two chips disagree.
      - breaks target 1
