@@ -272,40 +272,86 @@ change below keeps the loop bit-exact, and the loop and loop-core tests
   digits of x, the sums at D = 5 stay carry-save, and D = 4 resolves them
   with the rounding constant, so no x-term stage holds a multiplier and an
   adder in series.
+* Resolved state copies. Stage A loads the resolved state into a register
+  inside every product of every tree (``hk_lf_prod``) instead of one register
+  in ``hk_lf_core`` that all twelve trees read. The hierarchical synthesis
+  keeps ``hk_lf_prod`` as a module of its own, so each copy drives only the
+  row multiplexers of its product, and ABC buffers that net. A tree reads each
+  state word in one product only, so the 72 copies hold 1,872 flops, as many
+  as one copy per tree would (the single register had 208). The load enable
+  and the clear still come from one flop each, but they end at flop enables
+  and have most of the cycle. A plain copy per tree in ``hk_lf_core`` would
+  not work, because Yosys merges flops with the same inputs within a module,
+  ``keep`` attribute or not.
+* Base word of 29 bits. The base trees, the candidate offsets and the
+  quantizer's candidate sums grew by one bit with the wider base word of the
+  specification. ``hk_qz_sign`` already pads its carry tree to 32 bits, so it
+  keeps its five levels, and a rounded x sum is sign-extended into the base
+  word rather than carried wider through the x-term section.
 
 Results
 ^^^^^^^
 
-The figures are from ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``,
-before placement, on the changed RTL and on the slice before the changes
-(RTL as of commit ``006993e``, with the 20-bit x). The earlier figures equal
-the first hierarchical run, which was made with the 18-bit x, on every loop
-path.
+Three runs of ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop`` are
+compared, all before placement.
 
-Path groups of the changed RTL, in ps (setup at WC, hold at BC):
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - RTL
+     - what it holds
+   * - baseline
+     - commit ``006993e``
+     - the loop before the changes above (20-bit x)
+   * - attempt 1
+     - commit ``dd8ec34``
+     - every change above except the resolved state copies and the 29-bit base word
+   * - attempt 2
+     - commit ``5fe9879``
+     - every change above
+
+The baseline figures equal those of the first hierarchical run, which was
+made with the 18-bit x, on every loop path. The named loop paths of attempt 1
+were taken with the paths script in a separate OpenSTA run on its netlist,
+because the flow's report stopped when the chain state flops took the name of
+their output port (``lf_state_sum``). In attempt 2 some copies of the
+resolved state took the name of a net they drive, so the paths script now
+finds them by instance, and the named paths and the per-section rows below
+come from OpenSTA run with the current ``syn/timing.tcl`` on the netlist of
+the flow.
+
+The slice meets 600 MHz at the slow corner in attempt 2, with 134.5 ps of
+setup slack before placement. The worst path is now inside the x-term
+section (``ag_carry_d4`` to ``xt_st_d3``), and the loop paths have 182.6 ps or
+more. Stage B into the base register went from -128.8 ps to +193.9 ps,
+because the INVx1 that fanned each resolved state bit out into twelve trees
+is gone.
+
+Path groups in ps (setup at WC, hold at BC):
 
 .. list-table::
    :header-rows: 1
 
    * - group
-     - setup before
-     - setup now
-     - hold before
-     - hold now
+     - setup, baseline
+     - setup, attempt 1
+     - setup, attempt 2
+     - hold, attempt 2
    * - reg2reg
      - -1054.4
      - -128.8
-     - 30.8
+     - 134.5
      - 30.8
    * - in2reg
      - -578.6
      - 1136.9
-     - 73.4
+     - 1136.9
      - 73.4
    * - reg2out
      - 1057.7
      - 1068.7
-     - 121.8
+     - 1057.5
      - 121.8
    * - in2out
      - no path
@@ -313,148 +359,170 @@ Path groups of the changed RTL, in ps (setup at WC, hold at BC):
      - no path
      - no path
 
-The slice still misses 600 MHz, now by 128.8 ps instead of 1054.4 ps. The
-worst path is stage B into the base register, from the resolved state
-register ``u_loop.u_lf.u_core/state_res[25]`` to ``lf_base_sum[74]``
-(1762.5 ps). Of that, 298 ps are one INVx1 that drives the resolved state bit
-into all twelve trees, because ABC maps each module on its own and does not
-buffer a net that leaves the module. The tree itself takes about 1.1 ns and
-the restart mux at the register 60 ps. The in2reg group now holds only the
-input registers of the slice. The worst path into each of the other sections
-now meets: ``u_lf.u_xterm`` +243.7 ps (was -629.9 ps), ``u_stab`` +682.4 ps
-(stage A, was -103.7 ps), ``u_lf.u_cset`` +699.6 ps, ``u_qz`` +871.8 ps and
-``u_lf.u_seg`` +1418.0 ps. The flow's timing report of the changed RTL stopped
-before its named loop paths, because the chain state flops took the name of
-their output port (``lf_state_sum``) and the paths script found no
-``state_sum`` registers, as it is meant to. The script now accepts either
-name, and the named paths below come from OpenSTA run with the loop summary
-of that script on the same netlist.
+The hold figures of the baseline and attempt 1 were the same as those of
+attempt 2. The in2reg group holds only the input registers of the slice.
 
 Named loop paths and the worst path into each section, setup slack at WC in
-ps, both netlists timed with the current ``syn/timing.tcl``. In the earlier
-RTL the mask registers did not exist, so its restart control row ends at
-the registered digits and negation ones.
+ps. In the baseline RTL the mask registers did not exist, so its restart
+control row ends at the registered digits and negation ones.
 
 .. list-table::
    :header-rows: 1
 
    * - path
-     - before
-     - now
+     - baseline
+     - attempt 1
+     - attempt 2
    * - quantizer loop, base register to base register
      - 344.3
      - 409.0
+     - 417.5
    * - quantizer loop, base register to chain state register
      - 336.5
      - 406.9
+     - 346.2
    * - stage A, chain state register to flag register
      - -103.7
      - 682.4
+     - 753.8
    * - stage A, chain state register to resolved state register
      - 278.5
      - 507.7
+     - 418.1
    * - stage B, resolved state register to chain state register
      - -5.7
      - -97.0
+     - 253.9
    * - stage B, resolved state register to base register
      - 139.8
      - -128.8
+     - 193.9
    * - base test, base register to flag register
      - 1013.9
      - 931.6
+     - 904.0
    * - restart control, segment registers to the registered masks and digits
      - 317.3
      - 363.4
+     - 354.9
    * - restart control, segment and mask registers to base and state registers
      - -1054.4
      - 213.5
+     - 182.6
    * - overload restart, flag register to base and state registers
      - -999.6
      - 1274.1
+     - 1248.3
+   * - worst into ``u_lf.u_core``
+     - -1054.4
+     - -128.8
+     - 182.6
    * - worst into ``u_lf.u_xterm`` (x-term section)
      - -629.9
      - 243.7
+     - 134.5
    * - worst into ``u_lf.u_cset``
      - 695.7
      - 699.6
+     - 715.5
+   * - worst into ``u_lf.u_seg``
+     - not taken
+     - 1418.0
+     - 1368.3
    * - worst into ``u_qz``
      - 786.7
      - 871.8
+     - 879.3
    * - worst into ``u_stab``
      - -103.7
      - 682.4
+     - 700.4
 
 Note that the overload restart and the x-term multipliers also missed by
-1.0 ns and 0.63 ns. The old report listed only the worst path of each group,
-which hid them behind the restart control path.
+1.0 ns and 0.63 ns in the baseline. Its report listed only the worst path of
+each group, which hid them behind the restart control path.
 
 Cells and area per module of the hierarchical netlist (``synth_stat.txt`` of
-the same target), before the changes and now. A group sums every instance of
-its module.
+the same target). A group sums every instance of its module.
 
 .. list-table::
    :header-rows: 1
 
    * - module
-     - cells before
-     - cells now
-     - area before (um²)
-     - area now (um²)
+     - cells, baseline
+     - cells, attempt 1
+     - cells, attempt 2
+     - area (um2), baseline
+     - area (um2), attempt 2
    * - x-term section (``hk_lf_xterm`` with its compressors)
      - 292,733
      - 320,370
+     - 319,662
      - 36,338
-     - 42,497
+     - 42,428
    * - ``hk_lf_core``, local
      - 144,688
      - 79,735
+     - 78,499
      - 16,982
-     - 10,006
+     - 9,834
    * - base-tree compressors (4)
      - 66,244
      - 66,744
+     - 68,964
      - 9,632
-     - 9,689
+     - 9,988
    * - state-tree compressors (8)
      - 73,896
      - 74,268
+     - 74,118
      - 10,870
-     - 10,835
+     - 10,925
    * - product rows (``hk_lf_prod``, 72)
      - 84,056
      - 84,056
+     - 81,144
      - 9,145
-     - 9,106
+     - 9,490
    * - ``hk_lf_cset``, local
      - 47,909
      - 47,909
+     - 48,474
      - 7,246
-     - 7,246
+     - 7,199
    * - expansion engine
      - 31,522
      - 31,964
+     - 34,899
      - 4,215
-     - 4,260
+     - 4,550
    * - ``hk_qz``, ``hk_qz_dither``, ``hk_stab``, top level
      - 6,067
      - 8,953
+     - 9,201
      - 713
-     - 1,139
+     - 1,158
    * - **slice**
      - 747,115
      - 713,999
+     - 714,961
      - 95,141
-     - 94,779
+     - 95,572
 
-The local logic of ``hk_lf_core`` fell from 144,688 to 79,735 cells, mostly
+The local logic of ``hk_lf_core`` fell from 144,688 to 78,499 cells, mostly
 because the 192 decision words, each a compressor and an adder, became 96
 adders in the tree cycle and 48 pair adders a cycle ahead. The x-term section
-grew by 6,159 um², because its products and sums are now registered as
-carry-save pairs (14,088 flops instead of 8,516). It remains the largest part
-of the slice at 45 % of the area, so it is where further area has to come
-from. Storing the radix-4 digits of F and R with the constant sets was not
-done. It adds 12 bits to each of the 256 F and R words of the two sets (3,072
-flops) to save 96 recoders, which by our estimate take less area than that.
+grew by about 6,100 um2, because its products and sums are registered as
+carry-save pairs (14,088 flops instead of 8,516). It is 44 % of the area of
+the slice, so it is where further area has to come from. The copies of the
+resolved state added 1,664 flops to the products, which the rest of the
+slice made up for. Storing the radix-4 digits of F and R with the constant
+sets was not done. It adds 12 bits to each of the 256 F and R words of the
+two sets (3,072 flops) to save 96 recoders, which by our estimate take less
+area than that.
+
+The slice is still about three times the estimate of 250,000 cells in the
+design review (row R10), so that budget is missed.
 
 Whole block (hk_tx4)
 ~~~~~~~~~~~~~~~~~~~~
@@ -546,10 +614,9 @@ The largest modules by their own cells are ``hk_lf_xterm`` (137,120),
 Next steps
 ----------
 
-The remaining miss is fanout, not logic depth. Each resolved state bit feeds
-about 150 row multiplexers across module boundaries, so the next step is
-either a copy of ``state_res`` per tree (the register is written once per two
-cycles from the same adder) or buffering by the resizer after the floorplan,
-and then the named loop paths of the changed RTL. After that comes the
-floorplan with the macro, then placement with the reset tree, after which the
-recovery and removal checks are switched back on.
+The loop slice meets the clock before placement, by 134.5 ps in the x-term
+section and by 182.6 ps or more on every loop path. The next step is the
+floorplan with the macro, then placement with the reset tree and the
+resizer's buffering, after which the recovery and removal checks are
+switched back on and the margin is taken again with wires. The x-term
+section is where area has to come from first.

@@ -45,8 +45,15 @@ if {[llength $state] == 0} {
   set state [concat [registers u_loop.u_lf.g_four.u_core lf_state_sum] \
     [registers u_loop.u_lf.g_four.u_core lf_state_carry]]
 }
-# Every product of the trees holds its own copy of the resolved state
-set resolved [get_cells -hierarchical -quiet *state_res*]
+# Every product of the trees holds its own copy of the resolved state, and
+# those are its only registers. Some copies take the name of a net they
+# drive, so they are found by instance and not by name.
+set resolved {}
+foreach cell [all_registers -cells] {
+  if {[string match *u_prod* [get_full_name $cell]]} {
+    lappend resolved $cell
+  }
+}
 set flag [registers u_loop.u_stab stab_restart]
 if {[llength $flag] == 0} {
   # stab_overload is the same flop under its output name

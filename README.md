@@ -163,7 +163,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | mutants | 34 rows, all run in CI. 27 killed, among them the four `hk_osc` rows M36 to M39, 5 proved equivalent with eqy, 2 waived with reasons (M16, M19). Rows that left the table: three that slang refuses, and M01 and M34 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
-| loop timing slice (`hk_loop`), before placement | 713,999 cells. Worst setup slack at WC -128.8 ps (stage B, resolved state to base register), before the loop timing changes -1054.4 ps (restart control). Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
+| loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
 
 `make test` ran 141 entries (Verilator tests and Python test files). 138
 passed, and the 3 known failures below failed as listed. A fresh clone runs all
@@ -212,20 +212,12 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   scaled states reach 7.7 to 54. None of the scale vectors we ranked (up to 24
   below the wanted scales) holds them in the 26-bit state and 29-bit base
   words.
-* The loop misses 600 MHz by 128.8 ps at the slow corner before placement
-  (`SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop`). The worst path is
-  stage B into the base register (stage B into the chain state misses by
-  97.0 ps), and 298 ps of it is one unbuffered inverter that fans a resolved
-  state bit out into all twelve trees. Restart control (+213.5 ps), the
-  overload restart and the quantizer loop (+409.0 ps) now meet. Before
-  the loop timing changes the slice missed by 1054.4 ps (restart control),
-  with the overload restart (-999.6 ps) and the x-term multipliers
-  (-629.9 ps) behind it. Now the x-term section (+243.7 ps) and stage A
-  (+682.4 ps) meet. The flow's report stopped before the named loop paths
-  because the chain state flops were renamed, so they were taken with the
-  fixed paths script in a separate OpenSTA run on the same netlist. The slice
-  has 713,999 cells, of which the x-term section is 45 % of the area.
-  `make synth` of the whole block was not run.
+* The loop slice meets 600 MHz at the slow corner only before placement
+  (+134.5 ps, `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop`). No
+  placement or layout has been run, so the margin with wires, the clock tree
+  and the reset tree is not known. The slice has 714,961 cells, about three
+  times the estimate of 250,000 cells, and its x-term section is 44 % of the
+  area.
 * `hk_nco` meets its unit-level input delay budget only when its inputs are
   registered, as they are in `hk_tx4`.
 * SymbiYosys proves only the command queue at depth 4 over 22 cycles
