@@ -70,7 +70,7 @@ threshold rule (rows D1 to D6), and the OSC1 specification (rows S1 to S7).
      - hk_lf is about 2.5 times the first estimate, and a reduced-order layout would not contain the real critical loop.
      - misses the layout budget
      - Re-estimated at about 250,000 cells. Layout unit by unit, with a timing slice of hk_lf, hk_qz and hk_stab at full order 8.
-     - ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``: 713,999 cells and -128.8 ps of setup slack at the slow corner before placement (stage B), after the loop timing changes (747,115 cells and -1054.4 ps before them), so the cell budget and the clock are missed (see *Synthesis and timing*). These figures predate the copy of the resolved state per tree product in ``hk_lf_core``. No layout yet
+     - ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``: 714,961 cells and +134.5 ps of setup slack at the slow corner before placement, with every loop path at +182.6 ps or more (747,115 cells and -1054.4 ps before the loop timing changes), so the clock is met before placement and the cell budget is missed (see *Synthesis and timing*). No layout yet
    * - R11
      - Spacing was per unit, so a retune and a gain change on one sample were refused. Order and spacing looked only at queued entries.
      - wrong result in a common case
