@@ -58,6 +58,8 @@ module hk_lf_slot (
   localparam integer OSC_DSEL_W = HK_OSC_DIGITS * LF_DIGIT_W;
   localparam integer ROW_DIGITS_W = COLS * LF_DSEL_W;
   localparam integer OSC_ROUNDED = HK_OSC_FRAC / 2;
+  localparam integer IC_SET_W = HK_OSC_IC_WORDS * HK_OSC_IC_W;
+  localparam integer Z_SET_W = HK_OSC_Z_WORDS * HK_K_W;
 
   // Tree rows per product kind
   localparam integer LOOP_ROWS = LF_ROWS;
@@ -469,16 +471,42 @@ module hk_lf_slot (
       .tree_carry   (part_carry_next)
   );
 
+  // Set words of the sample in the tree
+  // As in the select stage, the sets are combined by an AND-OR over a one-hot
+  // decode of the set, to avoid a shifter over all of them.
+  reg [IC_SET_W-1:0] tree_ic;
+  reg [HK_K_W-1:0] tree_z1;
+  reg [HK_S_W-1:0] tree_thr;
+  wire [SETS-1:0] tree_set_hot;
+
+  generate
+    for (i = 0; i < SETS; i = i + 1) begin : tree_hot
+      localparam [SET_W-1:0] SET = i;
+      assign tree_set_hot[i] = ctl_set_d3 == SET;
+    end
+  endgenerate
+
+  integer set;
+  always @(*) begin
+    tree_ic  = {IC_SET_W{1'b0}};
+    tree_z1  = {HK_K_W{1'b0}};
+    tree_thr = {HK_S_W{1'b0}};
+    for (set = 0; set < SETS; set = set + 1) begin
+      tree_ic  = tree_ic | (cset_ic[set*IC_SET_W+:IC_SET_W] & {IC_SET_W{tree_set_hot[set]}});
+      tree_z1  = tree_z1 | (cset_z[set*Z_SET_W+:HK_K_W] & {HK_K_W{tree_set_hot[set]}});
+      tree_thr = tree_thr | (cset_thr[set*HK_S_W+:HK_S_W] & {HK_S_W{tree_set_hot[set]}});
+    end
+  end
+
   // Restart words of the sample in the tree
   // They come from the sample's own set in the tree cycle, because the load
   // cycle learns its slot only then. g = 0 for a stopped slot.
-  wire [HK_OSC_IC_W-1:0] ic1 = cset_ic[(ctl_set_d3*HK_OSC_IC_WORDS)*HK_OSC_IC_W+:HK_OSC_IC_W];
-  wire [HK_OSC_IC_W-1:0] ic2 = cset_ic[(ctl_set_d3*HK_OSC_IC_WORDS+1)*HK_OSC_IC_W+:HK_OSC_IC_W];
-  wire [HK_K_W-1:0] z1 = cset_z[(ctl_set_d3*HK_OSC_Z_WORDS)*HK_K_W+:HK_K_W];
+  wire [HK_OSC_IC_W-1:0] ic1 = tree_ic[0+:HK_OSC_IC_W];
+  wire [HK_OSC_IC_W-1:0] ic2 = tree_ic[HK_OSC_IC_W+:HK_OSC_IC_W];
   wire [HK_OSC_IC_W-1:0] ic1_run = ctl_run_d3 ? ic1 : {HK_OSC_IC_W{1'b0}};
   wire [HK_OSC_IC_W-1:0] ic2_run = ctl_run_d3 ? ic2 : {HK_OSC_IC_W{1'b0}};
   wire [HK_B_W-1:0] restart_base = {{(HK_B_W - HK_OSC_IC_W) {ic2_run[HK_OSC_IC_W-1]}}, ic2_run};
-  wire [HK_B_W-1:0] restart_part = ctl_run_d3 ? widen(z1) : {HK_B_W{1'b0}};
+  wire [HK_B_W-1:0] restart_part = ctl_run_d3 ? widen(tree_z1) : {HK_B_W{1'b0}};
   wire [OBLOCK_W-1:0] restart_osc = {
     {
       {(HK_OSC_W - HK_OSC_IC_W - HK_OSC_IC_SHIFT) {ic2_run[HK_OSC_IC_W-1]}},
@@ -540,8 +568,8 @@ module hk_lf_slot (
       lf_state_thr  <= {HK_S_W{1'b0}};
       lf_state_mask <= {HK_STATES{1'b0}};
     end else begin
-      lf_state_thr  <= cset_thr[ctl_set_d3*HK_S_W+:HK_S_W];
-      lf_state_mask <= cset_mask[ctl_bank_d3*HK_STATES+:HK_STATES];
+      lf_state_thr  <= tree_thr;
+      lf_state_mask <= ctl_bank_d3 ? cset_mask[HK_STATES+:HK_STATES] : cset_mask[0+:HK_STATES];
     end
   end
 

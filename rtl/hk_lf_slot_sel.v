@@ -53,6 +53,19 @@ module hk_lf_slot_sel (
   localparam integer ROW_DIGITS_W = COLS * LF_DSEL_W;
   localparam integer OSC_ROUNDED = HK_OSC_FRAC / 2;
 
+  // Bits of one set, and of one variant within a set
+  localparam integer F_SET_W = HK_OSC_F_WORDS * HK_K_W;
+  localparam integer FO_SET_W = HK_OSC_FO_WORDS * HK_OSC_W;
+  localparam integer R_SET_W = HK_OSC_R_WORDS * HK_K_W;
+  localparam integer G_SET_W = HK_OSC_G_WORDS * HK_K_W;
+  localparam integer GO_SET_W = HK_OSC_GO_WORDS * HK_OSC_W;
+  localparam integer H_SET_W = HK_OSC_H_WORDS * HK_K_W;
+  localparam integer L_SET_W = HK_OSC_L_WORDS * HK_K_W;
+  localparam integer LO_SET_W = HK_OSC_LO_WORDS * HK_OSC_W;
+  localparam integer Z_SET_W = HK_OSC_Z_WORDS * HK_K_W;
+  localparam integer G_VARIANT_W = G_SET_W / HK_OSC_VARIANTS;
+  localparam integer H_VARIANT_W = H_SET_W / HK_OSC_VARIANTS;
+
   input wire clk;
   input wire rst_n;
   input wire [SETS*HK_OSC_F_WORDS*HK_K_W-1:0] cset_f;
@@ -151,8 +164,58 @@ module hk_lf_slot_sel (
     end
   endfunction
 
-  wire [SET_W-1:0] q = ctl_set_d4;
-  wire variant = ~ctl_run_d4;
+  // Set of the sample
+  // The sets are combined by an AND-OR over a one-hot decode of ctl_set_d4. An
+  // index computed from the set number would make a shifter over all sets.
+  wire [SETS-1:0] set_hot;
+
+  genvar i, l;
+  generate
+    for (i = 0; i < SETS; i = i + 1) begin : hot
+      localparam [SET_W-1:0] SET = i;
+      assign set_hot[i] = ctl_set_d4 == SET;
+    end
+  endgenerate
+
+  reg [F_SET_W-1:0] set_f;
+  reg [FO_SET_W-1:0] set_fo;
+  reg [R_SET_W-1:0] set_r;
+  reg [G_SET_W-1:0] set_g;
+  reg [GO_SET_W-1:0] set_go;
+  reg [H_SET_W-1:0] set_h;
+  reg [L_SET_W-1:0] set_l;
+  reg [LO_SET_W-1:0] set_lo;
+  reg [Z_SET_W-1:0] set_z;
+
+  integer set;
+  always @(*) begin
+    set_f  = {F_SET_W{1'b0}};
+    set_fo = {FO_SET_W{1'b0}};
+    set_r  = {R_SET_W{1'b0}};
+    set_g  = {G_SET_W{1'b0}};
+    set_go = {GO_SET_W{1'b0}};
+    set_h  = {H_SET_W{1'b0}};
+    set_l  = {L_SET_W{1'b0}};
+    set_lo = {LO_SET_W{1'b0}};
+    set_z  = {Z_SET_W{1'b0}};
+    for (set = 0; set < SETS; set = set + 1) begin
+      set_f  = set_f | (cset_f[set*F_SET_W+:F_SET_W] & {F_SET_W{set_hot[set]}});
+      set_fo = set_fo | (cset_fo[set*FO_SET_W+:FO_SET_W] & {FO_SET_W{set_hot[set]}});
+      set_r  = set_r | (cset_r[set*R_SET_W+:R_SET_W] & {R_SET_W{set_hot[set]}});
+      set_g  = set_g | (cset_g[set*G_SET_W+:G_SET_W] & {G_SET_W{set_hot[set]}});
+      set_go = set_go | (cset_go[set*GO_SET_W+:GO_SET_W] & {GO_SET_W{set_hot[set]}});
+      set_h  = set_h | (cset_h[set*H_SET_W+:H_SET_W] & {H_SET_W{set_hot[set]}});
+      set_l  = set_l | (cset_l[set*L_SET_W+:L_SET_W] & {L_SET_W{set_hot[set]}});
+      set_lo = set_lo | (cset_lo[set*LO_SET_W+:LO_SET_W] & {LO_SET_W{set_hot[set]}});
+      set_z  = set_z | (cset_z[set*Z_SET_W+:Z_SET_W] & {Z_SET_W{set_hot[set]}});
+    end
+  end
+
+  // Running or stopped variant of the decision and tap words
+  wire [G_VARIANT_W-1:0] variant_g = ctl_run_d4 ? set_g[0+:G_VARIANT_W] :
+      set_g[G_VARIANT_W+:G_VARIANT_W];
+  wire [H_VARIANT_W-1:0] variant_h = ctl_run_d4 ? set_h[0+:H_VARIANT_W] :
+      set_h[H_VARIANT_W+:H_VARIANT_W];
 
   // State constants, cleared unless the sample's state products are kept
   wire [HK_STATES*ROW_DIGITS_W-1:0] f_digits;
@@ -162,14 +225,13 @@ module hk_lf_slot_sel (
   wire [HK_STATES*LF_FIXED_W-1:0] f_fixed;
   wire [HK_OSC_STATES*LF_FIXED_W-1:0] fo_fixed;
 
-  genvar i, l;
   generate
     for (i = 0; i < HK_STATES; i = i + 1) begin : f_row
       // Resonator i only sees resonators up to its own, so the rest of the row is zero
       localparam integer USED = (i / 2 + 1) * 2;
       for (l = 0; l < COLS; l = l + 1) begin : f_col
         if (l < USED || l >= HK_STATES) begin : used
-          wire [HK_K_W-1:0] word = cset_f[(q*HK_OSC_F_WORDS+COLS*i+l)*HK_K_W+:HK_K_W];
+          wire [HK_K_W-1:0] word = set_f[(COLS*i+l)*HK_K_W+:HK_K_W];
           assign f_digits[(i*COLS+l)*LF_DSEL_W+:LF_DSEL_W] = ctl_keep_d4 ? booth_short(
               word
           ) : {LF_DSEL_W{1'b0}};
@@ -183,7 +245,7 @@ module hk_lf_slot_sel (
     end
 
     for (i = 0; i < HK_OSC_FO_WORDS; i = i + 1) begin : fo_word
-      wire [HK_OSC_W-1:0] word = cset_fo[(q*HK_OSC_FO_WORDS+i)*HK_OSC_W+:HK_OSC_W];
+      wire [HK_OSC_W-1:0] word = set_fo[i*HK_OSC_W+:HK_OSC_W];
       assign fo_digits[i*OSC_DSEL_W+:OSC_DSEL_W] = ctl_keep_d4 ? booth_long(
           word
       ) : {OSC_DSEL_W{1'b0}};
@@ -196,8 +258,8 @@ module hk_lf_slot_sel (
     end
 
     for (l = 0; l < COLS; l = l + 1) begin : r_col
-      wire [HK_K_W-1:0] word_0 = cset_r[(q*HK_OSC_R_WORDS+l)*HK_K_W+:HK_K_W];
-      wire [HK_K_W-1:0] word_1 = cset_r[(q*HK_OSC_R_WORDS+COLS+l)*HK_K_W+:HK_K_W];
+      wire [HK_K_W-1:0] word_0 = set_r[l*HK_K_W+:HK_K_W];
+      wire [HK_K_W-1:0] word_1 = set_r[(COLS+l)*HK_K_W+:HK_K_W];
       assign r0_digits[l*LF_DSEL_W+:LF_DSEL_W] = ctl_keep_d4 ? booth_short(
           word_0
       ) : {LF_DSEL_W{1'b0}};
@@ -219,9 +281,9 @@ module hk_lf_slot_sel (
     for (i = 0; i < HK_STATES; i = i + 1) begin : g_entry
       localparam integer BASE_0 = i;
       localparam integer BASE_1 = HK_STATES + i;
-      wire [HK_K_W-1:0] g0 = cset_g[(q*HK_OSC_G_WORDS+2*HK_STATES*variant+BASE_0)*HK_K_W+:HK_K_W];
-      wire [HK_K_W-1:0] g1 = cset_g[(q*HK_OSC_G_WORDS+2*HK_STATES*variant+BASE_1)*HK_K_W+:HK_K_W];
-      wire [HK_K_W-1:0] lw = cset_l[(q*HK_OSC_L_WORDS+i)*HK_K_W+:HK_K_W];
+      wire [HK_K_W-1:0] g0 = variant_g[BASE_0*HK_K_W+:HK_K_W];
+      wire [HK_K_W-1:0] g1 = variant_g[BASE_1*HK_K_W+:HK_K_W];
+      wire [HK_K_W-1:0] lw = set_l[i*HK_K_W+:HK_K_W];
       assign g0_next[i*HK_K_W+:HK_K_W] = ctl_keep_d4 ? g0 : {HK_K_W{1'b0}};
       assign g1_next[i*HK_K_W+:HK_K_W] = g1;
       assign l_next[i*HK_K_W+:HK_K_W]  = (ctl_init_d4 & ctl_run_d4) ? lw : {HK_K_W{1'b0}};
@@ -229,20 +291,20 @@ module hk_lf_slot_sel (
 
     // Oscillator entries have no stopped variant, they are zero there
     for (i = 0; i < HK_OSC_STATES; i = i + 1) begin : go_entry
-      wire [HK_OSC_W-1:0] g0 = cset_go[(q*HK_OSC_GO_WORDS+i)*HK_OSC_W+:HK_OSC_W];
-      wire [HK_OSC_W-1:0] g1 = cset_go[(q*HK_OSC_GO_WORDS+HK_OSC_STATES+i)*HK_OSC_W+:HK_OSC_W];
-      wire [HK_OSC_W-1:0] lw = cset_lo[(q*HK_OSC_LO_WORDS+i)*HK_OSC_W+:HK_OSC_W];
+      wire [HK_OSC_W-1:0] g0 = set_go[i*HK_OSC_W+:HK_OSC_W];
+      wire [HK_OSC_W-1:0] g1 = set_go[(HK_OSC_STATES+i)*HK_OSC_W+:HK_OSC_W];
+      wire [HK_OSC_W-1:0] lw = set_lo[i*HK_OSC_W+:HK_OSC_W];
       assign g0o_next[i*HK_OSC_W+:HK_OSC_W] = (ctl_keep_d4 & ctl_run_d4) ? g0 : {HK_OSC_W{1'b0}};
       assign g1o_next[i*HK_OSC_W+:HK_OSC_W] = ctl_run_d4 ? g1 : {HK_OSC_W{1'b0}};
       assign lo_next[i*HK_OSC_W+:HK_OSC_W]  = (ctl_init_d4 & ctl_run_d4) ? lw : {HK_OSC_W{1'b0}};
     end
   endgenerate
 
-  wire [HK_K_W-1:0] h0 = cset_h[(q*HK_OSC_H_WORDS+3*variant)*HK_K_W+:HK_K_W];
-  wire [HK_K_W-1:0] h1 = cset_h[(q*HK_OSC_H_WORDS+3*variant+1)*HK_K_W+:HK_K_W];
-  wire [HK_K_W-1:0] h2 = cset_h[(q*HK_OSC_H_WORDS+3*variant+2)*HK_K_W+:HK_K_W];
-  wire [HK_K_W-1:0] z1 = cset_z[(q*HK_OSC_Z_WORDS)*HK_K_W+:HK_K_W];
-  wire [HK_K_W-1:0] z2 = cset_z[(q*HK_OSC_Z_WORDS+1)*HK_K_W+:HK_K_W];
+  wire [HK_K_W-1:0] h0 = variant_h[0+:HK_K_W];
+  wire [HK_K_W-1:0] h1 = variant_h[HK_K_W+:HK_K_W];
+  wire [HK_K_W-1:0] h2 = variant_h[2*HK_K_W+:HK_K_W];
+  wire [HK_K_W-1:0] z1 = set_z[0+:HK_K_W];
+  wire [HK_K_W-1:0] z2 = set_z[HK_K_W+:HK_K_W];
   wire init_run = ctl_init_d4 & ctl_run_d4;
 
   always @(posedge clk or negedge rst_n) begin
