@@ -44,6 +44,8 @@ module hk_lf_eng_slot (
   localparam [HK_OSC_SLOT_W-1:0] SLOT_LAST = 2'd2;
   localparam integer TAG_W = KIND_W + 2 * HK_ENG_FIELD_W;
   localparam integer FW = HK_ENG_FIELD_W;
+  localparam integer SIGMA_LSB = HK_ENG_CFG_SIGMA_LSB;
+  localparam integer SIGMA_HIGH = HK_ENG_CFG_SIGMA_HIGH;
 
   input wire clk;
   input wire rst_n;
@@ -144,10 +146,39 @@ module hk_lf_eng_slot (
     input [31:0] cfg;
     input [1:0] resonator;
     begin
-      sigma_of = {
-        cfg[HK_ENG_CFG_SIGMA_HIGH+{30'd0, resonator}],
-        cfg[HK_ENG_CFG_SIGMA_LSB+resonator*HK_SIGMA_W+:HK_SIGMA_W]
-      };
+      case (resonator)
+        2'd0: sigma_of = {cfg[SIGMA_HIGH], cfg[SIGMA_LSB+:HK_SIGMA_W]};
+        2'd1: sigma_of = {cfg[SIGMA_HIGH+1], cfg[SIGMA_LSB+HK_SIGMA_W+:HK_SIGMA_W]};
+        2'd2: sigma_of = {cfg[SIGMA_HIGH+2], cfg[SIGMA_LSB+2*HK_SIGMA_W+:HK_SIGMA_W]};
+        default: sigma_of = {cfg[SIGMA_HIGH+3], cfg[SIGMA_LSB+3*HK_SIGMA_W+:HK_SIGMA_W]};
+      endcase
+    end
+  endfunction
+
+  // Word of one resonator, for the state and the coefficient buses
+  function [W-1:0] state_of;
+    input [HK_RES*W-1:0] words;
+    input [1:0] resonator;
+    begin
+      case (resonator)
+        2'd0: state_of = words[0+:W];
+        2'd1: state_of = words[W+:W];
+        2'd2: state_of = words[2*W+:W];
+        default: state_of = words[3*W+:W];
+      endcase
+    end
+  endfunction
+
+  function [HK_CSD_W-1:0] coef_of;
+    input [HK_RES*HK_CSD_W-1:0] words;
+    input [1:0] resonator;
+    begin
+      case (resonator)
+        2'd0: coef_of = words[0+:HK_CSD_W];
+        2'd1: coef_of = words[HK_CSD_W+:HK_CSD_W];
+        2'd2: coef_of = words[2*HK_CSD_W+:HK_CSD_W];
+        default: coef_of = words[3*HK_CSD_W+:HK_CSD_W];
+      endcase
     end
   endfunction
 
@@ -195,21 +226,40 @@ module hk_lf_eng_slot (
   end
 
   // Slot words of the slot being prepared, sign-extended to the engine word
-  wire [HK_OSC_K1_W-1:0] slot_k1;
+  reg [HK_OSC_K1_W-1:0] slot_k1;
   wire [W-1:0] slot_k1_word;
   wire [W-1:0] slot_k0_word;
   wire [W-1:0] slot_ic1_word;
   wire [W-1:0] slot_ic2_word;
-  wire [HK_OSC_K0_W-1:0] slot_k0;
-  wire [HK_OSC_IC_W-1:0] slot_ic1;
-  wire [HK_OSC_IC_W-1:0] slot_ic2;
+  reg [HK_OSC_K0_W-1:0] slot_k0;
+  reg [HK_OSC_IC_W-1:0] slot_ic1;
+  reg [HK_OSC_IC_W-1:0] slot_ic2;
 
-  assign slot_k0 = osc_prep_k0[eng_slot*HK_OSC_K0_W+:HK_OSC_K0_W];
-  assign slot_k1 = osc_prep_k1[eng_slot*HK_OSC_K1_W+:HK_OSC_K1_W];
-  assign slot_ic1 = osc_prep_ic1[eng_slot*HK_OSC_IC_W+:HK_OSC_IC_W];
-  assign slot_ic2 = osc_prep_ic2[eng_slot*HK_OSC_IC_W+:HK_OSC_IC_W];
-  assign slot_k1_word = {{(W - HK_OSC_K1_W) {1'b0}}, slot_k1};
-  assign slot_k0_word = {{(W - HK_OSC_K0_W) {slot_k0[HK_OSC_K0_W-1]}}, slot_k0};
+  always @(*) begin
+    case (eng_slot)
+      2'd1: begin
+        slot_k0  = osc_prep_k0[HK_OSC_K0_W+:HK_OSC_K0_W];
+        slot_k1  = osc_prep_k1[HK_OSC_K1_W+:HK_OSC_K1_W];
+        slot_ic1 = osc_prep_ic1[HK_OSC_IC_W+:HK_OSC_IC_W];
+        slot_ic2 = osc_prep_ic2[HK_OSC_IC_W+:HK_OSC_IC_W];
+      end
+      2'd2: begin
+        slot_k0  = osc_prep_k0[2*HK_OSC_K0_W+:HK_OSC_K0_W];
+        slot_k1  = osc_prep_k1[2*HK_OSC_K1_W+:HK_OSC_K1_W];
+        slot_ic1 = osc_prep_ic1[2*HK_OSC_IC_W+:HK_OSC_IC_W];
+        slot_ic2 = osc_prep_ic2[2*HK_OSC_IC_W+:HK_OSC_IC_W];
+      end
+      default: begin
+        slot_k0  = osc_prep_k0[0+:HK_OSC_K0_W];
+        slot_k1  = osc_prep_k1[0+:HK_OSC_K1_W];
+        slot_ic1 = osc_prep_ic1[0+:HK_OSC_IC_W];
+        slot_ic2 = osc_prep_ic2[0+:HK_OSC_IC_W];
+      end
+    endcase
+  end
+
+  assign slot_k1_word  = {{(W - HK_OSC_K1_W) {1'b0}}, slot_k1};
+  assign slot_k0_word  = {{(W - HK_OSC_K0_W) {slot_k0[HK_OSC_K0_W-1]}}, slot_k0};
   assign slot_ic1_word = {{(W - HK_OSC_IC_W) {slot_ic1[HK_OSC_IC_W-1]}}, slot_ic1};
   assign slot_ic2_word = {{(W - HK_OSC_IC_W) {slot_ic2[HK_OSC_IC_W-1]}}, slot_ic2};
 
@@ -407,6 +457,10 @@ module hk_lf_eng_slot (
   reg [HK_ENG_DIGIT_W-1:0] digit;
   reg [2:0] k1_fields;
   reg [W-1:0] entry_word;
+  reg [2*HK_CSD_W-1:0] out_a;
+  reg [2*HK_CSD_W-1:0] out_b;
+  reg [2*W-1:0] out_p;
+  reg [2*W-1:0] out_q;
 
   // One term of a pass
   task automatic put_term;
@@ -441,12 +495,10 @@ module hk_lf_eng_slot (
   endtask
 
   integer slot;
-  integer half;
   integer side;
   integer res;
   always @(*) begin
     slot = 0;
-    half = 0;
     side = 0;
     res = 0;
     issue_valid = 1'b0;
@@ -467,7 +519,14 @@ module hk_lf_eng_slot (
     coef_word = {HK_CSD_W{1'b0}};
     digit = {HK_ENG_DIGIT_W{1'b0}};
     k1_fields = 3'b000;
-    entry_word = entry_sel[0] ? state_q[entry_sel[2:1]*W+:W] : state_p[entry_sel[2:1]*W+:W];
+    entry_word = entry_sel[0] ? state_of(state_q, entry_sel[2:1]) :
+        state_of(state_p, entry_sel[2:1]);
+
+    // Resonator pair of a c' s pass
+    out_a = phase == PH_OUT_LOW ? reg_prep_a[0+:2*HK_CSD_W] : reg_prep_a[2*HK_CSD_W+:2*HK_CSD_W];
+    out_b = phase == PH_OUT_LOW ? reg_prep_b[0+:2*HK_CSD_W] : reg_prep_b[2*HK_CSD_W+:2*HK_CSD_W];
+    out_p = phase == PH_OUT_LOW ? state_p[0+:2*W] : state_p[2*W+:2*W];
+    out_q = phase == PH_OUT_LOW ? state_q[0+:2*W] : state_q[2*W+:2*W];
 
     if (eng_state == ST_RUN) begin
       if (phase == PH_OSC_A || phase == PH_OSC_A2) begin
@@ -493,15 +552,13 @@ module hk_lf_eng_slot (
       end else if (phase == PH_OUT_LOW || phase == PH_OUT_HIGH) begin
         // c' s over two resonators, A digits on p and B digits on q
         issue_valid = 1'b1;
-        issue_kind = KIND_OUT;
-        half = phase == PH_OUT_LOW ? 0 : 2;
+        issue_kind  = KIND_OUT;
         for (slot = 0; slot < HK_ENG_SLOTS; slot = slot + 1) begin
-          res = half + slot / (2 * HK_ENG_DIGITS);
+          res = slot / (2 * HK_ENG_DIGITS);
           side = (slot / HK_ENG_DIGITS) % 2;
-          coef_word = side == 1 ? reg_prep_b[res*HK_CSD_W+:HK_CSD_W] :
-              reg_prep_a[res*HK_CSD_W+:HK_CSD_W];
+          coef_word = side == 1 ? out_b[res*HK_CSD_W+:HK_CSD_W] : out_a[res*HK_CSD_W+:HK_CSD_W];
           digit = coef_word[(slot%HK_ENG_DIGITS)*HK_ENG_DIGIT_W+:HK_ENG_DIGIT_W];
-          issue_src[slot*W+:W] = side == 1 ? state_q[res*W+:W] : state_p[res*W+:W];
+          issue_src[slot*W+:W] = side == 1 ? out_q[res*W+:W] : out_p[res*W+:W];
           issue_shift[slot*SW+:SW] = digit_shift(digit[HK_ENG_DIGIT_POS_W-1:0]);
           issue_neg[slot] = digit[HK_ENG_DIGIT_NEG];
           issue_en[slot] = digit[HK_ENG_DIGIT_NZ];
@@ -516,19 +573,19 @@ module hk_lf_eng_slot (
           case (slot / HK_ENG_DIGITS)
             0: coef_word = reg_prep_kc[0+:HK_CSD_W];
             1: coef_word = reg_prep_kc[HK_CSD_W+:HK_CSD_W];
-            default: coef_word = reg_prep_d[res_sel*HK_CSD_W+:HK_CSD_W];
+            default: coef_word = coef_of(reg_prep_d, res_sel);
           endcase
           digit = coef_word[(slot%HK_ENG_DIGITS)*HK_ENG_DIGIT_W+:HK_ENG_DIGIT_W];
-          issue_src[slot*W+:W] = state_p[res_sel*W+:W];
+          issue_src[slot*W+:W] = state_of(state_p, res_sel);
           issue_shift[slot*SW+:SW] = digit_shift(digit[HK_ENG_DIGIT_POS_W-1:0]);
           issue_neg[slot] = ~digit[HK_ENG_DIGIT_NEG];
           issue_en[slot] = digit[HK_ENG_DIGIT_NZ] & res_active[res_sel];
         end
-        issue_src[SLOT_Q*W+:W] = state_q[res_sel*W+:W];
+        issue_src[SLOT_Q*W+:W] = state_of(state_q, res_sel);
         issue_neg[SLOT_Q] = 1'b1;
         issue_en[SLOT_Q] = res_active[res_sel];
         if (res_sel != 2'd0) begin
-          issue_src[SLOT_CHAIN*W+:W] = state_p[res_prev*W+:W];
+          issue_src[SLOT_CHAIN*W+:W] = state_of(state_p, res_prev);
           issue_shift[SLOT_CHAIN*SW+:SW] = {1'b0, sigma_of(reg_prep_cfg, res_sel)} -
               {1'b0, sigma_of(reg_prep_cfg, res_prev)};
           issue_en[SLOT_CHAIN] = res_active[res_sel];
@@ -808,7 +865,14 @@ module hk_lf_eng_slot (
         case (sum_row)
           4'd4: next_o1 <= sum_value[W-1:0];
           4'd5: next_o2 <= sum_value[W-1:0];
-          default: next_p[sum_row[1:0]*W+:W] <= sum_value[W-1:0];
+          default: begin
+            case (sum_row[1:0])
+              2'd0: next_p[0+:W] <= sum_value[W-1:0];
+              2'd1: next_p[W+:W] <= sum_value[W-1:0];
+              2'd2: next_p[2*W+:W] <= sum_value[W-1:0];
+              default: next_p[3*W+:W] <= sum_value[W-1:0];
+            endcase
+          end
         endcase
       end
 
