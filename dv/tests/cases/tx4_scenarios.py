@@ -668,11 +668,13 @@ def overload_restarts(sc, until):
 def swap_on_overload(rng, lanes, amplitude, gain):
     """Swaps in the block of an overload restart, one per lane in lanes.
 
-    Both banks overload at every amplitude, so restarts come often. Each swap
-    needs a fresh preparation, and its time comes from a model run of the
-    scenario up to that point, because the swap changes every later restart.
+    Both banks overload at these amplitudes, so restarts come often: the
+    inverse-Chebyshev point is unstable at order 6 at every amplitude and at
+    order 8 above -14 dBFS. Each swap needs a fresh preparation, and its time
+    comes from a model run of the scenario up to that point, because the swap
+    changes every later restart.
     """
-    center, bank_a = designed("cheby2", 4)
+    center, bank_a = designed("cheby2", 8)
     _, bank_b = designed("cheby2", 6)
     sc = top.Scenario(20000)
     sc.write(rg.IRQ_ENABLE, 0x1FF)

@@ -138,7 +138,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | command timing | every type at every lane on its exact sample, retune on lane 3, sync while commands are queued, staged and in flight | exact sample | `run-tx4_cmd_timing` |
 | bitstream against the model, order 2 at the top level | every bit, tready and irq equal | every bit | `run-tx4_e2e_order2` |
 | bitstream against the model at orders 4, 6 and 8 at the top level, with retunes, gain changes, dither and swaps to a bank of another order and family and back | every bit, tready and irq equal | every bit | `run-tx4_e2e_order4`, `run-tx4_e2e_order6`, `run-tx4_e2e_order8` |
-| bank swap in the block of an overload restart, at lane 0 (same sample) and at lanes 1, 2 and 3 | every bit equal, about 1,050 and 1,200 overload restarts | every bit | `run-tx4_swap_overload`, `run-tx4_swap_overload_lanes` |
+| bank swap in the block of an overload restart, at lane 0 (same sample) and at lanes 1, 2 and 3 | every bit equal, with 94 and 202 overload restarts in the two runs | every bit | `run-tx4_swap_overload`, `run-tx4_swap_overload_lanes` |
 | carriers at 0.02 and 0.48 | every bit equal at order 4 at both ends and at order 8 at 0.48. At 0.02, order 8 runs the elliptic, Butterworth and Chebyshev banks of bandwidth 0.01 in turn, with swaps on lanes 1, 2 and 3 and retunes, at a loop input peak of 0.27 (-11.4 dBFS), and every bit is equal without an overload restart | every bit | `run-tx4_center_edges`, `run-tx4_center_edges_o8` |
 | full-scale input at order 8, three episodes | every bit equal through 45 overload restarts, so the output matches the model from each restart on, and latency 58.00 samples after each episode | match within 64 samples, fixed L_TX | `run-tx4_overload_fullscale` |
 | sync pulse at order 8 while a swap and four other commands are queued, staged and in flight | every bit, tready, irq and counter equal | exact sample | `run-tx4_sync_pending` |
