@@ -527,96 +527,113 @@ design review (row R10), so that budget is missed.
 Whole block (hk_tx4)
 ~~~~~~~~~~~~~~~~~~~~
 
-``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make synth`` was run once, on the RTL of
-commit ``3f65a19``. That RTL holds every loop change above except the
-resolved state copies and the 29-bit base word, so its loop is the one of
-attempt 1. The netlist has 980,955 cells and 129,425 um2 before placement.
+``SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth`` was run on the RTL of commit
+``77028a0``, which holds the loop of attempt 2. The netlist has 1,000,183
+cells and 132,074 um2 before placement. The path groups are taken twice,
+first as they are and then with the cell that drives the synchronized reset
+``core_rst_n`` left out of timing (the second summary of ``syn/timing.tcl``).
 
 .. list-table::
    :header-rows: 1
 
    * - group
      - setup slack, WC
+     - setup slack without the reset net, WC
      - hold slack, BC
    * - ``reg2reg``
-     - -327,701.7
+     - -330,627.5
+     - -621.6
      - 2.4
    * - ``in2reg``
-     - -890.0
+     - -5,071.5
+     - -92.6
      - 73.4
    * - ``reg2out``
-     - -329,082.5
+     - -334,474.0
+     - 259.4
      - 121.8
    * - ``in2out``
-     - -2,913.5
+     - -5,058.8
+     - 221.9
      - 193.6
 
-The group figures say little about the logic. The synchronized reset
 ``core_rst_n`` leaves the reset synchronizer through one INVx1 that drives
-57,258 loads, because no buffer tree is built before placement, and the worst
-paths of every group pass through that net. The in2out path from ``psel`` to
-``pready`` meets the same net in the APB decode. The worst path into each
-unit shows where the logic stands:
+58,873 loads, because no buffer tree is built before placement. Its slew is
+then about 585 ns, and every path group runs through it, the in2out path
+from ``psel`` to ``pready`` included. Those figures say nothing about the
+logic, so the rest of this section uses the second summary. The worst path
+into each unit is then:
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - worst setup slack, WC
-     - note
-   * - ``u_lf.u_core``
-     - -130.3
-     - stage B, as in the slice
+     - path
    * - ``u_nco``
-     - -460.0
-     - ``time_restart`` fans out unbuffered
-   * - ``u_obs``
-     - -493.5
-     - through the reset net
+     - -621.6
+     - ``time_restart`` through ``hk_seq`` into the mixer of lane 1
    * - ``u_reg``
-     - -890.0
-     - through the reset net
-   * - ``u_seq``
-     - -558.6
-     - APB select through a gate with the reset net
+     - -92.6
+     - ``paddr`` through the decode into a 32-bit counter
+   * - ``u_lf.u_core``
+     - -34.3
+     - ``time_restart`` to the registered masks
    * - ``u_lf.u_xterm``
-     - 177.1
-     -
+     - 229.2
+     - x-term products
+   * - ``u_seq``
+     - 326.3
+     - ``paddr`` to the next command time
    * - ``u_int``
      - 426.2
-     -
-   * - ``u_ing``
-     - 623.2
-     -
+     - polyphase stage
+   * - ``u_obs``
+     - 494.6
+     - ``paddr`` to the result select
    * - ``u_qz``
-     - 695.4
-     -
+     - 520.5
+     - ``time_restart`` to the dither register
    * - ``u_stab``
-     - 741.0
-     -
+     - 622.7
+     - stage A
    * - ``u_lf.u_cset``
-     - 761.1
-     -
+     - 707.2
+     - expansion engine
    * - ``u_out``
-     - 885.4
-     -
+     - 722.1
+     - ``time_restart`` to the lane register
+   * - ``u_ing``
+     - 858.2
+     - ``s_axis_tvalid`` to the head pointer
+   * - ``u_lf.u_seg``
+     - 878.5
+     - ``time_restart`` to the swap register
    * - ``u_time``
      - 1,136.9
-     -
+     - ``sync_in`` to its sample flop
 
-Apart from the loop's stage B, the misses are fanout of nets that the
-resizer buffers after placement (the synchronized reset and
-``time_restart``), so they have to be judged again after the floorplan.
-The largest modules by their own cells are ``hk_lf_xterm`` (137,120),
-``hk_lf_core`` without its trees (77,548), ``hk_lf_cset`` (47,909) and
-``hk_seq`` (24,935).
+The worst path is a real one. ``time_restart`` of ``hk_time`` reaches about
+130 loads through one BUFx2 (270 ps), passes buffers and a gate in ``hk_seq``, and goes on
+through the control of ``hk_nco`` into the multiplier of the mixer in the same
+cycle. Buffering after placement takes some of the fanout delay away but not
+the logic, so ``hk_seq`` and ``hk_nco`` need a registered copy of the restart
+on that path. The APB path into ``hk_reg``'s counters misses by 92.6 ps
+against the 500 ps input budget. The loop's own paths into ``u_lf.u_core``
+now start only at ``time_restart``, which the same buffering serves.
+
+An earlier run on the RTL of commit ``3f65a19`` (loop of attempt 1) had
+980,955 cells and the same reset net. Its worst path into ``u_lf.u_core``
+was stage B at -130.3 ps, which the copies of the resolved state removed.
 
 Next steps
 ----------
 
 The loop slice meets the clock before placement, by 134.5 ps in the x-term
-section and by 182.6 ps or more on every loop path. The next step is the
-floorplan with the macro, then placement with the reset tree and the
-resizer's buffering, after which the recovery and removal checks are
-switched back on and the margin is taken again with wires. The x-term
-section is where area has to come from first.
+section and by 182.6 ps or more on every loop path. In the whole block the
+path from ``time_restart`` through ``hk_seq`` into the NCO mixer misses by
+621.6 ps and needs a register, and the APB decode into the counters of
+``hk_reg`` misses by 92.6 ps. After that comes the floorplan with the macro,
+then placement with the reset tree and the resizer's buffering, after which
+the recovery and removal checks are switched back on and the margin is taken
+again with wires. The x-term section is where area has to come from first.

@@ -164,6 +164,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
+| whole block (`hk_tx4`), before placement | 1,000,183 cells, 132,074 um2. With the unbuffered synchronized reset left out of timing, worst setup slack at WC -621.6 ps (`time_restart` through `hk_seq` into the NCO mixer) and -92.6 ps in2reg (APB decode into a counter); with it, -330,627.5 ps. Worst hold slack at BC +2.4 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` |
 
 `make test` ran 141 entries (Verilator tests and Python test files). 138
 passed, and the 3 known failures below failed as listed. A fresh clone runs all
@@ -218,6 +219,14 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   and the reset tree is not known. The slice has 714,961 cells, about three
   times the estimate of 250,000 cells, and its x-term section is 44 % of the
   area.
+* The whole block misses 600 MHz before placement (`SYNTH_HIERARCHICAL=1
+  NUM_CORES=3 make synth`, `doc/timing.rst`, section "Whole block"). The
+  synchronized reset is one unbuffered net of 58,873 loads until placement,
+  so the figures are taken with its driver left out of timing. Then
+  `time_restart` reaches about 130 loads through one buffer and runs through
+  `hk_seq` into the mixer of `hk_nco` in the same cycle (-621.6 ps), and the
+  APB decode into the counters of `hk_reg` misses its 500 ps input budget by
+  92.6 ps. Both need a register on the path, which has not been done.
 * `hk_nco` meets its unit-level input delay budget only when its inputs are
   registered, as they are in `hk_tx4`.
 * SymbiYosys proves only the command queue at depth 4 over 22 cycles
