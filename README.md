@@ -228,9 +228,11 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   APB decode into the counters of `hk_reg` misses its 500 ps input budget by
   92.6 ps. Both need a register on the path, which has not been done.
 * `hk_nco` meets its unit-level input delay budget only when its inputs are
-  registered, as they are in `hk_tx4`.
-* SymbiYosys proves only the command queue at depth 4 over 22 cycles
-  (`dv/formal/seq`), outside the make targets. The overload property has no
+  registered. In `hk_tx4` the command inputs from `hk_seq` pass a gate with
+  `time_restart`, which is the whole-block miss above.
+* SymbiYosys checks only the command queue, at depth 4 and bounded to 22
+  cycles from reset (`sby -f hk_seq.sby` in `dv/formal/seq`, which passed on
+  this release), outside the make targets. The overload property has no
   proof yet.
 * At one lane, `hk_lf` does not reuse the four-lane block core and engine.
   Its branch for `LANES = 1` holds a slot core (`hk_lf_slot` with its stages)
