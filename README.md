@@ -113,11 +113,13 @@ control logic, and takes each fault from a fixed list of operators that sit
 between two signals. The new rows are committed before any run. A run applies
 each row to a copy of the tree, builds the copy with slang in every build
 whose file list names the file (`rtl/hk_tx4.f` with `hk_tx4`, `rtl/hk_osc1.f`
-with `hk_osc1`), and runs the row's test. A unit drawn after the first 30 rows gets
-four rows, two in control and two in data, as `hk_obs`, `hk_osc`,
-`hk_lf_slot` and `hk_lf_eng_slot` did. Its
-rows join `make mutants-ci` through `dv/mutants_ci.txt` in the landing where
-its own tests first pass. A survivor needs a new test, an eqy proof
+with `hk_osc1`), and runs the row's test. The row is killed only when the
+test's simulation ran and failed. A row whose stimulus step failed or whose
+run did not end within 1,200 s is reported as not run, and the run fails. A
+unit drawn after the first 30 rows gets four rows, two in control and two in
+data, as `hk_obs`, `hk_osc`, `hk_lf_slot` and `hk_lf_eng_slot` did. Its rows
+join `make mutants-ci` through `dv/mutants_ci.txt` in the landing where its
+own tests first pass. A survivor needs a new test, an eqy proof
 (`dv/scripts/mutant_eqy.py`, listed in `dv/mutants_equivalent.txt`) or one of
 the two waivers in `dv/mutants_waived.txt`. A row leaves the table only when it
 does not build or its line is gone, and a row whose line has moved follows its
