@@ -162,6 +162,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | interpolator passband ripple over +-10 MHz, images | 0.015 dB, highest image 115.8 dB down | 0.05 dB, 70 dB | `py:dv/unit/int/test_int_taps.py` in `make test` |
 | front-end arithmetic error | -120.4 dBFS in 20 MHz, largest spur -116.0 dBc. In the 24 MHz band of the tightest test point (inverse Chebyshev order 8) the error is 17.9 dB below the modulator's in-band noise, taken from its peak SNR in `run-snr_points` | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
+| OSC1 bank preparation time, three slot sets | 2,969 cycles at order 8 | at most 4,096 cycles | `run-eng1_slot_sets`, `run-eng1_slot_extremes`, `run-eng1_slot_errors` |
 | mutants | 42 rows, all run in CI. 35 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43 and the `hk_lf_eng_slot` rows M44 to M46 and M48, 5 proved equivalent with eqy, 2 waived with reasons (M16, M19). Rows that left the table: three that slang refuses, and M01, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
