@@ -169,12 +169,12 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
 | whole block (`hk_tx4`), before placement | 1,000,183 cells, 132,074 um2. With the unbuffered synchronized reset left out of timing, worst setup slack at WC -621.6 ps (`time_restart` through `hk_seq` into the NCO mixer) and -92.6 ps in2reg (APB decode into a counter); with it, -330,627.5 ps. Worst hold slack at BC +2.4 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` |
 
-`make test` ran 141 entries (Verilator tests and Python test files). 138
-passed, and the 3 known failures below failed as listed. A fresh clone runs all
-of `.ci/run` (lint, elab, mutants and tests, Verilator images built from
-scratch) in 18 to 20 minutes on 8 cores, over the ten minutes we aim at. The
-top-level and loop tests take most of it, because each builds and simulates
-the full loop.
+`make test` ran 195 entries (Verilator tests and Python test files). 192
+passed, and the 3 known failures below failed as listed. A fresh clone with an
+empty HOME ran all of `.ci/run` (lint, elab, mutants and tests, Verilator
+images built from scratch) in 26 minutes on 8 cores, with a synthesis run
+taking two of them, well over the ten minutes we aim at. The top-level and
+loop tests take most of it, because each builds and simulates the full loop.
 
 ## Known issues
 
