@@ -626,6 +626,55 @@ An earlier run on the RTL of commit ``3f65a19`` (loop of attempt 1) had
 980,955 cells and the same reset net. Its worst path into ``u_lf.u_core``
 was stage B at -130.3 ps, which the copies of the resolved state removed.
 
+OSC1 build (hk_osc1)
+~~~~~~~~~~~~~~~~~~~~
+
+``SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1`` was run on the RTL of
+commit ``28342cb``. An earlier attempt on older RTL was stopped by the kernel
+when Yosys reached 20.7 GB in its techmap pass, because the slot core and the
+slot engine picked words out of the six constant sets with computed
+part-selects, which Yosys expands into full barrel shifters. They now choose
+the set with one multiplexer and the words with constant part-selects, with
+the same function.
+
+The netlist has 661,335 cells and 87,963 um2 before placement. The slot core
+(``hk_lf_slot`` with its trees) takes 46,974 um2 and the six constant sets of
+``hk_lf_cset`` with the slot engine about 24,800 um2. As in TX4, the
+synchronized reset is one unbuffered net, and the second summary leaves its
+driver out of timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - setup slack, WC
+     - setup slack without the reset net, WC
+     - hold slack, BC
+   * - ``reg2reg``
+     - -284,515.6
+     - -141.2
+     - 30.8
+   * - ``in2reg``
+     - -1,914.5
+     - -242.4
+     - 73.4
+   * - ``reg2out``
+     - -287,831.7
+     - 601.5
+     - 121.8
+   * - ``in2out``
+     - -4,423.3
+     - 153.2
+     - 193.6
+
+Without the reset net two units miss. In ``u_lf.u_slot`` the path from the
+slot state in the tree register to the partial base register misses by
+141.2 ps, so the slot core's tree cycle needs the same work as the four-lane
+trees had. In ``u_reg`` the APB decode into a counter misses by 242.4 ps, the
+same path as in TX4. Every other unit meets: ``u_obs`` +507.7, ``u_osc``
++483.2, ``u_lf.u_cset`` +586.1, ``u_stab`` +546.0, ``u_seq`` +207.8, ``u_qz``
++791.5, ``u_out`` +856.9 and ``u_time`` +1,072.8 ps.
+
 Next steps
 ----------
 
@@ -633,7 +682,8 @@ The loop slice meets the clock before placement, by 134.5 ps in the x-term
 section and by 182.6 ps or more on every loop path. In the whole block the
 path from ``time_restart`` through ``hk_seq`` into the NCO mixer misses by
 621.6 ps and needs a register, and the APB decode into the counters of
-``hk_reg`` misses by 92.6 ps. After that comes the floorplan with the macro,
+``hk_reg`` misses by 92.6 ps (242.4 ps in OSC1). In OSC1 the tree cycle of
+the slot core misses by 141.2 ps. After that comes the floorplan with the macro,
 then placement with the reset tree and the resizer's buffering, after which
 the recovery and removal checks are switched back on and the margin is taken
 again with wires. The x-term section is where area has to come from first.

@@ -168,6 +168,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
 | whole block (`hk_tx4`), before placement | 1,000,183 cells, 132,074 um2. With the unbuffered synchronized reset left out of timing, worst setup slack at WC -621.6 ps (`time_restart` through `hk_seq` into the NCO mixer) and -92.6 ps in2reg (APB decode into a counter); with it, -330,627.5 ps. Worst hold slack at BC +2.4 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` |
+| OSC1 build (`hk_osc1`), before placement | 661,335 cells, 87,963 um2. With the unbuffered synchronized reset left out of timing, worst setup slack at WC -141.2 ps (the slot core's tree cycle) and -242.4 ps in2reg (APB decode into a counter). Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1` |
 
 `make test` ran 195 entries (Verilator tests and Python test files). 192
 passed, and the 3 known failures below failed as listed. A fresh clone with an
@@ -230,6 +231,10 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   `hk_seq` into the mixer of `hk_nco` in the same cycle (-621.6 ps), and the
   APB decode into the counters of `hk_reg` misses its 500 ps input budget by
   92.6 ps. Both need a register on the path, which has not been done.
+* OSC1 misses 600 MHz before placement (`SYNTH_HIERARCHICAL=1 NUM_CORES=2
+  make synth-osc1`, one run). With the reset net left out of timing, the tree
+  cycle of the slot core misses by 141.2 ps and the APB decode into the
+  counters of `hk_reg` by 242.4 ps. Neither has been worked on yet.
 * `hk_nco` meets its unit-level input delay budget only when its inputs are
   registered. In `hk_tx4` the command inputs from `hk_seq` pass a gate with
   `time_restart`, which is the whole-block miss above.
