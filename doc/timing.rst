@@ -79,7 +79,10 @@ Timing is reported in four path groups: ``reg2reg``, ``in2reg``, ``reg2out``
 and ``in2out``. Each run also lists the worst setup path into each unit
 (``u_seq``, ``u_qz`` and so on, with ``hk_lf`` split into ``u_lf.u_core``,
 ``u_lf.u_xterm`` and its other sections), and the loop slice adds the named
-loop paths of ``syn/paths_hk_loop_slice.tcl``. That script stops with an error
+loop paths of ``syn/paths_hk_loop_slice.tcl``. A whole build (``hk_tx4`` or
+``hk_osc1``) gets a second summary and unit list with the cell that drives
+the synchronized reset ``core_rst_n`` left out of timing, and the report
+fails if that cell is not found. The paths script stops with an error
 when one of its register groups is missing from the netlist, so a renamed
 register cannot drop a loop path from the report unnoticed.
 
