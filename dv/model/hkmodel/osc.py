@@ -70,6 +70,7 @@ class SlotSet:
     thr: int = loop.RESET_THR
     mask: int = 0
     error: bool = False
+    wide: bool = True
     exponent: int = None
 
     def __post_init__(self):
@@ -179,8 +180,17 @@ def prepare_slot(bank, regs):
             in_range = False
         return value
 
+    # Every state a run reads, as a step's input or an output's, must fit the
+    # 48-bit word of the engine
+    def wide(state):
+        out.wide = out.wide and all(fits(v, loop.WIDE_W) for v in state)
+        return state
+
     def step(state):
-        return _engine_step(state, bank, k1_digits)
+        return _engine_step(wide(state), bank, k1_digits)
+
+    def output(state):
+        return _engine_output(wide(state), bank)
 
     # State columns, loop-filter rows and outputs
     for l in indices:
@@ -189,8 +199,8 @@ def prepare_slot(bank, regs):
         state = step(step(state))
         for i in range(O1):
             out.f[i][l] = narrow(state[i])
-        out.r[0][l] = narrow(_engine_output(state, bank))
-        out.r[1][l] = narrow(_engine_output(step(state), bank))
+        out.r[0][l] = narrow(output(state))
+        out.r[1][l] = narrow(output(step(state)))
 
     # Decision input, running and stopped
     for g, h, k0_entry in ((out.g, out.h, k0 << (WIDE_FRAC - K0_FRAC)), (out.g_stop, out.h_stop, 0)):
@@ -201,7 +211,7 @@ def prepare_slot(bank, regs):
             if t < 2:
                 for i in range(O1):
                     g[1 - t][i] = narrow(state[i])
-            h[t] = narrow(_engine_output(state, bank))
+            h[t] = narrow(output(state))
             state = step(state)
 
     # Initial conditions
@@ -211,8 +221,8 @@ def prepare_slot(bank, regs):
     state = step(state)
     for i in range(O1):
         out.l[i] = narrow(state[i])
-    out.z[1] = narrow(_engine_output(state, bank))
-    out.z[2] = narrow(_engine_output(step(state), bank))
+    out.z[1] = narrow(output(state))
+    out.z[2] = narrow(output(step(state)))
 
     # Oscillator rows
     f, g0, g1, l = oscillator_rows(k0, k1, out.ic1, out.ic2)
@@ -238,38 +248,6 @@ def prepare_slot(bank, regs):
     return out.digits()
 
 
-def wide_runs_fit(bank, words):
-    """True if every state word of the engine runs of every slot stays inside 48 bits."""
-    m = bank.resonators
-    one = 1 << WIDE_FRAC
-    for regs in words:
-        digits = radix4_digits(regs.k1 & ((1 << K1_W) - 1), 2 * K1_DIGITS, K1_DIGITS)
-        k0 = signed(regs.k0, K0_W)
-        starts = []
-        for l in list(range(2 * m)) + [O1, O2]:
-            state = [0] * STATES
-            state[l] = one
-            starts.append((state, 3))
-        for k0_entry in (k0 << 4, 0):
-            state = [0] * STATES
-            state[0] = rsh(one, bank.sigma[0])
-            state[O1] = state[O2] = k0_entry
-            starts.append((state, 2))
-        state = [0] * STATES
-        state[O1] = signed(regs.ic1, IC_W) << 14
-        state[O2] = signed(regs.ic2, IC_W) << 14
-        starts.append((state, 2))
-
-        # Every state a run reads, up to the one its last output is taken from
-        for state, steps in starts:
-            for step in range(steps + 1):
-                if not all(fits(v, loop.WIDE_W) for v in state):
-                    return False
-                if step < steps:
-                    state = _engine_step(state, bank, digits)
-    return True
-
-
 def prepare(image, words=None):
     """The three slot sets of a bank. words overrides the slot words of the image.
 
@@ -282,7 +260,7 @@ def prepare(image, words=None):
     regs = [regs[s] if s < len(regs) and regs[s] is not None else SlotRegs()
             for s in range(SLOTS)]
     sets = [prepare_slot(bank, r) for r in regs]
-    outside = loop.format_error(bank) or not wide_runs_fit(bank, regs)
+    outside = loop.format_error(bank) or not all(cset.wide for cset in sets)
     if outside or any(cset.error for cset in sets):
         for cset in sets:
             cset.error = True

@@ -45,7 +45,7 @@ def wide_runs_fit(image, words):
     the error flag of such a case is checked.
     """
     bank = loop.decode_bank(image)
-    return not loop.format_error(bank) and osc.wide_runs_fit(bank, words)
+    return not loop.format_error(bank) and all(osc.prepare_slot(bank, w).wide for w in words)
 
 
 def set_words(cset):
