@@ -65,11 +65,14 @@ foreach pin $register_data {
     dict lappend unit_pins $unit $pin
   }
 }
-foreach unit [lsort [dict keys $unit_pins]] {
-  puts "\n==== $unit setup at WC"
-  report_checks -to [dict get $unit_pins $unit] -path_delay max \
-    -scenes [get_scenes WC] -format summary -digits 1
+proc report_units {unit_pins heading} {
+  foreach unit [lsort [dict keys $unit_pins]] {
+    puts [format $heading $unit]
+    report_checks -to [dict get $unit_pins $unit] -path_delay max \
+      -scenes [get_scenes WC] -format summary -digits 1
+  }
 }
+report_units $unit_pins "\n==== %s setup at WC"
 
 # Named paths of this design
 set extra_paths $::env(HK_ROOT)/syn/paths_$::env(DESIGN_NAME).tcl
@@ -78,30 +81,33 @@ if {[file exists $extra_paths]} {
 }
 
 # Summary
-puts "\nsummary"
-puts [format "%-8s %12s %12s  %s" group "setup WC" "hold BC" "worst setup endpoint"]
-foreach group $path_groups {
-  lassign [worst_path $group max WC] setup endpoint
-  lassign [worst_path $group min BC] hold
-  puts [format "%-8s %12s %12s  %s" $group $setup $hold $endpoint]
+proc report_summary {title path_groups} {
+  puts "\n$title"
+  puts [format "%-8s %12s %12s  %s" group "setup WC" "hold BC" "worst setup endpoint"]
+  foreach group $path_groups {
+    lassign [worst_path $group max WC] setup endpoint
+    lassign [worst_path $group min BC] hold
+    puts [format "%-8s %12s %12s  %s" $group $setup $hold $endpoint]
+  }
 }
+report_summary summary $path_groups
 # A hierarchical netlist counts only its top level here; synth_stat.txt has every module
 puts "top-level cells: [llength [get_cells *]]"
 
 # The synchronized reset of a whole build leaves one cell and reaches every
 # register before the reset tree is built, so its paths hide the logic. A
 # second summary leaves the cell that drives it out of timing.
-set reset_cells {}
-foreach pin [get_pins -quiet -of_objects [get_nets -quiet core_rst_n]] {
-  if {[get_property $pin direction] eq "output" && [get_property $pin is_hierarchical] == 0} {
-    lappend reset_cells [get_cells -of_objects $pin]
-  }
-}
-if {[llength $reset_cells] == 0} {
-  # A hierarchical netlist keeps the driver inside the synchronizer
-  set reset_cells [get_cells -quiet {u_rst_sync/* u_rst_sync.*}]
-}
 if {[llength [get_nets -quiet core_rst_n]] > 0} {
+  set reset_cells {}
+  foreach pin [get_pins -quiet -of_objects [get_nets core_rst_n]] {
+    if {[get_property $pin direction] eq "output" && [get_property $pin is_hierarchical] == 0} {
+      lappend reset_cells [get_cells -of_objects $pin]
+    }
+  }
+  if {[llength $reset_cells] == 0} {
+    # A hierarchical netlist keeps the driver inside the synchronizer
+    set reset_cells [get_cells -quiet {u_rst_sync/* u_rst_sync.*}]
+  }
   if {[llength $reset_cells] == 0} {
     puts "error: no driver of core_rst_n in the netlist"
     exit 1
@@ -109,17 +115,7 @@ if {[llength [get_nets -quiet core_rst_n]] > 0} {
   foreach cell $reset_cells {
     set_disable_timing $cell
   }
-  puts "\nsummary without the synchronized reset\
-    (disabled: [join [lmap cell $reset_cells {get_full_name $cell}] {, }])"
-  puts [format "%-8s %12s %12s  %s" group "setup WC" "hold BC" "worst setup endpoint"]
-  foreach group $path_groups {
-    lassign [worst_path $group max WC] setup endpoint
-    lassign [worst_path $group min BC] hold
-    puts [format "%-8s %12s %12s  %s" $group $setup $hold $endpoint]
-  }
-  foreach unit [lsort [dict keys $unit_pins]] {
-    puts "-- $unit"
-    report_checks -to [dict get $unit_pins $unit] -path_delay max \
-      -scenes [get_scenes WC] -format summary -digits 1
-  }
+  report_summary "summary without the synchronized reset\
+    (disabled: [join [lmap cell $reset_cells {get_full_name $cell}] {, }])" $path_groups
+  report_units $unit_pins "-- %s"
 }
