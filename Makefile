@@ -30,7 +30,9 @@ include dv/tb/tests_osc1.mk
 all: lint test elab
 
 # Tests that share a top, sources and flags share one Verilator image. Parallel
-# runs of such tests serialize the build on a lock and reuse the image.
+# runs of such tests serialize the build on a lock and reuse the image. The image
+# is linked under a temporary name and renamed, so a parallel make that finds the
+# image never runs a half-written file.
 define TEST_KEY
 $(1)_IMAGE := $$($(1)_TOP)-$$(shell printf '%s' '$$($(1)_SRC) $$($(1)_VFLAGS)' | md5sum | cut -c1-12)
 IMAGES += $$($(1)_IMAGE)
@@ -44,8 +46,9 @@ $(BUILD)/images/$(1)/V$$($$($(1)_TEST)_TOP): $$($$($(1)_TEST)_SRC) $$(wildcard $
 	@flock $(BUILD)/images/$(1).lock sh -c '\
 	  if [ -x $$@ ] && [ -z "$$$$(find $$^ -newer $$@ | head -1)" ]; then exit 0; fi; \
 	  $(VERILATOR) $(VFLAGS_SIM) $$($$($(1)_TEST)_VFLAGS) --top-module $$($$($(1)_TEST)_TOP) \
-	    --Mdir $(BUILD)/images/$(1)/obj -o ../V$$($$($(1)_TEST)_TOP) $$($$($(1)_TEST)_SRC) \
-	    > $(BUILD)/images/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/images/$(1)/build.log; exit 1; }'
+	    --Mdir $(BUILD)/images/$(1)/obj -o ../V$$($$($(1)_TEST)_TOP).part $$($$($(1)_TEST)_SRC) \
+	    > $(BUILD)/images/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/images/$(1)/build.log; exit 1; }; \
+	  mv -f $$@.part $$@'
 endef
 $(foreach i,$(sort $(IMAGES)),$(eval $(call IMAGE_RULES,$(i))))
 
