@@ -46,6 +46,10 @@ $(eval $(call TX4_TEST,tx4_latency,3,+meas=meas.txt))
 $(eval $(call TX4_TEST,tx4_two_instance,4,+stim_b=stim_b.txt +apb_b=apb_b.txt +pair_file=pair.txt,+define+HK_PAIR,pair))
 $(eval $(call TX4_TEST,tx4_reset,5,))
 $(eval $(call TX4_TEST,tx4_apb_errors,6,))
+$(eval $(call TX4_TEST,tx4_ingress_rules,24,))
+$(eval $(call TX4_TEST,tx4_reset_states,25,))
+$(eval $(call TX4_TEST,tx4_meet_cycle,26,))
+$(eval $(call TX4_TEST,tx4_latency_swap,27,+meas=meas.txt))
 
 # APB master of these tests against a slave with wait states
 TESTS += tx4_apb_master

@@ -74,3 +74,18 @@ $(eval $(call OSC1_MEASURE_TEST,osc1_obs_tone,135))
 $(eval $(call OSC1_MEASURE_TEST,osc1_overload_tone,136))
 
 PY_TESTS += py:dv/model/tests/test_osc1_measure.py
+
+# Oscillator commands on overload restart samples, scenarios in osc1_meet_scenarios.py
+OSC1_MEET_CASES := $(CURDIR)/dv/tests/cases/osc1_meet_scenarios.py
+
+define OSC1_MEET_TEST
+TESTS += $(1)
+$(1)_TOP    := tb_hk_osc1
+$(1)_SRC    := $$(OSC1_TB_SRC)
+$(1)_PRE     = $$(call osc1_sva_check,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP)) \
+               && $$(PYTHON) $$(OSC1_MEET_CASES) $(1) --seed $(2)
+$(1)_ARGS   := +stim=stim.txt +apb=apb.txt +dump=lanes.txt
+$(1)_VFLAGS := $$(OSC1_VFLAGS)
+endef
+
+$(eval $(call OSC1_MEET_TEST,osc1_start_restart,137))

@@ -980,6 +980,363 @@ def tx4_push_sync(rng):
     return sc
 
 
+
+def tx4_latency_swap(rng):
+    """Latency after bank swaps, to a bank of another order and back."""
+    center, bank_a = designed("butter", 8, bandwidth=0.04)
+    sc = top.Scenario(100)
+    windows = []
+    program_bank(sc, 1, bank_a)
+    prepare(sc)
+    swap = slot_after(time_of(sc.next_apb), 800)
+    push_all(sc, [(swap, sq.SWAP, 0, 0), (swap + 1, sq.GAIN, 0x5000, 0),
+                  (swap + 2, sq.RETUNE, ftw(center), 0), (swap + 3, sq.MUTE, 0, 0)])
+
+    # pulses on the first bank while the order-6 bank is prepared
+    after_sample(sc, swap)
+    program_bank(sc, 0, bank_image(WIDE_BANK_FILE))
+    prep = prepare(sc)
+    start = slot_after(time_of(prep.cycle + 10), 400)
+    beats, end = pulse_train(sc, rng, cycle_of(start) - 100, start, 3)
+    windows.append(("swap_order8", 0, start - 64, end - start + 128, center, beats, 58))
+    sc.next_apb = max(sc.next_apb, cycle_of(end))
+
+    # to order 6 on lane 1, then back to order 8 on lane 3
+    for label, lane in (("swap_order6", 1), ("swap_back", 3)):
+        swap = slot_after(time_of(sc.next_apb), 400) + lane
+        sc.push(sq.SWAP, swap)
+        start = slot_after(swap, 0)
+        beats, end = pulse_train(sc, rng, cycle_of(start) - 100, start, 3)
+        windows.append((label, 0, start - 64, end - start + 128, center, beats, 58))
+        after_sample(sc, end)
+        if lane == 1:
+            prepare(sc)
+    for addr in (rg.STATUS, rg.IRQ_STATUS, 0x090, 0x0A8):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 100
+    sc.measure = windows
+    return sc
+
+
+# Ingress rules at the top level
+
+CNT_CMD_FULL, CNT_CMD_FLUSH, CNT_ING_FLUSH = 0x08C, 0x094, 0x098
+CNT_BURST_DROP, CNT_LATE, CNT_UNDERFLOW = 0x09C, 0x0A0, 0x0A4
+CNT_SYNC_UNARMED, CNT_SYNC_LOAD = 0x0AC, 0x0B0
+INGRESS_COUNTERS = (CNT_ING_FLUSH, CNT_BURST_DROP, CNT_LATE, CNT_UNDERFLOW)
+
+
+def carrier_on(sc, time, gain=0x5000):
+    push_all(sc, [(time, sq.GAIN, gain, 0), (time, sq.RETUNE, ftw(CARRIER), 1 << 16 | 0x4000),
+                  (time + 64, sq.MUTE, 0, 0)])
+
+
+def ingress_reads(sc):
+    for addr in INGRESS_COUNTERS + (rg.IRQ_STATUS, rg.STATUS):
+        sc.read(addr)
+    sc.write(rg.IRQ_STATUS, 0xE0)
+
+
+def steady(sc, rng, cycle, slot, until, lead=600, load=6, value=0):
+    """Bursts from slot up to the slot until, about lead samples ahead, returns the next cycle."""
+    while slot < until:
+        length = max(1, min(rng.randint(30, 120), (until - slot) // 16))
+        gaps = random_gaps(rng, length, 0.05, 3)
+        cycle = max(cycle, cycle_of(slot - lead, load, value))
+        sc.burst(cycle, slot, tone_samples(rng, length, 0.45), gaps)
+        cycle += length + sum(gaps) + rng.randint(1, 10)
+        slot += 16 * length
+    return cycle
+
+
+def tx4_ingress_rules(rng):
+    """Dropped, late, underflowing, overlapping and flushed bursts, and a full memory."""
+    sc = top.Scenario(100)
+    sc.write(rg.IRQ_ENABLE, 0x3FF)
+    start = slot_after(time_of(sc.next_apb), 600)
+    carrier_on(sc, start)
+    program_bank(sc, 1, bank_image())
+    prep = prepare(sc)
+    sc.next_apb = prep.cycle + 10
+
+    # steady traffic, then a misaligned burst between two bursts
+    cycle = steady(sc, rng, 10, start, start + 16 * 200)
+    slot = start + 16 * 200
+    sc.burst(cycle, slot + 8, tone_samples(rng, 24, 0.45))
+    cycle = steady(sc, rng, cycle + 30, slot, slot + 16 * 100)
+    slot += 16 * 100
+
+    # a burst that arrives ten slots after its first slot was released
+    release = cycle_of(slot - 128)
+    sc.burst(max(cycle, release + 40), slot, tone_samples(rng, 60, 0.45))
+    cycle = max(cycle, release + 40) + 70
+    slot += 16 * 60
+
+    # an open burst whose beats stop for 100 cycles, and whose last beat comes 60 cycles late
+    release = cycle_of(slot - 128)
+    cycle = max(cycle, release - 30)
+    gaps = [0] * 50
+    gaps[20] = 100
+    gaps[49] = 60
+    sc.burst(cycle, slot, tone_samples(rng, 50, 0.45), gaps)
+    cycle += 50 + 160 + 10
+    slot += 16 * 50
+
+    # a later burst that overlaps the last ten slots of the one ahead of it
+    cycle = max(cycle, cycle_of(slot - 600))
+    sc.burst(cycle, slot, tone_samples(rng, 50, 0.45))
+    sc.burst(cycle + 52, slot + 16 * 40, tone_samples(rng, 50, 0.45))
+    cycle += 110
+    slot += 16 * 90
+    sc.next_apb = max(sc.next_apb, cycle_of(slot) + 20)
+    ingress_reads(sc)
+
+    # a long burst far ahead fills the memory, then one-beat bursts at full rate
+    cycle = max(cycle, cycle_of(slot - 2400))
+    sc.burst(cycle, slot, tone_samples(rng, 140, 0.45))
+    slot += 16 * 140
+    cycle += 141
+    for n in range(60):
+        sc.burst(cycle + n, slot + 16 * n, tone_samples(rng, 1, 0.45))
+    slot += 16 * 60
+    cycle += 60
+    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    swap = swap_round(sc, rng, 2, CARRIER, 0x5000)
+    until = slot_after(max(slot, swap), 16 * 150 - 128)
+    cycle = steady(sc, rng, cycle, slot, until)
+    slot = until
+    sc.next_apb = max(sc.next_apb, cycle_of(slot) + 20)
+    ingress_reads(sc)
+
+    # a sync load while a burst is open, then one while a dropped burst is open
+    value = 0x10000000
+    loads = [(6, 0)]
+    for n in range(2):
+        sc.write(rg.SYNC_LOAD_LO, value)
+        sc.write(rg.CTRL, 0x1)
+        pulse = max(sc.next_apb, cycle) + 10
+        load = pulse + 5
+        first = slot_after(time_of(pulse - 40, *loads[-1]), 40)
+        gaps = [0] * 80
+        gaps[30] = 40
+        sc.burst(pulse - 40, first + 8 * n, tone_samples(rng, 80, 0.45), gaps)
+        sc.sync(pulse)
+        loads.append((load, value))
+        cycle = load + 120
+        slot = slot_after(time_of(cycle, load, value), 300)
+        cycle = steady(sc, rng, cycle, slot, slot + 16 * 200, 600, load, value)
+        slot += 16 * 200
+        sc.next_apb = max(sc.next_apb, cycle_of(slot, load, value) + 20)
+        ingress_reads(sc)
+        value += 0x100000
+
+    # the horizon: one start dropped at the boundary, the same start accepted a cycle later
+    load, value = loads[-1]
+    cycle = max(cycle, sc.next_apb) + 200
+    cycle += (load - cycle) % 4
+    edge = time_of(cycle, load, value) + 128 + (1 << 22)
+    sc.burst(cycle, edge, tone_samples(rng, 1, 0.45))
+    sc.burst(cycle + 1, edge, tone_samples(rng, 1, 0.45))
+    behind = slot_after(time_of(cycle + 10, load, value), 200)
+    sc.burst(cycle + 10, behind, tone_samples(rng, 200, 0.45))
+    sc.next_apb = max(sc.next_apb, cycle + 400)
+    ingress_reads(sc)
+    sc.cycles = sc.next_apb + 300
+    return sc
+
+
+# Resets in busy states
+
+def reset_at(sc, cycle, length=3):
+    """Reset from cycle, returns the first cycle after it."""
+    sc.reset(cycle, length)
+    return cycle + length + 2
+
+
+def first_cycle_accesses(sc, rng, first, addr=rg.STATUS):
+    """An access and a stream beat in the first cycle after a reset."""
+    sc.next_apb = first - 1
+    sc.read(addr, cycle=first - 1)
+    sc.burst(first, 256, tone_samples(rng, 40, 0.4))
+    for addr in (rg.CTRL, rg.STATUS, rg.IRQ_STATUS, rg.BANK_BASE[1], rg.BANK_BASE[1] + 4,
+                 CNT_UNDERFLOW, CNT_SYNC_UNARMED, CNT_SYNC_LOAD, rg.TIME_LO, rg.TIME_HI):
+        sc.read(addr)
+
+
+def tx4_reset_states(rng):
+    """Resets during a preparation, with the memory full and a swap pending, and before a load."""
+    sc = top.Scenario(100)
+    image = bank_image()
+    sc.write(rg.IRQ_ENABLE, 0x3FF)
+    start = slot_after(time_of(sc.next_apb), 600)
+    carrier_on(sc, start)
+
+    # reset early in a preparation, with traffic and commands queued
+    settings_rounds(sc, rng, CARRIER, 3)
+    program_bank(sc, 1, image)
+    prep = prepare(sc)
+    middle = prep.cycle + 40
+    steady(sc, rng, 10, start, slot_after(time_of(middle), 400))
+    first = reset_at(sc, middle)
+    first_cycle_accesses(sc, rng, first, rg.STATUS)
+
+    # the cut preparation never ends, checked once its longest run is over
+    slot = slot_after(time_of(sc.next_apb, first), 600)
+    carrier_on(sc, slot)
+    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    sc.read(rg.STATUS)
+    sc.read(rg.IRQ_STATUS)
+
+    # bank 1 again from its reset value, swapped in under traffic
+    program_bank(sc, 1, image)
+    prep = prepare(sc)
+    sc.next_apb = prep.cycle + top.PREP_CYCLES + 40
+    swap = slot_after(time_of(sc.next_apb, first), 400)
+    sc.push(sq.SWAP, swap)
+    sc.read(rg.STATUS)
+    sc.next_apb = cycle_of(swap, first) + 200
+    cycle = steady(sc, rng, first + 50, slot, slot_after(time_of(sc.next_apb, first), 0), 600, first)
+
+    # reset with the memory full, a swap pending, a sync armed and sync_in high
+    program_bank(sc, 0, image)
+    prep = prepare(sc)
+    sc.next_apb = prep.cycle + top.PREP_CYCLES + 40
+    swap = slot_after(time_of(sc.next_apb, first), 2000)
+    sc.push(sq.SWAP, swap)
+    sc.write(rg.SYNC_LOAD_LO, 0x4000)
+    sc.write(rg.CTRL, 0x1)
+    slot = slot_after(time_of(sc.next_apb, first), 2000)
+    cycle = max(cycle, sc.next_apb)
+    sc.burst(cycle, slot, tone_samples(rng, 200, 0.45))
+    middle = cycle + 180
+    sc.read(rg.STATUS, cycle=middle - 20)
+    sc.sync(middle + 1, 30)
+    first = reset_at(sc, middle)
+    first_cycle_accesses(sc, rng, first, rg.CTRL)
+
+    # the level that outlasted the reset was no pulse, the next rising edge is
+    sc.write(rg.SYNC_LOAD_LO, 0x8000)
+    sc.write(rg.CTRL, 0x1)
+    pulse = sc.next_apb + 10
+    sc.sync(pulse)
+    load = pulse + 5
+    sc.next_apb = load + 10
+    for addr in (rg.TIME_LO, rg.TIME_HI, CNT_SYNC_UNARMED, CNT_SYNC_LOAD, rg.CTRL):
+        sc.read(addr)
+    slot = slot_after(time_of(sc.next_apb, load, 0x8000), 400)
+    carrier_on(sc, slot + 16)
+    steady(sc, rng, load + 20, slot, slot + 16 * 150, 600, load, 0x8000)
+
+    # reset between an armed pulse and its load cycle, cutting a push
+    sc.next_apb = max(sc.next_apb, cycle_of(slot + 16 * 150, load, 0x8000) + 20)
+    sc.write(rg.SYNC_LOAD_LO, 0xC000)
+    sc.write(rg.CTRL, 0x1)
+    pulse = sc.next_apb + 40
+    sc.sync(pulse)
+    middle = pulse + 3
+    sc.push(sq.MUTE, time_of(middle, load, 0x8000) + 400, 1, cycle=middle - 33)
+    first = reset_at(sc, middle, 2)
+    first_cycle_accesses(sc, rng, first, rg.TIME_LO)
+    sc.wait(200)
+    for addr in (rg.STATUS, rg.IRQ_STATUS, CNT_SYNC_LOAD, CNT_CMD_FLUSH):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 100
+    return sc
+
+
+# Requests that meet in one cycle
+
+def tx4_meet_cycle(rng):
+    """Requests in one cycle: pushes as the head leaves, writes on sync pulses, reads at a load."""
+    sc = top.Scenario(100)
+    sc.write(rg.IRQ_ENABLE, 0x3FF)
+    start = slot_after(time_of(sc.next_apb), 600)
+    carrier_on(sc, start)
+    program_bank(sc, 1, bank_image())
+    prep = prepare(sc)
+    sc.next_apb = prep.cycle + 10
+
+    # 32 queued commands, and a push whose access phase begins as the head leaves
+    begin = sc.next_apb
+    base = slot_after(time_of(begin + 32 * 40 + 60), 0)
+    kinds = [sq.GAIN, sq.MUTE, sq.DITHER, sq.RETUNE]
+    arguments = {sq.GAIN: (0x5000, 0), sq.MUTE: (0, 0), sq.DITHER: (0x31, 0),
+                 sq.RETUNE: (ftw(CARRIER + 0.0004), 0)}
+    for n in range(32):
+        sc.push(kinds[n % 4], base + 16 * n, *arguments[kinds[n % 4]])
+    leave = cycle_of(base - 84)
+    sc.read(rg.STATUS, cycle=leave - 45)
+    sc.push(sq.MUTE, base + 16 * 40, 0, cycle=leave - 33, note="error full")
+    sc.push(sq.GAIN, base + 16 * 41, 0x4800, cycle=leave + 60 - 33)
+    sc.read(rg.STATUS)
+    sc.read(CNT_CMD_FULL)
+    sc.next_apb = max(sc.next_apb, cycle_of(base + 16 * 42) + 20)
+    sc.read(rg.STATUS)
+
+    # SYNC_ARM set in the cycle of a pulse: the pulse is not armed
+    sc.write(rg.SYNC_LOAD_LO, 0x20000000)
+    seen = sc.next_apb + 20
+    sc.sync(seen - 1)
+    sc.write(rg.CTRL, 0x1, cycle=seen - 1)
+    sc.next_apb = seen + 10
+    sc.read(CNT_SYNC_UNARMED)
+    sc.read(rg.CTRL)
+
+    # the armed pulse, a pulse during the four cycles before its load, TIME_LO
+    # in the last old cycle
+    seen = sc.next_apb + 20
+    sc.sync(seen - 1)
+    sc.sync(seen + 1)
+    load = seen + 4
+    stream(sc, rng, 10, start, load - 100, 0.45)
+    sc.read(rg.TIME_LO, cycle=load - 2)
+    sc.read(rg.TIME_HI)
+    for addr in (CNT_SYNC_UNARMED, CNT_SYNC_LOAD, rg.CTRL):
+        sc.read(addr)
+
+    # SYNC_ARM cleared in the cycle of a pulse: the pulse is still armed, and
+    # TIME_LO in the load cycle returns the new time
+    value = 0x1_30000000
+    sc.write(rg.SYNC_LOAD_LO, value & top.MASK32)
+    sc.write(rg.SYNC_LOAD_HI, value >> 32)
+    sc.write(rg.CTRL, 0x1)
+    seen = sc.next_apb + 20
+    sc.sync(seen - 1)
+    sc.write(rg.CTRL, 0x0, cycle=seen - 1)
+    load = seen + 4
+    sc.read(rg.TIME_LO, cycle=load - 1)
+    sc.read(rg.TIME_HI)
+    for addr in (CNT_SYNC_LOAD, CNT_SYNC_UNARMED, rg.CTRL):
+        sc.read(addr)
+
+    # CLEAR_COUNTERS in the cycle of an unarmed pulse, then a W1C of SYNC_UNARMED
+    # in the cycle of another, and one without a pulse
+    seen = sc.next_apb + 20
+    sc.sync(seen - 1)
+    sc.write(rg.CTRL, 0x4, cycle=seen - 1)
+    sc.next_apb = seen + 10
+    sc.read(CNT_SYNC_UNARMED)
+    sc.read(CNT_SYNC_LOAD)
+    seen = sc.next_apb + 20
+    sc.sync(seen - 1)
+    sc.write(rg.IRQ_STATUS, 0x8, cycle=seen - 1)
+    sc.next_apb = seen + 10
+    sc.read(rg.IRQ_STATUS)
+    sc.read(CNT_SYNC_UNARMED)
+    sc.write(rg.IRQ_STATUS, 0x8)
+    sc.read(rg.IRQ_STATUS)
+
+    # traffic and commands in the new timebase
+    slot = slot_after(time_of(sc.next_apb, load, value), 800)
+    carrier_on(sc, slot + 32)
+    steady(sc, rng, sc.next_apb, slot, slot + 16 * 300, 600, load, value)
+    sc.next_apb = max(sc.next_apb, cycle_of(slot + 16 * 300, load, value) + 20)
+    for addr in (rg.STATUS, rg.IRQ_STATUS, CNT_CMD_FLUSH, CNT_ING_FLUSH):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 100
+    return sc
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test", nargs="?")
