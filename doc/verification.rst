@@ -1,0 +1,536 @@
+Test plan
+=========
+
+We verify both builds against the bit-exact Python model (``dv/model/hkmodel``),
+which was written from the interface specification. A scenario generator in
+``dv/tests/cases`` scripts the stream, the APB accesses, ``sync_in`` and the
+resets of one test, runs the cycle model of the top (``top.Top`` for TX4,
+``osc1top.Osc1Top`` for OSC1), and writes the stimulus together with the
+expected value of every output in every cycle. The testbench (``tb_hk_tx4``,
+``tb_hk_osc1``, classes in ``hk_tb_pkg``) then plays the script and compares.
+The unit testbenches in ``dv/unit`` work the same way, each against the model
+of its unit.
+
+The testbench classes are the models the requirements ask for:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - class
+     - role
+   * - ``stream_source``
+     - baseband source. Plays each beat no earlier than its cycle and holds it until ``s_axis_tready``, so a full sample memory backpressures it
+   * - ``apb_master``
+     - APB4 master. Plays each access at its cycle, fails on more than two wait states, a hang, or a PSLVERR or read word other than the model's
+   * - ``serializer``
+     - lanes into the 2.4 GS/s (OSC1 600 MS/s) sample stream, checks the marker period
+   * - ``amplifier``
+     - switch-mode amplifier and bandpass reconstruction filter in real arithmetic, used for the latency figures
+   * - sync source
+     - ``sync_in`` from the script, a pulse or a level of any length
+   * - ``scoreboard``
+     - counts checks and mismatches by kind
+
+Every image is built with assertions on (``--assert``) and with every bound
+checker of ``dv/checkers``. The test fails before it runs when the range
+assertions of ``hk_lf`` are missing from the image. Registers start from
+random values (``--x-initial unique`` with ``+verilator+rand+reset+2``), and
+every scenario runs on the fixed seed of its line in the test list.
+
+How a row is checked
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - code
+     - check
+   * - B
+     - bit-exact against the model in every cycle: ``out_lane``, ``out_marker``, ``s_axis_tready`` and ``irq`` (TX4), and ``pready`` low in reset
+   * - R
+     - every APB access against the model: PSLVERR, the read word, the end of the access
+   * - M
+     - a measured figure against its limit
+   * - A
+     - a concurrent assertion in a bound checker
+
+Note that the model compares the reads of ``CTRL``, ``STATUS``,
+``IRQ_STATUS`` and the counters only in the bits that are stable for three
+cycles either side of the access, and ``irq`` only where it is stable. Near a
+preparation it leaves out ``STATUS`` bits 1 to 3 and ``IRQ_STATUS`` bit 9,
+because the model takes the full 4096 cycles. So the exact cycle of a status
+bit or a counter step is checked only by the ``reg_*`` unit tests, and at the
+top only where a test reads well after the event, as ``tx4_meet_cycle`` does.
+
+Requirements and tests
+----------------------
+
+The cover points name what a coverage run must see at least once. Ids
+starting with T, I, C and RS are the customer's targets, invariants, corner
+cases and reset rules. M rows are the "Requests that meet" tables of
+*Hakodate-DSM interface specification* (sections "Registers" and "OSC1
+build") and its table of events during a measurement. The rows from R1 to S7
+are those of *Design review*, and F rows are the features as seen at the
+top.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 32 6 34
+
+   * - id
+     - item
+     - tests
+     - check
+     - cover points
+   * - T1
+     - latency of L_TX = 58 samples after reset, retune, underflow, sync, overload and bank swap, zero skew between two instances
+     - ``tx4_latency``, ``tx4_latency_order8``, ``tx4_overload_fullscale``, ``tx4_latency_swap``, ``tx4_two_instance``
+     - M, B
+     - latency after reset, after a retune, after an underflow, after a sync load, after an overload episode, after a swap to another order. Two instances with different histories, one load at each of 15 offsets from a command's stage to its sample
+   * - T2
+     - every timed command on its exact sample
+     - ``tx4_cmd_timing``, ``tx4_e2e_order2`` to ``tx4_e2e_order8``, ``tx4_sync_pending``, ``seq_pairs``, ``seq_limits``, ``seq_random_1``, ``seq_random_2``, ``nco_retune``, ``nco_gain``, ``out_mute``
+     - B
+     - each of retune, gain, swap, mute and dither on each lane (20 points). Retune with phase reset. Two types on one sample
+   * - T3
+     - Hann-windowed in-band SNR within 1 dB of the floating-point model at the test points, orders 4 to 8
+     - ``snr_points`` (known failure at inverse Chebyshev order 4, -10 dBFS), ``make loop-snr``
+     - M
+     - each family at each order of the test points, the peak-SNR level of each. Measured on ``hk_loop`` only, see Gaps
+   * - T4
+     - output equal to the model again within 64 samples of an overload
+     - ``snr_recovery``, ``tx4_overload_fullscale``, ``loop_overload``
+     - M, B
+     - overload flagged by a state entry, by a base value, by both in one cycle
+   * - I1
+     - every output bit equals the model's
+     - every ``tx4_*``, ``osc1_*``, ``loop_*``, ``loop1_*`` and ``lf_core_*`` test
+     - B
+     - none beyond the rows below
+   * - I2
+     - no state or base register wraps, the overload detector fires first
+     - state and base range assertions of the ``hk_lf`` checker in every top and loop image. ``lf_core_r1``, ``loop_overload``, ``loop_full_scale``, ``tx4_swap_overload_lanes``
+     - A
+     - state entry above half its range, base value beyond the overload limit. No proof, see Gaps
+   * - I3
+     - no command lost, duplicated or executed off its sample
+     - ``seq_*`` (with a reference queue), ``tx4_cmd_timing``, ``tx4_push_sync``, ``tx4_meet_cycle``, ``hk_seq.sby`` (outside make)
+     - B, R, A
+     - queue full, push as the head leaves, flush of queued, staged and in-flight commands
+   * - C1
+     - retune on the last path of a cycle
+     - ``tx4_cmd_timing``, ``tx4_e2e_order4`` to ``tx4_e2e_order8`` (every retune of their setting rounds is on lane 3), ``tx4_center_edges_o8``
+     - B
+     - retune on lane 3, retune with phase reset on lane 3
+   * - C2
+     - bank swap in the cycle of an overload restart
+     - ``tx4_swap_overload`` (lanes 0 and 1), ``tx4_swap_overload_lanes`` (lanes 2 and 3), ``lf_core_overload_swap``
+     - B
+     - swap and overload restart on one sample, swap at lane 1, 2 and 3 of a restart block
+   * - C3
+     - carriers at 0.02 and 0.48
+     - ``tx4_center_edges``, ``tx4_center_edges_o8``, ``eng_edge_banks``, ``py:dv/model/tests/test_coef_edges.py`` (known failure)
+     - B
+     - carrier 0.02 at orders 4 and 8, carrier 0.48 at orders 4 and 8
+   * - C4
+     - full-scale input beyond the stable amplitude
+     - ``tx4_overload_fullscale``, ``tx4_swap_overload_lanes``, ``int_fullscale``, ``loop_full_scale``, ``osc1_overload_tone``
+     - B, M
+     - input of 0.999 at gain 1.0, three episodes in one run
+   * - C5
+     - sync pulse while a command is pending
+     - ``tx4_sync_pending``, ``tx4_cmd_timing``, ``tx4_two_instance``, ``tx4_push_sync``, ``osc1_sync_pending``
+     - B, R
+     - load with a command queued, staged and in flight, with a swap pending
+   * - RS1
+     - the block in reset: ``pready`` and ``s_axis_tready`` low, ``out_lane`` 0101, no transfer accepted. There is one clock domain, so ``rst_n`` is the only reset
+     - ``tx4_reset``, ``tx4_reset_states``, ``osc1_reset``
+     - B, R
+     - beat held valid through a reset, APB access cut by a reset
+   * - RS2
+     - reset in mid-traffic
+     - ``tx4_reset``, ``tx4_reset_states``, ``osc1_reset``, ``ing_reset``, ``seq_reset``, ``out_reset``, ``obs_reset``, ``osc_reset``, ``reg_reset``
+     - B, R
+     - reset during a preparation, with the sample memory full, with a swap pending, between an armed pulse and its load cycle, with ``sync_in`` high across its end
+   * - RS3
+     - an access in the first cycle after reset
+     - ``tx4_reset``, ``tx4_reset_states``, ``osc1_reset``, ``tx4_obs_events``
+     - B, R
+     - APB read, stream beat and ``OBS0_CTRL.START`` in the first cycle
+   * - M1
+     - push and the head leaving the queue in one cycle
+     - ``seq_full``, ``tx4_meet_cycle``
+     - R
+     - push to a full queue as the head leaves (refused), push to a queue of 17 as the head leaves
+   * - M2
+     - ``PREPARE`` and a swap at the command stage cannot meet
+     - ``tx4_apb_errors``, ``reg_bank``
+     - R
+     - ``PREPARE`` refused while a swap is pending
+   * - M3
+     - bank swap and overload restart on one sample
+     - as C2
+     - B
+     - as C2
+   * - M4
+     - sync load and a command at its stage
+     - ``tx4_sync_pending``, ``tx4_two_instance``, ``nco_undo``, ``out_restart``, ``seq_flush``
+     - B
+     - load while each type is between the command stage and its own stage
+   * - M5
+     - sync pulse while commands are queued, staged or in flight
+     - ``tx4_cmd_timing``, ``tx4_sync_pending``, ``seq_flush``
+     - B, R
+     - as C5
+   * - M6
+     - ``CMD_PUSH`` whose access phase begins before the load cycle
+     - ``tx4_push_sync``
+     - B, R
+     - retune, mute and swap pushes beginning 5 cycles before to 2 cycles after the load
+   * - M7
+     - ``SYNC_ARM`` write and a pulse
+     - ``time_directed`` (with the arm register modelled), ``tx4_meet_cycle``
+     - R
+     - arm set in the cycle of a pulse (not armed), arm cleared in the cycle of a pulse (armed)
+   * - M8
+     - ``TIME_LO`` read and a sync load
+     - ``tx4_meet_cycle``
+     - R
+     - read in the last cycle of the old timebase, read in the load cycle with ``TIME_HI`` copied
+   * - M9
+     - counter event and ``CLEAR_COUNTERS``
+     - ``reg_counters``, ``tx4_meet_cycle``
+     - R
+     - clear in the cycle of an unarmed pulse
+   * - M10
+     - ``IRQ_STATUS`` write of one and the event of that bit in one cycle
+     - ``reg_irq``, ``tx4_meet_cycle``
+     - R
+     - W1C of ``SYNC_UNARMED`` in the cycle of a pulse, and without one
+   * - M11
+     - ``OBSc_POWER_LO`` read and the end of a measurement
+     - ``reg_access``, ``reg_random`` (the result word changes in random cycles under reads)
+     - R
+     - read in the cycle that ends a measurement. Unit level only
+   * - M12
+     - ``OBSc_CTRL.START`` and the end of a measurement
+     - ``obs_last_sample``
+     - B
+     - start at every offset from before the last decimated sample to past the end
+   * - M13
+     - events during a measurement: ``START`` while busy, setup writes while busy, a load, ``START`` with a load, the last busy cycle, commands and restarts, the other channel
+     - ``obs_restart``, ``obs_setup``, ``obs_load_start``, ``obs_last_sample``, ``obs_random_1``, ``obs_random_2``, ``tx4_obs_events``, ``tx4_obs_setup``
+     - B, R
+     - each row of the events table, on each channel
+   * - M14
+     - OSC1 start or stop of slot s and an overload restart
+     - ``osc1_overload_swap`` (a stop), ``osc1_start_restart`` (a start of a stopped and of a running slot)
+     - B
+     - start on a restart sample, stop on a restart sample
+   * - M15
+     - OSC1 start or stop and a bank swap
+     - ``osc1_swap``, ``osc1_start_restart`` (start, swap and overload restart on one sample)
+     - B
+     - start with a swap, stop with a swap, start with a swap on a restart sample
+   * - M16
+     - ``OSC_SLOTS`` write and an oscillator push cannot meet
+     - none needed, APB carries one access at a time
+     - \-
+     - \-
+   * - M17
+     - sync load before an accepted ``OSC_SLOTS`` write takes effect
+     - ``osc1_slots_write``, ``osc_slots_load``
+     - B, R
+     - two writes pending at one load
+   * - M18
+     - oscillator push whose access phase begins before the load cycle
+     - ``osc1_sync_pending``, ``osc_push_load``
+     - B, R
+     - push beginning 3 and 1 cycles before the load, in it and after it
+   * - M19
+     - sync load and an oscillator command applied but not at the lane port
+     - ``osc1_sync_pending``
+     - B, R
+     - start and stop flushed at 0 to 40 cycles ahead of their sample
+   * - R1
+     - rounding on resolved words only
+     - ``lf_core_r1``, ``loop_random_1``, ``loop_random_2``, ``tx4_e2e_order2``
+     - B
+     - carry-save halves of opposite sign
+   * - R2
+     - three-digit K places the resonator zeros
+     - ``py:dv/model/tests/test_coef.py``, ``snr_points``
+     - M
+     - \-
+   * - R3
+     - unstable test points recorded
+     - ``make loop-snr``, ``snr_points``
+     - M
+     - \-
+   * - R4
+     - a load flushes queue, staging, commands in flight and the memory
+     - ``seq_flush``, ``ing_flush``, ``tx4_cmd_timing``, ``tx4_two_instance``, ``tx4_ingress_rules``
+     - B, R
+     - flush with a burst open
+   * - R5
+     - load value with its low bits zero
+     - ``reg_refused``, ``tx4_apb_errors``, ``tx4_latency``
+     - R, M
+     - \-
+   * - R6
+     - start times as header entries, horizon, late runs
+     - ``ing_fill``, ``ing_horizon``, ``ing_overlap``, ``ing_late``, ``tx4_ingress_rules``
+     - B
+     - one-beat bursts at full rate, start at the horizon boundary
+   * - R7
+     - OSC1 start off its slot refused
+     - ``osc1_start_slots``, ``osc1_cmd_checks``, ``osc1_sync_pending``
+     - B, R
+     - off-slot start on each slot
+   * - R8
+     - oscillator integrators as loop states
+     - ``osc1_tones_n1`` to ``osc1_tones_n3``, ``loop1_*``, ``osc1_tone_measure_n1`` to ``_n3``
+     - B, M
+     - \-
+   * - R9
+     - registered overload flag, restart two blocks later
+     - ``loop_overload``, ``snr_recovery``, range assertions
+     - B, M, A
+     - \-
+   * - R10
+     - loop size and layout
+     - ``make timing-loop`` (no layout yet)
+     - M
+     - \-
+   * - R11
+     - spacing per type against the last accepted command
+     - ``seq_pairs``, ``seq_limits``
+     - R
+     - spacing of 63, 64 and 65 samples
+   * - R12
+     - rounding bias and fs/4 tones
+     - ``snr_quarter``
+     - M
+     - \-
+   * - C1
+     - one state chain only
+     - ``loop_random_1``, ``loop_random_2``, ``lf_core_o8``, ``snr_points``
+     - B, M
+     - \-
+   * - C2
+     - a load forgets the last accepted times
+     - ``seq_flush``, ``seq_random_1``, ``seq_random_2``, ``tx4_push_sync``
+     - R
+     - first push after a load to an earlier time
+   * - C3
+     - OSC1 restarts reload the initial conditions
+     - ``py:dv/model/tests/test_osc.py``, ``osc1_overload``, ``osc1_overload_swap``, ``osc1_overload_tone``, ``loop1_overload``
+     - B, M
+     - \-
+   * - C4
+     - settings return to their lane-port values at a load
+     - ``nco_undo``, ``out_restart``, ``lf_core_o8``, ``seq_flush``, ``tx4_two_instance``
+     - B
+     - \-
+   * - C5
+     - base value added in full before the compare
+     - ``lf_core_r1``
+     - B
+     - \-
+   * - D1
+     - observation ratio against an FFT
+     - ``tx4_obs_tone``, ``py:dv/unit/obs/test_obs_fft.py``
+     - M
+     - \-
+   * - D2
+     - push in progress at a load
+     - ``tx4_push_sync``
+     - B, R
+     - as M6
+   * - D3
+     - 29-bit base word
+     - ``make loop-snr``, ``snr_points``, ``py:dv/model/tests/test_loop.py``
+     - M
+     - \-
+   * - D4
+     - ``START`` and a load on a busy channel
+     - ``obs_load_start``, ``tx4_obs_setup``
+     - B, R
+     - \-
+   * - D5
+     - setup writes while busy
+     - ``obs_setup``, ``tx4_obs_setup``, ``reg_refused``
+     - B, R
+     - \-
+   * - D6
+     - power guide near 0 and fs/2
+     - ``py:dv/model/tests/test_obs.py``
+     - M
+     - \-
+   * - S1
+     - k1 with 28 fraction bits
+     - ``py:dv/unit/osc/test_osc_tone_sweep.py``
+     - M
+     - \-
+   * - S2
+     - exact oscillator rows
+     - ``py:dv/unit/osc/test_osc_lossless.py``
+     - M
+     - \-
+   * - S3
+     - slot rule across the 2^64 wrap
+     - ``osc_wrap``, ``py:dv/model/tests/test_osc.py``, ``osc1_start_slots``
+     - B
+     - load just before the wrap at N = 3
+   * - S4
+     - oscillator push in progress at a load
+     - ``osc_push_load``, ``osc1_sync_pending``
+     - B, R
+     - as M18
+   * - S5
+     - stable amplitude per order
+     - ``py:dv/unit/osc/test_osc_amplitude_rule.py``
+     - M
+     - \-
+   * - S6
+     - stopped slot runs the idle loop
+     - ``py:dv/unit/osc/test_osc_stopped_slot.py``, ``osc1_stop_idle``
+     - M, B
+     - \-
+   * - S7
+     - two ``OSC_SLOTS`` writes at one load
+     - ``osc_slots_load``, ``osc1_slots_write``
+     - B
+     - as M17
+   * - F1
+     - ingress: burst start rules, memory, release, underflow, flush
+     - ``ing_*`` (13 tests), ``tx4_ingress_rules``, ``tx4_e2e_order2``, ``tx4_latency``
+     - B, R
+     - misaligned start, start at the horizon boundary, late head, underflow run, overlapping bursts, memory full, one-beat bursts near full, load with a burst open, load with a dropped burst open
+   * - F2
+     - interpolator
+     - ``int_impulse``, ``int_random``, ``int_fullscale``, ``int_restart``, ``fe_chain``, ``py:dv/unit/int/test_int_taps.py``
+     - B, M
+     - \-
+   * - F3
+     - NCO, retune and hops
+     - ``nco_retune``, ``nco_gain``, ``nco_undo``, ``nco_random``, ``py:dv/unit/nco/test_nco_table.py``, ``tx4_e2e_*``
+     - B, M
+     - phase-continuous hop, phase-reset hop, gain change, retune undone by a load
+   * - F4
+     - sequencer: command types, write-time checks, swap rejection
+     - ``seq_*``, ``reg_push``, ``tx4_apb_errors``, ``tx4_cmd_timing``, ``tx4_meet_cycle``
+     - R, B
+     - refusal for type, level, lead, order, spacing and full, swap rejected without a prepared set
+   * - F5
+     - timebase and sync
+     - ``time_directed``, ``time_random``, ``tx4_two_instance``, ``tx4_push_sync``, ``tx4_meet_cycle``, ``tx4_reset_states``
+     - B, R
+     - armed load, unarmed pulse, pulse in the four cycles before a load, level across the end of reset, load value with a nonzero high word
+   * - F6
+     - loop orders and families
+     - ``loop_basic``, ``loop_swap_lanes``, ``loop_random_1``, ``loop_random_2``, ``lf_core_*``, ``qz_random_s1``, ``qz_random_s2``, ``tx4_e2e_order2`` to ``tx4_e2e_order8``, ``snr_points``, ``snr_shape``, ``snr_quarter``
+     - B, M
+     - orders 2, 4, 6 and 8, each family, swap to another order and family
+   * - F7
+     - overload and restart
+     - ``loop_overload``, ``snr_recovery``, ``tx4_overload_fullscale``, ``tx4_swap_overload``, ``tx4_swap_overload_lanes``
+     - B, M, A
+     - as T4 and C2
+   * - F8
+     - bank swap and preparation
+     - ``eng_cset_seed3``, ``eng_cset_seed8``, ``eng_cset_seed21``, ``eng_edge_banks``, ``eng_format``, ``lf_core_prep``, ``tx4_e2e_*``, ``tx4_cmd_timing``, ``tx4_apb_errors``, ``tx4_reset_states``
+     - B, R, M
+     - swap at each lane, swap rejected, preparation error, reset during a preparation
+   * - F9
+     - dither
+     - ``loop_basic``, ``qz_random_s1``, ``qz_random_s2``, ``tx4_e2e_*``, ``tx4_sync_pending``, ``snr_shape``
+     - B, M
+     - dither change on each lane, reseed at a load. The top runs levels 0 to 8 only
+   * - F10
+     - output lanes, mute and marker
+     - ``out_*`` (12 tests), ``tx4_e2e_*``, ``tx4_reset``, ``tx4_cmd_timing``
+     - B
+     - mute and unmute on each lane, pattern change while muted, the 12 samples after a load, marker period change
+   * - F11
+     - observation path
+     - ``obs_*`` (11 tests), ``py:dv/model/tests/test_obs.py``, ``tx4_obs_tone``, ``tx4_obs_events``, ``tx4_obs_setup``, ``osc1_obs_tone``
+     - B, R, M
+     - every ratio from 4 to 10, 1, 2 and 4 lanes, abort by a load
+   * - F12
+     - registers, interrupts and counters
+     - ``reg_*`` (8 tests), ``tx4_apb_errors``, ``tx4_apb_master``, ``tx4_reset``, ``tx4_meet_cycle``
+     - R
+     - each refused write, each interrupt bit, counter saturation (unit level)
+   * - F13
+     - OSC1 slots, starts, stops and tones
+     - ``osc1_*`` (22 tests), ``osc_*`` (8 tests), ``loop1_*`` (18 tests), ``eng1_slot_sets``, ``eng1_slot_extremes``, ``eng1_slot_errors``, ``reg_osc1_*``
+     - B, R, M
+     - start on each slot for N = 1 to 3, off-slot start, stop of a stopped slot, ``OSC_SLOTS`` write rules, tone frequency, amplitude and phase
+
+Gaps
+----
+
+We read the specification, the review table, the test lists and the
+scenario generators, and found these gaps. The first five are closed by the
+new tests below.
+
+* Ingress rules were run only on ``hk_ing`` alone. At the top, no test
+  dropped a burst, hit the horizon, or overlapped two bursts, and an
+  underflow was run only to measure the latency after it.
+* Resets were placed only with commands queued and a stream open. No reset
+  fell in a preparation, on a full sample memory, on a pending swap or
+  between an armed pulse and its load.
+* Of the "Requests that meet" rows, ``SYNC_ARM`` and a pulse, ``TIME_LO`` and
+  a load, a counter event and ``CLEAR_COUNTERS``, a write of one and an
+  interrupt event, and a push to a full queue as the head leaves had no test
+  at the top.
+* In OSC1 only a stop had been placed on an overload restart, not a start.
+* The latency was measured after every event of target 1 and after an
+  overload, but not after a bank swap, which the specification also names.
+* Target 3 is measured on ``hk_loop`` with its input from a file. At the top
+  the front end is covered by the bit-exact tests and by its own error figure,
+  and no SNR is taken from the bitstream of ``hk_tx4``.
+* No TX4 top test runs the timebase across 2^64, and the wrap is run only for
+  the OSC1 slot rule. The specification states that ``t_out`` wraps and that
+  the command checks compare unsigned 64-bit values, but not whether
+  ``t_out + 128`` in the lead check wraps, nor how the dither origin and the
+  late-sample rule of the ingress treat samples after the wrap. For example,
+  after a load at ``2^64 - 4096`` the dither origin is ``2^64 - 4080``, and
+  every sample after the wrap is numerically below it. We cannot write
+  expected values there until the specification says which is meant.
+* Dither levels 9 to 11 do not occur in a top test.
+* ``OBSc_POWER_LO`` read in the cycle that ends a measurement is checked only
+  at unit level.
+* The overload property (I2) rests on assertions in simulation, and the
+  command queue proof covers depth 4 and 22 cycles only.
+* Coverage is not collected, so the cover points above have not been
+  measured.
+
+New tests
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - what it adds
+     - result
+   * - ``tx4_ingress_rules``
+     - a misaligned burst, a late burst, an open burst that stalls for five slots (five underflows), overlapping bursts, backpressure from a full memory and one-beat bursts near full, a swap under traffic, loads with an open and with a dropped burst open, and one start time dropped at the horizon and accepted a cycle later. Counters and interrupts read after each step
+     - passed
+   * - ``tx4_reset_states``
+     - resets 40 cycles into a preparation, with the memory full, a swap pending and a sync armed, and between an armed pulse and its load cycle while a push begins. ``sync_in`` is high across the end of one reset. An APB read and a beat in the first cycle after each
+     - passed
+   * - ``tx4_meet_cycle``
+     - a push to a full queue as the head leaves, a push as a head leaves, ``SYNC_ARM`` set and cleared in the cycle of a pulse, a pulse before a load, ``TIME_LO`` in the last old cycle and in the load cycle, ``CLEAR_COUNTERS`` and a write of one to ``IRQ_STATUS`` in the cycle of a pulse
+     - passed
+   * - ``tx4_latency_swap``
+     - the latency from the amplifier model on the order-8 Butterworth bank after the first swap, after a swap on lane 1 to the order-6 bank and after a swap on lane 3 back. We measured 58.00, 58.04 and 58.00 samples
+     - passed
+   * - ``osc1_start_restart``
+     - at N = 3 with every slot past the stable amplitude, a start of a stopped slot and of a running slot on overload restart samples, and a start with a bank swap on a restart sample
+     - passed
