@@ -1,15 +1,15 @@
 Test plan
 =========
 
-We verify both builds against the bit-exact Python model (``dv/model/hkmodel``),
-which was written from the interface specification. A scenario generator in
-``dv/tests/cases`` scripts the stream, the APB accesses, ``sync_in`` and the
-resets of one test, runs the cycle model of the top (``top.Top`` for TX4,
-``osc1top.Osc1Top`` for OSC1), and writes the stimulus together with the
-expected value of every output in every cycle. The testbench (``tb_hk_tx4``,
-``tb_hk_osc1``, classes in ``hk_tb_pkg``) then plays the script and compares.
-The unit testbenches in ``dv/unit`` work the same way, each against the model
-of its unit.
+We verify both builds against the bit-exact Python model
+(``dv/model/hkmodel``), which was written from *Hakodate-DSM interface
+specification*. A scenario generator in ``dv/tests/cases`` scripts the stream,
+the APB accesses, ``sync_in`` and the resets of one test, runs the cycle model
+of the top (``top.Top`` for TX4, ``osc1top.Osc1Top`` for OSC1), and writes the
+stimulus together with the expected value of every output in every cycle. The
+testbench (``tb_hk_tx4``, ``tb_hk_osc1``, classes in ``hk_tb_pkg``) then plays
+the script and compares. The unit testbenches in ``dv/unit`` work the same
+way, each against the model of its unit.
 
 The testbench classes are the models the requirements ask for:
 
@@ -32,9 +32,10 @@ The testbench classes are the models the requirements ask for:
    * - ``scoreboard``
      - counts checks and mismatches by kind
 
-Every image is built with assertions on (``--assert``) and with every bound
-checker of ``dv/checkers``. The test fails before it runs when the range
-assertions of ``hk_lf`` are missing from the image. Registers start from
+Every top-level image is built with assertions on (``--assert``) and with
+the bound checkers of its units from ``dv/checkers``. A top-level test fails
+before it runs when the range assertions of ``hk_lf`` are missing from the
+image. Registers start from
 random values (``--x-initial unique`` with ``+verilator+rand+reset+2``), and
 every scenario runs on the fixed seed of its line in the test list.
 
@@ -446,9 +447,9 @@ top.
      - swap at each lane, swap rejected, preparation error, reset during a preparation
    * - F9
      - dither
-     - ``loop_basic``, ``qz_random_s1``, ``qz_random_s2``, ``tx4_e2e_*``, ``tx4_sync_pending``, ``snr_shape``
+     - ``loop_basic``, ``qz_random_s1``, ``qz_random_s2``, ``tx4_e2e_*``, ``tx4_sync_pending``, ``tx4_meet_cycle``, ``snr_shape``
      - B, M
-     - dither change on each lane, reseed at a load. The top runs levels 0 to 8 only
+     - dither change on each lane, each level from 0 to 11, reseed at a load
    * - F10
      - output lanes, mute and marker
      - ``out_*`` (12 tests), ``tx4_e2e_*``, ``tx4_reset``, ``tx4_cmd_timing``
@@ -474,7 +475,7 @@ Gaps
 ----
 
 We read the specification, the review table, the test lists and the
-scenario generators, and found these gaps. The first five are closed by the
+scenario generators, and found these gaps. The first six are closed by the
 new tests below.
 
 * Ingress rules were run only on ``hk_ing`` alone. At the top, no test
@@ -490,6 +491,7 @@ new tests below.
 * In OSC1 only a stop had been placed on an overload restart, not a start.
 * The latency was measured after every event of target 1 and after an
   overload, but not after a bank swap, which the specification also names.
+* Dither levels 9 to 11 did not occur in a top test.
 * Target 3 is measured on ``hk_loop`` with its input from a file. At the top
   the front end is covered by the bit-exact tests and by its own error figure,
   and no SNR is taken from the bitstream of ``hk_tx4``.
@@ -501,7 +503,6 @@ new tests below.
   after a load at ``2^64 - 4096`` the dither origin is ``2^64 - 4080``, and
   every sample after the wrap is numerically below it. We cannot write
   expected values there until the specification says which is meant.
-* Dither levels 9 to 11 do not occur in a top test.
 * ``OBSc_POWER_LO`` read in the cycle that ends a measurement is checked only
   at unit level.
 * The overload property (I2) rests on assertions in simulation, and the
@@ -511,6 +512,12 @@ new tests below.
 
 New tests
 ---------
+
+We ran the five new tests with ``make test JOBS=2`` and their names in
+``TESTS``. Each passed, and none took more than 70 s with its scenario. The
+rest of the suite was not run again. The existing scenarios of
+``tx4_scenarios.py`` are unchanged, and two of them (``tx4_apb_errors``,
+``tx4_cmd_timing``) write byte-identical files.
 
 .. list-table::
    :header-rows: 1
@@ -526,7 +533,7 @@ New tests
      - resets 40 cycles into a preparation, with the memory full, a swap pending and a sync armed, and between an armed pulse and its load cycle while a push begins. ``sync_in`` is high across the end of one reset. An APB read and a beat in the first cycle after each
      - passed
    * - ``tx4_meet_cycle``
-     - a push to a full queue as the head leaves, a push as a head leaves, ``SYNC_ARM`` set and cleared in the cycle of a pulse, a pulse before a load, ``TIME_LO`` in the last old cycle and in the load cycle, ``CLEAR_COUNTERS`` and a write of one to ``IRQ_STATUS`` in the cycle of a pulse
+     - a push to a full queue as the head leaves, a push as a head leaves, ``SYNC_ARM`` set and cleared in the cycle of a pulse, a pulse before a load, ``TIME_LO`` in the last old cycle and in the load cycle, ``CLEAR_COUNTERS`` and a write of one to ``IRQ_STATUS`` in the cycle of a pulse. Then a swap to the set prepared before the loads, and dither levels 9, 10 and 11
      - passed
    * - ``tx4_latency_swap``
      - the latency from the amplifier model on the order-8 Butterworth bank after the first swap, after a swap on lane 1 to the order-6 bank and after a swap on lane 3 back. We measured 58.00, 58.04 and 58.00 samples

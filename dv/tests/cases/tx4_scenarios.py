@@ -1326,9 +1326,16 @@ def tx4_meet_cycle(rng):
     sc.write(rg.IRQ_STATUS, 0x8)
     sc.read(rg.IRQ_STATUS)
 
-    # traffic and commands in the new timebase
+    # traffic in the new timebase, the set prepared before the loads swapped in,
+    # then the three highest dither levels
+    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
     slot = slot_after(time_of(sc.next_apb, load, value), 800)
     carrier_on(sc, slot + 32)
+    swap = slot + 130
+    push_all(sc, [(swap, sq.SWAP, 0, 0)] +
+             [(swap + 200 + 96 * n + (2 * n + 1) % 4, sq.DITHER, 1 | level << 4, 0)
+              for n, level in enumerate((9, 10, 11))] +
+             [(swap + 600, sq.DITHER, 0x30, 0)])
     steady(sc, rng, sc.next_apb, slot, slot + 16 * 300, 600, load, value)
     sc.next_apb = max(sc.next_apb, cycle_of(slot + 16 * 300, load, value) + 20)
     for addr in (rg.STATUS, rg.IRQ_STATUS, CNT_CMD_FLUSH, CNT_ING_FLUSH):
