@@ -514,7 +514,7 @@ New tests
 ---------
 
 We ran the five new tests with ``make test JOBS=2`` and their names in
-``TESTS``. Each passed, and none took more than 70 s with its scenario. The
+``TESTS``. Each passed, and none took more than 90 s with its scenario. The
 rest of the suite was not run again. The existing scenarios of
 ``tx4_scenarios.py`` are unchanged, and two of them (``tx4_apb_errors``,
 ``tx4_cmd_timing``) write byte-identical files.
