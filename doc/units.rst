@@ -313,6 +313,47 @@ bus holding set 1 above set 0:
 After reset both sets are all zero with ``THR = 2^23`` and mask zero.
 Preparation writes only the set named by ``reg_prep_set``.
 
+The expansion engine is ``hk_lf_engine`` at four lanes and ``hk_lf_eng_slot``
+at one lane. Both engines issue their passes through the same pieces, so a
+change to the bank format, the pass terms or the pass datapath is made once:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - module
+     - used by
+     - function
+   * - ``hk_lf_eng_bank``
+     - both
+     - state count, active resonators, state mask, scales and the bank format check, from ``reg_prep_*``
+   * - ``hk_lf_eng_terms``
+     - both
+     - terms of the c' s pass over one resonator pair (``out_high``) and of the state pass of resonator ``res_sel``
+   * - ``hk_lf_eng_pass``
+     - both
+     - issue registers and ``hk_lf_eng_sum``, from ``issue_*`` to ``sum_*``
+   * - ``hk_lf_eng_thr``
+     - both
+     - row sums and the threshold search
+   * - ``hk_lf_eng_slot_ctl``
+     - one lane
+     - controller, which walks the slots, runs, steps and phases
+   * - ``hk_lf_eng_slot_next``
+     - one lane
+     - next run of a slot and its start vector
+   * - ``hk_lf_eng_slot_osc``
+     - one lane
+     - slot words of ``eng_slot`` and the radix-4 digits of K1
+   * - ``hk_lf_eng_rows``
+     - one lane
+     - passes of the exact oscillator rows
+
+In ``hk_lf_cset`` every family of words (``cset_f``, ``cset_r`` and so on) is
+one ``hk_lf_eng_words`` per set. Its parameters place word i at a row and
+column of the write port, and a family addressed by column alone (L, Z and the
+four-lane index) leaves the row out of the compare.
+
 hk_loop
 -------
 
@@ -597,7 +638,7 @@ The four-lane buses ``cset_f``, ``cset_r``, ``cset_g`` and ``cset_h`` keep
 their layout at ``LANES = 4``, and the OSC1-only buses are one word wide and
 zero there. After reset every set is zero with ``THR = 2^23`` and mask zero.
 
-The one-lane engine (``hk_lf_eng_slot`` with ``hk_lf_eng_rows``) has its own
+The one-lane engine (``hk_lf_eng_slot`` and its submodules) has its own
 testbench in ``dv/unit/eng``, with expected slot sets from the OSC1 model.
 ``run-eng1_slot_sets`` prepares banks with tones on every slot,
 ``run-eng1_slot_extremes`` slot words at the ends of their fields with resets

@@ -98,7 +98,6 @@ module hk_lf_cset (
   end
 
   genvar set;
-  genvar index;
 
   generate
     if (LANES == 1) begin : g_slot
@@ -171,157 +170,147 @@ module hk_lf_cset (
         assign set_write = prep_set_q == BANK[0] && eng_slot == SLOT[HK_OSC_SLOT_W-1:0];
 
         // F[i][l], i below 8, at 10i + l, and the oscillator block at 2(i - 8) + l - 8
-        for (index = 0; index < F_WORDS; index = index + 1) begin : g_f
-          localparam integer ROW = index / 10;
-          localparam integer COL = index % 10;
+        hk_lf_eng_words #(
+            .WORDS (F_WORDS),
+            .STRIDE(10)
+        ) u_f (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && write_f),
+            .words_row(eng_wr_row),
+            .words_col(eng_wr_col),
+            .words_data(write_word),
+            .words_q(cset_f[set*F_WORDS*HK_K_W+:F_WORDS*HK_K_W])
+        );
 
-          reg [HK_K_W-1:0] f_q;
+        hk_lf_eng_words #(
+            .WORDS(4),
+            .WIDTH(HK_OSC_W),
+            .STRIDE(2),
+            .ROW_BASE(8),
+            .COL_BASE(8)
+        ) u_fo (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && write_f),
+            .words_row(eng_wr_row),
+            .words_col(eng_wr_col),
+            .words_data(eng_wr_data),
+            .words_q(cset_fo[set*4*HK_OSC_W+:4*HK_OSC_W])
+        );
 
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) begin
-              f_q <= {HK_K_W{1'b0}};
-            end else if (set_clear) begin
-              f_q <= {HK_K_W{1'b0}};
-            end else if (set_write && write_f && eng_wr_row == ROW[HK_ENG_FIELD_W-1:0] && eng_wr_col == COL[HK_ENG_FIELD_W-1:0]) begin
-              f_q <= write_word;
-            end
-          end
-
-          assign cset_f[(set*F_WORDS+index)*HK_K_W+:HK_K_W] = f_q;
-        end
-
-        for (index = 0; index < 4; index = index + 1) begin : g_fo
-          localparam integer HIGH = 8 + index / 2;
-          localparam integer LOW = 8 + index % 2;
-          localparam integer COL_J = index / 2;
-
-          reg [HK_OSC_W-1:0] fo_q;
-          reg [HK_OSC_W-1:0] go_q;
-
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) begin
-              fo_q <= {HK_OSC_W{1'b0}};
-              go_q <= {HK_OSC_W{1'b0}};
-            end else if (set_clear) begin
-              fo_q <= {HK_OSC_W{1'b0}};
-              go_q <= {HK_OSC_W{1'b0}};
-            end else begin
-              if (set_write && write_f && eng_wr_row == HIGH[HK_ENG_FIELD_W-1:0] && eng_wr_col == LOW[HK_ENG_FIELD_W-1:0]) begin
-                fo_q <= eng_wr_data;
-              end
-              if (set_write && write_g && eng_wr_row == LOW[HK_ENG_FIELD_W-1:0] && eng_wr_col == COL_J[HK_ENG_FIELD_W-1:0]) begin
-                go_q <= eng_wr_data;
-              end
-            end
-          end
-
-          assign cset_fo[(set*4+index)*HK_OSC_W+:HK_OSC_W] = fo_q;
-          assign cset_go[(set*4+index)*HK_OSC_W+:HK_OSC_W] = go_q;
-        end
+        hk_lf_eng_words #(
+            .WORDS(4),
+            .WIDTH(HK_OSC_W),
+            .STRIDE(2),
+            .COL_MAJOR(1),
+            .ROW_BASE(8)
+        ) u_go (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && write_g),
+            .words_row(eng_wr_row),
+            .words_col(eng_wr_col),
+            .words_data(eng_wr_data),
+            .words_q(cset_go[set*4*HK_OSC_W+:4*HK_OSC_W])
+        );
 
         // R_k[l] at 10k + l
-        for (index = 0; index < R_WORDS; index = index + 1) begin : g_r
-          localparam integer ROW = index / 10;
-          localparam integer COL = index % 10;
-
-          reg [HK_K_W-1:0] r_q;
-
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) begin
-              r_q <= {HK_K_W{1'b0}};
-            end else if (set_clear) begin
-              r_q <= {HK_K_W{1'b0}};
-            end else if (set_write && write_r && eng_wr_row == ROW[HK_ENG_FIELD_W-1:0] && eng_wr_col == COL[HK_ENG_FIELD_W-1:0]) begin
-              r_q <= write_word;
-            end
-          end
-
-          assign cset_r[(set*R_WORDS+index)*HK_K_W+:HK_K_W] = r_q;
-        end
+        hk_lf_eng_words #(
+            .WORDS (R_WORDS),
+            .STRIDE(10)
+        ) u_r (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && write_r),
+            .words_row(eng_wr_row),
+            .words_col(eng_wr_col),
+            .words_data(write_word),
+            .words_q(cset_r[set*R_WORDS*HK_K_W+:R_WORDS*HK_K_W])
+        );
 
         // G_j[i] at 16v + 8j + i, the column holding {v, j}
-        for (index = 0; index < G_WORDS; index = index + 1) begin : g_g
-          localparam integer ROW = index % 8;
-          localparam integer COL = index / 8;
-
-          reg [HK_K_W-1:0] g_q;
-
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) begin
-              g_q <= {HK_K_W{1'b0}};
-            end else if (set_clear) begin
-              g_q <= {HK_K_W{1'b0}};
-            end else if (set_write && write_g && eng_wr_row == ROW[HK_ENG_FIELD_W-1:0] && eng_wr_col == COL[HK_ENG_FIELD_W-1:0]) begin
-              g_q <= write_word;
-            end
-          end
-
-          assign cset_g[(set*G_WORDS+index)*HK_K_W+:HK_K_W] = g_q;
-        end
+        hk_lf_eng_words #(
+            .WORDS(G_WORDS),
+            .STRIDE(8),
+            .COL_MAJOR(1)
+        ) u_g (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && write_g),
+            .words_row(eng_wr_row),
+            .words_col(eng_wr_col),
+            .words_data(write_word),
+            .words_q(cset_g[set*G_WORDS*HK_K_W+:G_WORDS*HK_K_W])
+        );
 
         // h_t at 3v + t
-        for (index = 0; index < H_WORDS; index = index + 1) begin : g_h
-          localparam integer ROW = index / 3;
-          localparam integer COL = index % 3;
-
-          reg [HK_K_W-1:0] h_q;
-
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) begin
-              h_q <= {HK_K_W{1'b0}};
-            end else if (set_clear) begin
-              h_q <= {HK_K_W{1'b0}};
-            end else if (set_write && write_h && eng_wr_row == ROW[HK_ENG_FIELD_W-1:0] && eng_wr_col == COL[HK_ENG_FIELD_W-1:0]) begin
-              h_q <= write_word;
-            end
-          end
-
-          assign cset_h[(set*H_WORDS+index)*HK_K_W+:HK_K_W] = h_q;
-        end
+        hk_lf_eng_words #(
+            .WORDS (H_WORDS),
+            .STRIDE(3)
+        ) u_h (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && write_h),
+            .words_row(eng_wr_row),
+            .words_col(eng_wr_col),
+            .words_data(write_word),
+            .words_q(cset_h[set*H_WORDS*HK_K_W+:H_WORDS*HK_K_W])
+        );
 
         // L[i] and Z_t
-        for (index = 0; index < HK_STATES; index = index + 1) begin : g_l
-          localparam integer COL = index;
+        hk_lf_eng_words #(
+            .WORDS(HK_STATES),
+            .COL_MAJOR(1),
+            .ROW_MATCH(0)
+        ) u_l (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && write_l),
+            .words_row(eng_wr_row),
+            .words_col(eng_wr_col),
+            .words_data(write_word),
+            .words_q(cset_l[set*HK_STATES*HK_K_W+:HK_STATES*HK_K_W])
+        );
 
-          reg [HK_K_W-1:0] l_q;
+        hk_lf_eng_words #(
+            .WORDS(2),
+            .WIDTH(HK_OSC_W),
+            .COL_MAJOR(1),
+            .COL_BASE(8),
+            .ROW_MATCH(0)
+        ) u_lo (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && write_l),
+            .words_row(eng_wr_row),
+            .words_col(eng_wr_col),
+            .words_data(eng_wr_data),
+            .words_q(cset_lo[set*2*HK_OSC_W+:2*HK_OSC_W])
+        );
 
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) begin
-              l_q <= {HK_K_W{1'b0}};
-            end else if (set_clear) begin
-              l_q <= {HK_K_W{1'b0}};
-            end else if (set_write && write_l && eng_wr_col == COL[HK_ENG_FIELD_W-1:0]) begin
-              l_q <= write_word;
-            end
-          end
-
-          assign cset_l[(set*HK_STATES+index)*HK_K_W+:HK_K_W] = l_q;
-        end
-
-        for (index = 0; index < 2; index = index + 1) begin : g_z
-          localparam integer COL = index;
-          localparam integer COL_OSC = 8 + index;
-
-          reg [HK_OSC_W-1:0] lo_q;
-          reg [  HK_K_W-1:0] z_q;
-
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) begin
-              lo_q <= {HK_OSC_W{1'b0}};
-              z_q  <= {HK_K_W{1'b0}};
-            end else if (set_clear) begin
-              lo_q <= {HK_OSC_W{1'b0}};
-              z_q  <= {HK_K_W{1'b0}};
-            end else begin
-              if (set_write && write_l && eng_wr_col == COL_OSC[HK_ENG_FIELD_W-1:0])
-                lo_q <= eng_wr_data;
-              if (set_write && write_z && eng_wr_col == COL[HK_ENG_FIELD_W-1:0]) z_q <= write_word;
-            end
-          end
-
-          assign cset_lo[(set*2+index)*HK_OSC_W+:HK_OSC_W] = lo_q;
-          assign cset_z[(set*2+index)*HK_K_W+:HK_K_W] = z_q;
-        end
+        hk_lf_eng_words #(
+            .WORDS(2),
+            .COL_MAJOR(1),
+            .ROW_MATCH(0)
+        ) u_z (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && write_z),
+            .words_row(eng_wr_row),
+            .words_col(eng_wr_col),
+            .words_data(write_word),
+            .words_q(cset_z[set*2*HK_K_W+:2*HK_K_W])
+        );
 
         // Initial conditions as written, taken when preparation starts
         reg [2*HK_OSC_IC_W-1:0] ic_q;
@@ -409,47 +398,69 @@ module hk_lf_cset (
         assign set_clear = eng_clear && prep_set_q == set;
         assign set_write = eng_wr_en && prep_set_q == set;
 
-        for (index = 0; index < SET_WORDS; index = index + 1) begin : g_word
-          reg [HK_K_W-1:0] f_q;
-          reg [HK_K_W-1:0] r_q;
-          reg [HK_K_W-1:0] g_q;
+        hk_lf_eng_words #(
+            .WORDS(SET_WORDS),
+            .FIELD_W(HK_ENG_INDEX_W),
+            .COL_MAJOR(1),
+            .ROW_MATCH(0)
+        ) u_f (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && eng_wr_family == HK_ENG_FAM_F),
+            .words_row({HK_ENG_INDEX_W{1'b0}}),
+            .words_col(eng_wr_index),
+            .words_data(eng_wr_data),
+            .words_q(cset_f[set*SET_WORDS*HK_K_W+:SET_WORDS*HK_K_W])
+        );
 
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) begin
-              f_q <= {HK_K_W{1'b0}};
-              r_q <= {HK_K_W{1'b0}};
-              g_q <= {HK_K_W{1'b0}};
-            end else if (set_clear) begin
-              f_q <= {HK_K_W{1'b0}};
-              r_q <= {HK_K_W{1'b0}};
-              g_q <= {HK_K_W{1'b0}};
-            end else if (set_write && eng_wr_index == index) begin
-              if (eng_wr_family == HK_ENG_FAM_F) f_q <= eng_wr_data;
-              if (eng_wr_family == HK_ENG_FAM_R) r_q <= eng_wr_data;
-              if (eng_wr_family == HK_ENG_FAM_G) g_q <= eng_wr_data;
-            end
-          end
+        hk_lf_eng_words #(
+            .WORDS(SET_WORDS),
+            .FIELD_W(HK_ENG_INDEX_W),
+            .COL_MAJOR(1),
+            .ROW_MATCH(0)
+        ) u_r (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && eng_wr_family == HK_ENG_FAM_R),
+            .words_row({HK_ENG_INDEX_W{1'b0}}),
+            .words_col(eng_wr_index),
+            .words_data(eng_wr_data),
+            .words_q(cset_r[set*SET_WORDS*HK_K_W+:SET_WORDS*HK_K_W])
+        );
 
-          assign cset_f[(set*SET_WORDS+index)*HK_K_W+:HK_K_W] = f_q;
-          assign cset_r[(set*SET_WORDS+index)*HK_K_W+:HK_K_W] = r_q;
-          assign cset_g[(set*SET_WORDS+index)*HK_K_W+:HK_K_W] = g_q;
-        end
+        hk_lf_eng_words #(
+            .WORDS(SET_WORDS),
+            .FIELD_W(HK_ENG_INDEX_W),
+            .COL_MAJOR(1),
+            .ROW_MATCH(0)
+        ) u_g (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && eng_wr_family == HK_ENG_FAM_G),
+            .words_row({HK_ENG_INDEX_W{1'b0}}),
+            .words_col(eng_wr_index),
+            .words_data(eng_wr_data),
+            .words_q(cset_g[set*SET_WORDS*HK_K_W+:SET_WORDS*HK_K_W])
+        );
 
-        for (index = 0; index < HK_HTAPS; index = index + 1) begin : g_tap
-          reg [HK_K_W-1:0] h_q;
-
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) begin
-              h_q <= {HK_K_W{1'b0}};
-            end else if (set_clear) begin
-              h_q <= {HK_K_W{1'b0}};
-            end else if (set_write && eng_wr_family == HK_ENG_FAM_H && eng_wr_index == index) begin
-              h_q <= eng_wr_data;
-            end
-          end
-
-          assign cset_h[(set*HK_HTAPS+index)*HK_K_W+:HK_K_W] = h_q;
-        end
+        hk_lf_eng_words #(
+            .WORDS(HK_HTAPS),
+            .FIELD_W(HK_ENG_INDEX_W),
+            .COL_MAJOR(1),
+            .ROW_MATCH(0)
+        ) u_h (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && eng_wr_family == HK_ENG_FAM_H),
+            .words_row({HK_ENG_INDEX_W{1'b0}}),
+            .words_col(eng_wr_index),
+            .words_data(eng_wr_data),
+            .words_q(cset_h[set*HK_HTAPS*HK_K_W+:HK_HTAPS*HK_K_W])
+        );
 
         // Threshold and state mask
         reg [HK_S_W-1:0] thr_q;

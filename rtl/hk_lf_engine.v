@@ -72,92 +72,28 @@ module hk_lf_engine (
   // half exactly in PH_CONV_OUT, so both are taken from the sum port without a
   // holding register. Moving a phase or HK_ENG_LAT breaks this.
 
-  // Slots of a state pass after the nine digit terms
-  localparam integer SLOT_Q = 3 * HK_ENG_DIGITS;
-  localparam integer SLOT_CHAIN = SLOT_Q + 1;
-
   localparam integer DRAIN_W = 4;
   localparam [DRAIN_W-1:0] DRAIN_END = HK_ENG_LAT + 4'd1;
 
-  // Bank fields
-  wire [HK_ENG_CFG_ORDER_W-1:0] order_code;
+  // Bank fields and format check
   wire [HK_ENG_RUN_W-1:0] state_count;
   wire [HK_RES-1:0] res_active;
   wire [HK_STATES-1:0] state_mask;
+  wire [HK_RES*HK_ENG_SIGMA_W-1:0] bank_sigma;
+  wire bank_invalid;
 
-  assign order_code  = reg_prep_cfg[HK_ENG_CFG_ORDER_W-1:0];
-  assign state_count = {{(HK_ENG_RUN_W - HK_ENG_CFG_ORDER_W - 1) {1'b0}}, order_code, 1'b0} + 4'd2;
-
-  assign res_active  = ~({HK_RES{1'b1}} << ({1'b0, order_code} + 3'd1));
-
-  genvar res_index;
-  generate
-    for (res_index = 0; res_index < HK_RES; res_index = res_index + 1) begin : g_active
-      assign state_mask[2*res_index]   = res_active[res_index];
-      assign state_mask[2*res_index+1] = res_active[res_index];
-    end
-  endgenerate
-
-  function [HK_ENG_SIGMA_W-1:0] sigma_of;
-    input [31:0] cfg;
-    input [1:0] resonator;
-    begin
-      sigma_of = {
-        cfg[HK_ENG_CFG_SIGMA_HIGH+{30'd0, resonator}],
-        cfg[HK_ENG_CFG_SIGMA_LSB+resonator*HK_SIGMA_W+:HK_SIGMA_W]
-      };
-    end
-  endfunction
-
-  // Position p weighs 2^(1-p), so the shift is p - 1 and negative shifts go left
-  function [HK_ENG_SHIFT_W-1:0] digit_shift;
-    input [HK_ENG_DIGIT_POS_W-1:0] position;
-    begin
-      digit_shift = position - 1'b1;
-    end
-  endfunction
-
-  // Nonzero digit at a position below HK_ENG_POS_MIN
-  function digit_reserved;
-    input [HK_ENG_DIGIT_W-1:0] digit_field;
-    reg signed [HK_ENG_DIGIT_POS_W-1:0] position;
-    begin
-      position = digit_field[HK_ENG_DIGIT_POS_W-1:0];
-      digit_reserved = digit_field[HK_ENG_DIGIT_NZ] && position < HK_ENG_POS_MIN;
-    end
-  endfunction
-
-  function word_reserved;
-    input [HK_CSD_W-1:0] word;
-    integer index;
-    begin
-      word_reserved = 1'b0;
-      for (index = 0; index < HK_ENG_DIGITS; index = index + 1) begin
-        word_reserved = word_reserved | digit_reserved(word[index*HK_ENG_DIGIT_W+:HK_ENG_DIGIT_W]);
-      end
-    end
-  endfunction
-
-  // Bank format errors, checked once at the request
-  reg bank_invalid;
-
-  integer check_res;
-  always @(*) begin
-    bank_invalid = word_reserved(reg_prep_kc[0+:HK_CSD_W]) |
-        word_reserved(reg_prep_kc[HK_CSD_W+:HK_CSD_W]);
-    for (check_res = 0; check_res < HK_RES; check_res = check_res + 1) begin
-      if (res_active[check_res]) begin
-        bank_invalid = bank_invalid | word_reserved(reg_prep_d[check_res*HK_CSD_W+:HK_CSD_W]) |
-            word_reserved(reg_prep_a[check_res*HK_CSD_W+:HK_CSD_W]) |
-            word_reserved(reg_prep_b[check_res*HK_CSD_W+:HK_CSD_W]);
-      end
-      if (check_res > 0 && res_active[check_res]) begin
-        bank_invalid = bank_invalid |
-            ({1'b0, sigma_of(reg_prep_cfg, check_res[1:0] - 2'd1)} >
-             {1'b0, sigma_of(reg_prep_cfg, check_res[1:0])} + HK_ENG_STEP_DOWN_MAX);
-      end
-    end
-  end
+  hk_lf_eng_bank u_bank (
+      .reg_prep_cfg(reg_prep_cfg),
+      .reg_prep_kc (reg_prep_kc),
+      .reg_prep_d  (reg_prep_d),
+      .reg_prep_a  (reg_prep_a),
+      .reg_prep_b  (reg_prep_b),
+      .bank_states (state_count),
+      .bank_active (res_active),
+      .bank_mask   (state_mask),
+      .bank_sigma  (bank_sigma),
+      .bank_invalid(bank_invalid)
+  );
 
   // Controller registers
   reg [2:0] eng_state;
@@ -203,7 +139,7 @@ module hk_lf_engine (
     init_q   = {(HK_RES * HK_ENG_W) {1'b0}};
     if (init_run == state_count) begin
       init_p[HK_ENG_W-1:0] = {{(HK_ENG_W - 1) {1'b0}}, 1'b1} <<
-          (HK_ENG_FRAC - {{(32 - HK_ENG_SIGMA_W) {1'b0}}, sigma_of(reg_prep_cfg, 2'd0)});
+          (HK_ENG_FRAC - {{(32 - HK_ENG_SIGMA_W) {1'b0}}, bank_sigma[0+:HK_ENG_SIGMA_W]});
     end else begin
       for (init_res = 0; init_res < HK_RES; init_res = init_res + 1) begin
         if ({28'd0, init_run} == 2 * init_res) begin
@@ -230,6 +166,48 @@ module hk_lf_engine (
   assign sum_index = sum_tag[HK_ENG_INDEX_W-1:0];
   assign sum_conv  = sum_valid && sum_kind[HK_ENG_KIND_W-1];
 
+  // Resonator of a state pass and state entry of a conversion
+  wire [1:0] res_sel;
+  wire [2:0] entry_sel;
+  wire [HK_ENG_W-1:0] entry_word;
+
+  assign res_sel = phase[1:0] - PH_STATE_FIRST[1:0];
+  assign entry_sel = phase < PH_OUT_HIGH ? phase[2:0] - PH_CONV_EARLY[2:0] :
+      phase[2:0] - (PH_CONV_LATE[2:0] - 3'd2);
+  assign entry_word = entry_sel[0] ? state_q[entry_sel[2:1]*HK_ENG_W+:HK_ENG_W] :
+      state_p[entry_sel[2:1]*HK_ENG_W+:HK_ENG_W];
+
+  // c' s and state pass terms
+  wire [HK_ENG_SLOTS*HK_ENG_W-1:0] out_src;
+  wire [HK_ENG_SLOTS*HK_ENG_SHIFT_W-1:0] out_shift;
+  wire [HK_ENG_SLOTS-1:0] out_neg;
+  wire [HK_ENG_SLOTS-1:0] out_en;
+  wire [HK_ENG_SLOTS*HK_ENG_W-1:0] state_src;
+  wire [HK_ENG_SLOTS*HK_ENG_SHIFT_W-1:0] state_shift;
+  wire [HK_ENG_SLOTS-1:0] state_neg;
+  wire [HK_ENG_SLOTS-1:0] state_en;
+
+  hk_lf_eng_terms u_terms (
+      .reg_prep_kc(reg_prep_kc),
+      .reg_prep_d (reg_prep_d),
+      .reg_prep_a (reg_prep_a),
+      .reg_prep_b (reg_prep_b),
+      .bank_active(res_active),
+      .bank_sigma (bank_sigma),
+      .state_p    (state_p),
+      .state_q    (state_q),
+      .out_high   (phase != PH_OUT_LOW),
+      .res_sel    (res_sel),
+      .out_src    (out_src),
+      .out_shift  (out_shift),
+      .out_neg    (out_neg),
+      .out_en     (out_en),
+      .state_src  (state_src),
+      .state_shift(state_shift),
+      .state_neg  (state_neg),
+      .state_en   (state_en)
+  );
+
   // Pass issue
   reg issue_valid;
   reg [HK_ENG_KIND_W-1:0] issue_kind;
@@ -241,22 +219,7 @@ module hk_lf_engine (
   reg [HK_ENG_ACC_W-1:0] issue_extra;
   reg issue_overflow;
 
-  reg [1:0] res_sel;
-  reg [1:0] res_prev;
-  reg [2:0] entry_sel;
-  reg [HK_CSD_W-1:0] coef_word;
-  reg [HK_ENG_DIGIT_W-1:0] digit;
-  reg [HK_ENG_W-1:0] entry_word;
-
-  integer slot;
-  integer half;
-  integer side;
-  integer res;
   always @(*) begin
-    slot = 0;
-    half = 0;
-    side = 0;
-    res = 0;
     issue_valid = 1'b0;
     issue_kind = HK_ENG_KIND_NONE;
     issue_index = {HK_ENG_INDEX_W{1'b0}};
@@ -266,64 +229,28 @@ module hk_lf_engine (
     issue_en = {HK_ENG_SLOTS{1'b0}};
     issue_extra = {HK_ENG_ACC_W{1'b0}};
     issue_overflow = 1'b0;
-    res_sel = phase[1:0] - PH_STATE_FIRST[1:0];
-    res_prev = res_sel - 2'd1;
-    entry_sel = phase < PH_OUT_HIGH ? phase[2:0] - PH_CONV_EARLY[2:0] :
-        phase[2:0] - (PH_CONV_LATE[2:0] - 3'd2);
-    coef_word = {HK_CSD_W{1'b0}};
-    digit = {HK_ENG_DIGIT_W{1'b0}};
-    entry_word = entry_sel[0] ? state_q[entry_sel[2:1]*HK_ENG_W+:HK_ENG_W] :
-        state_p[entry_sel[2:1]*HK_ENG_W+:HK_ENG_W];
 
     if (eng_state == ST_RUN) begin
       if (phase == PH_OUT_LOW || phase == PH_OUT_HIGH) begin
-        // c' s over two resonators, A digits on p and B digits on q
+        // c' s over two resonators
         issue_valid = 1'b1;
         issue_kind = phase == PH_OUT_LOW ? HK_ENG_KIND_OUT_LOW : HK_ENG_KIND_OUT_HIGH;
-        half = phase == PH_OUT_LOW ? 0 : 2;
-        for (slot = 0; slot < HK_ENG_SLOTS; slot = slot + 1) begin
-          res = half + slot / (2 * HK_ENG_DIGITS);
-          side = (slot / HK_ENG_DIGITS) % 2;
-          coef_word = side == 1 ? reg_prep_b[res*HK_CSD_W+:HK_CSD_W] :
-              reg_prep_a[res*HK_CSD_W+:HK_CSD_W];
-          digit = coef_word[(slot%HK_ENG_DIGITS)*HK_ENG_DIGIT_W+:HK_ENG_DIGIT_W];
-          issue_src[slot*HK_ENG_W+:HK_ENG_W] = side == 1 ? state_q[res*HK_ENG_W+:HK_ENG_W] :
-              state_p[res*HK_ENG_W+:HK_ENG_W];
-          issue_shift[slot*HK_ENG_SHIFT_W+:HK_ENG_SHIFT_W] =
-              digit_shift(digit[HK_ENG_DIGIT_POS_W-1:0]);
-          issue_neg[slot] = digit[HK_ENG_DIGIT_NEG];
-          issue_en[slot] = digit[HK_ENG_DIGIT_NZ];
-        end
+        issue_src = out_src;
+        issue_shift = out_shift;
+        issue_neg = out_neg;
+        issue_en = out_en;
         if (phase == PH_OUT_HIGH) begin
           issue_extra = sum_value;
         end
       end else if (phase >= PH_STATE_FIRST && phase <= PH_STATE_LAST) begin
-        // p' = -(K_c + D_i) p - q + rsh(p_(i-1), sigma_i - sigma_(i-1))
+        // p' of one resonator
         issue_valid = 1'b1;
-        issue_kind  = HK_ENG_KIND_STATE;
+        issue_kind = HK_ENG_KIND_STATE;
         issue_index = {{(HK_ENG_INDEX_W - 2) {1'b0}}, res_sel};
-        for (slot = 0; slot < 3 * HK_ENG_DIGITS; slot = slot + 1) begin
-          case (slot / HK_ENG_DIGITS)
-            0: coef_word = reg_prep_kc[0+:HK_CSD_W];
-            1: coef_word = reg_prep_kc[HK_CSD_W+:HK_CSD_W];
-            default: coef_word = reg_prep_d[res_sel*HK_CSD_W+:HK_CSD_W];
-          endcase
-          digit = coef_word[(slot%HK_ENG_DIGITS)*HK_ENG_DIGIT_W+:HK_ENG_DIGIT_W];
-          issue_src[slot*HK_ENG_W+:HK_ENG_W] = state_p[res_sel*HK_ENG_W+:HK_ENG_W];
-          issue_shift[slot*HK_ENG_SHIFT_W+:HK_ENG_SHIFT_W] =
-              digit_shift(digit[HK_ENG_DIGIT_POS_W-1:0]);
-          issue_neg[slot] = ~digit[HK_ENG_DIGIT_NEG];
-          issue_en[slot] = digit[HK_ENG_DIGIT_NZ] & res_active[res_sel];
-        end
-        issue_src[SLOT_Q*HK_ENG_W+:HK_ENG_W] = state_q[res_sel*HK_ENG_W+:HK_ENG_W];
-        issue_neg[SLOT_Q] = 1'b1;
-        issue_en[SLOT_Q] = res_active[res_sel];
-        if (res_sel != 2'd0) begin
-          issue_src[SLOT_CHAIN*HK_ENG_W+:HK_ENG_W] = state_p[res_prev*HK_ENG_W+:HK_ENG_W];
-          issue_shift[SLOT_CHAIN*HK_ENG_SHIFT_W+:HK_ENG_SHIFT_W] =
-              {1'b0, sigma_of(reg_prep_cfg, res_sel)} - {1'b0, sigma_of(reg_prep_cfg, res_prev)};
-          issue_en[SLOT_CHAIN] = res_active[res_sel];
-        end
+        issue_src = state_src;
+        issue_shift = state_shift;
+        issue_neg = state_neg;
+        issue_en = state_en;
       end else if (phase == PH_CONV_OUT) begin
         // c' s of this step to a constant word
         issue_valid = rec_out;
@@ -346,46 +273,17 @@ module hk_lf_engine (
     end
   end
 
-  // Issue registers
-  reg pass_valid_s0;
-  reg [HK_ENG_TAG_W-1:0] pass_tag_s0;
-  reg [HK_ENG_SLOTS*HK_ENG_W-1:0] pass_src_s0;
-  reg [HK_ENG_SLOTS*HK_ENG_SHIFT_W-1:0] pass_shift_s0;
-  reg [HK_ENG_SLOTS-1:0] pass_neg_s0;
-  reg [HK_ENG_SLOTS-1:0] pass_en_s0;
-  reg [HK_ENG_ACC_W-1:0] pass_extra_s0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pass_valid_s0 <= 1'b0;
-      pass_tag_s0 <= {HK_ENG_TAG_W{1'b0}};
-      pass_src_s0 <= {(HK_ENG_SLOTS * HK_ENG_W) {1'b0}};
-      pass_shift_s0 <= {(HK_ENG_SLOTS * HK_ENG_SHIFT_W) {1'b0}};
-      pass_neg_s0 <= {HK_ENG_SLOTS{1'b0}};
-      pass_en_s0 <= {HK_ENG_SLOTS{1'b0}};
-      pass_extra_s0 <= {HK_ENG_ACC_W{1'b0}};
-    end else begin
-      pass_valid_s0 <= issue_valid;
-      pass_tag_s0 <= {issue_kind, issue_index};
-      pass_src_s0 <= issue_src;
-      pass_shift_s0 <= issue_shift;
-      pass_neg_s0 <= issue_neg;
-      pass_en_s0 <= issue_en & {HK_ENG_SLOTS{issue_valid}};
-      pass_extra_s0 <= issue_extra;
-    end
-  end
-
-  hk_lf_eng_sum u_sum (
+  hk_lf_eng_pass u_pass (
       .clk           (clk),
       .rst_n         (rst_n),
-      .pass_valid_s0 (pass_valid_s0),
-      .pass_tag_s0   (pass_tag_s0),
-      .pass_src_s0   (pass_src_s0),
-      .pass_shift_s0 (pass_shift_s0),
-      .pass_neg_s0   (pass_neg_s0),
-      .pass_en_s0    (pass_en_s0),
-      .pass_dbl_s0   ({HK_ENG_SLOTS{1'b0}}),
-      .pass_extra_s0 (pass_extra_s0),
+      .issue_valid   (issue_valid),
+      .issue_tag     ({issue_kind, issue_index}),
+      .issue_src     (issue_src),
+      .issue_shift   (issue_shift),
+      .issue_neg     (issue_neg),
+      .issue_en      (issue_en),
+      .issue_dbl     ({HK_ENG_SLOTS{1'b0}}),
+      .issue_extra   (issue_extra),
       .sum_valid     (sum_valid),
       .sum_tag       (sum_tag),
       .sum_value     (sum_value),
