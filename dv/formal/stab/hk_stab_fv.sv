@@ -40,13 +40,13 @@ module hk_stab_fv #(
     past_run <= rst_n;
   end
 
-  // Thresholds are 2^(18+e) for e from -8 to 5
+  // Thresholds are 2^(18+e) for e from -8 to 5 while the state is valid
   wire thr_power = lf_state_thr != '0 && (lf_state_thr & (lf_state_thr - 1'b1)) == '0;
+  wire thr_legal = thr_power && lf_state_thr >= (HK_S_W'(1) << THR_MIN_LOG2) &&
+      lf_state_thr <= (HK_S_W'(1) << THR_MAX_LOG2);
 
   always_comb begin
-    assume (thr_power);
-    assume (lf_state_thr >= (HK_S_W'(1) << THR_MIN_LOG2));
-    assume (lf_state_thr <= (HK_S_W'(1) << THR_MAX_LOG2));
+    assume (!lf_state_valid || thr_legal);
   end
 
   // Reference compares on resolved values
