@@ -38,10 +38,8 @@ module hk_stab_sva (
   input logic stab_restart;
   input logic stab_overload;
 
-  // Reference flag from whole values, in wide integers
-  function automatic bit flag_model();
-    longint thr;
-    thr = longint'(lf_state_thr);
+  // Reference flags from whole values, in wide integers
+  function automatic bit base_flag();
     for (int k = 0; k < LANES; k++) begin
       longint value;
       value = longint'($signed(lf_base_sum[k*HK_B_W+:HK_B_W])) +
@@ -49,22 +47,34 @@ module hk_stab_sva (
       value = longint'($signed(HK_B_W'(value)));
       if (value >= (64'sd1 <<< (HK_B_W - 2)) || value < -(64'sd1 <<< (HK_B_W - 2))) return 1'b1;
     end
-    if (lf_state_valid) begin
-      for (int i = 0; i < HK_STATES; i++) begin
-        longint value;
-        logic [HK_S_W-1:0] resolved;
-        resolved = lf_state_sum[i*HK_S_W+:HK_S_W] + lf_state_carry[i*HK_S_W+:HK_S_W];
-        value = longint'($signed(resolved));
-        if (lf_state_mask[i] && (value > thr || value < -thr)) return 1'b1;
-      end
-      // Oscillator entries of the one-lane loop against 2.0
-      for (int i = 0; i < HK_OSC_STATES && LANES == 1; i++) begin
-        logic signed [HK_OSC_W-1:0] wide;
-        wide = lf_osc_sum[i*HK_OSC_W+:HK_OSC_W] + lf_osc_carry[i*HK_OSC_W+:HK_OSC_W];
-        if (wide > (64'sd1 <<< 57) || wide < -(64'sd1 <<< 57)) return 1'b1;
-      end
+    return 1'b0;
+  endfunction
+
+  function automatic bit state_flag();
+    longint thr;
+    thr = longint'(lf_state_thr);
+    for (int i = 0; i < HK_STATES; i++) begin
+      longint value;
+      logic [HK_S_W-1:0] resolved;
+      resolved = lf_state_sum[i*HK_S_W+:HK_S_W] + lf_state_carry[i*HK_S_W+:HK_S_W];
+      value = longint'($signed(resolved));
+      if (lf_state_mask[i] && (value > thr || value < -thr)) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Oscillator entries of the one-lane loop against 2.0
+  function automatic bit osc_flag();
+    for (int i = 0; i < HK_OSC_STATES && LANES == 1; i++) begin
+      logic signed [HK_OSC_W-1:0] wide;
+      wide = lf_osc_sum[i*HK_OSC_W+:HK_OSC_W] + lf_osc_carry[i*HK_OSC_W+:HK_OSC_W];
+      if (wide > (64'sd1 <<< 57) || wide < -(64'sd1 <<< 57)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit flag_model();
+    return base_flag() || (lf_state_valid && (state_flag() || osc_flag()));
   endfunction
 
   // The carry-save compare is exact only for thresholds below 2^24
@@ -76,6 +86,27 @@ module hk_stab_sva (
   assert property (@(posedge clk) disable iff (!rst_n) !time_restart |=> stab_restart == $past(
       flag_model()
   ));
+
+  // Thresholds are 2^(18+e) with e from -8 to 5 while the state is valid
+  // The one-lane loop leaves THR at its reset value of zero in cycles without a
+  // valid state, so the check waits for lf_state_valid.
+  a_thr_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) lf_state_valid |-> $onehot(
+      lf_state_thr
+  ) && lf_state_thr >= (HK_S_W'(1) << 10) && lf_state_thr <= (HK_S_W'(1) << 23));
+
+  a_restart_source :
+  assert property (@(posedge clk) disable iff (!rst_n) stab_restart |-> $past(
+      flag_model() && !time_restart
+  ));
+
+  // States count only while valid and only where the mask is set
+  a_invalid_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n) !lf_state_valid && !base_flag() |=> !stab_restart);
+
+  a_masked_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n) !base_flag() && !state_flag() && !osc_flag() |=>
+      !stab_restart);
 
   a_restart_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) time_restart |=> !stab_restart);
