@@ -188,9 +188,9 @@ The checker ``hk_stab_sva`` carries ``a_restart_after_flag``,
 ``a_masked_ignored`` and ``a_overload_pulse`` as concurrent properties, with
 its own model of the flag, and ``a_thr_legal`` checks in every loop test that
 the thresholds stay in the range the proof assumes while the state is valid.
-The range is tied to ``lf_state_valid`` because the one-lane loop leaves
-``lf_state_thr`` outside it in cycles without a valid state (its register
-resets to zero). ``a_restart_lane`` and ``a_restart_sample`` have the same form in the loop filter checkers
+The range is tied to ``lf_state_valid`` because the one-lane loop presents
+the reset value of zero on ``lf_state_thr`` in the first cycle after reset,
+when no state is valid. ``a_restart_lane`` and ``a_restart_sample`` have the same form in the loop filter checkers
 (``stab_restart |-> seg_rv_d3[0]`` and ``stab_restart |-> ctl_restart_d3``).
 ``a_restart_lane_only``, ``a_restart_slots`` and the helper invariants exist
 only in the formal harness. To see that Verilator really evaluates the
