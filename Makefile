@@ -25,7 +25,7 @@ include $(sort $(wildcard dv/unit/*/tests.mk))
 include $(wildcard dv/tb/tests.mk)
 include dv/tb/tests_osc1.mk
 
-.PHONY: all lint elab test list-tests clean mutants mutants-ci synth synth-osc1 timing-loop
+.PHONY: all lint elab test list-tests clean mutants mutants-ci formal synth synth-osc1 timing-loop
 
 all: lint test elab
 
@@ -93,6 +93,12 @@ mutants:
 mutants-ci:
 	$(PYTHON) dv/scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs 4 \
 	  --units $(shell grep -v '^#' dv/mutants_ci.txt)
+
+# SymbiYosys proofs (outside CI): the overload detector without bound, the
+# command queue bounded at depth 22
+formal:
+	cd dv/formal/stab && sby -f hk_stab.sby prove_lanes4 prove_lanes1 cover_lanes4 cover_lanes1
+	cd dv/formal/seq && sby -f hk_seq.sby
 
 clean:
 	rm -rf $(BUILD)

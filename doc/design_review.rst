@@ -65,7 +65,7 @@ threshold rule (rows D1 to D6), and the OSC1 specification (rows S1 to S7).
      - Restarting in the cycle of the overload flag needs the flag to mask about 2,900 row selects, which breaks the tree budget.
      - misses the clock
      - The flag is registered from the resolved state, the restart lands at lane 0 two blocks later, and the thresholds cover one two-block update.
-     - ``loop_overload`` (about 4,100 restarts), ``snr_recovery`` (recovery in 0 samples against 64), the state and base bound assertions of the loop checker. No bounded proof of the overload property yet
+     - ``loop_overload`` (about 4,100 restarts), ``snr_recovery`` (recovery in 0 samples against 64), the state and base bound assertions of the loop checker, and the unbounded SymbiYosys proofs of the detector at four lanes and at one lane (``make formal``, see *Formal proofs*). That no state wraps rests on the assertions in simulation
    * - R10
      - hk_lf is about 2.5 times the first estimate, and a reduced-order layout would not contain the real critical loop.
      - misses the layout budget

@@ -90,6 +90,7 @@ come with the machine image, and the Python packages are listed in
 | `make test` | every unit and top-level test and the Python model tests, ending with a line `N passed, N failed` |
 | `make elab` | Yosys reads each build (`hk_tx4` and `hk_osc1`) and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy, against its test |
+| `make formal` | SymbiYosys proofs of the overload detector (unbounded, four lanes and one lane) and the bounded check of the command queue (outside CI, see `doc/formal.rst`) |
 | `make loop-snr` | the twelve SNR test points on the floating-point model |
 | `make loop-edges` | the band-edge banks at centers 0.02 and 0.48, with their thresholds |
 | `make snr-points-long` | the SNR test points over eight tone phases of 262,144 samples (about 30 minutes, outside CI) |
@@ -238,10 +239,11 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
 * `hk_nco` meets its unit-level input delay budget only when its inputs are
   registered. In `hk_tx4` the command inputs from `hk_seq` pass a gate with
   `time_restart`, which is the whole-block miss above.
-* SymbiYosys checks only the command queue, at depth 4 and bounded to 22
-  cycles from reset (`sby -f hk_seq.sby` in `dv/formal/seq`, which passed on
-  this release), outside the make targets. The overload property has no
-  proof yet.
+* SymbiYosys proves the overload detector without bound at four lanes and
+  at one lane (`make formal`). The command queue has only a bounded check, at
+  depth 4 and 22 cycles from reset, because `abc pdr` did not settle it in
+  40 minutes. That no state register wraps is checked by assertions in
+  simulation, not by a proof, and the formal proofs run outside CI.
 * At one lane, `hk_lf` does not reuse the four-lane block core and engine.
   Its branch for `LANES = 1` holds a slot core (`hk_lf_slot` with its stages)
   and a slot engine (`hk_lf_eng_slot`), because the one-lane loop keeps a
