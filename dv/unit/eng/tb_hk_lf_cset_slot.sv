@@ -15,15 +15,15 @@ module tb_hk_lf_cset_slot;
   localparam integer WIDE = 4 + 4 + 2;
   localparam integer WATCHDOG = 400000;
 
-  logic clk = 1'b0;
+  wire clk;
   logic rst_n = 1'b0;
-  logic reg_prep_start = 1'b0;
-  logic reg_prep_set = 1'b0;
-  logic [31:0] reg_prep_cfg = '0;
-  logic [2*HK_CSD_W-1:0] reg_prep_kc = '0;
-  logic [HK_RES*HK_CSD_W-1:0] reg_prep_d = '0;
-  logic [HK_RES*HK_CSD_W-1:0] reg_prep_a = '0;
-  logic [HK_RES*HK_CSD_W-1:0] reg_prep_b = '0;
+  wire reg_prep_start;
+  wire reg_prep_set;
+  wire [31:0] reg_prep_cfg;
+  wire [2*HK_CSD_W-1:0] reg_prep_kc;
+  wire [HK_RES*HK_CSD_W-1:0] reg_prep_d;
+  wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
+  wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
   logic [HK_OSC_SLOTS*HK_OSC_K0_W-1:0] osc_prep_k0 = '0;
   logic [HK_OSC_SLOTS*HK_OSC_K1_W-1:0] osc_prep_k1 = '0;
   logic [HK_OSC_SLOTS*HK_OSC_IC_W-1:0] osc_prep_ic1 = '0;
@@ -77,26 +77,22 @@ module tb_hk_lf_cset_slot;
       .cset_mask     (cset_mask)
   );
 
-  always #5 clk = ~clk;
-
-  integer cycles = 0;
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycles);
-      $fatal(1);
-    end
-  end
-
-  task automatic tick();
-    @(posedge clk);
-    #1;
-  endtask
-
-  task automatic fail(input string what);
-    $display("TEST FAILED: %s", what);
-    $fatal(1);
-  endtask
+  hk_tb_prep_host #(
+      .WATCHDOG(WATCHDOG)
+  ) u_host (
+      .clk           (clk),
+      .lf_prep_busy  (lf_prep_busy),
+      .lf_prep_done  (lf_prep_done),
+      .lf_prep_error (lf_prep_error),
+      .cset_mask     (cset_mask),
+      .reg_prep_start(reg_prep_start),
+      .reg_prep_set  (reg_prep_set),
+      .reg_prep_cfg  (reg_prep_cfg),
+      .reg_prep_kc   (reg_prep_kc),
+      .reg_prep_d    (reg_prep_d),
+      .reg_prep_a    (reg_prep_a),
+      .reg_prep_b    (reg_prep_b)
+  );
 
   // Narrow words of set q in the order of the vector file
   function automatic logic [HK_K_W-1:0] narrow_word(input integer q, input integer index);
@@ -131,14 +127,16 @@ module tb_hk_lf_cset_slot;
   task automatic check_reset();
     for (int q = 0; q < SETS; q++) begin
       for (int index = 0; index < NARROW; index++) begin
-        if (narrow_word(q, index) !== '0) fail($sformatf("set %0d word %0d after reset", q, index));
+        if (narrow_word(q, index) !== '0)
+          u_host.fail($sformatf("set %0d word %0d after reset", q, index));
       end
       for (int index = 0; index < WIDE + 2; index++) begin
-        if (wide_word(q, index) !== '0) fail($sformatf("set %0d wide %0d after reset", q, index));
+        if (wide_word(q, index) !== '0)
+          u_host.fail($sformatf("set %0d wide %0d after reset", q, index));
       end
-      if (thr_of(q) !== 26'h0800000) fail("THR after reset");
+      if (thr_of(q) !== 26'h0800000) u_host.fail("THR after reset");
     end
-    if (cset_mask !== '0) fail("mask after reset");
+    if (cset_mask !== '0) u_host.fail("mask after reset");
   endtask
 
   integer file;
@@ -158,23 +156,22 @@ module tb_hk_lf_cset_slot;
   logic [HK_S_W-1:0] other_thr[HK_OSC_SLOTS];
   logic [HK_STATES-1:0] other_mask;
   integer wait_cycles;
-  integer max_cycles = 0;
 
   initial begin
     file = $fopen("vectors.hex", "r");
-    if (file == 0) fail("cannot open vectors.hex");
-    if ($fscanf(file, "%d", count) != 1) fail("vector count");
+    if (file == 0) u_host.fail("cannot open vectors.hex");
+    if ($fscanf(file, "%d", count) != 1) u_host.fail("vector count");
 
-    repeat (3) tick();
+    repeat (3) u_host.tick();
     rst_n = 1'b1;
-    tick();
+    u_host.tick();
     check_reset();
 
     for (int number = 0; number < count; number++) begin
       if ($fscanf(
               file, "%h %h %h %h %h", target, expect_error, expect_mask, specified, reset_at
           ) != 5)
-        fail("case header");
+        u_host.fail("case header");
       for (int index = 0; index < 15; index++) void'($fscanf(file, "%h", fields[index]));
       for (int index = 0; index < 4 * HK_OSC_SLOTS; index++)
       void'($fscanf(file, "%h", words[index]));
@@ -183,42 +180,31 @@ module tb_hk_lf_cset_slot;
         for (int index = 0; index < NARROW; index++)
         void'($fscanf(file, "%h", expect_narrow[s][index]));
         for (int index = 0; index < WIDE + 2; index++) begin
-          if ($fscanf(file, "%h", expect_wide[s][index]) != 1) fail("short vector file");
+          if ($fscanf(file, "%h", expect_wide[s][index]) != 1) u_host.fail("short vector file");
         end
       end
 
       // Bank and slot words, and a snapshot of the other bank set
-      tick();
-      reg_prep_cfg = fields[0];
-      reg_prep_kc  = {fields[2][HK_CSD_W-1:0], fields[1][HK_CSD_W-1:0]};
-      for (int res = 0; res < HK_RES; res++) begin
-        reg_prep_d[res*HK_CSD_W+:HK_CSD_W] = fields[3+res][HK_CSD_W-1:0];
-        reg_prep_a[res*HK_CSD_W+:HK_CSD_W] = fields[7+res][HK_CSD_W-1:0];
-        reg_prep_b[res*HK_CSD_W+:HK_CSD_W] = fields[11+res][HK_CSD_W-1:0];
-      end
+      u_host.load_bank(fields, target);
       for (int s = 0; s < HK_OSC_SLOTS; s++) begin
         osc_prep_k0[s*HK_OSC_K0_W+:HK_OSC_K0_W]  = words[4*s];
         osc_prep_k1[s*HK_OSC_K1_W+:HK_OSC_K1_W]  = words[4*s+1][HK_OSC_K1_W-1:0];
         osc_prep_ic1[s*HK_OSC_IC_W+:HK_OSC_IC_W] = words[4*s+2][HK_OSC_IC_W-1:0];
         osc_prep_ic2[s*HK_OSC_IC_W+:HK_OSC_IC_W] = words[4*s+3][HK_OSC_IC_W-1:0];
       end
-      reg_prep_set = target[0];
 
       // Reset in mid-preparation: every set returns to its reset value, and the
       // request is then made again from the start
       if (reset_at != 0) begin
-        tick();
-        reg_prep_start = 1'b1;
-        tick();
-        reg_prep_start = 1'b0;
-        repeat (reset_at) tick();
-        if (!lf_prep_busy) fail("not busy before the reset");
+        u_host.start();
+        repeat (reset_at) u_host.tick();
+        if (!lf_prep_busy) u_host.fail("not busy before the reset");
         rst_n = 1'b0;
-        tick();
-        if (lf_prep_busy || lf_prep_done || lf_prep_error) fail("status in reset");
+        u_host.tick();
+        if (lf_prep_busy || lf_prep_done || lf_prep_error) u_host.fail("status in reset");
         check_reset();
         rst_n = 1'b1;
-        tick();
+        u_host.tick();
         check_reset();
         $display("case %0d: reset %0d cycles into the preparation", number, reset_at);
       end
@@ -233,96 +219,74 @@ module tb_hk_lf_cset_slot;
       other_mask = cset_mask[(1-target)*HK_STATES+:HK_STATES];
 
       // Request and wait for done
-      tick();
-      reg_prep_start = 1'b1;
-      tick();
-      reg_prep_start = 1'b0;
-      reg_prep_set = ~target[0];
-      wait_cycles = 1;
-      while (!lf_prep_done) begin
-        if (!lf_prep_busy) fail("busy low before done");
-        tick();
-        wait_cycles++;
-        if (wait_cycles > HK_PREP_MAX_CYC)
-          fail($sformatf("case %0d runs past %0d cycles", number, HK_PREP_MAX_CYC));
-      end
-      if (lf_prep_busy) fail("busy high with done");
-      if (wait_cycles > max_cycles) max_cycles = wait_cycles;
+      u_host.prepare(number, target, wait_cycles);
 
       // Results of the three slot sets
-      if (lf_prep_error !== expect_error[0])
-        fail($sformatf("case %0d error %0b, expected %0d", number, lf_prep_error, expect_error));
+      u_host.check_error(number, expect_error);
       // Constants of a bank outside the format are not specified
       for (int s = 0; s < HK_OSC_SLOTS && specified != 0; s++) begin
         for (int index = 0; index < NARROW; index++) begin
           if (narrow_word(3 * target + s, index) !== expect_narrow[s][index])
-            fail($sformatf(
-                 "case %0d slot %0d word %0d is %h, expected %h",
-                 number,
-                 s,
-                 index,
-                 narrow_word(
-                     3 * target + s, index
-                 ),
-                 expect_narrow[s][index]
-                 ));
+            u_host.fail($sformatf(
+                        "case %0d slot %0d word %0d is %h, expected %h",
+                        number,
+                        s,
+                        index,
+                        narrow_word(
+                            3 * target + s, index
+                        ),
+                        expect_narrow[s][index]
+                        ));
         end
         for (int index = 0; index < WIDE + 2; index++) begin
           if (wide_word(3 * target + s, index) !== expect_wide[s][index])
-            fail($sformatf(
-                 "case %0d slot %0d wide word %0d is %h, expected %h",
-                 number,
-                 s,
-                 index,
-                 wide_word(
-                     3 * target + s, index
-                 ),
-                 expect_wide[s][index]
-                 ));
+            u_host.fail($sformatf(
+                        "case %0d slot %0d wide word %0d is %h, expected %h",
+                        number,
+                        s,
+                        index,
+                        wide_word(
+                            3 * target + s, index
+                        ),
+                        expect_wide[s][index]
+                        ));
         end
         if (expect_thr[s] != 0 && thr_of(3 * target + s) !== expect_thr[s])
-          fail($sformatf(
-               "case %0d slot %0d THR %h, expected %h",
-               number,
-               s,
-               thr_of(
-                   3 * target + s
-               ),
-               expect_thr[s]
-               ));
+          u_host.fail($sformatf(
+                      "case %0d slot %0d THR %h, expected %h",
+                      number,
+                      s,
+                      thr_of(
+                          3 * target + s
+                      ),
+                      expect_thr[s]
+                      ));
       end
-      if (cset_mask[target*HK_STATES+:HK_STATES] !== expect_mask[HK_STATES-1:0])
-        fail($sformatf(
-             "case %0d mask %h, expected %h",
-             number,
-             cset_mask[target*HK_STATES+:HK_STATES],
-             expect_mask
-             ));
+      u_host.check_mask(number, target, expect_mask);
 
       // Other bank set untouched
       for (int s = 0; s < HK_OSC_SLOTS; s++) begin
         for (int index = 0; index < NARROW; index++) begin
           if (narrow_word(3 * (1 - target) + s, index) !== other_narrow[s][index])
-            fail($sformatf("case %0d changed word %0d of the other set", number, index));
+            u_host.fail($sformatf("case %0d changed word %0d of the other set", number, index));
         end
         for (int index = 0; index < WIDE + 2; index++) begin
           if (wide_word(3 * (1 - target) + s, index) !== other_wide[s][index])
-            fail($sformatf("case %0d changed wide word %0d of the other set", number, index));
+            u_host.fail($sformatf("case %0d changed wide word %0d of the other set", number, index
+                        ));
         end
         if (thr_of(3 * (1 - target) + s) !== other_thr[s])
-          fail($sformatf("case %0d changed THR of the other set", number));
+          u_host.fail($sformatf("case %0d changed THR of the other set", number));
       end
       if (cset_mask[(1-target)*HK_STATES+:HK_STATES] !== other_mask)
-        fail($sformatf("case %0d changed the mask of the other set", number));
+        u_host.fail($sformatf("case %0d changed the mask of the other set", number));
 
       $display("case %0d: bank set %0d error %0d in %0d cycles", number, target, expect_error,
                wait_cycles);
-      repeat ($urandom_range(0, 5)) tick();
+      repeat ($urandom_range(0, 5)) u_host.tick();
     end
 
-    $display("longest preparation %0d cycles", max_cycles);
-    $display("TEST PASSED");
-    $finish;
+    u_host.finish();
   end
 
 endmodule

@@ -3,7 +3,8 @@ ENG_RTL := rtl/hk_lf_cset.v rtl/hk_lf_engine.v rtl/hk_lf_eng_slot.v rtl/hk_lf_en
 
 TESTS += eng_cset_seed3
 eng_cset_seed3_TOP  := tb_hk_lf_cset
-eng_cset_seed3_SRC  := $(ENG_RTL) dv/checkers/hk_lf_cset_sva.sv dv/checkers/hk_lf_cset_bind.sv dv/unit/eng/tb_hk_lf_cset.sv
+eng_cset_seed3_SRC  := $(ENG_RTL) dv/checkers/hk_lf_cset_sva.sv dv/checkers/hk_lf_cset_bind.sv \
+                       dv/unit/eng/hk_tb_prep_host.sv dv/unit/eng/tb_hk_lf_cset.sv
 eng_cset_seed3_ARGS :=
 eng_cset_seed3_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/eng_ref.py --seed 3 --out vectors.hex
 
@@ -42,7 +43,7 @@ loop-edges:
 
 # One-lane slot sets, expected values from the OSC1 model (hkmodel.osc)
 ENG1_SRC := $(ENG_RTL) dv/checkers/hk_lf_cset_sva.sv dv/checkers/hk_lf_cset_bind.sv \
-            dv/unit/eng/tb_hk_lf_cset_slot.sv
+            dv/unit/eng/hk_tb_prep_host.sv dv/unit/eng/tb_hk_lf_cset_slot.sv
 
 TESTS += eng1_slot_sets
 eng1_slot_sets_TOP  := tb_hk_lf_cset_slot
