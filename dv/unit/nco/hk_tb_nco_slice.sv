@@ -1,0 +1,53 @@
+// hk_nco with its sequencer and register inputs taken from one field of a test vector
+module hk_tb_nco_slice (
+    clk,
+    rst_n,
+    time_restart,
+    command,
+    int_i,
+    int_q,
+    nco_x
+);
+
+  `include "hk_defs.vh"
+
+  localparam int COMMAND_W = 3 + 2 * HK_LANE_W + HK_FTW_W + HK_PWORD_W + HK_GAIN_W + HK_PHASE_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire time_restart;
+  input wire [COMMAND_W-1:0] command;
+  input wire [HK_LANES*HK_INT_W-1:0] int_i;
+  input wire [HK_LANES*HK_INT_W-1:0] int_q;
+  output wire [HK_LANES*HK_X_W-1:0] nco_x;
+
+  // Command fields
+  wire seq_rt_valid = command[0];
+  wire [HK_LANE_W-1:0] seq_rt_lane = command[1+:HK_LANE_W];
+  wire [HK_FTW_W-1:0] seq_rt_ftw = command[3+:HK_FTW_W];
+  wire [HK_PWORD_W-1:0] seq_rt_pword = command[35+:HK_PWORD_W];
+  wire seq_rt_preset = command[51];
+  wire seq_gain_valid = command[52];
+  wire [HK_LANE_W-1:0] seq_gain_lane = command[53+:HK_LANE_W];
+  wire [HK_GAIN_W-1:0] seq_gain_value = command[55+:HK_GAIN_W];
+  wire [HK_PHASE_W-1:0] reg_nco_phase0 = command[71+:HK_PHASE_W];
+
+  hk_nco u_nco (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .int_i         (int_i),
+      .int_q         (int_q),
+      .seq_rt_valid  (seq_rt_valid),
+      .seq_rt_lane   (seq_rt_lane),
+      .seq_rt_ftw    (seq_rt_ftw),
+      .seq_rt_pword  (seq_rt_pword),
+      .seq_rt_preset (seq_rt_preset),
+      .seq_gain_valid(seq_gain_valid),
+      .seq_gain_lane (seq_gain_lane),
+      .seq_gain_value(seq_gain_value),
+      .reg_nco_phase0(reg_nco_phase0),
+      .time_restart  (time_restart),
+      .nco_x         (nco_x)
+  );
+
+endmodule
