@@ -5,8 +5,6 @@ from . import regs as rg
 from . import seqtime as sq
 
 MASK32 = rg.MASK32
-WINDOW = top.WINDOW
-PREP_CYCLES = top.PREP_CYCLES
 TIME_MOD = 1 << 64
 
 BUILD_VALUE = 0x00010101
@@ -143,6 +141,12 @@ class Registers(rg.Registers):
                 self.counters["osc_slot"] = min(MASK32, self.counters["osc_slot"] + refused)
             self.irq_status |= 1 << rg.IRQ_BITS["cmd_reject"]
 
+    def snapshot(self):
+        copy = super().snapshot()
+        copy.slot_words = [[list(words) for words in bank] for bank in self.slot_words]
+        copy.osc_slots = self.osc_slots
+        return copy
+
     def image(self, bank):
         """Bank words and slot words of one bank, as preparation reads them."""
         image = {name: self.banks[bank][index] for index, name in enumerate(loop.BANK_FIELDS)}
@@ -251,51 +255,20 @@ class Control:
                 "running": self.running, "pending": self.seq.pending(cycle, t)}
 
 
-class Osc1Top:
-    def __init__(self, scenario):
-        self.sc = scenario
-        self.epochs = []
-        self.overloads = set()
-        self.log = []
+class Osc1Top(top.TopModel):
+    COUNTERS = COUNTERS
+    STABLE = top.TopModel.STABLE | {OSC_STATUS}
+    REFUSALS = dict(top.TopModel.REFUSALS, osc_slot="osc_slot")
+    UNCHECKED = {OSC_STATUS: RUNNING_MASK}
 
     # control pass
 
     def run_control(self):
-        sc = self.sc
-        n = sc.cycles
-        rst = [1] * n
-        in_reset = [False] * n
-        run_start = set()
-        for assert_cycle, release_cycle in sc.resets:
-            for c in range(assert_cycle, min(n, release_cycle)):
-                rst[c] = 0
-            for c in range(assert_cycle, min(n, release_cycle + 2)):
-                in_reset[c] = True
-            run_start.add(release_cycle + 2)
-
-        self.rst = rst
-        self.in_reset = in_reset
-        self.obs_units = []
-        self.t_out = [None] * n
-        self.epoch_of = [None] * n
-        self.irq_level = [0] * n
-        self.irq_enable_prep = [False] * n
-        self.running_of = [0] * n
-        self.prep_windows = []
-        self.snap = {}
-        self.patterns = {}
-        self.markers = {}
-        by_begin = {}
-        for access in sc.accesses:
-            by_begin.setdefault(access.cycle + 1, []).append(access)
-        wanted = set()
-        for access in sc.accesses:
-            for c in range(access.cycle + 1 - WINDOW, access.cycle + 2 + WINDOW):
-                wanted.add(c)
-
+        run_start, by_begin, wanted = self._start_control()
+        self.running_of = [0] * self.sc.cycles
         ctl = None
-        for c in range(n):
-            if in_reset[c]:
+        for c in range(self.sc.cycles):
+            if self.in_reset[c]:
                 ctl = None
                 for access in by_begin.get(c, []):
                     access.aborted = True
@@ -304,24 +277,9 @@ class Osc1Top:
                 ctl = Control(self, c)
             self._cycle(ctl, c, by_begin.get(c, []), wanted)
 
-    def _cycle(self, ctl, c, accesses, wanted):
-        sc = self.sc
-        regs = ctl.regs
-        seq = ctl.seq
-        t = ctl.time.t_out
-        self.t_out[c] = t
-        self.epoch_of[c] = ctl.epoch
-        events = {}
-        requests = set()
-        self.patterns[c] = regs.rw[rg.MUTE_PATTERN]
-        self.markers[c] = regs.rw[rg.MARKER]
-
-        def count(name, value=1):
-            if value:
-                events[name] = events.get(name, 0) + value
-
+    def _cycle_start(self, ctl, c, t, count):
         # RUNNING follows the sample on the lane port
-        for command in seq.accepted:
+        for command in ctl.seq.accepted:
             if command.kind == sq.OSC and command.time == t and not command.undone:
                 slot = (command.arg0 >> 4) & 3
                 if command.arg0 & 1:
@@ -330,127 +288,27 @@ class Osc1Top:
                     ctl.running &= ~(1 << slot)
         self.running_of[c] = ctl.running
 
-        # APB access phase
-        view = ctl.view(c)
-        for access in accesses:
-            if obs.owns(access.addr):
-                access.error = ctl.obs.access(access, c)
-            elif access.write and access.addr & 0xFFC == rg.CMD_PUSH:
-                if access.strobe != 0xF:
-                    access.error = True
-                    access.reason = "strobe"
-                    continue
-                reason = seq.push(access.data & 0x7, regs.cmd_time, regs.rw[rg.CMD_ARG0],
-                                  regs.rw[rg.CMD_ARG1], t, c, regs.osc_slots, ctl.t_sync)
-                access.error = reason is not None
-                access.reason = reason
-                if reason in ("late", "order", "spacing", "full"):
-                    count("cmd_" + reason)
-                elif reason == "osc_slot":
-                    count("osc_slot")
-            elif access.write:
-                reason = regs.write_error(access.addr, access.data, access.strobe, view)
-                access.error = reason is not None
-                access.reason = reason
-                if reason is None:
-                    access.pending = True
-            else:
-                access.rdata, access.error = regs.read(access.addr, view)
-
-        # sync pulse, sampled at the edge that starts this cycle
-        armed, unarmed = ctl.time.step(c, int((c - 1) in sc.sync_high), regs.sync_arm,
-                                       regs.sync_load)
-        count("sync_unarmed", int(unarmed))
-
-        # command stage and swap bookkeeping
-        for command in seq.step(c, t, regs.ready):
-            if command.rejected:
-                count("swap_reject")
-            else:
-                ctl.epoch.commands.append(command)
-        swap_done = any(command.kind == sq.SWAP and not command.rejected and command.time == t
-                        and not command.undone for command in seq.accepted)
-
-        # preparation
-        prep_done = ctl.prep_end == c
-        if prep_done:
-            ctl.prep_end = None
-
-        if c in wanted:
-            self.snap[c] = self._snapshot(ctl, c)
-
-        # edge at the end of the cycle
-        for access in accesses:
-            if getattr(access, "pending", False):
-                requests |= regs.write(access.addr, access.data)
-                if access.addr & 0xFFC == OSC_SLOTS:
-                    regs.slots_cycle = c
-                    ctl.epoch.slot_writes.append((t, access.data & 3))
-            if not access.write and not access.error:
-                regs.read_side_effect(access.addr, view)
-        if armed:
-            regs.rw[rg.CTRL] &= ~1
-        if swap_done:
-            regs.active ^= 1
-            regs.ready = False
-        if prep_done:
-            regs.prep_busy = False
-            regs.ready = not ctl.prep_error
-            regs.prep_error = ctl.prep_error
-            count("prep_done")
-        if "prepare" in requests:
-            image = regs.image(1 - regs.active)
-            sets = osc.prepare(image)
-            ctl.prep_error = sets[0].error
-            regs.prep_busy = True
-            regs.ready = False
-            regs.prep_error = False
-            ctl.prep_end = c + PREP_CYCLES
-            ctl.epoch.prepares.append((c, 1 - regs.active, image))
-            self.prep_windows.append((c, c + PREP_CYCLES + 2 * WINDOW))
-        if c in self.overloads:
-            count("overload")
-
-        # observation path, whose time_restart is high in the cycle before a load
-        restart = ctl.time.pending_load is not None and ctl.time.pending_load[0] == c + 1
-        count("obs_done", ctl.obs.step(c, restart))
-        regs.end_cycle(events, requests)
-        self.irq_level[c] = regs.irq_level()
-        self.irq_enable_prep[c] = bool(regs.rw[rg.IRQ_ENABLE] >> 9 & 1)
-
-        # timebase
-        loading = ctl.time.pending_load is not None and ctl.time.pending_load[0] == c + 1
-        if loading:
-            counted = seq.flush(t)
-            if counted:
-                regs.end_cycle({"cmd_flush": counted}, set())
-        ctl.time.advance(c)
-        if loading:
-            ctl.epoch.last_cycle = c
-            ctl.t_sync = ctl.time.t_out
-            epoch = Epoch("load", c + 1, ctl.time.t_out)
-            epoch.seed = regs.rw[rg.DITHER_SEED]
-            regs.end_cycle({"sync_load": 1}, set())
-            ctl.epoch = epoch
-            self.epochs.append(epoch)
-        else:
-            ctl.epoch.last_cycle = c
-
-    def _snapshot(self, ctl, c):
+    def _push(self, ctl, kind, t, c):
         regs = ctl.regs
-        copy = Registers()
-        copy.rw = dict(regs.rw)
-        copy.banks = [list(bank) for bank in regs.banks]
-        copy.slot_words = [[list(words) for words in bank] for bank in regs.slot_words]
-        copy.osc_slots = regs.osc_slots
-        copy.time_hi = regs.time_hi
-        copy.counters = dict(regs.counters)
-        copy.irq_status = regs.irq_status
-        copy.active = regs.active
-        copy.prep_busy = regs.prep_busy
-        copy.ready = regs.ready
-        copy.prep_error = regs.prep_error
-        return copy, ctl.view(c)
+        return ctl.seq.push(kind, regs.cmd_time, regs.rw[rg.CMD_ARG0], regs.rw[rg.CMD_ARG1],
+                            t, c, regs.osc_slots, ctl.t_sync)
+
+    def _swaps(self, ctl, c, t):
+        return int(any(command.kind == sq.SWAP and not command.rejected and command.time == t
+                       and not command.undone for command in ctl.seq.accepted))
+
+    def _written(self, ctl, c, t, access):
+        if access.addr & 0xFFC == OSC_SLOTS:
+            ctl.regs.slots_cycle = c
+            ctl.epoch.slot_writes.append((t, access.data & 3))
+
+    def _prepare(self, regs):
+        image = regs.image(1 - regs.active)
+        return image, osc.prepare(image)[0].error
+
+    def _load(self, ctl, c):
+        ctl.t_sync = ctl.time.t_out
+        return Epoch("load", c + 1, ctl.time.t_out)
 
     # loop and lanes
 
@@ -523,86 +381,16 @@ class Osc1Top:
 
     # results
 
-    def run(self):
-        self.overload_cycles = set()
-        self.run_control()
-        self.run_data()
-        if self.overload_cycles:
-            self.overloads = set(self.overload_cycles)
-            for access in self.sc.accesses:
-                access.aborted = False
-            first = self.overload_cycles
-            self.epochs = []
-            self.overload_cycles = set()
-            self.run_control()
-            self.run_data()
-            if self.overload_cycles != first:
-                self.log.append("overload cycles moved between passes")
-        for unit in self.obs_units:
-            unit.resolve(self._decision_word)
-        self._finish_reads()
-        return self
-
-    def _decision_word(self, cycle):
-        """qz_dec of a cycle, the decision that reaches the lane port one cycle later."""
-        epoch = self.epoch_of[cycle]
-        if epoch.first_cycle == cycle:
-            return 0
-        if self.epoch_of[cycle + 1] is not epoch:
-            raise ValueError("observation reads decisions across a load at cycle %d" % cycle)
-        return int(self.y[cycle + 1] > 0)
-
-    def _read_value(self, cycle, addr):
-        regs, view = self.snap[cycle]
-        view = dict(view)
-        view["muted"] = self.muted_cycle.get(cycle, 1)
-        return regs.read(addr, view)[0]
-
-    def _finish_reads(self):
-        stable = {rg.CTRL, rg.STATUS, rg.IRQ_STATUS, OSC_STATUS}
-        stable.update(range(rg.COUNTER_BASE, rg.COUNTER_BASE + 4 * len(COUNTERS), 4))
-        for access in self.sc.accesses:
-            if access.aborted or access.write or obs.owns(access.addr):
-                continue
-            begin = access.cycle + 1
-            addr = access.addr & 0xFFC
-            access.rdata = self._read_value(begin, addr)
-            access.rmask = MASK32
-            if addr in stable:
-                for c in range(begin - WINDOW, begin + WINDOW + 1):
-                    if c in self.snap and self.epoch_of[c] is self.epoch_of[begin]:
-                        access.rmask &= ~(self._read_value(c, addr) ^ access.rdata)
-            if addr == OSC_STATUS:
-                access.rmask |= RUNNING_MASK
-            near_prep = any(a <= begin <= b for a, b in self.prep_windows)
-            if near_prep and addr == rg.STATUS:
-                access.rmask &= ~0xE
-            if near_prep and addr == rg.IRQ_STATUS:
-                access.rmask &= ~(1 << 9)
-            access.rdata &= access.rmask
+    def _decisions(self, epoch, cycle):
+        return int(self.y[cycle] > 0)
 
     def expected(self, cycle):
         """(lane, marker, irq, check mask) of one cycle."""
         if self.in_reset[cycle]:
             return 1, 0, 0, 0x1B
-        check = 0x3
-        t = self.t_out[cycle]
-        log2 = self.markers.get(cycle - 1, 8)
-        marker = int(t % (1 << log2) == 0)
-        levels = [self.irq_level[c] for c in range(cycle - 2 - WINDOW, cycle - 1 + WINDOW)
-                  if 0 <= c < self.sc.cycles and not self.in_reset[c]]
-        irq = self.irq_level[cycle - 2] if cycle >= 2 and not self.in_reset[cycle - 2] else 0
-        if all(level == irq for level in levels):
-            check |= 0x8
-        if any(a <= cycle <= b for a, b in self.prep_windows) and self.irq_enable_prep[cycle - 1]:
-            check &= ~0x8
+        marker, irq, compared = self._marker_irq(cycle)
+        check = 0xB if compared else 0x3
         return self.lanes[cycle], marker, irq, check
-
-    def cycle_of(self, time, after=0):
-        for c in range(after, self.sc.cycles):
-            if self.t_out[c] == time:
-                return c
-        raise ValueError("time %d never reaches the lane port" % time)
 
     def write_bits(self, path):
         """t_out, lane and unmuted decision of every cycle out of reset."""
@@ -621,13 +409,4 @@ class Osc1Top:
                 restart = int(self.epoch_of[c] is not None and self.epoch_of[c].first_cycle == c)
                 out.write("%d %d %d %d %d %x %d\n" % (
                     self.rst[c], int(c in self.sc.sync_high), lane, marker, irq, check, restart))
-        ordered = sorted(self.sc.accesses, key=lambda a: a.cycle)
-        for before, after in zip(ordered, ordered[1:]):
-            if after.cycle - before.cycle < top.APB_SPAN:
-                raise ValueError("APB accesses at cycles %d and %d overlap" % (before.cycle, after.cycle))
-        with open(apb_path, "w") as out:
-            for access in ordered:
-                out.write("%d %d %03x %08x %x %08x %08x %d %d\n" % (
-                    access.cycle, int(access.write), access.addr, access.data,
-                    access.strobe, access.rdata, access.rmask if not access.write else 0,
-                    int(access.error), int(access.aborted)))
+        self._write_apb(apb_path)

@@ -64,6 +64,20 @@ class Registers:
         self.ready = False
         self.prep_error = False
 
+    def snapshot(self):
+        """Copy of everything a read can see."""
+        copy = type(self)()
+        copy.rw = dict(self.rw)
+        copy.banks = [list(bank) for bank in self.banks]
+        copy.time_hi = self.time_hi
+        copy.counters = dict(self.counters)
+        copy.irq_status = self.irq_status
+        copy.active = self.active
+        copy.prep_busy = self.prep_busy
+        copy.ready = self.ready
+        copy.prep_error = self.prep_error
+        return copy
+
     # views used by the rest of the model
     @property
     def sync_arm(self):

@@ -137,12 +137,26 @@ class Control:
     def swap_pending(self):
         return self.seq.swap_pending(self.time.t_out)
 
-    def view(self):
+    def view(self, cycle):
         return {"t_out": self.time.t_out, "swap_pending": int(self.swap_pending()),
-                "level": self.seq.level, "muted": 0, "epoch": self.epoch}
+                "level": self.seq.level, "muted": 0, "epoch": self.epoch, "cycle": cycle}
 
 
-class Top:
+class TopModel:
+    """Reset timeline, APB, register file, counters and interrupt of a top model.
+
+    A subclass supplies its own Control and the hooks for what its top does
+    differently: command pushes, swaps, preparation, sync loads and the data path.
+    """
+
+    COUNTERS = rg.COUNTERS
+    STABLE = {rg.CTRL, rg.STATUS, rg.IRQ_STATUS}
+    # Refused pushes that have a counter of their own
+    REFUSALS = {"late": "cmd_late", "order": "cmd_order", "spacing": "cmd_spacing",
+                "full": "cmd_full"}
+    # Read bits that are never compared, by address
+    UNCHECKED = {}
+
     def __init__(self, scenario):
         self.sc = scenario
         self.epochs = []
@@ -151,30 +165,31 @@ class Top:
 
     # control pass
 
-    def run_control(self):
+    def _start_control(self):
+        """Reset timeline and per-cycle records of a control pass."""
         sc = self.sc
         n = sc.cycles
         rst = [1] * n
         in_reset = [False] * n
-        run_start = {}
+        run_start = set()
         for assert_cycle, release_cycle in sc.resets:
             for c in range(assert_cycle, min(n, release_cycle)):
                 rst[c] = 0
             for c in range(assert_cycle, min(n, release_cycle + 2)):
                 in_reset[c] = True
-            run_start[release_cycle + 2] = True
+            run_start.add(release_cycle + 2)
 
         self.rst = rst
         self.in_reset = in_reset
         self.obs_units = []
         self.t_out = [None] * n
         self.epoch_of = [None] * n
-        self.tready = [0] * n
-        self.stream = [(0, 0, 0, 0)] * n
         self.irq_level = [0] * n
         self.irq_enable_prep = [False] * n
         self.prep_windows = []
         self.snap = {}
+        self.patterns = {}
+        self.markers = {}
         by_begin = {}
         for access in sc.accesses:
             by_begin.setdefault(access.cycle + 1, []).append(access)
@@ -182,29 +197,9 @@ class Top:
         for access in sc.accesses:
             for c in range(access.cycle + 1 - WINDOW, access.cycle + 2 + WINDOW):
                 wanted.add(c)
+        return run_start, by_begin, wanted
 
-        beats = sc.beats
-        beat_index = 0
-        aborted_bursts = set()
-        ctl = None
-        for c in range(n):
-            if in_reset[c]:
-                ctl = None
-                # the source gives up the burst it was in the middle of
-                if 0 < beat_index < len(beats) and beats[beat_index - 1].burst == beats[beat_index].burst:
-                    aborted_bursts.add(beats[beat_index].burst)
-                while beat_index < len(beats) and beats[beat_index].burst in aborted_bursts:
-                    beat_index += 1
-                for access in by_begin.get(c, []):
-                    access.aborted = True
-                continue
-            if c in run_start or ctl is None:
-                ctl = Control(self, c)
-            self._cycle(ctl, c, by_begin.get(c, []), beats, beat_index, wanted)
-            if self.stream[c][0] and self.tready[c]:
-                beat_index += 1
-
-    def _cycle(self, ctl, c, accesses, beats, beat_index, wanted):
+    def _cycle(self, ctl, c, accesses, wanted):
         sc = self.sc
         regs = ctl.regs
         t = ctl.time.t_out
@@ -219,40 +214,27 @@ class Top:
             if value:
                 events[name] = events.get(name, 0) + value
 
-        # load cycle
-        if ctl.load_next:
-            ctl.load_next = False
-            count("ing_flush", ctl.ingress.flush())
-
-        # stream handshake of this cycle
-        tready = int(ctl.ingress.tready())
-        self.tready[c] = tready
-        beat = None
-        if beat_index < len(beats) and beats[beat_index].earliest <= c:
-            beat = beats[beat_index]
-            self.stream[c] = (1, beat.last, beat.data, beat.user)
+        self._cycle_start(ctl, c, t, count)
 
         # APB access phase
-        view = ctl.view()
+        view = ctl.view(c)
         for access in accesses:
             if obs.owns(access.addr):
                 access.error = ctl.obs.access(access, c)
             elif access.write and access.addr & 0xFFC == rg.CMD_PUSH:
                 if access.strobe != 0xF:
                     access.error = True
+                    access.reason = "strobe"
                     continue
-                kind = access.data & 0x7
-                reason = ctl.seq.push(kind, regs.cmd_time, regs.rw[rg.CMD_ARG0],
-                                      regs.rw[rg.CMD_ARG1], t, c)
+                reason = self._push(ctl, access.data & 0x7, t, c)
                 access.error = reason is not None
                 access.reason = reason
-                if reason in ("late", "order", "spacing", "full"):
-                    count("cmd_" + reason)
-                if reason == "full" or ctl.seq.level >= sq.QDEPTH - 1:
-                    self.log.append("push near a full queue at cycle %d" % c)
+                if reason in self.REFUSALS:
+                    count(self.REFUSALS[reason])
             elif access.write:
                 reason = regs.write_error(access.addr, access.data, access.strobe, view)
                 access.error = reason is not None
+                access.reason = reason
                 if reason is None:
                     access.pending = True
             else:
@@ -263,18 +245,7 @@ class Top:
                                        regs.sync_load)
         count("sync_unarmed", int(unarmed))
 
-        # ingress release and the beat of this cycle
-        if t % ing.SLOT == 0:
-            i, q, late, underflow = ctl.ingress.release(t + ing.LEAD, c)
-            count("late", late)
-            count("underflow", int(underflow))
-            if i or q:
-                ctl.epoch.releases[t + ing.LEAD] = (i, q)
-        if beat is not None and tready:
-            beat.cycle = c
-            dropped, flushed = ctl.ingress.accept(t, beat.data, beat.last, beat.user, c)
-            count("burst_drop", int(dropped))
-            count("ing_flush", flushed)
+        self._stream(ctl, c, t, count)
 
         # command stage and swap bookkeeping
         for command in ctl.seq.step(c, t, regs.ready):
@@ -282,43 +253,36 @@ class Top:
                 count("swap_reject")
             else:
                 ctl.epoch.commands.append(command)
-        for command in ctl.seq.accepted:
-            if (command.kind == sq.SWAP and not command.rejected
-                    and t <= command.time <= t + 3):
-                command.done_cycle = c
+        swaps = self._swaps(ctl, c, t)
 
         # preparation
-        prep_done = False
-        if ctl.prep_end == c:
+        prep_done = ctl.prep_end == c
+        if prep_done:
             ctl.prep_end = None
-            prep_done = True
 
         # register snapshots for reads near this cycle
         if c in wanted:
-            self.snap[c] = self._snapshot(ctl)
+            self.snap[c] = (regs.snapshot(), ctl.view(c))
 
         # edge at the end of the cycle
         for access in accesses:
             if getattr(access, "pending", False):
                 requests |= regs.write(access.addr, access.data)
+                self._written(ctl, c, t, access)
             if not access.write and not access.error:
                 regs.read_side_effect(access.addr, view)
         if armed:
             regs.rw[rg.CTRL] &= ~1
-        for command in ctl.seq.history:
-            if getattr(command, "done_cycle", None) == c and not command.undone:
-                regs.active ^= 1
-                regs.ready = False
+        for _ in range(swaps):
+            regs.active ^= 1
+            regs.ready = False
         if prep_done:
             regs.prep_busy = False
             regs.ready = not ctl.prep_error
             regs.prep_error = ctl.prep_error
             count("prep_done")
         if "prepare" in requests:
-            image = {name: regs.banks[1 - regs.active][index]
-                     for index, name in enumerate(loop.BANK_FIELDS)}
-            cset = loop.prepare(image)
-            ctl.prep_error = cset.error
+            image, ctl.prep_error = self._prepare(regs)
             regs.prep_busy = True
             regs.ready = False
             regs.prep_error = False
@@ -338,20 +302,13 @@ class Top:
         # timebase
         loading = ctl.time.pending_load is not None and ctl.time.pending_load[0] == c + 1
         if loading:
-            counted = ctl.seq.flush(t)
-            for command in ctl.seq.history:
-                if command.kind == sq.SWAP and command.undone and getattr(command, "done_cycle", None) is not None:
-                    if not getattr(command, "reverted", False):
-                        command.reverted = True
-                        regs.active ^= 1
+            counted = self._flush(ctl, t)
             if counted:
                 regs.end_cycle({"cmd_flush": counted}, set())
         ctl.time.advance(c)
         if loading:
             ctl.epoch.last_cycle = c
-            ctl.load_next = True
-            epoch = Epoch("load", c + 1, ctl.time.t_out)
-            epoch.phase0 = regs.rw[rg.NCO_PHASE0]
+            epoch = self._load(ctl, c)
             epoch.seed = regs.rw[rg.DITHER_SEED]
             regs.end_cycle({"sync_load": 1}, set())
             ctl.epoch = epoch
@@ -359,25 +316,209 @@ class Top:
         else:
             ctl.epoch.last_cycle = c
 
-    def _snapshot(self, ctl):
+    def _cycle_start(self, ctl, c, t, count):
+        pass
+
+    def _stream(self, ctl, c, t, count):
+        pass
+
+    def _written(self, ctl, c, t, access):
+        pass
+
+    def _flush(self, ctl, t):
+        return ctl.seq.flush(t)
+
+    # results
+
+    def run(self):
+        self.overload_cycles = set()
+        self.run_control()
+        self.run_data()
+        if self.overload_cycles:
+            self.overloads = set(self.overload_cycles)
+            for access in self.sc.accesses:
+                access.aborted = False
+            first = self.overload_cycles
+            self.epochs = []
+            self.overload_cycles = set()
+            self.run_control()
+            self.run_data()
+            if self.overload_cycles != first:
+                self.log.append("overload cycles moved between passes")
+        for unit in self.obs_units:
+            unit.resolve(self._decision_word)
+        self._finish_reads()
+        return self
+
+    def _decision_word(self, cycle):
+        """qz_dec of a cycle, the decisions that reach the lane port one cycle later."""
+        epoch = self.epoch_of[cycle]
+        if epoch.first_cycle == cycle:
+            return 0
+        if self.epoch_of[cycle + 1] is not epoch:
+            raise ValueError("observation reads decisions across a load at cycle %d" % cycle)
+        return self._decisions(epoch, cycle + 1)
+
+    def _read_value(self, cycle, addr):
+        regs, view = self.snap[cycle]
+        view = dict(view)
+        view["muted"] = self.muted_cycle.get(cycle, 1)
+        return regs.read(addr, view)[0]
+
+    def _finish_reads(self):
+        stable = set(self.STABLE)
+        stable.update(range(rg.COUNTER_BASE, rg.COUNTER_BASE + 4 * len(self.COUNTERS), 4))
+        for access in self.sc.accesses:
+            if access.aborted or access.write or obs.owns(access.addr):
+                continue
+            begin = access.cycle + 1
+            addr = access.addr & 0xFFC
+            access.rdata = self._read_value(begin, addr)
+            access.rmask = MASK32
+            if addr in stable:
+                for c in range(begin - WINDOW, begin + WINDOW + 1):
+                    if c in self.snap and self.epoch_of[c] is self.epoch_of[begin]:
+                        access.rmask &= ~(self._read_value(c, addr) ^ access.rdata)
+            access.rmask |= self.UNCHECKED.get(addr, 0)
+            near_prep = any(a <= begin <= b for a, b in self.prep_windows)
+            if near_prep and addr == rg.STATUS:
+                access.rmask &= ~0xE
+            if near_prep and addr == rg.IRQ_STATUS:
+                access.rmask &= ~(1 << 9)
+            access.rdata &= access.rmask
+
+    def _marker_irq(self, cycle):
+        """(marker, irq, whether irq is compared) of a cycle out of reset."""
+        t = self.t_out[cycle]
+        log2 = self.markers.get(cycle - 1, 8)
+        marker = int(t % (1 << log2) == 0)
+        levels = [self.irq_level[c] for c in range(cycle - 2 - WINDOW, cycle - 1 + WINDOW)
+                  if 0 <= c < self.sc.cycles and not self.in_reset[c]]
+        irq = self.irq_level[cycle - 2] if cycle >= 2 and not self.in_reset[cycle - 2] else 0
+        compared = all(level == irq for level in levels)
+        if any(a <= cycle <= b for a, b in self.prep_windows) and self.irq_enable_prep[cycle - 1]:
+            compared = False
+        return marker, irq, compared
+
+    def cycle_of(self, time, after=0):
+        for c in range(after, self.sc.cycles):
+            if self.t_out[c] == time:
+                return c
+        raise ValueError("time %d never reaches the lane port" % time)
+
+    def _write_apb(self, apb_path):
+        ordered = sorted(self.sc.accesses, key=lambda a: a.cycle)
+        for before, after in zip(ordered, ordered[1:]):
+            if after.cycle - before.cycle < APB_SPAN:
+                raise ValueError("APB accesses at cycles %d and %d overlap" % (before.cycle, after.cycle))
+        with open(apb_path, "w") as out:
+            for access in ordered:
+                out.write("%d %d %03x %08x %x %08x %08x %d %d\n" % (
+                    access.cycle, int(access.write), access.addr, access.data,
+                    access.strobe, access.rdata, access.rmask if not access.write else 0,
+                    int(access.error), int(access.aborted)))
+
+
+class Top(TopModel):
+    # control pass
+
+    def run_control(self):
+        run_start, by_begin, wanted = self._start_control()
+        n = self.sc.cycles
+        self.tready = [0] * n
+        self.stream = [(0, 0, 0, 0)] * n
+        self.beats = self.sc.beats
+        self.beat_index = 0
+        aborted_bursts = set()
+        beats = self.beats
+        ctl = None
+        for c in range(n):
+            if self.in_reset[c]:
+                ctl = None
+                # the source gives up the burst it was in the middle of
+                index = self.beat_index
+                if 0 < index < len(beats) and beats[index - 1].burst == beats[index].burst:
+                    aborted_bursts.add(beats[index].burst)
+                while self.beat_index < len(beats) and beats[self.beat_index].burst in aborted_bursts:
+                    self.beat_index += 1
+                for access in by_begin.get(c, []):
+                    access.aborted = True
+                continue
+            if c in run_start or ctl is None:
+                ctl = Control(self, c)
+            self._cycle(ctl, c, by_begin.get(c, []), wanted)
+            if self.stream[c][0] and self.tready[c]:
+                self.beat_index += 1
+
+    def _stream(self, ctl, c, t, count):
+        # load cycle
+        if ctl.load_next:
+            ctl.load_next = False
+            count("ing_flush", ctl.ingress.flush())
+
+        # stream handshake of this cycle
+        tready = int(ctl.ingress.tready())
+        self.tready[c] = tready
+        beat = None
+        if self.beat_index < len(self.beats) and self.beats[self.beat_index].earliest <= c:
+            beat = self.beats[self.beat_index]
+            self.stream[c] = (1, beat.last, beat.data, beat.user)
+
+        # ingress release and the beat of this cycle
+        if t % ing.SLOT == 0:
+            i, q, late, underflow = ctl.ingress.release(t + ing.LEAD, c)
+            count("late", late)
+            count("underflow", int(underflow))
+            if i or q:
+                ctl.epoch.releases[t + ing.LEAD] = (i, q)
+        if beat is not None and tready:
+            beat.cycle = c
+            dropped, flushed = ctl.ingress.accept(t, beat.data, beat.last, beat.user, c)
+            count("burst_drop", int(dropped))
+            count("ing_flush", flushed)
+
+    def _push(self, ctl, kind, t, c):
         regs = ctl.regs
-        copy = rg.Registers()
-        copy.rw = dict(regs.rw)
-        copy.banks = [list(bank) for bank in regs.banks]
-        copy.time_hi = regs.time_hi
-        copy.counters = dict(regs.counters)
-        copy.irq_status = regs.irq_status
-        copy.active = regs.active
-        copy.prep_busy = regs.prep_busy
-        copy.ready = regs.ready
-        copy.prep_error = regs.prep_error
-        return copy, ctl.view()
+        reason = ctl.seq.push(kind, regs.cmd_time, regs.rw[rg.CMD_ARG0],
+                              regs.rw[rg.CMD_ARG1], t, c)
+        if reason == "full" or ctl.seq.level >= sq.QDEPTH - 1:
+            self.log.append("push near a full queue at cycle %d" % c)
+        return reason
+
+    def _swaps(self, ctl, c, t):
+        for command in ctl.seq.accepted:
+            if (command.kind == sq.SWAP and not command.rejected
+                    and t <= command.time <= t + 3):
+                command.done_cycle = c
+        return sum(1 for command in ctl.seq.history
+                   if getattr(command, "done_cycle", None) == c and not command.undone)
+
+    def _prepare(self, regs):
+        image = {name: regs.banks[1 - regs.active][index]
+                 for index, name in enumerate(loop.BANK_FIELDS)}
+        return image, loop.prepare(image).error
+
+    def _flush(self, ctl, t):
+        counted = ctl.seq.flush(t)
+        for command in ctl.seq.history:
+            if command.kind == sq.SWAP and command.undone and getattr(command, "done_cycle", None) is not None:
+                if not getattr(command, "reverted", False):
+                    command.reverted = True
+                    ctl.regs.active ^= 1
+        return counted
+
+    def _load(self, ctl, c):
+        ctl.load_next = True
+        epoch = Epoch("load", c + 1, ctl.time.t_out)
+        epoch.phase0 = ctl.regs.rw[rg.NCO_PHASE0]
+        return epoch
 
     # data path
 
     def run_data(self):
         self.lanes = [0x5] * self.sc.cycles
         self.muted = {}
+        self.muted_cycle = {}
         carried = None
         for epoch in self.epochs:
             if epoch.kind == "reset":
@@ -478,101 +619,26 @@ class Top:
 
     # results
 
-    def run(self):
-        self.overload_cycles = set()
-        self.muted_cycle = {}
-        self.patterns = {}
-        self.markers = {}
-        self.run_control()
-        self.run_data()
-        if self.overload_cycles:
-            self.overloads = set(self.overload_cycles)
-            for access in self.sc.accesses:
-                access.aborted = False
-            first = self.overload_cycles
-            self.epochs = []
-            self.run_control()
-            self.overload_cycles = set()
-            self.run_data()
-            if self.overload_cycles != first:
-                self.log.append("overload cycles moved between passes")
-        for unit in self.obs_units:
-            unit.resolve(self._decision_word)
-        self._finish_reads()
-        return self
-
     def overload_restarts(self):
         """Restart samples of the overloads, from a single pass."""
         self.overload_cycles = set()
-        self.muted_cycle = {}
-        self.patterns = {}
-        self.markers = {}
         self.run_control()
         self.run_data()
         return sorted(self.t_out[c + 4] for c in self.overload_cycles
                       if c + 4 < self.sc.cycles and self.epoch_of[c + 4] is self.epoch_of[c])
 
-    def _decision_word(self, cycle):
-        """qz_dec of a cycle: the block that reaches the lane port one cycle later."""
-        epoch = self.epoch_of[cycle]
-        if epoch.first_cycle == cycle:
-            return 0
-        if self.epoch_of[cycle + 1] is not epoch:
-            raise ValueError("observation reads decisions across a load at cycle %d" % cycle)
+    def _decisions(self, epoch, cycle):
         y = self.y_of[id(epoch)]
-        n = 4 * (cycle + 1 - epoch.first_cycle)
+        n = 4 * (cycle - epoch.first_cycle)
         return sum(int(y[n + k] > 0) << k for k in range(4))
-
-    def _read_value(self, cycle, addr):
-        regs, view = self.snap[cycle]
-        view = dict(view)
-        view["muted"] = self.muted_cycle.get(cycle, 1)
-        return regs.read(addr, view)[0]
-
-    def _finish_reads(self):
-        stable = {rg.CTRL, rg.STATUS, rg.IRQ_STATUS}
-        counters = range(rg.COUNTER_BASE, rg.COUNTER_BASE + 4 * len(rg.COUNTERS), 4)
-        stable.update(counters)
-        for access in self.sc.accesses:
-            if access.aborted or access.write or obs.owns(access.addr):
-                continue
-            begin = access.cycle + 1
-            addr = access.addr & 0xFFC
-            access.rdata = self._read_value(begin, addr)
-            access.rmask = MASK32
-            if addr in stable:
-                for c in range(begin - WINDOW, begin + WINDOW + 1):
-                    if c in self.snap and self.epoch_of[c] is self.epoch_of[begin]:
-                        access.rmask &= ~(self._read_value(c, addr) ^ access.rdata)
-            near_prep = any(a <= begin <= b for a, b in self.prep_windows)
-            if near_prep and addr == rg.STATUS:
-                access.rmask &= ~0xE
-            if near_prep and addr == rg.IRQ_STATUS:
-                access.rmask &= ~(1 << 9)
-            access.rdata &= access.rmask
 
     def expected(self, cycle):
         """(lane, marker, tready, irq, check mask) of one cycle."""
         if self.in_reset[cycle]:
             return 0x5, 0, 0, 0, 0x1F
-        check = 0xF
-        t = self.t_out[cycle]
-        log2 = self.markers.get(cycle - 1, 8)
-        marker = int(t % (1 << log2) == 0)
-        levels = [self.irq_level[c] for c in range(cycle - 2 - WINDOW, cycle - 1 + WINDOW)
-                  if 0 <= c < self.sc.cycles and not self.in_reset[c]]
-        irq = self.irq_level[cycle - 2] if cycle >= 2 and not self.in_reset[cycle - 2] else 0
-        if any(level != irq for level in levels):
-            check &= ~0x8
-        if any(a <= cycle <= b for a, b in self.prep_windows) and self.irq_enable_prep[cycle - 1]:
-            check &= ~0x8
+        marker, irq, compared = self._marker_irq(cycle)
+        check = 0xF if compared else 0x7
         return self.lanes[cycle], marker, self.tready[cycle], irq, check
-
-    def cycle_of(self, time, after=0):
-        for c in range(after, self.sc.cycles):
-            if self.t_out[c] == time:
-                return c
-        raise ValueError("time %d never reaches the lane port" % time)
 
     def write_measure(self, path, windows):
         """Latency windows: (label, after cycle, first time, samples, freq, beats, expected)."""
@@ -593,13 +659,4 @@ class Top:
                 out.write("%d %d %d %d %08x %016x %x %d %d %d %x %d %d\n" % (
                     self.rst[c], int(c in self.sc.sync_high), valid, last, data, user,
                     lane, marker, tready, irq, check, restart, accept))
-        ordered = sorted(self.sc.accesses, key=lambda a: a.cycle)
-        for before, after in zip(ordered, ordered[1:]):
-            if after.cycle - before.cycle < APB_SPAN:
-                raise ValueError("APB accesses at cycles %d and %d overlap" % (before.cycle, after.cycle))
-        with open(apb_path, "w") as out:
-            for access in ordered:
-                out.write("%d %d %03x %08x %x %08x %08x %d %d\n" % (
-                    access.cycle, int(access.write), access.addr, access.data,
-                    access.strobe, access.rdata, access.rmask if not access.write else 0,
-                    int(access.error), int(access.aborted)))
+        self._write_apb(apb_path)
