@@ -160,13 +160,33 @@ def status_reads(sc):
         sc.read(addr)
 
 
+def tone_scenario(rng, slots, bank="o4", tones=TONES):
+    """A new scenario with tones in bank 1, prepared and swapped in, and the swap time."""
+    sc = Osc1Scenario(0)
+    swap = bring_up(sc, rng, 1, bank_image(bank), tone_words(tones), slots)
+    return sc, swap
+
+
+def run_tones(sc, slots, after, hold=0):
+    """Every slot started after a time, then hold cycles past the last start."""
+    times = start_all(sc, slots, after)
+    wait_for(sc, times[-1])
+    sc.wait(hold)
+    return times
+
+
+def finish(sc, hold=0):
+    """Status reads after hold cycles, and the end of the run 50 cycles later."""
+    sc.wait(hold)
+    status_reads(sc)
+    sc.cycles = sc.next_apb + 50
+    return sc
+
+
 # Bitstream with tones on every slot
 
 def tones_run(rng, slots, length):
-    sc = Osc1Scenario(0)
-    image = bank_image("o4")
-    words = tone_words(TONES)
-    swap = bring_up(sc, rng, 1, image, words, slots)
+    sc, swap = tone_scenario(rng, slots)
     sc.read(ot.OSC_SLOTS)
     times = start_all(sc, slots, swap + 300)
     sc.read(ot.OSC_STATUS)
@@ -177,10 +197,7 @@ def tones_run(rng, slots, length):
     middle = sc.now() + length // 3
     sc.push(sq.DITHER, middle, 1 | (3 << 4))
     sc.push(sq.DITHER, middle + length // 3, 0)
-    sc.wait(length)
-    status_reads(sc)
-    sc.cycles = sc.next_apb + 50
-    return sc
+    return finish(sc, length)
 
 
 def osc1_tones_n1(rng):
@@ -215,10 +232,7 @@ def start_rounds(sc, slots):
 
 
 def osc1_start_slots(rng):
-    sc = Osc1Scenario(0)
-    image = bank_image("o4")
-    words = tone_words(TONES)
-    swap = bring_up(sc, rng, 1, image, words, 3)
+    sc, swap = tone_scenario(rng, 3)
     wait_for(sc, swap)
 
     # N = 3 in the timebase of the reset
@@ -247,19 +261,13 @@ def osc1_start_slots(rng):
     sc.load(load_cycle, value)
     sc.next_apb = load_cycle + 250
     start_rounds(sc, 3)
-    sc.wait(400)
-    status_reads(sc)
-    sc.cycles = sc.next_apb + 50
-    return sc
+    return finish(sc, 400)
 
 
 # Command checks of OSC1
 
 def osc1_cmd_checks(rng):
-    sc = Osc1Scenario(0)
-    image = bank_image("o4")
-    words = tone_words(TONES)
-    swap = bring_up(sc, rng, 1, image, words, 2)
+    sc, swap = tone_scenario(rng, 2)
     wait_for(sc, swap)
 
     time = slot_time(sc, 0, 400)
@@ -297,19 +305,13 @@ def osc1_cmd_checks(rng):
     sc.write(rg.CTRL, 0x4)
     sc.osc(0, 0, slot_time(sc, 1, 400), note="error off slot")
     sc.read(ot.CNT_OSC_SLOT)
-    sc.wait(200)
-    status_reads(sc)
-    sc.cycles = sc.next_apb + 50
-    return sc
+    return finish(sc, 200)
 
 
 # Start pending at a sync load
 
 def osc1_sync_pending(rng):
-    sc = Osc1Scenario(0)
-    image = bank_image("o4")
-    words = tone_words(TONES)
-    swap = bring_up(sc, rng, 1, image, words, 2)
+    sc, swap = tone_scenario(rng, 2)
     wait_for(sc, swap)
 
     # A start or stop at T, and a load whose last old cycle has t_out = T - ahead.
@@ -350,30 +352,22 @@ def osc1_sync_pending(rng):
         sc.read(ot.OSC_STATUS)
         value += 0x10000
 
-    sc.wait(100)
-    status_reads(sc)
-    sc.cycles = sc.next_apb + 50
-    return sc
+    return finish(sc, 100)
 
 
 # Amplitude beyond the stable one
 
 def overload_run(rng, slots, amplitude):
-    sc = Osc1Scenario(0)
-    image = bank_image("o6")
     tones = [(freq, amplitude, phase) for freq, _, phase in TONES]
-    swap = bring_up(sc, rng, 1, image, tone_words(tones), slots)
-    times = start_all(sc, slots, swap + 300)
-    wait_for(sc, times[-1])
+    sc, swap = tone_scenario(rng, slots, "o6", tones)
+    run_tones(sc, slots, swap + 300)
     for n in range(8):
         sc.wait(600)
         sc.read(CNT_OVERLOAD)
         sc.read(rg.IRQ_STATUS)
         sc.write(rg.IRQ_STATUS, 1 << 8)
-    status_reads(sc)
     sc.expect_overloads = True
-    sc.cycles = sc.next_apb + 50
-    return sc
+    return finish(sc)
 
 
 def osc1_overload(rng):
@@ -417,20 +411,14 @@ def osc1_overload_swap(rng):
     for n in range(3):
         sc.wait(600)
         sc.read(CNT_OVERLOAD)
-    status_reads(sc)
-    sc.cycles = sc.next_apb + 50
-    return sc
+    return finish(sc)
 
 
 # Bank swap while tones run
 
 def osc1_swap(rng):
-    sc = Osc1Scenario(0)
-    image = bank_image("o4")
-    swap = bring_up(sc, rng, 1, image, tone_words(TONES), 3)
-    times = start_all(sc, 3, swap + 300)
-    wait_for(sc, times[-1])
-    sc.wait(600)
+    sc, swap = tone_scenario(rng, 3)
+    run_tones(sc, 3, swap + 300, 600)
 
     # bank 0 with other tones and the order-6 bank, swapped in while the tones
     # run, with a start of the running slot 1 on the sample of the swap
@@ -460,21 +448,14 @@ def osc1_swap(rng):
     sc.push(sq.SWAP, swap)
     wait_for(sc, swap)
     sc.read(CNT_SWAP_REJECT)
-    sc.wait(300)
-    status_reads(sc)
-    sc.cycles = sc.next_apb + 50
-    return sc
+    return finish(sc, 300)
 
 
 # Stop of a running slot and the idle bitstream
 
 def osc1_stop_idle(rng):
-    sc = Osc1Scenario(0)
-    image = bank_image("o4")
-    swap = bring_up(sc, rng, 1, image, tone_words(TONES), 3)
-    times = start_all(sc, 3, swap + 300)
-    wait_for(sc, times[-1])
-    sc.wait(600)
+    sc, swap = tone_scenario(rng, 3)
+    run_tones(sc, 3, swap + 300, 600)
     for s in (1, 0, 2):
         time = slot_time(sc, s)
         sc.osc(0, s, time)
@@ -484,18 +465,13 @@ def osc1_stop_idle(rng):
 
     # stopping a stopped slot clears it again, and the idle loop runs on
     sc.osc(0, 1, slot_time(sc, 1))
-    sc.wait(1500)
-    status_reads(sc)
-    sc.cycles = sc.next_apb + 50
-    return sc
+    return finish(sc, 1500)
 
 
 # OSC_SLOTS write rules
 
 def osc1_slots_write(rng):
-    sc = Osc1Scenario(0)
-    image = bank_image("o4")
-    swap = bring_up(sc, rng, 1, image, tone_words(TONES), 2)
+    sc, swap = tone_scenario(rng, 2)
     wait_for(sc, swap)
 
     # refused while a start is pending and while the slot runs
@@ -522,9 +498,7 @@ def osc1_slots_write(rng):
     sc.next_apb += 40
 
     # the new N from t_w + 16, with a start on each slot of it
-    times = start_all(sc, 3, sc.now() + 300)
-    wait_for(sc, times[-1])
-    sc.wait(800)
+    run_tones(sc, 3, sc.now() + 300, 800)
     for s in range(3):
         time = slot_time(sc, s)
         sc.osc(0, s, time)
@@ -542,12 +516,8 @@ def osc1_slots_write(rng):
     sc.set_slots(3, cycle=first + 9)
     sc.next_apb = first + 40
     sc.read(ot.OSC_SLOTS)
-    times = start_all(sc, 3, sc.now() + 300)
-    wait_for(sc, times[-1])
-    sc.wait(600)
-    status_reads(sc)
-    sc.cycles = sc.next_apb + 50
-    return sc
+    run_tones(sc, 3, sc.now() + 300)
+    return finish(sc, 600)
 
 
 # Drawn sequences of commands, loads and slot counts
@@ -652,10 +622,7 @@ def osc1_random(rng):
             sc.wait(30)
             times = [plan.osc(1, s, 200) for s in range(sc.slots)]
         sc.next_apb += rng.randint(0, 120)
-    sc.wait(400)
-    status_reads(sc)
-    sc.cycles = sc.next_apb + 50
-    return sc
+    return finish(sc, 400)
 
 
 def osc1_random_1(rng):
@@ -739,10 +706,7 @@ def osc1_apb_regs(rng):
     sc.write(ot.slot_word_address(1, 2, "K0"), 0x1)
     sc.read(ot.slot_word_address(1, 2, "K0"))
     sc.read(rg.STATUS)
-    sc.wait(200)
-    status_reads(sc)
-    sc.cycles = sc.next_apb + 50
-    return sc
+    return finish(sc, 200)
 
 
 # Reset in mid-tone
@@ -759,9 +723,7 @@ def osc1_reset(rng):
     image = bank_image("o4")
     swap = bring_up(sc, rng, 1, image, tone_words(TONES), 2)
     sc.write(rg.MUTE_PATTERN, 0x9)
-    times = start_all(sc, 2, swap + 300)
-    wait_for(sc, times[-1])
-    sc.wait(700)
+    run_tones(sc, 2, swap + 300, 700)
     later = slot_time(sc, 0, 300)
     sc.osc(0, 0, later)
     sc.read(ot.OSC_STATUS)
@@ -784,12 +746,8 @@ def osc1_reset(rng):
 
     # the same bring-up after the reset
     swap = bring_up(sc, rng, 1, image, tone_words(OTHER_TONES), 1)
-    times = start_all(sc, 2, swap + 300)
-    wait_for(sc, times[-1])
-    sc.wait(800)
-    status_reads(sc)
-    sc.cycles = sc.next_apb + 50
-    return sc
+    run_tones(sc, 2, swap + 300)
+    return finish(sc, 800)
 
 
 def check_accesses(scenario):
