@@ -1,84 +1,124 @@
-// Stand-in for hk_lf_cset: the testbench writes both constant sets directly
+// Stand-in for hk_lf_cset: the testbench writes the constant sets directly
 /* verilator lint_off DECLFILENAME */
 module hk_lf_cset #(
-    parameter int LANES = 4
+    parameter int LANES = 4,
+    localparam bit ONE_LANE = LANES == 1,
+    localparam int SETS = ONE_LANE ? 6 : 2,
+    localparam int F_WORDS = ONE_LANE ? 80 : 64,
+    localparam int R_WORDS = ONE_LANE ? 20 : 64,
+    localparam int G_WORDS = ONE_LANE ? 32 : 64,
+    localparam int H_WORDS = ONE_LANE ? 6 : 15,
+    // The one-lane buses are a single zero word at four lanes
+    localparam int OSC_SETS = ONE_LANE ? SETS : 1,
+    localparam int FO_WORDS = ONE_LANE ? 4 : 1,
+    localparam int L_WORDS = ONE_LANE ? 8 : 1,
+    localparam int PAIR_WORDS = ONE_LANE ? 2 : 1
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               reg_prep_start,
-    input  wire               reg_prep_set,
-    input  wire [       31:0] reg_prep_cfg,
-    input  wire [       47:0] reg_prep_kc,
-    input  wire [       95:0] reg_prep_d,
-    input  wire [       95:0] reg_prep_a,
-    input  wire [       95:0] reg_prep_b,
-    input  wire [       95:0] osc_prep_k0,
-    input  wire [       89:0] osc_prep_k1,
-    input  wire [       59:0] osc_prep_ic1,
-    input  wire [       59:0] osc_prep_ic2,
-    output wire               lf_prep_busy,
-    output wire               lf_prep_done,
-    output wire               lf_prep_error,
-    output wire [2*64*24-1:0] cset_f,
-    output wire [2*64*24-1:0] cset_r,
-    output wire [2*64*24-1:0] cset_g,
-    output wire [2*15*24-1:0] cset_h,
-    output wire [   2*26-1:0] cset_thr,
-    output wire [    2*8-1:0] cset_mask,
-    output wire [       61:0] cset_fo,
-    output wire [       61:0] cset_go,
-    output wire [       23:0] cset_l,
-    output wire [       61:0] cset_lo,
-    output wire [       23:0] cset_z,
-    output wire [       19:0] cset_ic
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              reg_prep_start,
+    input  wire                              reg_prep_set,
+    input  wire [                      31:0] reg_prep_cfg,
+    input  wire [                      47:0] reg_prep_kc,
+    input  wire [                      95:0] reg_prep_d,
+    input  wire [                      95:0] reg_prep_a,
+    input  wire [                      95:0] reg_prep_b,
+    input  wire [                  3*32-1:0] osc_prep_k0,
+    input  wire [                  3*30-1:0] osc_prep_k1,
+    input  wire [                  3*20-1:0] osc_prep_ic1,
+    input  wire [                  3*20-1:0] osc_prep_ic2,
+    output wire                              lf_prep_busy,
+    output wire                              lf_prep_done,
+    output wire                              lf_prep_error,
+    output wire [       SETS*F_WORDS*24-1:0] cset_f,
+    output wire [       SETS*R_WORDS*24-1:0] cset_r,
+    output wire [       SETS*G_WORDS*24-1:0] cset_g,
+    output wire [       SETS*H_WORDS*24-1:0] cset_h,
+    output wire [               SETS*26-1:0] cset_thr,
+    output wire [                   2*8-1:0] cset_mask,
+    output wire [  OSC_SETS*FO_WORDS*62-1:0] cset_fo,
+    output wire [  OSC_SETS*FO_WORDS*62-1:0] cset_go,
+    output wire [   OSC_SETS*L_WORDS*24-1:0] cset_l,
+    output wire [OSC_SETS*PAIR_WORDS*62-1:0] cset_lo,
+    output wire [OSC_SETS*PAIR_WORDS*24-1:0] cset_z,
+    output wire [OSC_SETS*PAIR_WORDS*20-1:0] cset_ic
 );
 
-  logic [23:0] f_word[2][64];
-  logic [23:0] r_word[2][64];
-  logic [23:0] g_word[2][64];
-  logic [23:0] h_word[2][15];
-  logic [25:0] thr_word[2];
+  logic [23:0] f_word[SETS][F_WORDS];
+  logic [61:0] fo_word[SETS][4];
+  logic [23:0] r_word[SETS][R_WORDS];
+  logic [23:0] g_word[SETS][G_WORDS];
+  logic [61:0] go_word[SETS][4];
+  logic [23:0] h_word[SETS][H_WORDS];
+  logic [23:0] l_word[SETS][8];
+  logic [61:0] lo_word[SETS][2];
+  logic [23:0] z_word[SETS][2];
+  logic [19:0] ic_word[SETS][2];
+  logic [25:0] thr_word[SETS];
   logic [7:0] mask_word[2];
 
-  task automatic clear_set(input bit s);
-    for (int w = 0; w < 64; w++) begin
-      f_word[s][w] = '0;
-      r_word[s][w] = '0;
-      g_word[s][w] = '0;
-    end
-    for (int t = 0; t < 15; t++) h_word[s][t] = '0;
-    thr_word[s]  = 26'd1 << 23;
-    mask_word[s] = '0;
-  endtask
-
   initial begin
-    clear_set(0);
-    clear_set(1);
+    for (int q = 0; q < SETS; q++) begin
+      foreach (f_word[q][w]) f_word[q][w] = '0;
+      foreach (fo_word[q][w]) fo_word[q][w] = '0;
+      foreach (r_word[q][w]) r_word[q][w] = '0;
+      foreach (g_word[q][w]) g_word[q][w] = '0;
+      foreach (go_word[q][w]) go_word[q][w] = '0;
+      foreach (h_word[q][w]) h_word[q][w] = '0;
+      foreach (l_word[q][w]) l_word[q][w] = '0;
+      foreach (lo_word[q][w]) lo_word[q][w] = '0;
+      foreach (z_word[q][w]) z_word[q][w] = '0;
+      foreach (ic_word[q][w]) ic_word[q][w] = '0;
+      thr_word[q] = 26'd1 << 23;
+    end
+    mask_word[0] = '0;
+    mask_word[1] = '0;
   end
 
-  for (genvar s = 0; s < 2; s++) begin : g_set
-    for (genvar w = 0; w < 64; w++) begin : g_slot
-      assign cset_f[(64*s+w)*24+:24] = f_word[s][w];
-      assign cset_r[(64*s+w)*24+:24] = r_word[s][w];
-      assign cset_g[(64*s+w)*24+:24] = g_word[s][w];
+  for (genvar q = 0; q < SETS; q++) begin : g_set
+    for (genvar w = 0; w < F_WORDS; w++) begin : g_f
+      assign cset_f[(F_WORDS*q+w)*24+:24] = f_word[q][w];
     end
-    for (genvar t = 0; t < 15; t++) begin : g_tap
-      assign cset_h[(15*s+t)*24+:24] = h_word[s][t];
+    for (genvar w = 0; w < R_WORDS; w++) begin : g_r
+      assign cset_r[(R_WORDS*q+w)*24+:24] = r_word[q][w];
     end
-    assign cset_thr[26*s+:26] = thr_word[s];
-    assign cset_mask[8*s+:8]  = mask_word[s];
+    for (genvar w = 0; w < G_WORDS; w++) begin : g_g
+      assign cset_g[(G_WORDS*q+w)*24+:24] = g_word[q][w];
+    end
+    for (genvar w = 0; w < H_WORDS; w++) begin : g_h
+      assign cset_h[(H_WORDS*q+w)*24+:24] = h_word[q][w];
+    end
+    assign cset_thr[26*q+:26] = thr_word[q];
   end
 
-  // The one-lane buses are one zero word at four lanes
-  assign cset_fo       = '0;
-  assign cset_go       = '0;
-  assign cset_l        = '0;
-  assign cset_lo       = '0;
-  assign cset_z        = '0;
-  assign cset_ic       = '0;
+  if (ONE_LANE) begin : g_osc
+    for (genvar q = 0; q < SETS; q++) begin : g_set
+      for (genvar w = 0; w < 4; w++) begin : g_o
+        assign cset_fo[(4*q+w)*62+:62] = fo_word[q][w];
+        assign cset_go[(4*q+w)*62+:62] = go_word[q][w];
+      end
+      for (genvar w = 0; w < 8; w++) begin : g_l
+        assign cset_l[(8*q+w)*24+:24] = l_word[q][w];
+      end
+      for (genvar w = 0; w < 2; w++) begin : g_two
+        assign cset_lo[(2*q+w)*62+:62] = lo_word[q][w];
+        assign cset_z[(2*q+w)*24+:24]  = z_word[q][w];
+        assign cset_ic[(2*q+w)*20+:20] = ic_word[q][w];
+      end
+    end
+  end else begin : g_no_osc
+    assign cset_fo = '0;
+    assign cset_go = '0;
+    assign cset_l  = '0;
+    assign cset_lo = '0;
+    assign cset_z  = '0;
+    assign cset_ic = '0;
+  end
 
-  assign lf_prep_busy  = 1'b0;
-  assign lf_prep_done  = 1'b0;
+  assign cset_mask = {mask_word[1], mask_word[0]};
+
+  assign lf_prep_busy = 1'b0;
+  assign lf_prep_done = 1'b0;
   assign lf_prep_error = 1'b0;
 
   wire unused = &{1'b0, clk, rst_n, reg_prep_start, reg_prep_set, reg_prep_cfg, reg_prep_kc,

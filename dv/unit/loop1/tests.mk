@@ -6,7 +6,7 @@ LOOP1_SVA := $(wildcard dv/checkers/hk_lf_slot_sva.sv dv/checkers/hk_lf_slot_bin
                         dv/checkers/hk_qz_sva.sv dv/checkers/hk_qz_bind.sv \
                         dv/checkers/hk_stab_sva.sv dv/checkers/hk_stab_bind.sv \
                         dv/checkers/hk_lf_sva.sv dv/checkers/hk_lf_bind.sv)
-LOOP1_SRC := $(LOOP1_RTL) dv/unit/loop1/hk_lf_cset_stub.sv $(LOOP1_SVA) dv/unit/loop1/tb_hk_loop1.sv
+LOOP1_SRC := $(LOOP1_RTL) dv/unit/lf_core/hk_lf_cset_stub.sv $(LOOP1_SVA) dv/unit/loop1/tb_hk_loop1.sv
 
 # The trees make large C++ files, so the build is split and lightly optimized
 LOOP1_VFLAGS := --build-jobs 2 --output-groups 8 --output-split 20000 --output-split-cfuncs 500 \
@@ -40,7 +40,7 @@ $(eval $(call LOOP1_TEST,random_slots_1,random_slots,21))
 $(eval $(call LOOP1_TEST,random_slots_2,random_slots,22))
 
 # Bank set 1 prepared by hk_lf_cset and its expansion engine from the bank image and slot words
-LOOP1_PREP_SRC := $(filter-out dv/unit/loop1/hk_lf_cset_stub.sv,$(LOOP1_SRC)) rtl/hk_lf_cset.v \
+LOOP1_PREP_SRC := $(filter-out dv/unit/lf_core/hk_lf_cset_stub.sv,$(LOOP1_SRC)) rtl/hk_lf_cset.v \
                   $(sort $(wildcard rtl/hk_lf_eng*.v))
 
 define LOOP1_PREP_TEST
