@@ -79,63 +79,41 @@ module tb_hk_loop1;
       .lf_prep_error  (lf_prep_error)
   );
 
-`ifndef LOOP1_REAL_CSET
-  // Slot sets into the constant-set stand-in
-  task automatic load_sets(input string path);
-    int fd;
+  // The sets file begins with the dither seed
+  task automatic read_seed(input string path, output int fd);
     int seed;
-    logic [63:0] w;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     void'($fscanf(fd, "%d", seed));
     reg_dither_seed = 31'(seed);
+  endtask
+
+`ifndef LOOP1_REAL_CSET
+  function automatic logic [63:0] next_word(input int fd);
+    logic [63:0] w;
+    void'($fscanf(fd, "%h", w));
+    return w;
+  endfunction
+
+  // Slot sets into the constant-set stand-in
+  task automatic load_sets(input string path);
+    int fd;
+    read_seed(path, fd);
     for (int b = 0; b < 2; b++) begin
-      void'($fscanf(fd, "%h", w));
-      u_dut.u_lf.g_one.u_cset.mask_word[b] = w[7:0];
+      u_dut.u_lf.g_one.u_cset.mask_word[b] = 8'(next_word(fd));
       for (int s = 0; s < 3; s++) begin
         int q = 3 * b + s;
-        for (int i = 0; i < 80; i++) begin
-          void'($fscanf(fd, "%h", w));
-          u_dut.u_lf.g_one.u_cset.f_word[q][i] = w[K_W-1:0];
-        end
-        for (int i = 0; i < 4; i++) begin
-          void'($fscanf(fd, "%h", w));
-          u_dut.u_lf.g_one.u_cset.fo_word[q][i] = w[OSC_W-1:0];
-        end
-        for (int i = 0; i < 20; i++) begin
-          void'($fscanf(fd, "%h", w));
-          u_dut.u_lf.g_one.u_cset.r_word[q][i] = w[K_W-1:0];
-        end
-        for (int i = 0; i < 32; i++) begin
-          void'($fscanf(fd, "%h", w));
-          u_dut.u_lf.g_one.u_cset.g_word[q][i] = w[K_W-1:0];
-        end
-        for (int i = 0; i < 4; i++) begin
-          void'($fscanf(fd, "%h", w));
-          u_dut.u_lf.g_one.u_cset.go_word[q][i] = w[OSC_W-1:0];
-        end
-        for (int i = 0; i < 6; i++) begin
-          void'($fscanf(fd, "%h", w));
-          u_dut.u_lf.g_one.u_cset.h_word[q][i] = w[K_W-1:0];
-        end
-        for (int i = 0; i < 8; i++) begin
-          void'($fscanf(fd, "%h", w));
-          u_dut.u_lf.g_one.u_cset.l_word[q][i] = w[K_W-1:0];
-        end
-        for (int i = 0; i < 2; i++) begin
-          void'($fscanf(fd, "%h", w));
-          u_dut.u_lf.g_one.u_cset.lo_word[q][i] = w[OSC_W-1:0];
-        end
-        for (int i = 0; i < 2; i++) begin
-          void'($fscanf(fd, "%h", w));
-          u_dut.u_lf.g_one.u_cset.z_word[q][i] = w[K_W-1:0];
-        end
-        for (int i = 0; i < 2; i++) begin
-          void'($fscanf(fd, "%h", w));
-          u_dut.u_lf.g_one.u_cset.ic_word[q][i] = w[19:0];
-        end
-        void'($fscanf(fd, "%h", w));
-        u_dut.u_lf.g_one.u_cset.thr_word[q] = w[25:0];
+        for (int i = 0; i < 80; i++) u_dut.u_lf.g_one.u_cset.f_word[q][i] = K_W'(next_word(fd));
+        for (int i = 0; i < 4; i++) u_dut.u_lf.g_one.u_cset.fo_word[q][i] = OSC_W'(next_word(fd));
+        for (int i = 0; i < 20; i++) u_dut.u_lf.g_one.u_cset.r_word[q][i] = K_W'(next_word(fd));
+        for (int i = 0; i < 32; i++) u_dut.u_lf.g_one.u_cset.g_word[q][i] = K_W'(next_word(fd));
+        for (int i = 0; i < 4; i++) u_dut.u_lf.g_one.u_cset.go_word[q][i] = OSC_W'(next_word(fd));
+        for (int i = 0; i < 6; i++) u_dut.u_lf.g_one.u_cset.h_word[q][i] = K_W'(next_word(fd));
+        for (int i = 0; i < 8; i++) u_dut.u_lf.g_one.u_cset.l_word[q][i] = K_W'(next_word(fd));
+        for (int i = 0; i < 2; i++) u_dut.u_lf.g_one.u_cset.lo_word[q][i] = OSC_W'(next_word(fd));
+        for (int i = 0; i < 2; i++) u_dut.u_lf.g_one.u_cset.z_word[q][i] = K_W'(next_word(fd));
+        for (int i = 0; i < 2; i++) u_dut.u_lf.g_one.u_cset.ic_word[q][i] = 20'(next_word(fd));
+        u_dut.u_lf.g_one.u_cset.thr_word[q] = 26'(next_word(fd));
       end
     end
     $fclose(fd);
@@ -183,13 +161,9 @@ module tb_hk_loop1;
   logic idle_run = 1'b0;
   always @(posedge clk) if (idle_run) osc_round_odd <= ~osc_round_odd;
 
-  task automatic read_seed(input string path);
+  task automatic seed_only(input string path);
     int fd;
-    int seed;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", path);
-    void'($fscanf(fd, "%d", seed));
-    reg_dither_seed = 31'(seed);
+    read_seed(path, fd);
     $fclose(fd);
   endtask
 `endif
@@ -218,7 +192,7 @@ module tb_hk_loop1;
 `else
     // Prepare after reset, then restart the loop with a load, which from the
     // zero set and stopped slots is the same start as a reset
-    read_seed(sets_path);
+    seed_only(sets_path);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     idle_run = 1'b1;
