@@ -59,6 +59,10 @@ hk_time
      - out
      - 1
      - see above
+   * - ``time_restart_nco``
+     - out
+     - 1
+     - copy of ``time_restart`` from its own flop, for ``hk_nco`` only
    * - ``time_arm_clear``
      - out
      - 1
@@ -147,6 +151,14 @@ hk_seq
      - out
      - 1, 2, 16
      - gain tap at D = 14
+   * - ``seq_rt_valid_next``, ``seq_rt_lane_next``, ``seq_rt_ftw_next``, ``seq_rt_pword_next``, ``seq_rt_preset_next``
+     - out
+     - 1, 2, 32, 16, 1
+     - retune tap one cycle early (D = 15), combinational. The valid is cleared by a restart in its own cycle but not by one in the tap cycle
+   * - ``seq_gain_valid_next``, ``seq_gain_lane_next``, ``seq_gain_value_next``
+     - out
+     - 1, 2, 16
+     - gain tap one cycle early, as for retune
    * - ``seq_swap_valid``, ``seq_swap_lane``
      - out
      - 1, 2
@@ -200,8 +212,15 @@ Inputs: ``ing_stb``, ``ing_i``, ``ing_q``, ``time_restart``. Outputs:
 hk_nco
 ------
 
-Inputs: ``int_i``, ``int_q``, the retune and gain taps, ``reg_nco_phase0``,
-``time_restart``. Output: ``nco_x`` (4 x X_W), the block at D = 7.
+Inputs: ``int_i``, ``int_q``, the early retune and gain taps
+(``seq_rt_*_next``, ``seq_gain_*_next``), ``reg_nco_phase0`` and
+``time_restart``, which ``hk_tx4`` connects to ``time_restart_nco``. Output:
+``nco_x`` (4 x X_W), the block at D = 7.
+
+The NCO registers the early taps and the lane words and gains of the next
+block, so the mixer and the phase adders start at a flop. A tap that meets a
+restart in the tap cycle can still be high in the registered copy, and that is
+harmless because the restart loads or clears every register the tap reaches.
 
 hk_lf
 -----

@@ -2,20 +2,22 @@
 // Retune and gain taps change their lane and the later lanes of the block, and
 // every later block. A copy of each setting follows the samples to the lane
 // port, so a sync load can return to the settings in effect there and undo a
-// command whose sample had not yet left.
+// command whose sample had not yet left. The taps arrive one cycle early and
+// the lane words and gains are registered, so the mixer and the phase adders
+// start at a flop.
 module hk_nco (
     clk,
     rst_n,
     int_i,
     int_q,
-    seq_rt_valid,
-    seq_rt_lane,
-    seq_rt_ftw,
-    seq_rt_pword,
-    seq_rt_preset,
-    seq_gain_valid,
-    seq_gain_lane,
-    seq_gain_value,
+    seq_rt_valid_next,
+    seq_rt_lane_next,
+    seq_rt_ftw_next,
+    seq_rt_pword_next,
+    seq_rt_preset_next,
+    seq_gain_valid_next,
+    seq_gain_lane_next,
+    seq_gain_value_next,
     reg_nco_phase0,
     time_restart,
     nco_x
@@ -30,14 +32,14 @@ module hk_nco (
   input wire rst_n;
   input wire [HK_LANES*HK_INT_W-1:0] int_i;
   input wire [HK_LANES*HK_INT_W-1:0] int_q;
-  input wire seq_rt_valid;
-  input wire [HK_LANE_W-1:0] seq_rt_lane;
-  input wire [HK_FTW_W-1:0] seq_rt_ftw;
-  input wire [HK_PWORD_W-1:0] seq_rt_pword;
-  input wire seq_rt_preset;
-  input wire seq_gain_valid;
-  input wire [HK_LANE_W-1:0] seq_gain_lane;
-  input wire [HK_GAIN_W-1:0] seq_gain_value;
+  input wire seq_rt_valid_next;
+  input wire [HK_LANE_W-1:0] seq_rt_lane_next;
+  input wire [HK_FTW_W-1:0] seq_rt_ftw_next;
+  input wire [HK_PWORD_W-1:0] seq_rt_pword_next;
+  input wire seq_rt_preset_next;
+  input wire seq_gain_valid_next;
+  input wire [HK_LANE_W-1:0] seq_gain_lane_next;
+  input wire [HK_GAIN_W-1:0] seq_gain_value_next;
   input wire [HK_PHASE_W-1:0] reg_nco_phase0;
   input wire time_restart;
   output wire [HK_LANES*HK_X_W-1:0] nco_x;
@@ -46,7 +48,15 @@ module hk_nco (
   localparam integer PORT_COUNT_INT = HK_NCO_PORT_DELAY - 2;
   localparam [COUNT_W-1:0] PORT_COUNT = PORT_COUNT_INT[COUNT_W-1:0];
 
+  reg rt_valid_q;
+  reg [HK_LANE_W-1:0] rt_lane_q;
+  reg [HK_FTW_W-1:0] rt_ftw_q;
+  reg [HK_PWORD_W-1:0] rt_pword_q;
+  reg rt_preset_q;
+  reg gain_valid_q;
+  reg [HK_GAIN_W-1:0] gain_value_q;
   reg [HK_FTW_W-1:0] word_cmd;
+  reg [HK_FTW_W-1:0] word_cmd_next;
   reg [HK_FTW_W-1:0] word_port;
   reg [HK_FTW_W-1:0] word_pending;
   reg [HK_PHASE_W-1:0] pending_times56;
@@ -55,24 +65,67 @@ module hk_nco (
   reg word_pending_valid;
   reg [COUNT_W-1:0] word_count;
   reg [HK_GAIN_W-1:0] gain_cmd;
+  reg [HK_GAIN_W-1:0] gain_cmd_next;
   reg [HK_GAIN_W-1:0] gain_port;
   reg [HK_GAIN_W-1:0] gain_pending;
   reg gain_pending_valid;
   reg [COUNT_W-1:0] gain_count;
+  reg [HK_LANES*HK_FTW_W-1:0] lane_word_next;
+  reg [HK_LANES*HK_GAIN_W-1:0] lane_gain_next;
   reg [HK_LANES*HK_FTW_W-1:0] lane_word;
   reg [HK_LANES*HK_GAIN_W-1:0] lane_gain;
   wire [HK_LANES*HK_PHASE_W-1:0] lane_phase;
   integer lane;
 
-  // Settings of the block at the command stage
+  // Taps of this cycle
+  // The restart of this cycle is not applied to them, because every register
+  // they reach is loaded or cleared by time_restart first.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rt_valid_q   <= 1'b0;
+      rt_lane_q    <= 0;
+      rt_ftw_q     <= 0;
+      rt_pword_q   <= 0;
+      rt_preset_q  <= 1'b0;
+      gain_valid_q <= 1'b0;
+      gain_value_q <= 0;
+    end else begin
+      rt_valid_q   <= seq_rt_valid_next;
+      rt_lane_q    <= seq_rt_lane_next;
+      rt_ftw_q     <= seq_rt_ftw_next;
+      rt_pword_q   <= seq_rt_pword_next;
+      rt_preset_q  <= seq_rt_preset_next;
+      gain_valid_q <= seq_gain_valid_next;
+      gain_value_q <= seq_gain_value_next;
+    end
+  end
+
+  // Settings of the next block at the command stage
   always @(*) begin
+    if (time_restart) word_cmd_next = word_port;
+    else if (rt_valid_q) word_cmd_next = rt_ftw_q;
+    else word_cmd_next = word_cmd;
+    if (time_restart) gain_cmd_next = gain_port;
+    else if (gain_valid_q) gain_cmd_next = gain_value_q;
+    else gain_cmd_next = gain_cmd;
+
     for (lane = 0; lane < HK_LANES; lane = lane + 1) begin
-      if (seq_rt_valid && lane[HK_LANE_W-1:0] >= seq_rt_lane)
-        lane_word[lane*HK_FTW_W+:HK_FTW_W] = seq_rt_ftw;
-      else lane_word[lane*HK_FTW_W+:HK_FTW_W] = word_cmd;
-      if (seq_gain_valid && lane[HK_LANE_W-1:0] >= seq_gain_lane)
-        lane_gain[lane*HK_GAIN_W+:HK_GAIN_W] = seq_gain_value;
-      else lane_gain[lane*HK_GAIN_W+:HK_GAIN_W] = gain_cmd;
+      if (seq_rt_valid_next && lane[HK_LANE_W-1:0] >= seq_rt_lane_next)
+        lane_word_next[lane*HK_FTW_W+:HK_FTW_W] = seq_rt_ftw_next;
+      else lane_word_next[lane*HK_FTW_W+:HK_FTW_W] = word_cmd_next;
+      if (seq_gain_valid_next && lane[HK_LANE_W-1:0] >= seq_gain_lane_next)
+        lane_gain_next[lane*HK_GAIN_W+:HK_GAIN_W] = seq_gain_value_next;
+      else lane_gain_next[lane*HK_GAIN_W+:HK_GAIN_W] = gain_cmd_next;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_word <= 0;
+      lane_gain <= 0;
+    end else begin
+      lane_word <= lane_word_next;
+      lane_gain <= lane_gain_next;
     end
   end
 
@@ -90,9 +143,9 @@ module hk_nco (
       word_cmd <= word_port;
       word_pending_valid <= 1'b0;
       word_count <= 0;
-    end else if (seq_rt_valid) begin
-      word_cmd <= seq_rt_ftw;
-      word_pending <= seq_rt_ftw;
+    end else if (rt_valid_q) begin
+      word_cmd <= rt_ftw_q;
+      word_pending <= rt_ftw_q;
       word_pending_valid <= 1'b1;
       word_count <= PORT_COUNT;
     end else if (word_pending_valid) begin
@@ -116,7 +169,7 @@ module hk_nco (
       pending_times56 <= (word_pending << HK_NCO_PRELOAD_LOG2_HI)
           - (word_pending << HK_NCO_PRELOAD_LOG2_LO);
       pending_advance <= pending_times56 - word_pending;
-      if (!time_restart && !seq_rt_valid && word_pending_valid && word_count == 0)
+      if (!time_restart && !rt_valid_q && word_pending_valid && word_count == 0)
         port_advance <= pending_advance;
     end
   end
@@ -133,9 +186,9 @@ module hk_nco (
       gain_cmd <= gain_port;
       gain_pending_valid <= 1'b0;
       gain_count <= 0;
-    end else if (seq_gain_valid) begin
-      gain_cmd <= seq_gain_value;
-      gain_pending <= seq_gain_value;
+    end else if (gain_valid_q) begin
+      gain_cmd <= gain_value_q;
+      gain_pending <= gain_value_q;
       gain_pending_valid <= 1'b1;
       gain_count <= PORT_COUNT;
     end else if (gain_pending_valid) begin
@@ -153,9 +206,9 @@ module hk_nco (
       .rst_n          (rst_n),
       .time_restart   (time_restart),
       .lane_word      (lane_word),
-      .preset_valid   (seq_rt_valid & seq_rt_preset),
-      .preset_lane    (seq_rt_lane),
-      .preset_pword   (seq_rt_pword),
+      .preset_valid   (rt_valid_q & rt_preset_q),
+      .preset_lane    (rt_lane_q),
+      .preset_pword   (rt_pword_q),
       .restart_advance(port_advance),
       .reg_nco_phase0 (reg_nco_phase0),
       .nco_phase      (lane_phase)

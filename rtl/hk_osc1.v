@@ -103,6 +103,18 @@ module hk_osc1 (
   wire [LANE_W-1:0] seq_gain_lane;
   wire [HK_GAIN_W-1:0] seq_gain_value;
   /* verilator lint_on UNUSEDSIGNAL */
+  // The early taps and the restart copy feed the NCO, which OSC1 does not have
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire time_restart_nco;
+  wire seq_rt_valid_next;
+  wire [LANE_W-1:0] seq_rt_lane_next;
+  wire [HK_FTW_W-1:0] seq_rt_ftw_next;
+  wire [HK_PWORD_W-1:0] seq_rt_pword_next;
+  wire seq_rt_preset_next;
+  wire seq_gain_valid_next;
+  wire [LANE_W-1:0] seq_gain_lane_next;
+  wire [HK_GAIN_W-1:0] seq_gain_value_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire seq_swap_valid;
   wire [LANE_W-1:0] seq_swap_lane;
   wire seq_dith_valid;
@@ -166,6 +178,7 @@ module hk_osc1 (
       .time_cmd         (time_cmd),
       .time_ing         (time_ing),
       .time_restart     (time_restart),
+      .time_restart_nco (time_restart_nco),
       .time_arm_clear   (time_arm_clear),
       .time_sync_unarmed(time_sync_unarmed)
   );
@@ -299,45 +312,53 @@ module hk_osc1 (
   hk_seq #(
       .LANES(LANES)
   ) u_seq (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .time_out        (time_out),
-      .time_cmd        (time_cmd),
-      .time_restart    (time_restart),
-      .reg_cmd_push    (osc_cmd_push),
-      .reg_cmd_type    (osc_cmd_type),
-      .reg_cmd_time    (reg_cmd_time),
-      .reg_cmd_arg0    (reg_cmd_arg0),
-      .reg_cmd_arg1    (reg_cmd_arg1),
-      .reg_ready       (reg_ready),
-      .seq_push_done   (seq_push_done),
-      .seq_push_error  (seq_push_error),
-      .seq_rej_late    (seq_rej_late),
-      .seq_rej_order   (seq_rej_order),
-      .seq_rej_spacing (seq_rej_spacing),
-      .seq_rej_full    (seq_rej_full),
-      .seq_level       (seq_level),
-      .seq_swap_pending(seq_swap_pending),
-      .seq_swap_reject (seq_swap_reject),
-      .seq_swap_done   (seq_swap_done),
-      .seq_flush_inc   (seq_flush_inc),
-      .seq_rt_valid    (seq_rt_valid),
-      .seq_rt_lane     (seq_rt_lane),
-      .seq_rt_ftw      (seq_rt_ftw),
-      .seq_rt_pword    (seq_rt_pword),
-      .seq_rt_preset   (seq_rt_preset),
-      .seq_gain_valid  (seq_gain_valid),
-      .seq_gain_lane   (seq_gain_lane),
-      .seq_gain_value  (seq_gain_value),
-      .seq_swap_valid  (seq_swap_valid),
-      .seq_swap_lane   (seq_swap_lane),
-      .seq_dith_valid  (seq_dith_valid),
-      .seq_dith_lane   (seq_dith_lane),
-      .seq_dith_enable (seq_dith_enable),
-      .seq_dith_level  (seq_dith_level),
-      .seq_mute_valid  (seq_mute_valid),
-      .seq_mute_lane   (seq_mute_lane),
-      .seq_mute_on     (seq_mute_on)
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .time_out           (time_out),
+      .time_cmd           (time_cmd),
+      .time_restart       (time_restart),
+      .reg_cmd_push       (osc_cmd_push),
+      .reg_cmd_type       (osc_cmd_type),
+      .reg_cmd_time       (reg_cmd_time),
+      .reg_cmd_arg0       (reg_cmd_arg0),
+      .reg_cmd_arg1       (reg_cmd_arg1),
+      .reg_ready          (reg_ready),
+      .seq_push_done      (seq_push_done),
+      .seq_push_error     (seq_push_error),
+      .seq_rej_late       (seq_rej_late),
+      .seq_rej_order      (seq_rej_order),
+      .seq_rej_spacing    (seq_rej_spacing),
+      .seq_rej_full       (seq_rej_full),
+      .seq_level          (seq_level),
+      .seq_swap_pending   (seq_swap_pending),
+      .seq_swap_reject    (seq_swap_reject),
+      .seq_swap_done      (seq_swap_done),
+      .seq_flush_inc      (seq_flush_inc),
+      .seq_rt_valid       (seq_rt_valid),
+      .seq_rt_lane        (seq_rt_lane),
+      .seq_rt_ftw         (seq_rt_ftw),
+      .seq_rt_pword       (seq_rt_pword),
+      .seq_rt_preset      (seq_rt_preset),
+      .seq_gain_valid     (seq_gain_valid),
+      .seq_gain_lane      (seq_gain_lane),
+      .seq_gain_value     (seq_gain_value),
+      .seq_rt_valid_next  (seq_rt_valid_next),
+      .seq_rt_lane_next   (seq_rt_lane_next),
+      .seq_rt_ftw_next    (seq_rt_ftw_next),
+      .seq_rt_pword_next  (seq_rt_pword_next),
+      .seq_rt_preset_next (seq_rt_preset_next),
+      .seq_gain_valid_next(seq_gain_valid_next),
+      .seq_gain_lane_next (seq_gain_lane_next),
+      .seq_gain_value_next(seq_gain_value_next),
+      .seq_swap_valid     (seq_swap_valid),
+      .seq_swap_lane      (seq_swap_lane),
+      .seq_dith_valid     (seq_dith_valid),
+      .seq_dith_lane      (seq_dith_lane),
+      .seq_dith_enable    (seq_dith_enable),
+      .seq_dith_level     (seq_dith_level),
+      .seq_mute_valid     (seq_mute_valid),
+      .seq_mute_lane      (seq_mute_lane),
+      .seq_mute_on        (seq_mute_on)
   );
 
   // No x-term section at one lane, so the NCO input and the block parity are tied off

@@ -1,4 +1,9 @@
 // Saturating event counters
+//
+// The clear and the increments are registered first, so the APB decode and the
+// flush count end at a flop instead of running on into the 32-bit adders. The
+// count register therefore lags by one cycle, and cnt_value is its next value,
+// which is the count the unregistered counter would hold in the same cycle.
 module hk_reg_cnt (
     clk,
     rst_n,
@@ -22,30 +27,44 @@ module hk_reg_cnt (
   input wire [COUNTERS*HK_EV_INC_W-1:0] cnt_inc;
   output wire [COUNTERS*HK_CNT_W-1:0] cnt_value;
 
+  // Registered events
+  reg clear_q;
+  reg [COUNTERS*HK_EV_INC_W-1:0] inc_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+      inc_q   <= {(COUNTERS * HK_EV_INC_W) {1'b0}};
+    end else begin
+      clear_q <= cnt_clear;
+      inc_q   <= cnt_inc;
+    end
+  end
+
   genvar index;
   generate
     for (index = 0; index < COUNTERS; index = index + 1) begin : g_cnt
       reg  [   HK_CNT_W-1:0] count_q;
+      reg  [   HK_CNT_W-1:0] count_next;
       wire [HK_EV_INC_W-1:0] step;
       wire [     HK_CNT_W:0] sum;
 
-      assign step = cnt_inc[index*HK_EV_INC_W+:HK_EV_INC_W];
+      assign step = inc_q[index*HK_EV_INC_W+:HK_EV_INC_W];
       assign sum  = {1'b0, count_q} + {{(HK_CNT_W + 1 - HK_EV_INC_W) {1'b0}}, step};
 
       // Saturate on the carry out, so no wide compare follows the adder
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          count_q <= {HK_CNT_W{1'b0}};
-        end else if (cnt_clear) begin
-          count_q <= {HK_CNT_W{1'b0}};
-        end else if (sum[HK_CNT_W]) begin
-          count_q <= {HK_CNT_W{1'b1}};
-        end else begin
-          count_q <= sum[HK_CNT_W-1:0];
-        end
+      always @(*) begin
+        if (clear_q) count_next = {HK_CNT_W{1'b0}};
+        else if (sum[HK_CNT_W]) count_next = {HK_CNT_W{1'b1}};
+        else count_next = sum[HK_CNT_W-1:0];
       end
 
-      assign cnt_value[index*HK_CNT_W+:HK_CNT_W] = count_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) count_q <= {HK_CNT_W{1'b0}};
+        else count_q <= count_next;
+      end
+
+      assign cnt_value[index*HK_CNT_W+:HK_CNT_W] = count_next;
     end
   endgenerate
 

@@ -34,6 +34,14 @@ module hk_seq (
     seq_gain_valid,
     seq_gain_lane,
     seq_gain_value,
+    seq_rt_valid_next,
+    seq_rt_lane_next,
+    seq_rt_ftw_next,
+    seq_rt_pword_next,
+    seq_rt_preset_next,
+    seq_gain_valid_next,
+    seq_gain_lane_next,
+    seq_gain_value_next,
     seq_swap_valid,
     seq_swap_lane,
     seq_dith_valid,
@@ -115,6 +123,14 @@ module hk_seq (
   output wire seq_gain_valid;
   output reg [LANE_W-1:0] seq_gain_lane;
   output reg [HK_GAIN_W-1:0] seq_gain_value;
+  output wire seq_rt_valid_next;
+  output wire [LANE_W-1:0] seq_rt_lane_next;
+  output wire [HK_FTW_W-1:0] seq_rt_ftw_next;
+  output wire [HK_PWORD_W-1:0] seq_rt_pword_next;
+  output wire seq_rt_preset_next;
+  output wire seq_gain_valid_next;
+  output wire [LANE_W-1:0] seq_gain_lane_next;
+  output wire [HK_GAIN_W-1:0] seq_gain_value_next;
   output wire seq_swap_valid;
   output reg [LANE_W-1:0] seq_swap_lane;
   output wire seq_dith_valid;
@@ -385,9 +401,20 @@ module hk_seq (
   end
 
   // Command stage taps
+  // The retune and gain taps are also given out one cycle early, before the
+  // restart of their own cycle is applied, so hk_nco can register them.
   reg rt_tap_q;
   reg gain_tap_q;
   reg swap_check_q;
+
+  assign seq_rt_valid_next   = stage_match[TYPE_RETUNE] & ~time_restart;
+  assign seq_rt_lane_next    = stage_time[TYPE_RETUNE][LANE_W-1:0] & LANE_MASK;
+  assign seq_rt_ftw_next     = stage_arg0[TYPE_RETUNE][HK_FTW_W-1:0];
+  assign seq_rt_pword_next   = stage_arg1[TYPE_RETUNE][HK_PWORD_W-1:0];
+  assign seq_rt_preset_next  = stage_arg1[TYPE_RETUNE][HK_PWORD_W];
+  assign seq_gain_valid_next = stage_match[TYPE_GAIN] & ~time_restart;
+  assign seq_gain_lane_next  = stage_time[TYPE_GAIN][LANE_W-1:0] & LANE_MASK;
+  assign seq_gain_value_next = stage_arg0[TYPE_GAIN][HK_GAIN_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,18 +429,18 @@ module hk_seq (
       seq_gain_value <= {HK_GAIN_W{1'b0}};
       seq_swap_lane  <= {LANE_W{1'b0}};
     end else begin
-      rt_tap_q     <= stage_match[TYPE_RETUNE] & ~time_restart;
-      gain_tap_q   <= stage_match[TYPE_GAIN] & ~time_restart;
+      rt_tap_q     <= seq_rt_valid_next;
+      gain_tap_q   <= seq_gain_valid_next;
       swap_check_q <= stage_match[TYPE_SWAP] & ~time_restart;
       if (stage_match[TYPE_RETUNE]) begin
-        seq_rt_lane   <= stage_time[TYPE_RETUNE][LANE_W-1:0] & LANE_MASK;
-        seq_rt_ftw    <= stage_arg0[TYPE_RETUNE][HK_FTW_W-1:0];
-        seq_rt_pword  <= stage_arg1[TYPE_RETUNE][HK_PWORD_W-1:0];
-        seq_rt_preset <= stage_arg1[TYPE_RETUNE][HK_PWORD_W];
+        seq_rt_lane   <= seq_rt_lane_next;
+        seq_rt_ftw    <= seq_rt_ftw_next;
+        seq_rt_pword  <= seq_rt_pword_next;
+        seq_rt_preset <= seq_rt_preset_next;
       end
       if (stage_match[TYPE_GAIN]) begin
-        seq_gain_lane  <= stage_time[TYPE_GAIN][LANE_W-1:0] & LANE_MASK;
-        seq_gain_value <= stage_arg0[TYPE_GAIN][HK_GAIN_W-1:0];
+        seq_gain_lane  <= seq_gain_lane_next;
+        seq_gain_value <= seq_gain_value_next;
       end
       if (stage_match[TYPE_SWAP]) begin
         seq_swap_lane <= stage_time[TYPE_SWAP][LANE_W-1:0] & LANE_MASK;

@@ -16,6 +16,7 @@ module hk_time (
     time_cmd,
     time_ing,
     time_restart,
+    time_restart_nco,
     time_arm_clear,
     time_sync_unarmed
 );
@@ -45,6 +46,7 @@ module hk_time (
   output reg [HK_TIME_W-1:0] time_cmd;
   output reg [HK_TIME_W-1:0] time_ing;
   output wire time_restart;
+  output wire time_restart_nco;
   output wire time_arm_clear;
   output wire time_sync_unarmed;
 
@@ -87,6 +89,19 @@ module hk_time (
       load_s3 <= load_s2;
     end
   end
+
+  // Restart copy for hk_nco
+  // It is stored inverted because Yosys merges flops with equal inputs, keep
+  // attribute or not, and a plain copy of load_s3 would put the NCO back on
+  // the time_restart net.
+  reg restart_nco_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) restart_nco_n <= 1'b1;
+    else restart_nco_n <= ~load_s2;
+  end
+
+  assign time_restart_nco = ~restart_nco_n;
 
   // Load values, low halves then high halves
   reg [HK_TIME_W-1:0] load_out_s1;

@@ -42,6 +42,7 @@ module hk_tx4 (
   wire [HK_TIME_W-1:0] time_cmd;
   wire [HK_TIME_W-1:0] time_ing;
   wire time_restart;
+  wire time_restart_nco;
   wire time_arm_clear;
   wire time_sync_unarmed;
 
@@ -92,6 +93,8 @@ module hk_tx4 (
   wire seq_swap_reject;
   wire seq_swap_done;
   wire [HK_QLEVEL_W-1:0] seq_flush_inc;
+  // The registered retune and gain taps serve OSC1, hk_nco takes them a cycle early
+  /* verilator lint_off UNUSEDSIGNAL */
   wire seq_rt_valid;
   wire [HK_LANE_W-1:0] seq_rt_lane;
   wire [HK_FTW_W-1:0] seq_rt_ftw;
@@ -100,6 +103,15 @@ module hk_tx4 (
   wire seq_gain_valid;
   wire [HK_LANE_W-1:0] seq_gain_lane;
   wire [HK_GAIN_W-1:0] seq_gain_value;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire seq_rt_valid_next;
+  wire [HK_LANE_W-1:0] seq_rt_lane_next;
+  wire [HK_FTW_W-1:0] seq_rt_ftw_next;
+  wire [HK_PWORD_W-1:0] seq_rt_pword_next;
+  wire seq_rt_preset_next;
+  wire seq_gain_valid_next;
+  wire [HK_LANE_W-1:0] seq_gain_lane_next;
+  wire [HK_GAIN_W-1:0] seq_gain_value_next;
   wire seq_swap_valid;
   wire [HK_LANE_W-1:0] seq_swap_lane;
   wire seq_dith_valid;
@@ -152,6 +164,7 @@ module hk_tx4 (
       .time_cmd         (time_cmd),
       .time_ing         (time_ing),
       .time_restart     (time_restart),
+      .time_restart_nco (time_restart_nco),
       .time_arm_clear   (time_arm_clear),
       .time_sync_unarmed(time_sync_unarmed)
   );
@@ -236,45 +249,53 @@ module hk_tx4 (
   );
 
   hk_seq u_seq (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .time_out        (time_out),
-      .time_cmd        (time_cmd),
-      .time_restart    (time_restart),
-      .reg_cmd_push    (reg_cmd_push),
-      .reg_cmd_type    (reg_cmd_type),
-      .reg_cmd_time    (reg_cmd_time),
-      .reg_cmd_arg0    (reg_cmd_arg0),
-      .reg_cmd_arg1    (reg_cmd_arg1),
-      .reg_ready       (reg_ready),
-      .seq_push_done   (seq_push_done),
-      .seq_push_error  (seq_push_error),
-      .seq_rej_late    (seq_rej_late),
-      .seq_rej_order   (seq_rej_order),
-      .seq_rej_spacing (seq_rej_spacing),
-      .seq_rej_full    (seq_rej_full),
-      .seq_level       (seq_level),
-      .seq_swap_pending(seq_swap_pending),
-      .seq_swap_reject (seq_swap_reject),
-      .seq_swap_done   (seq_swap_done),
-      .seq_flush_inc   (seq_flush_inc),
-      .seq_rt_valid    (seq_rt_valid),
-      .seq_rt_lane     (seq_rt_lane),
-      .seq_rt_ftw      (seq_rt_ftw),
-      .seq_rt_pword    (seq_rt_pword),
-      .seq_rt_preset   (seq_rt_preset),
-      .seq_gain_valid  (seq_gain_valid),
-      .seq_gain_lane   (seq_gain_lane),
-      .seq_gain_value  (seq_gain_value),
-      .seq_swap_valid  (seq_swap_valid),
-      .seq_swap_lane   (seq_swap_lane),
-      .seq_dith_valid  (seq_dith_valid),
-      .seq_dith_lane   (seq_dith_lane),
-      .seq_dith_enable (seq_dith_enable),
-      .seq_dith_level  (seq_dith_level),
-      .seq_mute_valid  (seq_mute_valid),
-      .seq_mute_lane   (seq_mute_lane),
-      .seq_mute_on     (seq_mute_on)
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .time_out           (time_out),
+      .time_cmd           (time_cmd),
+      .time_restart       (time_restart),
+      .reg_cmd_push       (reg_cmd_push),
+      .reg_cmd_type       (reg_cmd_type),
+      .reg_cmd_time       (reg_cmd_time),
+      .reg_cmd_arg0       (reg_cmd_arg0),
+      .reg_cmd_arg1       (reg_cmd_arg1),
+      .reg_ready          (reg_ready),
+      .seq_push_done      (seq_push_done),
+      .seq_push_error     (seq_push_error),
+      .seq_rej_late       (seq_rej_late),
+      .seq_rej_order      (seq_rej_order),
+      .seq_rej_spacing    (seq_rej_spacing),
+      .seq_rej_full       (seq_rej_full),
+      .seq_level          (seq_level),
+      .seq_swap_pending   (seq_swap_pending),
+      .seq_swap_reject    (seq_swap_reject),
+      .seq_swap_done      (seq_swap_done),
+      .seq_flush_inc      (seq_flush_inc),
+      .seq_rt_valid       (seq_rt_valid),
+      .seq_rt_lane        (seq_rt_lane),
+      .seq_rt_ftw         (seq_rt_ftw),
+      .seq_rt_pword       (seq_rt_pword),
+      .seq_rt_preset      (seq_rt_preset),
+      .seq_gain_valid     (seq_gain_valid),
+      .seq_gain_lane      (seq_gain_lane),
+      .seq_gain_value     (seq_gain_value),
+      .seq_rt_valid_next  (seq_rt_valid_next),
+      .seq_rt_lane_next   (seq_rt_lane_next),
+      .seq_rt_ftw_next    (seq_rt_ftw_next),
+      .seq_rt_pword_next  (seq_rt_pword_next),
+      .seq_rt_preset_next (seq_rt_preset_next),
+      .seq_gain_valid_next(seq_gain_valid_next),
+      .seq_gain_lane_next (seq_gain_lane_next),
+      .seq_gain_value_next(seq_gain_value_next),
+      .seq_swap_valid     (seq_swap_valid),
+      .seq_swap_lane      (seq_swap_lane),
+      .seq_dith_valid     (seq_dith_valid),
+      .seq_dith_lane      (seq_dith_lane),
+      .seq_dith_enable    (seq_dith_enable),
+      .seq_dith_level     (seq_dith_level),
+      .seq_mute_valid     (seq_mute_valid),
+      .seq_mute_lane      (seq_mute_lane),
+      .seq_mute_on        (seq_mute_on)
   );
 
   hk_ing u_ing (
@@ -308,21 +329,21 @@ module hk_tx4 (
   );
 
   hk_nco u_nco (
-      .clk           (clk),
-      .rst_n         (core_rst_n),
-      .int_i         (int_i),
-      .int_q         (int_q),
-      .seq_rt_valid  (seq_rt_valid),
-      .seq_rt_lane   (seq_rt_lane),
-      .seq_rt_ftw    (seq_rt_ftw),
-      .seq_rt_pword  (seq_rt_pword),
-      .seq_rt_preset (seq_rt_preset),
-      .seq_gain_valid(seq_gain_valid),
-      .seq_gain_lane (seq_gain_lane),
-      .seq_gain_value(seq_gain_value),
-      .reg_nco_phase0(reg_nco_phase0),
-      .time_restart  (time_restart),
-      .nco_x         (nco_x)
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .int_i              (int_i),
+      .int_q              (int_q),
+      .seq_rt_valid_next  (seq_rt_valid_next),
+      .seq_rt_lane_next   (seq_rt_lane_next),
+      .seq_rt_ftw_next    (seq_rt_ftw_next),
+      .seq_rt_pword_next  (seq_rt_pword_next),
+      .seq_rt_preset_next (seq_rt_preset_next),
+      .seq_gain_valid_next(seq_gain_valid_next),
+      .seq_gain_lane_next (seq_gain_lane_next),
+      .seq_gain_value_next(seq_gain_value_next),
+      .reg_nco_phase0     (reg_nco_phase0),
+      .time_restart       (time_restart_nco),
+      .nco_x              (nco_x)
   );
 
   hk_loop u_loop (

@@ -2,8 +2,8 @@
 module hk_nco_sva (
     clk,
     rst_n,
-    seq_rt_valid,
-    seq_gain_valid,
+    rt_valid_q,
+    gain_valid_q,
     time_restart,
     word_pending_valid,
     gain_pending_valid,
@@ -14,8 +14,8 @@ module hk_nco_sva (
 
   input logic clk;
   input logic rst_n;
-  input logic seq_rt_valid;
-  input logic seq_gain_valid;
+  input logic rt_valid_q;
+  input logic gain_valid_q;
   input logic time_restart;
   input logic word_pending_valid;
   input logic gain_pending_valid;
@@ -24,18 +24,18 @@ module hk_nco_sva (
   // Commands of one type are at least 16 cycles apart, so one copy is enough
   a_one_retune_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_rt_valid && !time_restart |=> !seq_rt_valid [* 15]);
+      rt_valid_q && !time_restart |=> !rt_valid_q [* 15]);
   a_one_gain_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_gain_valid && !time_restart |=> !seq_gain_valid [* 15]);
+      gain_valid_q && !time_restart |=> !gain_valid_q [* 15]);
 
   // The lane-port copy is committed before the next command can arrive
   a_retune_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_rt_valid ##1 !time_restart [* HK_NCO_PORT_DELAY] |-> !word_pending_valid);
+      rt_valid_q ##1 !time_restart [* HK_NCO_PORT_DELAY] |-> !word_pending_valid);
   a_gain_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_gain_valid ##1 !time_restart [* HK_NCO_PORT_DELAY] |-> !gain_pending_valid);
+      gain_valid_q ##1 !time_restart [* HK_NCO_PORT_DELAY] |-> !gain_pending_valid);
 
   // A load clears the whole pipeline
   a_restart_clears :

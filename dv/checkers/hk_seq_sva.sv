@@ -28,6 +28,10 @@ module hk_seq_sva #(
     input logic [LANE_W-1:0] seq_rt_lane,
     input logic seq_gain_valid,
     input logic [LANE_W-1:0] seq_gain_lane,
+    input logic seq_rt_valid_next,
+    input logic [LANE_W-1:0] seq_rt_lane_next,
+    input logic seq_gain_valid_next,
+    input logic [LANE_W-1:0] seq_gain_lane_next,
     input logic seq_swap_valid,
     input logic [LANE_W-1:0] seq_swap_lane,
     input logic seq_dith_valid,
@@ -218,5 +222,23 @@ module hk_seq_sva #(
   a_taps_quiet_in_restart :
   assert property (@(posedge clk) disable iff (!rst_n) time_restart |->
       !(seq_rt_valid || seq_gain_valid || seq_swap_valid || seq_mute_valid || seq_dith_valid));
+
+  // Early taps, as hk_nco registers them
+  a_rt_early :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_rt_valid == ($past(
+      seq_rt_valid_next
+  ) && !time_restart));
+  a_rt_lane_early :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_rt_valid |-> seq_rt_lane == $past(
+      seq_rt_lane_next
+  ));
+  a_gain_early :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_gain_valid == ($past(
+      seq_gain_valid_next
+  ) && !time_restart));
+  a_gain_lane_early :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_gain_valid |-> seq_gain_lane == $past(
+      seq_gain_lane_next
+  ));
 
 endmodule
