@@ -678,6 +678,164 @@ same path as in TX4. Every other unit meets: ``u_obs`` +507.7, ``u_osc``
 +483.2, ``u_lf.u_cset`` +586.1, ``u_stab`` +546.0, ``u_seq`` +207.8, ``u_qz``
 +791.5, ``u_out`` +856.9 and ``u_time`` +1,072.8 ps.
 
+Restart and counter paths
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two misses outside the loop in the whole-block runs are cut by a
+register each, and every port of the block keeps its timing. The whole-block
+figures above are from before this change.
+
+``hk_nco`` used to pick the lane words and gains from the retune and gain taps
+in the cycle in which they entered the mixer multipliers and the phase pair
+adders. ``hk_seq`` gates those taps with ``time_restart``, so the restart net
+with its fanout ran through that selection into the multipliers. ``hk_seq``
+now also gives both taps one cycle early (``seq_rt_*_next`` and
+``seq_gain_*_next``), and ``hk_nco`` registers them together with the lane
+words and gains of the next block. The multipliers and the pair adders start
+at those registers. The restart of the tap cycle is not applied to the
+registered taps, because in that cycle the command settings are reloaded from
+the lane-port copy and the mixer and phase registers are cleared, so a tap has
+no effect there either way.
+
+``hk_nco`` also gets its own copy of the restart (``time_restart_nco``), which
+takes its clears off the shared net that ``u_lf.u_core`` is timed through.
+Yosys merges flops with equal inputs within a module, ``keep`` attribute or
+not (we checked this on a small case with the flow's Yosys and the slang
+front end), so the copy in ``hk_time`` is stored inverted.
+
+The event counters in ``hk_reg_cnt`` register their clear and increments
+before the 32-bit adders, so the APB decode and the flush count end at a flop.
+The count register then runs one cycle behind, and the read multiplexer gets
+its next value, which is exactly the count the old counter held in the same
+cycle. Reads, saturation and the rule that a clear wins over an event in the
+same cycle are unchanged.
+
+The units were synthesized on their own with
+``NUM_CORES=2 syn/run_flow.sh UNIT synth`` and the files ``rtl/hk_nco*.v``,
+``rtl/hk_seq.v``, ``rtl/hk_time.v`` and ``rtl/hk_reg*.v``, once on the RTL of
+commit ``a3657f6`` (before) and once with this change (after). Setup slack
+at WC in ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - group
+     - before
+     - after
+     - worst setup endpoint after
+   * - ``hk_nco``
+     - reg2reg
+     - 78.5
+     - 98.0
+     - ``g_lane[1].u_mix.qc_err_s5[30]``
+   * - ``hk_nco``
+     - in2reg
+     - -295.0
+     - -178.5
+     - ``g_lane[2].u_mix.q_lo_s1[22]``
+   * - ``hk_nco``
+     - reg2out
+     - 1,077.8
+     - 1,077.8
+     - ``nco_x[0]``
+   * - ``hk_nco``
+     - in2out
+     - no path
+     - no path
+     - no path
+   * - ``hk_seq``
+     - reg2reg
+     - 805.1
+     - 871.5
+     - ``stage_time[148]``
+   * - ``hk_seq``
+     - in2reg
+     - 377.1
+     - 458.6
+     - ``seq_next_time[186]``
+   * - ``hk_seq``
+     - reg2out
+     - 417.0
+     - 500.5
+     - ``seq_flush_inc[3]``
+   * - ``hk_seq``
+     - in2out
+     - 111.4
+     - 155.5
+     - ``seq_flush_inc[5]``
+   * - ``hk_time``
+     - reg2reg
+     - 1,099.1
+     - 1,014.8
+     - ``load_ing_lo_s2[31]``
+   * - ``hk_time``
+     - in2reg
+     - 919.0
+     - 918.9
+     - ``load_out_s1[55]``
+   * - ``hk_time``
+     - reg2out
+     - 654.0
+     - 640.8
+     - ``time_out_next[53]``
+   * - ``hk_time``
+     - in2out
+     - 462.7
+     - 462.7
+     - ``time_sync_unarmed``
+   * - ``hk_reg``
+     - reg2reg
+     - 937.4
+     - 882.7
+     - ``prdata[17]``
+   * - ``hk_reg``
+     - in2reg
+     - 554.9
+     - 465.8
+     - ``u_bank.g_bank[1].g_word[10].word_q[12]``
+   * - ``hk_reg``
+     - reg2out
+     - 708.9
+     - 713.9
+     - ``reg_obs_start[0]``
+   * - ``hk_reg``
+     - in2out
+     - 187.6
+     - 194.7
+     - ``reg_obs_start[0]``
+
+Before the change the worst in2reg path of ``hk_nco`` ran from the lane of
+the gain tap (an input port with the 500 ps budget) through the lane
+selection into the gain multiplier of a mixer, with about 1.25 ns in the
+multiplier alone. In the block that path starts at ``time_restart`` instead
+of a port. Now the multipliers and the pair adders start at the registered
+lane gains and words, and the ports of the taps end at those registers.
+The worst in2reg path of ``hk_nco`` is now the data path from ``int_q`` into the
+same multiplier (-178.5 ps), which the unit run charges with the 500 ps input
+budget. It was -215.9 ps before and hidden behind the tap path. OpenSTA run
+separately on both netlists (``report_checks`` from every register to the
+stage 1 registers of the mixers) gives 121.3 ps before and 172.7 ps after,
+and every input port other than ``int_i`` and ``int_q`` reaches those
+registers with 811.8 ps or more. The reg2reg figure of ``hk_nco`` is stage 5
+of the mixer, which did not change.
+
+In ``hk_reg`` the worst path into ``u_cnt`` went from 554.9 ps (``paddr`` into
+a count register) to 634.3 ps (``paddr`` into ``clear_q``), and the adders
+now have 1,024.0 ps. The new reg2reg path runs from a count register through
+the adder and the read multiplexer to the read data register (882.7 ps).
+The in2reg group is now set by the bank write decode (465.8 ps, 564.4 ps in
+the run before), whose logic did not change, so we take that difference to
+come from ABC. It is the next path to watch in the block run, because at the
+top the counter path lost about 650 ps against the unit run.
+
+The early taps of ``hk_seq`` are outputs of the staging registers and the
+stage compare, and the other ``hk_seq`` and ``hk_time`` paths did not change,
+so we take their remaining differences to come from ABC. ``hk_time`` has one flop more
+(``restart_nco_n``), which stays a flop of its own in the netlist, and
+the ``hk_seq`` netlist grew from 21,869 to 24,126 cells, which we did not
+break down.
+
 Next steps
 ----------
 

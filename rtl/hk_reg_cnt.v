@@ -1,9 +1,4 @@
 // Saturating event counters
-//
-// The clear and the increments are registered first, so the APB decode and the
-// flush count end at a flop instead of running on into the 32-bit adders. The
-// count register therefore lags by one cycle, and cnt_value is its next value,
-// which is the count the unregistered counter would hold in the same cycle.
 module hk_reg_cnt (
     clk,
     rst_n,
@@ -28,6 +23,9 @@ module hk_reg_cnt (
   output wire [COUNTERS*HK_CNT_W-1:0] cnt_value;
 
   // Registered events
+  // The clear and the increments are registered so that the APB decode and the
+  // flush count end at a flop. The count then runs one cycle behind, and
+  // cnt_value gives its next value, which is the count of the current cycle.
   reg clear_q;
   reg [COUNTERS*HK_EV_INC_W-1:0] inc_q;
 

@@ -401,8 +401,8 @@ module hk_seq (
   end
 
   // Command stage taps
-  // The retune and gain taps are also given out one cycle early, before the
-  // restart of their own cycle is applied, so hk_nco can register them.
+  // The retune and gain taps also go out one cycle early, without the restart
+  // of the tap cycle, and hk_nco registers them.
   reg rt_tap_q;
   reg gain_tap_q;
   reg swap_check_q;
