@@ -7,11 +7,19 @@ module tb_hk_fe;
   logic clk = 1'b0;
   logic rst_n;
   logic [VECTOR_W-1:0] vector;
+  logic [VECTOR_W-1:0] vector_next;
+  int cycle = 0;
   logic [HK_LANES*HK_INT_W-1:0] int_i;
   logic [HK_LANES*HK_INT_W-1:0] int_q;
   logic [HK_LANES*HK_X_W-1:0] nco_x;
 
   always #5 clk = ~clk;
+
+  // hk_seq gives the retune and gain taps one cycle early, so they are taken
+  // from the vector of the next cycle
+  always @(posedge clk) if (rst_n) cycle <= cycle + 1;
+
+  assign vector_next = u_vectors.vectors[cycle+2];
 
   hk_tb_vectors #(
       .VectorW  (VECTOR_W),
@@ -38,6 +46,7 @@ module tb_hk_fe;
       .rst_n       (rst_n),
       .time_restart(vector[1]),
       .command     (vector[136:34]),
+      .command_next(vector_next[136:34]),
       .int_i       (int_i),
       .int_q       (int_q),
       .nco_x       (nco_x)

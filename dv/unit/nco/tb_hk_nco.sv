@@ -7,9 +7,17 @@ module tb_hk_nco;
   logic clk = 1'b0;
   logic rst_n;
   logic [VECTOR_W-1:0] vector;
+  logic [VECTOR_W-1:0] vector_next;
+  int cycle = 0;
   logic [HK_LANES*HK_X_W-1:0] nco_x;
 
   always #5 clk = ~clk;
+
+  // hk_seq gives the retune and gain taps one cycle early, so they are taken
+  // from the vector of the next cycle
+  always @(posedge clk) if (rst_n) cycle <= cycle + 1;
+
+  assign vector_next = u_vectors.vectors[cycle+2];
 
   hk_tb_vectors #(
       .VectorW  (VECTOR_W),
@@ -28,6 +36,7 @@ module tb_hk_nco;
       .rst_n       (rst_n),
       .time_restart(vector[0]),
       .command     (vector[103:1]),
+      .command_next(vector_next[103:1]),
       .int_i       (vector[104+:HK_LANES*HK_INT_W]),
       .int_q       (vector[176+:HK_LANES*HK_INT_W]),
       .nco_x       (nco_x)
