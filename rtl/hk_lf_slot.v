@@ -232,20 +232,19 @@ module hk_lf_slot (
     end
   endgenerate
 
-  // Resolved states per slot, and the state register of the trees
+  // Resolved states per slot, and the state the trees load
   // With N = 1 the state a tree needs is resolved in the cycle before, so it
-  // bypasses the slot register. Only even rounds read the state.
+  // bypasses the slot register. Only even rounds read the state, and every
+  // product keeps its own copy of it.
   reg [STATE_W-1:0] slot_state[0:SLOTS-1];
-  reg [STATE_W-1:0] tree_state;
+  wire [STATE_W-1:0] tree_state = ctl_bypass_d4 ? resolved : slot_state[ctl_slot_d4];
   integer index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (index = 0; index < SLOTS; index = index + 1) slot_state[index] <= {STATE_W{1'b0}};
-      tree_state <= {STATE_W{1'b0}};
-    end else begin
-      if (ctl_valid_d2) slot_state[ctl_slot_d2] <= resolved;
-      if (ctl_even_d4) tree_state <= ctl_bypass_d4 ? resolved : slot_state[ctl_slot_d4];
+    end else if (ctl_valid_d2) begin
+      slot_state[ctl_slot_d2] <= resolved;
     end
   end
 
@@ -266,15 +265,48 @@ module hk_lf_slot (
     end
   end
 
-  wire y_held = y_last[ctl_slot_d3];
+  // Slot selects of the sample in the tree, registered a cycle ahead
+  // They follow the registered slot and parity, not the load-cycle values of
+  // ctl_slot_d3. A load cycle restarts the sample in the tree and writes no
+  // partial base, so the trees' results are dropped there anyway.
+  reg [SLOTS-1:0] tree_slot_hot;
+  reg [SLOTS-1:0] tree_odd_hot;
+
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : tree_slot
+      localparam [SLOT_W-1:0] SLOT = s;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tree_slot_hot[s] <= 1'b0;
+          tree_odd_hot[s]  <= 1'b0;
+        end else begin
+          tree_slot_hot[s] <= ctl_slot_d4 == SLOT;
+          tree_odd_hot[s]  <= !ctl_even_d4 && ctl_slot_d4 == SLOT;
+        end
+      end
+    end
+  endgenerate
+
+  wire y_held = |(y_last & tree_slot_hot);
   wire y_1 = ctl_same_d3 ? qz_y : y_held;
-  wire y_2 = ctl_same_d3 ? y_held : y_before[ctl_slot_d3];
+  wire y_2 = ctl_same_d3 ? y_held : |(y_before & tree_slot_hot);
 
   // Partial base of each slot's next odd round, carry-save
   reg [HK_B_W-1:0] part_sum[0:SLOTS-1];
   reg [HK_B_W-1:0] part_carry[0:SLOTS-1];
-  wire [HK_B_W-1:0] held_sum = ctl_even_d3 ? {HK_B_W{1'b0}} : part_sum[ctl_slot_d3];
-  wire [HK_B_W-1:0] held_carry = ctl_even_d3 ? {HK_B_W{1'b0}} : part_carry[ctl_slot_d3];
+  reg [HK_B_W-1:0] held_sum;
+  reg [HK_B_W-1:0] held_carry;
+
+  integer entry;
+
+  always @(*) begin
+    held_sum   = {HK_B_W{1'b0}};
+    held_carry = {HK_B_W{1'b0}};
+    for (entry = 0; entry < SLOTS; entry = entry + 1) begin
+      held_sum   = held_sum | (part_sum[entry] & {HK_B_W{tree_odd_hot[entry]}});
+      held_carry = held_carry | (part_carry[entry] & {HK_B_W{tree_odd_hot[entry]}});
+    end
+  end
 
   // Loop-filter rows
   wire [SBLOCK_W-1:0] state_sum_next;
@@ -302,6 +334,9 @@ module hk_lf_slot (
             .SHIFT0(HK_V_FRAC),
             .DIGITS(LF_DIGITS)
         ) u_prod (
+            .clk        (clk),
+            .rst_n      (rst_n),
+            .prod_load  (ctl_even_d4),
             .prod_digits(digits[l*LF_DSEL_W+:LF_DSEL_W]),
             .prod_state (tree_state[l*HK_S_W+:HK_S_W]),
             .prod_rows  (operands[l*LOOP_ROWS*HK_S_W+:LOOP_ROWS*HK_S_W])
@@ -314,6 +349,9 @@ module hk_lf_slot (
             .SHIFT0(HK_OSC_FRAC),
             .DIGITS(LF_DIGITS)
         ) u_prod (
+            .clk        (clk),
+            .rst_n      (rst_n),
+            .prod_load  (ctl_even_d4),
             .prod_digits(digits[(HK_STATES+l)*LF_DSEL_W+:LF_DSEL_W]),
             .prod_state (tree_state[SBLOCK_W+l*HK_OSC_W+:HK_OSC_W]),
             .prod_rows  (operands[(USED*LOOP_ROWS+l*WIDE_ROWS)*HK_S_W+:WIDE_ROWS*HK_S_W])
@@ -355,6 +393,9 @@ module hk_lf_slot (
             .SHIFT0(HK_OSC_FRAC),
             .DIGITS(HK_OSC_DIGITS)
         ) u_prod (
+            .clk        (clk),
+            .rst_n      (rst_n),
+            .prod_load  (ctl_even_d4),
             .prod_digits(sel_fo_digits[(2*i+l)*OSC_DSEL_W+:OSC_DSEL_W]),
             .prod_state (tree_state[SBLOCK_W+l*HK_OSC_W+:HK_OSC_W]),
             .prod_rows  (operands[l*BLOCK_ROWS*HK_OSC_W+:BLOCK_ROWS*HK_OSC_W])
@@ -398,6 +439,9 @@ module hk_lf_slot (
           .SHIFT0(SHIFT0),
           .DIGITS(LF_DIGITS)
       ) u_base (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .prod_load  (ctl_even_d4),
           .prod_digits(sel_r0_digits[i*LF_DSEL_W+:LF_DSEL_W]),
           .prod_state (tree_state[OFFSET+:SW]),
           .prod_rows  (base_operands[FIRST*HK_B_W+:ROWS*HK_B_W])
@@ -408,6 +452,9 @@ module hk_lf_slot (
           .SHIFT0(SHIFT0),
           .DIGITS(LF_DIGITS)
       ) u_part (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .prod_load  (ctl_even_d4),
           .prod_digits(sel_r1_digits[i*LF_DSEL_W+:LF_DSEL_W]),
           .prod_state (tree_state[OFFSET+:SW]),
           .prod_rows  (part_operands[FIRST*HK_B_W+:ROWS*HK_B_W])

@@ -1,5 +1,11 @@
 // Tree rows of one product prod(c, s) for any state and target width
+// The module is kept in synthesis, because flattened copies of the state would
+// be merged into one register again.
+(* keep_hierarchy *)
 module hk_lf_slot_prod (
+    clk,
+    rst_n,
+    prod_load,
     prod_digits,
     prod_state,
     prod_rows
@@ -15,11 +21,25 @@ module hk_lf_slot_prod (
   localparam integer ROWS = DIGITS + ROUNDED;
   localparam integer EXT_W = ((SW > W) ? SW : W) + 2;
 
+  input wire clk;
+  input wire rst_n;
+  input wire prod_load;
   input wire [DIGITS*DIGIT_W-1:0] prod_digits;
   input wire [SW-1:0] prod_state;
   output wire [ROWS*W-1:0] prod_rows;
 
-  wire signed [EXT_W-1:0] state_ext = {{(EXT_W - SW) {prod_state[SW-1]}}, prod_state};
+  // Own copy of the state word
+  // Every product loads its own copy, because the hierarchical synthesis does
+  // not buffer a net that leaves its module and one tree register would drive
+  // each state bit into every tree. State bits that no row reads are removed.
+  reg [SW-1:0] state_copy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) state_copy <= {SW{1'b0}};
+    else if (prod_load) state_copy <= prod_state;
+  end
+
+  wire signed [EXT_W-1:0] state_ext = {{(EXT_W - SW) {state_copy[SW-1]}}, state_copy};
 
   // One word per digit, and a correction word for each rounded digit
   // rsh(s, k) is the truncated shift plus bit k-1 of s. A negative digit
@@ -48,7 +68,7 @@ module hk_lf_slot_prod (
       assign prod_rows[d*W+:W] = two ? {flipped[W-2:0], 1'b0} : (one ? flipped : {W{1'b0}});
 
       if (SHIFT > 0) begin : rounded
-        wire correction = negative ? ~prod_state[SHIFT-1] : prod_state[SHIFT-1];
+        wire correction = negative ? ~state_copy[SHIFT-1] : state_copy[SHIFT-1];
         assign prod_rows[(DIGITS+d)*W+:W] = {{(W - 2) {1'b0}}, two & correction, one & correction};
       end
     end

@@ -13,6 +13,8 @@ module hk_lf_slot_sva (
     ctl_same_d3,
     ctl_slot_d2,
     ctl_valid_d2,
+    tree_slot_hot,
+    tree_odd_hot,
     lf_state,
     lf_osc_sum,
     lf_osc_carry
@@ -39,6 +41,8 @@ module hk_lf_slot_sva (
   input logic ctl_same_d3;
   input logic [HK_OSC_SLOT_W-1:0] ctl_slot_d2;
   input logic ctl_valid_d2;
+  input logic [HK_OSC_SLOTS-1:0] tree_slot_hot;
+  input logic [HK_OSC_SLOTS-1:0] tree_odd_hot;
   input logic [HK_STATES*HK_S_W-1:0] lf_state;
   input logic [HK_OSC_STATES*HK_OSC_W-1:0] lf_osc_sum;
   input logic [HK_OSC_STATES*HK_OSC_W-1:0] lf_osc_carry;
@@ -86,6 +90,18 @@ module hk_lf_slot_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       ctl_valid_d2 |-> osc[0] <= OSC_RANGE && osc[0] >= -OSC_RANGE &&
       osc[1] <= OSC_RANGE && osc[1] >= -OSC_RANGE);
+
+  // The slot selects of the trees, registered a cycle ahead, match the tree
+  // stage in every cycle but the load cycle
+  logic load_cycle;
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) load_cycle <= 1'b1;
+    else load_cycle <= time_restart;
+
+  a_tree_selects :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !load_cycle |-> tree_slot_hot == SLOTS'(1) << ctl_slot_d3 &&
+      tree_odd_hot == (ctl_even_d3 ? '0 : SLOTS'(1) << ctl_slot_d3));
 
   // Every slot restarts after a load
   a_load_pending :
