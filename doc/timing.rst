@@ -678,6 +678,49 @@ same path as in TX4. Every other unit meets: ``u_obs`` +507.7, ``u_osc``
 +483.2, ``u_lf.u_cset`` +586.1, ``u_stab`` +546.0, ``u_seq`` +207.8, ``u_qz``
 +791.5, ``u_out`` +856.9 and ``u_time`` +1,072.8 ps.
 
+Slot core tree cycle
+^^^^^^^^^^^^^^^^^^^^
+
+In an even round the slot core computes S(r+2), base(r+2) and the partial
+base(r+3) in one cycle from the state that was resolved in the cycle before.
+With N = 1 that cycle has no room for a pipeline stage, so the fix had to be
+structural. The miss was traced with a unit synthesis of the slot core
+(``hk_lf_slot`` with ``hk_lf_slot_ctl``, ``hk_lf_slot_sel``,
+``hk_lf_slot_prod``, ``hk_lf_slot_tree`` and ``hk_lf_csa``), which needs no
+wrapper or parameters::
+
+   SYNTH_HIERARCHICAL=1 NUM_CORES=2 syn/run_flow.sh hk_lf_slot synth \
+       $(realpath rtl/hk_lf_slot*.v rtl/hk_lf_csa.v)
+
+Two changes were made, and both keep every register of the core bit-exact:
+
+* State copies. One tree register in ``hk_lf_slot`` held the state of the
+  sample in the tree, and each of its bits drove the products of every tree
+  that reads it (up to twelve). Every product now loads its own copy of the
+  state word it reads, as ``hk_lf_prod`` does in the four-lane core. The
+  register takes ``ctl_even_d4`` as its load enable and the bypassed
+  resolved state as its data, so each bit of the load net ends at no more
+  than twelve flops and has a whole cycle. ``hk_lf_slot_prod`` carries a
+  ``keep_hierarchy`` attribute, because a flattened product would have its
+  copy merged with the others into one register again.
+* Slot selects. The decision history (``y_1``, ``y_2``) and the held partial
+  base of an odd round were picked with ``ctl_slot_d3``, which in a load
+  cycle is decoded from ``osc_slot`` in the tree cycle itself. They now use
+  one-hot selects (``tree_slot_hot``, ``tree_odd_hot``) registered from
+  ``ctl_slot_d4`` and ``ctl_even_d4``. The two differ only in the load cycle,
+  and that cycle restarts the sample in the tree and writes no partial base,
+  so no register gets another value. The checker ``a_tree_selects`` asserts
+  that they match in every other cycle.
+
+The copies hold 2,284 flops where the tree register had 332, because Yosys
+removes the bits of a copy that none of its rows reads. With them and the six
+select flops the core has 8,526 flops instead of 6,568, and its area grows
+from 47,077 um2 to 47,700 um2 (360,654 and 357,243 cells).
+
+The one-lane loop, slot engine and OSC1 top-level tests (``loop1_*``,
+``eng1_*``, ``osc1_*`` and ``reg_osc1_top``) pass against the model with the
+change, and the four mutants of the slot core are still killed.
+
 Next steps
 ----------
 
