@@ -692,6 +692,12 @@ wrapper or parameters::
    SYNTH_HIERARCHICAL=1 NUM_CORES=2 syn/run_flow.sh hk_lf_slot synth \
        $(realpath rtl/hk_lf_slot*.v rtl/hk_lf_csa.v)
 
+On the RTL of the build above the unit misses reg2reg by 180.4 ps (hold
++32.6 ps at BC). The worst path runs from ``tree_state[25]`` to
+``lf_state_sum[172]`` in loop row 6. Its first cell is an INVx1 that drives
+42 loads of the products in the trees and takes 234.9 ps, and the rest is the
+row multiplexer and the compressor levels of the tree.
+
 Two changes were made, and both keep every register of the core bit-exact:
 
 * State copies. One tree register in ``hk_lf_slot`` held the state of the
