@@ -696,7 +696,30 @@ On the RTL of the build above the unit misses reg2reg by 180.4 ps (hold
 +32.6 ps at BC). The worst path runs from ``tree_state[25]`` to
 ``lf_state_sum[172]`` in loop row 6. Its first cell is an INVx1 that drives
 42 loads of the products in the trees and takes 234.9 ps, and the rest is the
-row multiplexer and the compressor levels of the tree.
+row multiplexer and the compressor levels of the tree. The in2reg group
+misses by 508.6 ps from ``osc_slot[0]`` to ``lf_base_sum[21]``, through the
+load-cycle slot decode into the held partial base. In the unit every input
+carries the 500 ps port budget, while in OSC1 ``osc_slot`` comes from a flop
+of ``hk_osc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - setup slack, WC, before
+     - hold slack, BC, before
+   * - ``reg2reg``
+     - -180.4
+     - 32.6
+   * - ``in2reg``
+     - -508.6
+     - 73.4
+   * - ``reg2out``
+     - 293.1
+     - 121.8
+   * - ``in2out``
+     - no path
+     - no path
 
 Two changes were made, and both keep every register of the core bit-exact:
 
