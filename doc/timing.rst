@@ -746,6 +746,16 @@ removes the bits of a copy that none of its rows reads. With them and the six
 select flops the core has 8,526 flops instead of 6,568, and its area grows
 from 47,077 um2 to 47,700 um2 (360,654 and 357,243 cells).
 
+After the change the unit still misses reg2reg, by 130.3 ps (hold +32.6 ps),
+but on another path. ``ctl_even_d4`` now also drives the load enables of the
+80 copies, and as a net that leaves its module it is not buffered. One INVx1
+drives its 141 loads in 509.4 ps, and the path from ``load_cycle`` in
+``u_ctl`` through that net into ``sel_f_fixed`` of ``u_sel`` misses. The
+copies need a load enable of their own (a registered copy per tree, for
+example) before the tree paths of this run can be judged. That change and the
+rest of this run's report (the other groups and the tree paths) are not
+taken yet.
+
 The one-lane loop, slot engine and OSC1 top-level tests (``loop1_*``,
 ``eng1_*``, ``osc1_*`` and ``reg_osc1_top``) pass against the model with the
 change, and the four mutants of the slot core are still killed.
