@@ -706,18 +706,28 @@ of ``hk_osc``.
    :header-rows: 1
 
    * - group
-     - setup slack, WC, before
-     - hold slack, BC, before
+     - setup, before
+     - hold, before
+     - setup, after
+     - hold, after
    * - ``reg2reg``
      - -180.4
+     - 32.6
+     - -130.3
      - 32.6
    * - ``in2reg``
      - -508.6
      - 73.4
+     - -550.5
+     - 73.4
    * - ``reg2out``
      - 293.1
      - 121.8
+     - 413.0
+     - 121.8
    * - ``in2out``
+     - no path
+     - no path
      - no path
      - no path
 
@@ -752,8 +762,9 @@ but on another path. ``ctl_even_d4`` now also drives the load enables of the
 drives its 141 loads in 509.4 ps, and the path from ``load_cycle`` in
 ``u_ctl`` through that net into ``sel_f_fixed`` of ``u_sel`` misses. The
 copies need a load enable of their own (a registered copy per tree, for
-example) before the tree paths of this run can be judged. That change and the
-rest of this run's report (the other groups and the tree paths) are not
+example) before the tree paths of this run can be judged. The in2reg group
+now misses by 550.5 ps from ``osc_slot[0]`` through the same net into
+``sel_f_fixed``. That change and the named tree paths of this run are not
 taken yet.
 
 The one-lane loop, slot engine and OSC1 top-level tests (``loop1_*``,
