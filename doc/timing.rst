@@ -702,6 +702,9 @@ load-cycle slot decode into the held partial base. In the unit every input
 carries the 500 ps port budget, while in OSC1 ``osc_slot`` comes from a flop
 of ``hk_osc``.
 
+Path groups of the unit in ps (setup at WC, hold at BC), before and after the
+change below:
+
 .. list-table::
    :header-rows: 1
 
