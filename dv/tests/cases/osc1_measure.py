@@ -624,32 +624,7 @@ def analyse(plan_, bits, image, obs_starts=None, powers=None):
 # Top-level tests
 
 class ObsTop(ot.Osc1Top):
-    """The OSC1 top-level model with hk_obs at one lane behind the OBS registers."""
-
-    def run_control(self):
-        self.obs_units = []
-        super().run_control()
-
-    def _cycle(self, ctl, c, accesses, wanted):
-        if not hasattr(ctl, "obs"):
-            ctl.obs = obs.ObsRegisters(lanes=1)
-            self.obs_units.append(ctl.obs)
-        rest = []
-        for access in accesses:
-            if obs.owns(access.addr):
-                access.error = ctl.obs.access(access, c)
-            else:
-                rest.append(access)
-        super()._cycle(ctl, c, rest, wanted)
-        ctl.obs.step(c, False)
-
-    def resolve_obs(self):
-        """Results of the OBS reads, from obs.py on the decisions of the model."""
-        def decisions_at(cycle):
-            return int(self.y[cycle + 1] > 0)
-
-        for unit in self.obs_units:
-            unit.resolve(decisions_at)
+    """The OSC1 top-level model with the bitstream of every sample."""
 
     def bits(self):
         """Decision of every sample from reset, before the mute, as +-1."""
@@ -843,7 +818,6 @@ def make(test, seed, folder):
     build = overload_scenario if plan_.overload else scenario
     sc, extra = build(plan_, random.Random(seed))
     model = ObsTop(sc).run()
-    model.resolve_obs()
     extra["first_cycle"] = model.cycle_of(0)
     model.write_files(folder / "stim.txt", folder / "apb.txt")
     for line in model.log:
