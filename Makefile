@@ -25,7 +25,7 @@ include $(sort $(wildcard dv/unit/*/tests.mk))
 include $(wildcard dv/tb/tests.mk)
 include dv/tb/tests_osc1.mk
 
-.PHONY: all lint elab test list-tests clean mutants mutants-ci synth synth-osc1 timing-loop
+.PHONY: all lint elab test list-tests test-images clean mutants mutants-ci synth synth-osc1 timing-loop
 
 all: lint test elab
 
@@ -33,8 +33,17 @@ all: lint test elab
 # runs of such tests serialize the build on a lock and reuse the image. The image
 # is linked under a temporary name and renamed, so a parallel make that finds the
 # image never runs a half-written file.
+#
+# Neighbouring tests mostly share sources and flags, so a key is hashed only when
+# the text differs from the test before. A shell per test made every make call
+# take over a second.
 define TEST_KEY
-$(1)_IMAGE := $$($(1)_TOP)-$$(shell printf '%s' '$$($(1)_SRC) $$($(1)_VFLAGS)' | md5sum | cut -c1-12)
+$(1)_KEY_TEXT := $$($(1)_SRC) $$($(1)_VFLAGS)
+ifneq ($$($(1)_KEY_TEXT),$$(LAST_KEY_TEXT))
+LAST_KEY_TEXT := $$($(1)_KEY_TEXT)
+LAST_KEY := $$(shell printf '%s' '$$($(1)_KEY_TEXT)' | md5sum | cut -c1-12)
+endif
+$(1)_IMAGE := $$($(1)_TOP)-$$(LAST_KEY)
 IMAGES += $$($(1)_IMAGE)
 $$($(1)_IMAGE)_TEST ?= $(1)
 endef
@@ -70,8 +79,16 @@ $(foreach t,$(TESTS),$(eval $(call TEST_RULES,$(t))))
 list-tests:
 	@echo $(TESTS)
 
+test-images:
+	@printf '%s %s\n' $(foreach t,$(TESTS),$(t) $($(t)_IMAGE))
+
+# Images are built first and the longest work starts first, from the seconds of
+# an earlier run in dv/scripts/test_times.tsv (refreshed with TEST_TIMES_RECORD=1)
+TEST_TIMES := dv/scripts/test_times.tsv
+
 test:
-	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) $(TESTS) $(PY_TESTS)
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --times $(TEST_TIMES) \
+	  $(if $(TEST_TIMES_RECORD),--record $(TEST_TIMES)) $(TESTS) $(PY_TESTS)
 
 # Both builds are checked whole, and the OSC1 build is checked even when TX4 fails
 lint:

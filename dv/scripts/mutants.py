@@ -272,10 +272,12 @@ def run_one(row, build):
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
+    # Byte code is left out because tests running beside us rewrite it
     for item in ("rtl", "dv", "Makefile", "scripts"):
         src = ROOT / item
         if src.is_dir():
-            shutil.copytree(src, work / item)
+            shutil.copytree(src, work / item,
+                            ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
         elif src.exists():
             shutil.copy2(src, work / item)
     path = work / row["file"]

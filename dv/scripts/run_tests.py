@@ -1,23 +1,24 @@
 #!/usr/bin/env python3
-"""Run the named tests in parallel and print one summary line."""
+"""Build the test images, run the named tests in parallel and print one summary line."""
 import argparse
-import concurrent.futures as cf
 import pathlib
 import subprocess
 import sys
+import threading
 import time
 
 from id_list import read_id_list
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+MAKE = ["make", "-s", "--no-print-directory"]
+
+# An image build runs its C++ compiler on two cores (--build-jobs 2)
+BUILD_WEIGHT = 2
+DEFAULT_SECONDS = 60.0
 
 
-def run_one(name, timeout):
+def run_command(cmd, timeout):
     start = time.time()
-    if name.startswith("py:"):
-        cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", name[3:]]
-    else:
-        cmd = ["make", "-s", "--no-print-directory", f"run-{name}"]
     try:
         proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
         ok = proc.returncode == 0
@@ -25,26 +26,174 @@ def run_one(name, timeout):
     except subprocess.TimeoutExpired:
         ok = False
         out = f"wall-clock timeout after {timeout} s"
-    return name, ok, out, time.time() - start
+    return ok, out, time.time() - start
+
+
+def test_command(name):
+    if name.startswith("py:"):
+        return [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", name[3:]]
+    return MAKE + [f"run-{name}"]
+
+
+def image_map(tests):
+    """Image of every Verilator test, as the Makefile names it."""
+    names = [t for t in tests if not t.startswith("py:")]
+    if not names:
+        return {}
+    proc = subprocess.run(MAKE + ["test-images", f"TESTS={' '.join(names)}"], cwd=ROOT,
+                          capture_output=True, text=True, check=True)
+    images = dict(line.split() for line in proc.stdout.splitlines() if line.strip())
+    missing = [t for t in names if t not in images]
+    if missing:
+        raise SystemExit(f"no image for {', '.join(missing)}")
+    return images
+
+
+def read_times(path):
+    times = {}
+    if path and path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 3 and not line.startswith("#"):
+                times[(fields[0], fields[1])] = float(fields[2])
+    return times
+
+
+def write_times(path, times):
+    rows = sorted(times.items(), key=lambda item: (item[0][0], -item[1], item[0][1]))
+    with path.open("w") as handle:
+        handle.write("# measured seconds of image builds and test runs, read by run_tests.py\n")
+        for (kind, name), secs in rows:
+            handle.write(f"{kind}\t{name}\t{secs:.0f}\n")
+
+
+def image_top(image):
+    return image.rsplit("-", 1)[0]
+
+
+class Scheduler:
+    """Longest path first over image builds and the tests that wait for them."""
+
+    def __init__(self, tests, images, times, jobs, timeout):
+        self.images = images
+        self.jobs = jobs
+        self.timeout = timeout
+        self.lock = threading.Condition()
+        self.free = jobs
+        self.running = 0
+        self.measured = {}
+        self.results = []
+
+        def estimate(kind, name, fallback_key=None):
+            if (kind, name) in times:
+                return times[(kind, name)]
+            same = [s for (k, n), s in times.items() if k == kind and fallback_key
+                    and image_top(n) == fallback_key]
+            return max(same) if same else DEFAULT_SECONDS
+
+        self.run_estimate = {t: estimate("test", t) for t in tests}
+        waiting = {}
+        for test in tests:
+            if test in images:
+                waiting.setdefault(images[test], []).append(test)
+        self.waiting = waiting
+        self.ready = [(self.run_estimate[t], "test", t) for t in tests if t not in images]
+        for image, members in waiting.items():
+            longest = max(self.run_estimate[t] for t in members)
+            build = estimate("image", image, image_top(image))
+            self.ready.append((build + longest, "image", image))
+        self.pending = len(self.ready) + sum(len(m) for m in waiting.values())
+
+    def take(self):
+        """Highest priority item, once a slot is free. An image may take its second
+        slot on credit, so it is never held back behind single-slot tests."""
+        with self.lock:
+            while True:
+                if self.pending == 0:
+                    return None
+                if self.ready and self.free > 0:
+                    self.ready.sort(key=lambda item: -item[0])
+                    _, kind, name = self.ready.pop(0)
+                    weight = BUILD_WEIGHT if kind == "image" else 1
+                    self.free -= weight
+                    return kind, name, weight
+                self.lock.wait()
+
+    def done(self, kind, name, weight, ok, out, secs):
+        with self.lock:
+            self.free += weight
+            self.pending -= 1
+            if kind == "image":
+                members = self.waiting.pop(name)
+                if ok:
+                    self.measured[("image", name)] = secs
+                    for test in members:
+                        self.ready.append((self.run_estimate[test], "test", test))
+                else:
+                    # Tests of an image that did not build fail without a run
+                    for test in members:
+                        self.results.append((test, False, f"image {name} did not build", 0.0))
+                        self.pending -= 1
+                self.results.append((f"image:{name}", ok, out, secs))
+            else:
+                self.measured[("test", name)] = secs
+                self.results.append((name, ok, out, secs))
+            self.lock.notify_all()
+
+    def worker(self):
+        while True:
+            item = self.take()
+            if item is None:
+                return
+            kind, name, weight = item
+            try:
+                if kind == "image":
+                    test = next(t for t, i in self.images.items() if i == name)
+                    ok, out, secs = run_command(MAKE + [f"build-{test}"], self.timeout)
+                else:
+                    ok, out, secs = run_command(test_command(name), self.timeout)
+            except OSError as error:
+                ok, out, secs = False, f"could not start: {error}", 0.0
+            self.done(kind, name, weight, ok, out, secs)
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--times", type=pathlib.Path, help="measured seconds that order the run")
+    parser.add_argument("--record", type=pathlib.Path, help="write this run's seconds here")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
     if not args.tests:
         print("no tests given")
         return 1
     xfail = read_id_list(ROOT / "dv" / "known_failures.txt")
+    images = image_map(args.tests)
+    times = read_times(args.times)
+    scheduler = Scheduler(args.tests, images, times, args.jobs, args.timeout)
+
     passed = failed = expected = 0
     unexpected_pass = []
-    with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t, args.timeout) for t in args.tests]
-        for fut in cf.as_completed(futures):
-            name, ok, out, secs = fut.result()
-            if ok:
+    printed = 0
+    threads = [threading.Thread(target=scheduler.worker, daemon=True) for _ in range(args.jobs)]
+    for thread in threads:
+        thread.start()
+
+    # Results are printed by this thread as they come in
+    while True:
+        with scheduler.lock:
+            while printed == len(scheduler.results) and any(t.is_alive() for t in threads):
+                scheduler.lock.wait(timeout=1.0)
+            batch = scheduler.results[printed:]
+            printed += len(batch)
+        for name, ok, out, secs in batch:
+            if name.startswith("image:"):
+                if ok:
+                    print(f"IMAGE {name[6:]} ({secs:.0f} s)", flush=True)
+                    continue
+                tag = "FAIL"
+            elif ok:
                 passed += 1
                 tag = "PASS"
                 if name in xfail:
@@ -59,6 +208,20 @@ def main():
             if not ok:
                 for line in out.strip().splitlines()[-15:]:
                     print(f"      {line}")
+        if not batch and not any(t.is_alive() for t in threads):
+            break
+
+    # A test that never reported counts as failed
+    reported = {name for name, _, _, _ in scheduler.results}
+    for name in args.tests:
+        if name not in reported:
+            failed += 1
+            print(f"FAIL  {name} (no result)")
+
+    if args.record:
+        merged = read_times(args.record)
+        merged.update(scheduler.measured)
+        write_times(args.record, merged)
     for name in unexpected_pass:
         print(f"note: {name} passes but is listed as a known failure")
     print(f"known failures: {expected} ({', '.join(sorted(n for n in xfail if n in args.tests))})")
