@@ -104,12 +104,13 @@ elab:
 	exit $$status
 
 mutants:
-	$(PYTHON) dv/scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs 4
+	$(PYTHON) dv/scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs 4 \
+	  --times $(TEST_TIMES)
 
 # Mutants of the units whose own tests pass
 mutants-ci:
 	$(PYTHON) dv/scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs 4 \
-	  --units $(shell grep -v '^#' dv/mutants_ci.txt)
+	  --times $(TEST_TIMES) --units $(shell grep -v '^#' dv/mutants_ci.txt)
 
 clean:
 	rm -rf $(BUILD)

@@ -10,6 +10,7 @@ import subprocess
 import sys
 
 from id_list import read_id_list
+from run_tests import image_map, read_times
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
@@ -334,9 +335,21 @@ def run(args):
     rows = [r for r in rows if r["id"] not in proved]
     build = ROOT / args.build
     build.mkdir(parents=True, exist_ok=True)
+
+    # Image build and test run of an earlier run, zero when not measured
+    times = read_times(ROOT / args.times) if args.times else {}
+    tests = sorted({r["test"] for r in rows})
+    images = image_map(tests) if times else {}
+    expected = {t: times.get(("image", images.get(t)), 0.0) + times.get(("test", t), 0.0)
+                for t in tests}
+
     results = []
     with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status, tail in pool.map(lambda r: run_one(r, build), rows):
+        # Longest rows are started first, and results are still printed in table order
+        futures = {}
+        for row in sorted(rows, key=lambda r: -expected[r["test"]]):
+            futures[row["id"]] = pool.submit(run_one, row, build)
+        for row, status, tail in (futures[r["id"]].result() for r in rows):
             results.append((row, status))
             print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['operator']:15} "
                   f"{status}", flush=True)
@@ -378,6 +391,7 @@ def main():
     p_run.add_argument("--build", required=True)
     p_run.add_argument("--jobs", type=int, default=4)
     p_run.add_argument("--units", nargs="*")
+    p_run.add_argument("--times", help="measured seconds that order the run")
     args = parser.parse_args()
     return draw(args) if args.cmd == "draw" else run(args)
 

@@ -42,11 +42,7 @@ def image_map(tests):
         return {}
     proc = subprocess.run(MAKE + ["test-images", f"TESTS={' '.join(names)}"], cwd=ROOT,
                           capture_output=True, text=True, check=True)
-    images = dict(line.split() for line in proc.stdout.splitlines() if line.strip())
-    missing = [t for t in names if t not in images]
-    if missing:
-        raise SystemExit(f"no image for {', '.join(missing)}")
-    return images
+    return dict(line.split() for line in proc.stdout.splitlines() if len(line.split()) == 2)
 
 
 def read_times(path):
@@ -170,6 +166,10 @@ def main():
         return 1
     xfail = read_id_list(ROOT / "dv" / "known_failures.txt")
     images = image_map(args.tests)
+    unknown = [t for t in args.tests if not t.startswith("py:") and t not in images]
+    if unknown:
+        print(f"no such test: {', '.join(unknown)}")
+        return 1
     times = read_times(args.times)
     scheduler = Scheduler(args.tests, images, times, args.jobs, args.timeout)
 
