@@ -80,7 +80,7 @@ list-tests:
 	@echo $(TESTS)
 
 test-images:
-	@printf '%s %s\n' $(foreach t,$(TESTS),$(t) $($(t)_IMAGE))
+	@printf '%s %s %s\n' $(foreach t,$(TESTS),$(t) $($(t)_IMAGE) $(words $($(t)_SRC)))
 
 # Images are built first and the longest work starts first, from the seconds of
 # an earlier run in dv/scripts/test_times.tsv (refreshed with TEST_TIMES_RECORD=1)

@@ -340,8 +340,8 @@ def run(args):
     times = read_times(ROOT / args.times) if args.times else {}
     tests = sorted({r["test"] for r in rows})
     images = image_map(tests) if times else {}
-    expected = {t: times.get(("image", images.get(t)), 0.0) + times.get(("test", t), 0.0)
-                for t in tests}
+    expected = {t: times.get(("image", images.get(t, ("", 0))[0]), 0.0)
+                + times.get(("test", t), 0.0) for t in tests}
 
     results = []
     with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -36,13 +36,14 @@ def test_command(name):
 
 
 def image_map(tests):
-    """Image of every Verilator test, as the Makefile names it."""
+    """Image of every Verilator test, as the Makefile names it, and its count of sources."""
     names = [t for t in tests if not t.startswith("py:")]
     if not names:
         return {}
     proc = subprocess.run(MAKE + ["test-images", f"TESTS={' '.join(names)}"], cwd=ROOT,
                           capture_output=True, text=True, check=True)
-    return dict(line.split() for line in proc.stdout.splitlines() if len(line.split()) == 2)
+    rows = [line.split() for line in proc.stdout.splitlines()]
+    return {row[0]: (row[1], int(row[2])) for row in rows if len(row) == 3}
 
 
 def read_times(path):
@@ -71,34 +72,46 @@ class Scheduler:
     """Longest path first over image builds and the tests that wait for them."""
 
     def __init__(self, tests, images, times, jobs, timeout):
-        self.images = images
-        self.jobs = jobs
+        self.images = {test: image for test, (image, _) in images.items()}
         self.timeout = timeout
         self.lock = threading.Condition()
         self.free = jobs
-        self.running = 0
         self.measured = {}
         self.results = []
 
-        def estimate(kind, name, fallback_key=None):
-            if (kind, name) in times:
-                return times[(kind, name)]
-            same = [s for (k, n), s in times.items() if k == kind and fallback_key
-                    and image_top(n) == fallback_key]
-            return max(same) if same else DEFAULT_SECONDS
+        # Work not measured yet is ranked by the number of sources of its image,
+        # which puts the top-level and loop images and their tests first
+        sources = {image: count for image, count in images.values()}
+        measured_runs = {}
+        for test, image in self.images.items():
+            if ("test", test) in times:
+                measured_runs.setdefault(image, []).append(times[("test", test)])
 
-        self.run_estimate = {t: estimate("test", t) for t in tests}
-        waiting = {}
+        def run_estimate(test):
+            if ("test", test) in times:
+                return times[("test", test)]
+            image = self.images.get(test)
+            if image is None:
+                return DEFAULT_SECONDS
+            return max(measured_runs.get(image, [sources[image]]))
+
+        def build_estimate(image):
+            if ("image", image) in times:
+                return times[("image", image)]
+            same_top = [secs for (kind, name), secs in times.items()
+                        if kind == "image" and image_top(name) == image_top(image)]
+            return max(same_top) if same_top else sources[image]
+
+        self.run_estimate = {t: run_estimate(t) for t in tests}
+        self.waiting = {}
         for test in tests:
-            if test in images:
-                waiting.setdefault(images[test], []).append(test)
-        self.waiting = waiting
-        self.ready = [(self.run_estimate[t], "test", t) for t in tests if t not in images]
-        for image, members in waiting.items():
+            if test in self.images:
+                self.waiting.setdefault(self.images[test], []).append(test)
+        self.ready = [(self.run_estimate[t], "test", t) for t in tests if t not in self.images]
+        for image, members in self.waiting.items():
             longest = max(self.run_estimate[t] for t in members)
-            build = estimate("image", image, image_top(image))
-            self.ready.append((build + longest, "image", image))
-        self.pending = len(self.ready) + sum(len(m) for m in waiting.values())
+            self.ready.append((build_estimate(image) + longest, "image", image))
+        self.pending = len(self.ready) + sum(len(m) for m in self.waiting.values())
 
     def take(self):
         """Highest priority item, once a slot is free. An image may take its second
@@ -121,6 +134,7 @@ class Scheduler:
             self.pending -= 1
             if kind == "image":
                 members = self.waiting.pop(name)
+                self.results.append((f"image:{name}", ok, out, secs))
                 if ok:
                     self.measured[("image", name)] = secs
                     for test in members:
@@ -130,7 +144,6 @@ class Scheduler:
                     for test in members:
                         self.results.append((test, False, f"image {name} did not build", 0.0))
                         self.pending -= 1
-                self.results.append((f"image:{name}", ok, out, secs))
             else:
                 self.measured[("test", name)] = secs
                 self.results.append((name, ok, out, secs))
