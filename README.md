@@ -96,10 +96,19 @@ come with the machine image, and the Python packages are listed in
 | `make snr-const-rounding` | the loop's block machine in floating point with exact and with rounded constants at the inverse-Chebyshev order-4 point (about 3 minutes, outside CI) |
 | `make timing-loop`, `make synth`, `make synth-osc1` | OpenROAD flow synthesis and slow-corner timing of the loop slice, `hk_tx4` and `hk_osc1` (outside CI, see `doc/timing.rst`) |
 
-CI runs `bash .ci/run`, which installs the Python packages and runs
-`make lint`, `make elab`, `make mutants-ci` and `make test`. Tests that are
-known to fail are listed in `dv/known_failures.txt` and below. They are run and
-reported, and they do not fail CI.
+CI runs `bash .ci/run`, which installs the Python packages and starts
+`make lint`, `make elab` and `make mutants-ci` beside `make test`, each in its
+own build folder. Their logs are printed in that order once all four have
+ended, and CI fails when any of them fails. Tests that are known to fail are
+listed in `dv/known_failures.txt` and below. They are run and reported, and
+they do not fail CI.
+
+`make test` builds the Verilator images before the tests that use them and
+starts the longest work first. It takes the seconds of an earlier run from
+`dv/scripts/test_times.tsv` when that file exists (`make test
+TEST_TIMES_RECORD=1` writes it). Work without an entry is ranked by the number
+of sources of its image, so the top-level and loop images and their tests come
+first.
 
 The testbench is plain SystemVerilog with classes (`dv/tb/`), driven by
 scenario files that the Python model writes (`dv/model/hkmodel/`). The model
@@ -173,9 +182,11 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 `make test` ran 195 entries (Verilator tests and Python test files). 192
 passed, and the 3 known failures below failed as listed. A fresh clone with an
 empty HOME ran all of `.ci/run` (lint, elab, mutants and tests, Verilator
-images built from scratch) in 26 minutes on 8 cores, with a synthesis run
-taking two of them, well over the ten minutes we aim at. The top-level and
-loop tests take most of it, because each builds and simulates the full loop.
+images built from scratch, one step after another) in 26 minutes on 8 cores,
+with a synthesis run taking two of them, well over the ten minutes we aim at.
+The top-level and loop tests take most of it, because each builds and
+simulates the full loop. The run with the steps side by side has not been
+timed on a quiet machine yet.
 
 ## Known issues
 
