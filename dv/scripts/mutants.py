@@ -10,6 +10,8 @@ import subprocess
 import sys
 
 from id_list import read_id_list
+from run_group import run_group
+from run_tests import image_map, read_times
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
@@ -272,10 +274,12 @@ def run_one(row, build):
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
+    # Byte code is left out because tests running beside us rewrite it
     for item in ("rtl", "dv", "Makefile", "scripts"):
         src = ROOT / item
         if src.is_dir():
-            shutil.copytree(src, work / item)
+            shutil.copytree(src, work / item,
+                            ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
         elif src.exists():
             shutil.copy2(src, work / item)
     path = work / row["file"]
@@ -304,18 +308,16 @@ def run_one(row, build):
     proc = subprocess.run(build_cmd, cwd=work, capture_output=True, text=True)
     if proc.returncode != 0:
         return row, "no-build", proc.stdout[-400:] + proc.stderr[-400:]
-    try:
-        proc = subprocess.run(["make", "-s", "--no-print-directory", f"BUILD={work}/build",
-                               f"run-{row['test']}"], cwd=work, capture_output=True, text=True,
-                              timeout=1200)
-    except subprocess.TimeoutExpired:
+    code, out = run_group(["make", "-s", "--no-print-directory", f"BUILD={work}/build",
+                           f"run-{row['test']}"], work, 1200)
+    if code is None:
         return row, "timeout", "no result within 1200 s"
     # The simulation writes run.log only after the stimulus step has passed. A
     # stimulus step that fails has not run the mutant, so it is no kill.
     if not (work / "build" / "tests" / row["test"] / "run.log").exists():
-        return row, "no-run", proc.stdout[-400:] + proc.stderr[-400:]
-    status = "killed" if proc.returncode != 0 else "survived"
-    return row, status, proc.stdout[-400:]
+        return row, "no-run", out[-800:]
+    status = "killed" if code != 0 else "survived"
+    return row, status, out[-400:]
 
 
 def run(args):
@@ -332,9 +334,21 @@ def run(args):
     rows = [r for r in rows if r["id"] not in proved]
     build = ROOT / args.build
     build.mkdir(parents=True, exist_ok=True)
+
+    # Image build and test run of an earlier run, zero when not measured
+    times = read_times(ROOT / args.times) if args.times else {}
+    tests = sorted({r["test"] for r in rows})
+    images = image_map(tests) if times else {}
+    expected = {t: times.get(("image", images.get(t, ("", 0))[0]), 0.0)
+                + times.get(("test", t), 0.0) for t in tests}
+
     results = []
     with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status, tail in pool.map(lambda r: run_one(r, build), rows):
+        # Longest rows are started first, and results are still printed in table order
+        futures = {}
+        for row in sorted(rows, key=lambda r: -expected[r["test"]]):
+            futures[row["id"]] = pool.submit(run_one, row, build)
+        for row, status, tail in (futures[r["id"]].result() for r in rows):
             results.append((row, status))
             print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['operator']:15} "
                   f"{status}", flush=True)
@@ -376,6 +390,7 @@ def main():
     p_run.add_argument("--build", required=True)
     p_run.add_argument("--jobs", type=int, default=4)
     p_run.add_argument("--units", nargs="*")
+    p_run.add_argument("--times", help="measured seconds that order the run")
     args = parser.parse_args()
     return draw(args) if args.cmd == "draw" else run(args)
 
