@@ -114,10 +114,10 @@ top.
      - no state or base register wraps, the overload detector fires first
      - state and base range assertions of the ``hk_lf`` checker in every top and loop image. ``lf_core_r1``, ``loop_overload``, ``loop_full_scale``, ``tx4_swap_overload_lanes``
      - A
-     - state entry above half its range, base value beyond the overload limit. No proof, see Gaps
+     - state entry above half its range, base value beyond the overload limit. The detector's flag and restart are proved (``make formal``), the absence of a wrap is not, see Gaps
    * - I3
      - no command lost, duplicated or executed off its sample
-     - ``seq_*`` (with a reference queue), ``tx4_cmd_timing``, ``tx4_push_sync``, ``tx4_meet_cycle``, ``hk_seq.sby`` (outside make)
+     - ``seq_*`` (with a reference queue), ``tx4_cmd_timing``, ``tx4_push_sync``, ``tx4_meet_cycle``, ``make formal`` (queue check bounded at depth 22, outside CI)
      - B, R, A
      - queue full, push as the head leaves, flush of queued, staged and in-flight commands
    * - C1
@@ -505,8 +505,10 @@ new tests below.
   expected values there until the specification says which is meant.
 * ``OBSc_POWER_LO`` read in the cycle that ends a measurement is checked only
   at unit level.
-* The overload property (I2) rests on assertions in simulation, and the
-  command queue proof covers depth 4 and 22 cycles only.
+* That no state register wraps (I2) rests on assertions in simulation. The
+  proofs cover the detector (its flag from the whole values and the restart
+  that follows), not the loop that feeds it, and the command queue check is
+  bounded at depth 4 and 22 cycles.
 * Coverage is not collected, so the cover points above have not been
   measured.
 
