@@ -267,4 +267,10 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
 * Mutant M31 in `hk_obs_power` changes only an internal settled flag that no
   port of `hk_obs` reads. It is killed by the bound checker's assertion that
   the power sum holds while that flag is up, not by a difference at the ports.
+* The specification defines the wrap of the 64-bit timebase for the counter
+  and the OSC1 slot rule only. It does not say whether the lead check
+  `T >= t_out + 128` wraps, nor how the dither origin and the late-sample rule
+  of the ingress treat samples after the wrap, which a sync load near 2^64 can
+  reach. No TX4 test crosses the wrap (`doc/verification.rst`, section
+  "Gaps").
 * Coverage is not measured, and there is no layout run.
