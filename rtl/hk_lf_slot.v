@@ -113,6 +113,7 @@ module hk_lf_slot (
   wire ctl_keep_d4;
   wire ctl_init_d4;
   wire ctl_even_d4;
+  wire ctl_copy_d4;
   wire [SLOT_W-1:0] ctl_slot_d4;
   wire ctl_bypass_d4;
   wire [SLOT_W-1:0] ctl_slot_d3;
@@ -141,6 +142,7 @@ module hk_lf_slot (
       .ctl_keep_d4   (ctl_keep_d4),
       .ctl_init_d4   (ctl_init_d4),
       .ctl_even_d4   (ctl_even_d4),
+      .ctl_copy_d4   (ctl_copy_d4),
       .ctl_slot_d4   (ctl_slot_d4),
       .ctl_bypass_d4 (ctl_bypass_d4),
       .ctl_slot_d3   (ctl_slot_d3),
@@ -235,7 +237,7 @@ module hk_lf_slot (
   // Resolved states per slot, and the state the trees load
   // With N = 1 the state a tree needs is resolved in the cycle before, so it
   // bypasses the slot register. Only even rounds read the state, and every
-  // product keeps its own copy of it.
+  // product keeps its own copy of it, loaded on the registered ctl_copy_d4.
   reg [STATE_W-1:0] slot_state[0:SLOTS-1];
   wire [STATE_W-1:0] tree_state = ctl_bypass_d4 ? resolved : slot_state[ctl_slot_d4];
   integer index;
@@ -336,7 +338,7 @@ module hk_lf_slot (
         ) u_prod (
             .clk        (clk),
             .rst_n      (rst_n),
-            .prod_load  (ctl_even_d4),
+            .prod_load  (ctl_copy_d4),
             .prod_digits(digits[l*LF_DSEL_W+:LF_DSEL_W]),
             .prod_state (tree_state[l*HK_S_W+:HK_S_W]),
             .prod_rows  (operands[l*LOOP_ROWS*HK_S_W+:LOOP_ROWS*HK_S_W])
@@ -351,7 +353,7 @@ module hk_lf_slot (
         ) u_prod (
             .clk        (clk),
             .rst_n      (rst_n),
-            .prod_load  (ctl_even_d4),
+            .prod_load  (ctl_copy_d4),
             .prod_digits(digits[(HK_STATES+l)*LF_DSEL_W+:LF_DSEL_W]),
             .prod_state (tree_state[SBLOCK_W+l*HK_OSC_W+:HK_OSC_W]),
             .prod_rows  (operands[(USED*LOOP_ROWS+l*WIDE_ROWS)*HK_S_W+:WIDE_ROWS*HK_S_W])
@@ -395,7 +397,7 @@ module hk_lf_slot (
         ) u_prod (
             .clk        (clk),
             .rst_n      (rst_n),
-            .prod_load  (ctl_even_d4),
+            .prod_load  (ctl_copy_d4),
             .prod_digits(sel_fo_digits[(2*i+l)*OSC_DSEL_W+:OSC_DSEL_W]),
             .prod_state (tree_state[SBLOCK_W+l*HK_OSC_W+:HK_OSC_W]),
             .prod_rows  (operands[l*BLOCK_ROWS*HK_OSC_W+:BLOCK_ROWS*HK_OSC_W])
@@ -441,7 +443,7 @@ module hk_lf_slot (
       ) u_base (
           .clk        (clk),
           .rst_n      (rst_n),
-          .prod_load  (ctl_even_d4),
+          .prod_load  (ctl_copy_d4),
           .prod_digits(sel_r0_digits[i*LF_DSEL_W+:LF_DSEL_W]),
           .prod_state (tree_state[OFFSET+:SW]),
           .prod_rows  (base_operands[FIRST*HK_B_W+:ROWS*HK_B_W])
@@ -454,7 +456,7 @@ module hk_lf_slot (
       ) u_part (
           .clk        (clk),
           .rst_n      (rst_n),
-          .prod_load  (ctl_even_d4),
+          .prod_load  (ctl_copy_d4),
           .prod_digits(sel_r1_digits[i*LF_DSEL_W+:LF_DSEL_W]),
           .prod_state (tree_state[OFFSET+:SW]),
           .prod_rows  (part_operands[FIRST*HK_B_W+:ROWS*HK_B_W])

@@ -19,6 +19,7 @@ module hk_lf_slot_ctl (
     ctl_keep_d4,
     ctl_init_d4,
     ctl_even_d4,
+    ctl_copy_d4,
     ctl_slot_d4,
     ctl_bypass_d4,
     ctl_slot_d3,
@@ -65,6 +66,7 @@ module hk_lf_slot_ctl (
   output wire ctl_keep_d4;
   output wire ctl_init_d4;
   output wire ctl_even_d4;
+  output reg ctl_copy_d4;
   output wire [SLOT_W-1:0] ctl_slot_d4;
   output wire ctl_bypass_d4;
   output wire [SLOT_W-1:0] ctl_slot_d3;
@@ -152,6 +154,17 @@ module hk_lf_slot_ctl (
       swap_q         <= {seq_swap_valid, swap_q[D_IN-1:D_SEL+1]};
       clear_q        <= {osc_clear, clear_q[D_IN-1:D_SEL+1]};
     end
+  end
+
+  // Load enable of the state copies
+  // This flop holds the inverse of odd_q[D_SEL], so the 80 copies see a flop
+  // and not the load-cycle mux. It only differs from ctl_even_d4 in a load
+  // cycle, where the next tree cycle either has its state digits cleared or
+  // restarts, so the copy is never read.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctl_copy_d4 <= 1'b1;
+    else if (load_cycle) ctl_copy_d4 <= ~load_odd_5;
+    else ctl_copy_d4 <= ~odd_q[D_SEL+1];
   end
 
   // Select stage, the sample at D = 4

@@ -7,6 +7,8 @@ module hk_lf_slot_sva (
     qz_y,
     ctl_slot_d4,
     ctl_even_d4,
+    ctl_keep_d4,
+    ctl_copy_d4,
     ctl_slot_d3,
     ctl_even_d3,
     ctl_restart_d3,
@@ -15,6 +17,10 @@ module hk_lf_slot_sva (
     ctl_valid_d2,
     tree_slot_hot,
     tree_odd_hot,
+    sel_f_digits,
+    sel_fo_digits,
+    sel_r0_digits,
+    sel_r1_digits,
     lf_state,
     lf_osc_sum,
     lf_osc_carry
@@ -22,10 +28,13 @@ module hk_lf_slot_sva (
 
   /* verilator lint_off UNUSEDPARAM */
   `include "hk_defs.vh"
+  `include "hk_lf_defs.vh"
   `include "hk_osc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int SLOTS = HK_OSC_SLOTS;
+  localparam int ROW_DIGITS_W = HK_OSC_COLS * LF_DSEL_W;
+  localparam int OSC_DSEL_W = HK_OSC_DIGITS * LF_DIGIT_W;
   localparam logic signed [HK_OSC_W-1:0] OSC_RANGE = HK_OSC_W'(1) <<< (HK_OSC_W - 2);
 
   input logic clk;
@@ -35,6 +44,8 @@ module hk_lf_slot_sva (
   input logic qz_y;
   input logic [HK_OSC_SLOT_W-1:0] ctl_slot_d4;
   input logic ctl_even_d4;
+  input logic ctl_keep_d4;
+  input logic ctl_copy_d4;
   input logic [HK_OSC_SLOT_W-1:0] ctl_slot_d3;
   input logic ctl_even_d3;
   input logic ctl_restart_d3;
@@ -43,6 +54,10 @@ module hk_lf_slot_sva (
   input logic ctl_valid_d2;
   input logic [HK_OSC_SLOTS-1:0] tree_slot_hot;
   input logic [HK_OSC_SLOTS-1:0] tree_odd_hot;
+  input logic [HK_STATES*ROW_DIGITS_W-1:0] sel_f_digits;
+  input logic [HK_OSC_FO_WORDS*OSC_DSEL_W-1:0] sel_fo_digits;
+  input logic [ROW_DIGITS_W-1:0] sel_r0_digits;
+  input logic [ROW_DIGITS_W-1:0] sel_r1_digits;
   input logic [HK_STATES*HK_S_W-1:0] lf_state;
   input logic [HK_OSC_STATES*HK_OSC_W-1:0] lf_osc_sum;
   input logic [HK_OSC_STATES*HK_OSC_W-1:0] lf_osc_carry;
@@ -102,6 +117,24 @@ module hk_lf_slot_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       !load_cycle |-> tree_slot_hot == SLOTS'(1) << ctl_slot_d3 &&
       tree_odd_hot == (ctl_even_d3 ? '0 : SLOTS'(1) << ctl_slot_d3));
+
+  // State copies
+  // The copies load on ctl_copy_d4, which matches ctl_even_d4 outside the
+  // load cycle. A copy is read only behind nonzero digits, and those need
+  // ctl_keep_d4 in the cycle of the load. So a sample that keeps its state
+  // products either loads its copies or restarts in the tree, and every
+  // other sample has zero digits whatever its copies hold.
+  a_copy_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !load_cycle |-> ctl_copy_d4 == ctl_even_d4);
+
+  a_copy_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_keep_d4 && !ctl_copy_d4 |=> ctl_restart_d3);
+
+  a_copy_unread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ctl_keep_d4 |=> sel_f_digits == '0 && sel_fo_digits == '0 &&
+      sel_r0_digits == '0 && sel_r1_digits == '0);
 
   // Every slot restarts after a load
   a_load_pending :
