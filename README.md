@@ -155,6 +155,9 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | full-scale input at order 8, three episodes | every bit equal through 45 overload restarts, so the output matches the model from each restart on, and latency 58.00 samples after each episode | match within 64 samples, fixed L_TX | `run-tx4_overload_fullscale` |
 | sync pulse at order 8 while a swap and four other commands are queued, staged and in flight | every bit, tready, irq and counter equal | exact sample | `run-tx4_sync_pending` |
 | command pushes whose access phase begins from five cycles before to two cycles after a sync load (retune, mute, swap) | accepted pushes flushed and counted, later pushes checked in the new timebase, every output bit equal | no command lost, duplicated or off its sample | `run-tx4_push_sync` |
+| ingress rules, resets and same-cycle rules at the top level | misaligned, late, stalled, overlapping and horizon bursts, a full sample memory with backpressure; resets during a preparation, with the memory full, a swap pending and a sync armed, with an APB read and a stream beat in the first cycle after each; a push to a full queue as the head leaves, `SYNC_ARM` and `TIME_LO` in the pulse and load cycles, `CLEAR_COUNTERS` and write-one-to-clear against a same-cycle event: every bit, read and counter equal | every bit | `run-tx4_ingress_rules`, `run-tx4_reset_states`, `run-tx4_meet_cycle` |
+| latency after a bank swap | 58.00, 58.04 and 58.00 samples after three swaps | fixed L_TX | `run-tx4_latency_swap` |
+| OSC1 starts on overload restart samples | a start, a restart of a running slot and a start with a swap on restart samples, every bit equal | every bit | `run-osc1_start_restart` |
 | observation path, in-band over out-of-band power against an FFT of the same bitstream (order-4 bank, L = 4092, r = 4) | 7.046 dB from the registers and from the FFT, difference 0.000 dB | within the specification's derived tolerance (0.031 dB here) | `run-tx4_obs_tone` |
 | observation path against the model | every result and status bit, both channels, every ratio, 1, 2 and 4 lanes, starts, aborts, setup writes while busy, reset in mid-measurement | every bit | `obs_*` unit tests, `run-tx4_obs_events`, `run-tx4_obs_setup` |
 | OSC1 tones in the bit-exact and floating-point models, N = 1 to 3 | frequency within 0.01 bin, phase within 0.01 rad, amplitude within 0.1 dB of the thesis's equations. Three tones at N = 3 (Butterworth order 6 at 0.3): bit-exact SNR within 0.45 dB of the floating-point model, noise within 1.4 dB of the prediction | 1 dB, 2 dB | `py:dv/model/tests/test_osc.py`, `py:dv/unit/osc/test_osc_exact_tones.py` in `make test` |
@@ -174,20 +177,22 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
 | OSC1 bank preparation time, three slot sets | 2,969 cycles at order 8 | at most 4,096 cycles | `run-eng1_slot_sets`, `run-eng1_slot_extremes`, `run-eng1_slot_errors` |
 | mutants | 42 rows, all run in CI. 35 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43 and the `hk_lf_eng_slot` rows M44 to M46 and M48, 5 proved equivalent with eqy, 2 waived with reasons (M16, M19). Rows that left the table: three that slang refuses, and M01, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
+| overload detector proofs (SymbiYosys) | flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane: proved without bound (k-induction) in about 20 s each, every cover reached. Command queue: bounded check at depth 22 passed | proofs at small sizes | `make formal` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
 | whole block (`hk_tx4`), before placement | 1,000,183 cells, 132,074 um2. With the unbuffered synchronized reset left out of timing, worst setup slack at WC -621.6 ps (`time_restart` through `hk_seq` into the NCO mixer) and -92.6 ps in2reg (APB decode into a counter); with it, -330,627.5 ps. Worst hold slack at BC +2.4 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` |
-| OSC1 build (`hk_osc1`), before placement | 661,335 cells, 87,963 um2. With the unbuffered synchronized reset left out of timing, worst setup slack at WC -141.2 ps (the slot core's tree cycle) and -242.4 ps in2reg (APB decode into a counter). Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1` |
+| OSC1 build (`hk_osc1`), before placement | 656,686 cells, 88,200 um2, with the counter and NCO changes and the first slot core change (RTL of commit `e7e6e2c`). With the unbuffered synchronized reset left out of timing, worst setup slack at WC -152.7 ps (`osc_slot` of `hk_osc` through the slot decode into a select register of the slot core) and +78.2 ps in2reg (was -242.4 ps). Worst hold slack at BC +30.8 ps. The second slot core change was timed in its unit only (reg2reg +47.7 ps, `osc_slot` input -219.0 ps against the 500 ps unit input budget) | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1`; unit: `syn/run_flow.sh hk_lf_slot synth` |
 
-`make test` ran 195 entries (Verilator tests and Python test files). 192
+`make test` ran 200 entries (Verilator tests and Python test files). 197
 passed, and the 3 known failures below failed as listed. A fresh clone with an
-empty HOME ran all of `.ci/run` (lint, elab, mutants and tests, Verilator
-images built from scratch, one step after another) in 26 minutes on 8 cores,
-with a synthesis run taking two of them, well over the ten minutes we aim at.
-The top-level and loop tests take most of it, because each builds and
-simulates the full loop. The run with the steps side by side has not been
-timed on a quiet machine yet.
+empty HOME ran all of `.ci/run` in 23 minutes on 8 cores, with lint, elab and
+the mutants beside the tests and with two synthesis runs taking five of the
+cores, well over the ten minutes we aim at. In that run `make test` alone took
+about 20 minutes, and an earlier `make test` from scratch under similar load
+took 16 minutes. The Verilator builds of the top-level and loop images take up
+to six minutes each, and the mutants build an image of their own for every
+row. The run has not been timed on a quiet machine.
 
 ## Known issues
 
@@ -244,9 +249,14 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   APB decode into the counters of `hk_reg` misses its 500 ps input budget by
   92.6 ps. Both need a register on the path, which has not been done.
 * OSC1 misses 600 MHz before placement (`SYNTH_HIERARCHICAL=1 NUM_CORES=2
-  make synth-osc1`, one run). With the reset net left out of timing, the tree
-  cycle of the slot core misses by 141.2 ps and the APB decode into the
-  counters of `hk_reg` by 242.4 ps. Neither has been worked on yet.
+  make synth-osc1` on the RTL with the first slot core change). With the
+  reset net left out of timing, the path from `osc_slot` of `hk_osc` through
+  the slot decode and the unbuffered parity net of the slot core into its
+  select registers misses by 152.7 ps. The second change (a registered load
+  enable for the 80 state copies) brings the slot core's own cycle to +47.7 ps
+  in a unit run, but its `osc_slot` input still misses the unit's 500 ps
+  input budget by 219.0 ps, and the whole build has not been run on it. These
+  are the two attempts at the slot core, and the miss stands.
 * `hk_nco` meets its unit-level input delay budget only when its inputs are
   registered. In `hk_tx4` the command inputs from `hk_seq` pass a gate with
   `time_restart`, which is the whole-block miss above.
