@@ -740,9 +740,8 @@ Two changes were made, and both keep every register of the core bit-exact:
   sample in the tree, and each of its bits drove the products of every tree
   that reads it (up to twelve). Every product now loads its own copy of the
   state word it reads, as ``hk_lf_prod`` does in the four-lane core. The
-  register takes ``ctl_even_d4`` as its load enable and the bypassed
-  resolved state as its data, so each bit of the load net ends at no more
-  than twelve flops and has a whole cycle. ``hk_lf_slot_prod`` carries a
+  register loads the bypassed resolved state in even rounds, so each bit of
+  the state net ends at no more than twelve flops and has a whole cycle. ``hk_lf_slot_prod`` carries a
   ``keep_hierarchy`` attribute, because a flattened product would have its
   copy merged with the others into one register again.
 * Slot selects. The decision history (``y_1``, ``y_2``) and the held partial
@@ -759,20 +758,90 @@ removes the bits of a copy that none of its rows reads. With them and the six
 select flops the core has 8,526 flops instead of 6,568, and its area grows
 from 47,077 um2 to 47,700 um2 (360,654 and 357,243 cells).
 
-After the change the unit still misses reg2reg, by 130.3 ps (hold +32.6 ps),
-but on another path. ``ctl_even_d4`` now also drives the load enables of the
-80 copies, and as a net that leaves its module it is not buffered. One INVx1
-drives its 141 loads in 509.4 ps, and the path from ``load_cycle`` in
-``u_ctl`` through that net into ``sel_f_fixed`` of ``u_sel`` misses. The
-copies need a load enable of their own (a registered copy per tree, for
-example) before the tree paths of this run can be judged. The in2reg group
-now misses by 550.5 ps from ``osc_slot[0]`` through the same net into
-``sel_f_fixed``. That change and the named tree paths of this run are not
-taken yet.
+After the change the unit still missed reg2reg, by 130.3 ps (hold +32.6 ps),
+on another path. The 80 copies loaded on ``ctl_even_d4``, and as a net that
+leaves its module it was not buffered. One INVx1 drove its 141 loads in
+509.4 ps, and the path ran from ``load_cycle`` in ``u_ctl`` through that net
+and ``ctl_keep_d4`` into ``sel_f_fixed`` of ``u_sel``. The in2reg group missed
+by 550.5 ps from ``osc_slot[0]`` through the same net into ``sel_f_fixed``.
+
+The copies now load on ``ctl_copy_d4``, a flop in ``hk_lf_slot_ctl`` that is
+loaded with the inverse of the next ``odd_q`` value at the select stage. It
+drives the 80 products straight from a flop and never sees the load-cycle
+multiplexer. ``ctl_even_d4`` is left with the three tree select flops and the
+keep and init terms of the select stage, so the synthesis can buffer it again.
+
+Outside the load cycle ``ctl_copy_d4`` equals ``ctl_even_d4``. In a load cycle
+``ctl_even_d4`` is decoded from ``osc_slot`` and ``osc_round_odd`` and the two
+can differ, but the copy is not read in the next cycle:
+
+* A copy is read only through nonzero digits, and ``hk_lf_slot_sel`` clears
+  every state digit of a sample without ``ctl_keep_d4``. Such a sample gets
+  zero rows whatever its copies hold.
+* A sample with ``ctl_keep_d4`` in a load cycle is of another slot than the
+  sample in the tree (the same slot would see the restart of the load cycle
+  as its previous round). Every slot is pending after a load, so that sample
+  restarts in the tree and the tree results are replaced at the registers.
+
+A copy that loaded where the old enable would not have is loaded again
+before it is read, because only a kept sample reads the copies and such a
+sample either loads them or restarts. So every register of the core outside
+the copies keeps its value in every cycle. The checker asserts the three facts as
+``a_copy_load`` (equal enables outside the load cycle), ``a_copy_kept`` (a
+kept sample without a load restarts in the next cycle) and ``a_copy_unread``
+(zero digits behind a sample without ``ctl_keep_d4``). For example,
+``loop1_random_slots_1`` runs into the second case once and ``loop1_load``
+into a load cycle with differing enables once. With the load-cycle term of
+``ctl_copy_d4`` removed, ``a_copy_load`` fails in ``loop1_load``,
+``loop1_random_slots_1``, ``loop1_n1`` and ``loop1_n3``.
+
+The unit was synthesized again with this change, with the command above
+under ``ulimit -v 12000000``. Path groups in ps (setup at WC, hold at BC),
+after the state copies with ``ctl_even_d4`` as their enable (before) and
+with ``ctl_copy_d4`` (after):
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - setup, before
+     - hold, before
+     - setup, after
+     - hold, after
+   * - ``reg2reg``
+     - -130.3
+     - 32.6
+     - 47.7
+     - 32.6
+   * - ``in2reg``
+     - -550.5
+     - 73.4
+     - -219.0
+     - 73.4
+   * - ``reg2out``
+     - 413.0
+     - 121.8
+     - 301.8
+     - 121.8
+   * - ``in2out``
+     - no path
+     - no path
+     - no path
+     - no path
+
+The reg2reg group now meets. Its worst path is the tree cycle itself, from
+``state_copy[25]`` of the partial base product in column 7 (``u_part``)
+through the product rows and the compressor levels of ``u_part_tree`` into
+``part_sum[27]``. The in2reg group still misses, by 219.0 ps, from
+``osc_slot[0]`` through the load-cycle slot decode, ``ctl_keep_d4`` and the
+digits of R_0 into ``sel_r0_fixed[4]``. That path starts at the 500 ps port
+budget of the unit, while in OSC1 ``osc_slot`` comes from a flop of
+``hk_osc``, so it has to be judged in the OSC1 run. The core has 8,527 flops
+(one more, the enable flop) and 357,789 cells in 47,813 um2.
 
 The one-lane loop, slot engine and OSC1 top-level tests (``loop1_*``,
-``eng1_*``, ``osc1_*`` and ``reg_osc1_top``) pass against the model with the
-change, and the four mutants of the slot core are still killed.
+``eng1_*``, ``osc1_*`` and ``reg_osc1_top``, 44 tests) pass against the model
+with both changes, and the four mutants of the slot core are still killed.
 
 Restart and counter paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~
