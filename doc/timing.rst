@@ -1001,15 +1001,75 @@ so we take their remaining differences to come from ABC. ``hk_time`` has one flo
 the ``hk_seq`` netlist grew from 21,869 to 24,126 cells, which we did not
 break down.
 
+Whole-block runs after these changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both builds were synthesized again with the same commands, ``hk_tx4`` on the
+RTL of commit ``9a9cac8`` (registered NCO taps and counter inputs, the shared
+expansion engine modules) and ``hk_osc1`` on the RTL of commit ``e7e6e2c``
+(the same, with the first slot core change). The registered load enable of
+the slot core came later and was timed in its unit only, as above. Setup
+slack at WC and hold slack at BC in ps, with the reset driver left out of
+timing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - ``hk_tx4`` setup
+     - ``hk_tx4`` hold
+     - ``hk_osc1`` setup
+     - ``hk_osc1`` hold
+   * - ``reg2reg``
+     - -109.2
+     - 2.4
+     - -152.7
+     - 30.8
+   * - ``in2reg``
+     - 258.2
+     - 73.4
+     - 78.2
+     - 73.4
+   * - ``reg2out``
+     - 264.3
+     - 121.8
+     - 621.2
+     - 121.8
+   * - ``in2out``
+     - 277.4
+     - 189.9
+     - 180.9
+     - 193.6
+
+``hk_tx4`` has 988,270 cells and 130,915 um2, ``hk_osc1`` 656,686 cells and
+88,200 um2. The NCO path is gone from the list (``u_nco`` +247.7 ps, its
+mixer's own stage), and so are the counter paths (``u_reg`` +258.2 ps in TX4
+and +78.2 ps in OSC1, both from ``paddr`` into an interrupt status flop).
+
+In TX4 the worst path now runs from ``time_restart`` into the base pair
+register of the loop core (-109.2 ps, -34.3 ps to the registered masks in the
+run before). The loop core is still on the shared restart net, which one
+buffer drives into about 130 loads before placement, so the core needs its
+own registered copy of the restart as ``hk_nco`` got. Every other unit meets:
+``u_lf.u_xterm`` +291.4, ``u_seq`` +377.6, ``u_ing`` +404.9, ``u_int`` +433.1,
+``u_obs`` +507.7, ``u_qz`` +569.6 and ``u_lf.u_cset`` +629.8 ps.
+
+In OSC1 the worst path runs from ``osc_slot`` of ``hk_osc`` through the
+load-cycle decode of the slot core into ``sel_f_fixed`` (-152.7 ps), the net
+that the second slot core change takes off the state copies. The unit run of
+that change still misses on its ``osc_slot`` input, so the whole build needs
+another run and probably ``osc_slot`` one cycle earlier from ``hk_osc``.
+``u_seq`` +328.6, ``u_osc`` +503.5, ``u_obs`` +507.7 and ``u_lf.u_cset``
++539.0 ps meet.
+
 Next steps
 ----------
 
 The loop slice meets the clock before placement, by 134.5 ps in the x-term
 section and by 182.6 ps or more on every loop path. In the whole block the
-path from ``time_restart`` through ``hk_seq`` into the NCO mixer misses by
-621.6 ps and needs a register, and the APB decode into the counters of
-``hk_reg`` misses by 92.6 ps (242.4 ps in OSC1). In OSC1 the tree cycle of
-the slot core misses by 141.2 ps. After that comes the floorplan with the macro,
-then placement with the reset tree and the resizer's buffering, after which
-the recovery and removal checks are switched back on and the margin is taken
-again with wires. The x-term section is where area has to come from first.
+loop core needs its own registered copy of ``time_restart`` (-109.2 ps), and
+in OSC1 the slot core's ``osc_slot`` input needs a cycle more (-152.7 ps in the
+build, -219.0 ps against the unit's input budget). After that comes the
+floorplan with the macro, then placement with the reset tree and the
+resizer's buffering, after which the recovery and removal checks are switched
+back on and the margin is taken again with wires. The x-term section is where area has to come from first.

@@ -181,7 +181,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
-| whole block (`hk_tx4`), before placement | 1,000,183 cells, 132,074 um2. With the unbuffered synchronized reset left out of timing, worst setup slack at WC -621.6 ps (`time_restart` through `hk_seq` into the NCO mixer) and -92.6 ps in2reg (APB decode into a counter); with it, -330,627.5 ps. Worst hold slack at BC +2.4 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` |
+| whole block (`hk_tx4`), before placement | 988,270 cells, 130,915 um2 (RTL of commit `9a9cac8`). With the unbuffered synchronized reset left out of timing, worst setup slack at WC -109.2 ps (`time_restart` into the base pair register of the loop core), in2reg +258.2 ps; with the reset net, -330,954.4 ps. Worst hold slack at BC +2.4 ps. The run before the restart and counter changes had -621.6 ps (`time_restart` through `hk_seq` into the NCO mixer) and -92.6 ps in2reg | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` |
 | OSC1 build (`hk_osc1`), before placement | 656,686 cells, 88,200 um2, with the counter and NCO changes and the first slot core change (RTL of commit `e7e6e2c`). With the unbuffered synchronized reset left out of timing, worst setup slack at WC -152.7 ps (`osc_slot` of `hk_osc` through the slot decode into a select register of the slot core) and +78.2 ps in2reg (was -242.4 ps). Worst hold slack at BC +30.8 ps. The second slot core change was timed in its unit only (reg2reg +47.7 ps, `osc_slot` input -219.0 ps against the 500 ps unit input budget) | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1`; unit: `syn/run_flow.sh hk_lf_slot synth` |
 
 `make test` ran 200 entries (Verilator tests and Python test files). 197
@@ -241,13 +241,14 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   times the estimate of 250,000 cells, and its x-term section is 44 % of the
   area.
 * The whole block misses 600 MHz before placement (`SYNTH_HIERARCHICAL=1
-  NUM_CORES=3 make synth`, `doc/timing.rst`, section "Whole block"). The
-  synchronized reset is one unbuffered net of 58,873 loads until placement,
-  so the figures are taken with its driver left out of timing. Then
-  `time_restart` reaches about 130 loads through one buffer and runs through
-  `hk_seq` into the mixer of `hk_nco` in the same cycle (-621.6 ps), and the
-  APB decode into the counters of `hk_reg` misses its 500 ps input budget by
-  92.6 ps. Both need a register on the path, which has not been done.
+  NUM_CORES=3 make synth`, `doc/timing.rst`, section "Whole-block runs after
+  these changes"). The synchronized reset is one unbuffered net of about
+  59,000 loads until placement, so the figures are taken with its driver left
+  out of timing. Then `time_restart` reaches about 130 loads through one
+  buffer and misses by 109.2 ps into the base pair register of the loop core.
+  `hk_nco` and the counters of `hk_reg` now meet (their registers are the
+  two attempts at the whole block). The loop core needs its own registered
+  copy of the restart, which has not been done.
 * OSC1 misses 600 MHz before placement (`SYNTH_HIERARCHICAL=1 NUM_CORES=2
   make synth-osc1` on the RTL with the first slot core change). With the
   reset net left out of timing, the path from `osc_slot` of `hk_osc` through
@@ -257,9 +258,9 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   in a unit run, but its `osc_slot` input still misses the unit's 500 ps
   input budget by 219.0 ps, and the whole build has not been run on it. These
   are the two attempts at the slot core, and the miss stands.
-* `hk_nco` meets its unit-level input delay budget only when its inputs are
-  registered. In `hk_tx4` the command inputs from `hk_seq` pass a gate with
-  `time_restart`, which is the whole-block miss above.
+* In a unit run of `hk_nco` the stream input `int_q` misses the 500 ps unit
+  input budget by 178.5 ps into the mixer. In `hk_tx4` that input comes from
+  a register of `hk_int`, and the unit meets (+247.7 ps).
 * SymbiYosys proves the overload detector without bound at four lanes and
   at one lane (`make formal`). The command queue has only a bounded check, at
   depth 4 and 22 cycles from reset, because `abc pdr` did not settle it in
