@@ -246,9 +246,10 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   59,000 loads until placement, so the figures are taken with its driver left
   out of timing. Then `time_restart` reaches about 130 loads through one
   buffer and misses by 109.2 ps into the base pair register of the loop core.
-  `hk_nco` and the counters of `hk_reg` now meet (their registers are the
-  two attempts at the whole block). The loop core needs its own registered
-  copy of the restart, which has not been done.
+  `hk_nco` and the counters of `hk_reg` now meet. This was the second run of
+  the whole block with RTL changes for its clock, and the miss stands. The
+  loop core needs its own registered copy of the restart, which has not been
+  done.
 * OSC1 misses 600 MHz before placement (`SYNTH_HIERARCHICAL=1 NUM_CORES=2
   make synth-osc1` on the RTL with the first slot core change). With the
   reset net left out of timing, the path from `osc_slot` of `hk_osc` through
