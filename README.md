@@ -17,7 +17,9 @@ built from the same unit files as TX4, with the lane count as a parameter.
 
 The specification is `doc/interface.rst`, with the unit ports in
 `doc/units.rst`. It decides every disagreement between the RTL, the reference
-model and the tests.
+model and the tests. The test plan, which maps every requirement and feature
+to its tests, is `doc/verification.rst`, and the formal proofs are described
+in `doc/formal.rst`.
 
 ## Block diagram
 
