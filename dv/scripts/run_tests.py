@@ -56,7 +56,8 @@ def read_times(path):
 def write_times(path, times):
     rows = sorted(times.items(), key=lambda item: (item[0][0], -item[1], item[0][1]))
     with path.open("w") as handle:
-        handle.write("# measured seconds of image builds and test runs, read by run_tests.py\n")
+        handle.write("# Measured seconds of image builds and test runs, written by make test "
+                     "TEST_TIMES_RECORD=1 and read by run_tests.py to start the longest work first\n")
         for (kind, name), secs in rows:
             handle.write(f"{kind}\t{name}\t{secs:.0f}\n")
 
