@@ -168,6 +168,26 @@ The input sample of slot T leaves the ingress in the cycle with
 ``t_out + 128 = T``. Slots are multiples of 16, so a release happens every
 fourth cycle.
 
+Time order
+~~~~~~~~~~
+
+Every time in the block (``t_out``, stage times, command times, burst start
+times, slots and the dither origin) is a 64-bit sample index that wraps modulo
+2^64, and times are compared by their difference. For two times a and b,
+``a - b`` means the difference modulo 2^64 read as a signed 64-bit number,
+from -2^63 to 2^63 - 1, and ``a >= b`` (a is at or after b) means
+``a - b >= 0``. Likewise ``a < b`` means ``a - b < 0``, and ``a + n`` for a
+number n is taken modulo 2^64. Every rule of this specification that compares
+times uses this order, so the rules read the same on both sides of the wrap.
+For example, with ``t_out = 2^64 - 64`` a command for ``T = 64`` has
+``T - t_out = 128`` and passes the lead check, and a burst starting at
+``S = 2^64 - 16`` owns the slots ``2^64 - 16``, 0, 16 and so on.
+
+A time more than 2^63 - 1 samples after another one therefore reads as
+before it. At 2.4 GS/s that is over a century, so it matters only for values
+that software writes (a command time or a burst start far from ``t_out``),
+which then fail as late.
+
 Latency
 ~~~~~~~
 
@@ -251,7 +271,9 @@ decides. Only the reasons with a counter count.
      - PSLVERR, ``CNT_CMD_FULL``, ``IRQ.CMD_REJECT``
 
 Checks 3 and 4 compare with the last *accepted* commands, whether they are
-still queued, staged, in flight or done. The comparisons are unsigned 64-bit.
+still queued, staged, in flight or done. Every check compares times in the
+time order above (see Time order), so a check never fails or passes only
+because ``t_out + 128`` or ``T`` has wrapped.
 An armed sync load forgets the last accepted times, so after a sync checks 3
 and 4 pass for any time. The full check uses the level before any command
 leaves the queue in the same cycle, so a push to a full queue is refused even
@@ -342,8 +364,10 @@ n, from 0) owns slot ``S + 16n``.
 
 A burst is dropped whole, counted once in ``CNT_BURST_DROP`` and raises
 ``IRQ.BURST_DROP``, when S is not a multiple of 16 or when
-``S >= t_out + 128 + 2^22`` at the cycle the head beat is accepted. Its beats
-are accepted and discarded.
+``S >= t_out + 128 + 2^22`` at the cycle the head beat is accepted, in the
+time order (see Time order). Its beats are accepted and discarded. A start
+time before ``t_out + 128`` is accepted, and its samples are discarded as late
+by the release rules below.
 
 The samples of accepted bursts wait in a 128-entry memory in arrival order.
 Each burst also stores its start time as a header entry, so a burst of n beats
@@ -359,7 +383,7 @@ as not yet written.
 In every release cycle (``t_out + 128 = T``, T a multiple of 16) the ingress
 hands exactly one sample to the interpolator, decided as follows:
 
-1. Every sample at the head of the memory whose slot is below T is discarded,
+1. Every sample at the head of the memory whose slot is before T is discarded,
    across burst boundaries, and counted in ``CNT_LATE``.
 2. If the head sample's slot is T, it is released.
 3. Otherwise zero is released. If the head burst is still open (its TLAST has
@@ -369,7 +393,7 @@ hands exactly one sample to the interpolator, decided as follows:
    counted as late. After an underflow the burst's next slot is the following
    one, so an open burst whose beats stop arriving counts one underflow in
    every release until its TLAST has arrived. If the head burst is open and its
-   next slot is already below T, zero is released without an underflow, and
+   next slot is already before T, zero is released without an underflow, and
    that beat is counted as late when it arrives.
 
 The memory's order is the arrival order, so an overlapping later burst waits

@@ -377,9 +377,13 @@ Dither
 
 Dither comes from one bit sequence ``b_0, b_1, ...``. The first 31 bits are
 ``DITHER_SEED`` bits 0 to 30, and ``b_n = b_(n-31) XOR b_(n-28)`` after that.
-Sample t at or above the origin O uses bits ``8(t-O)`` to ``8(t-O)+7`` as a
-signed 8-bit value r whose bit i is ``b_(8(t-O)+i)`` (bit 7 the sign). Its
-dither is ``d = r << level`` when dither is enabled at t, and 0 otherwise or
-below O. The origin is 16 after reset and V + 16 after a sync load at V. The
-sequence advances whether dither is enabled or not, and a dither command
-changes only the enable and the level.
+Let ``n = t - O`` be the number of samples from the origin O to sample t,
+taken modulo 2^64 like every time difference (see Time order). Sample t from
+O on (``n >= 0``) uses bits ``8n`` to ``8n+7`` as a signed 8-bit value r whose
+bit i is ``b_(8n+i)`` (bit 7 the sign). Its dither is ``d = r << level`` when
+dither is enabled at t, and 0 otherwise or before O. The origin is 16 after
+reset and V + 16 after a sync load at V, so the samples V to V + 15 of a load
+have no dither and n counts on across the wrap of the timebase (after a load
+at ``V = 2^64 - 4096``, sample 0 has ``n = 4080``). The sequence advances
+whether dither is enabled or not, and a dither command changes only the
+enable and the level.
