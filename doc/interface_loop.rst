@@ -150,9 +150,13 @@ when any of these holds:
 * ``sigma_(i-1) - sigma_i > 15`` for a used resonator i from 2 to M, because
   the engine shifts ``p_(i-1)`` left by at most 15 places,
 * a rounded constant lies outside the 24-bit range (below),
-* no threshold exponent qualifies (below).
+* no threshold exponent qualifies (below),
+* the threshold exponent is below 3, so ``THR`` would be below 2^21 LSBs
+  (8.0).
 
-In every case the whole run still takes place. After a range or threshold
+``STATUS.PREP_CAUSE`` names the first condition of this list that holds,
+with the codes 1 to 6 in the order of the list, and is 0 after a preparation
+without error. In every case the whole run still takes place. After a range or threshold
 error the constants are written as computed. After any of the first three
 conditions the constants and the threshold of that set are not specified.
 
@@ -191,8 +195,17 @@ the threshold exponent e is the largest integer from -8 to 5 for which
     SF * 2^e + 3 * SG + 2^7 <= 2^25
     SR * 2^e + 3 * SH + 2^20 + 2^7 <= 2^28
 
-and the threshold is ``THR = 2^(18+e)`` LSBs. If no e qualifies, preparation
-ends with ``PREP_ERROR``.
+and the threshold is ``THR = 2^(18+e)`` LSBs. If no e qualifies, or the
+largest that qualifies is below 3, preparation ends with ``PREP_ERROR``.
+
+The minimum of e = 3 is the support rule at the band edges. A bank whose
+threshold would be 4.0 or less has state products so large against its state
+bound that it overloads at every input level (the inverse Chebyshev 80 dB
+banks at centers 0.02 and 0.48 with bandwidth 0.01, orders 4 and 8, above),
+so it is refused at preparation and can never be swapped in. Every other bank
+of the four test families at centers 0.02 and 0.48, with bandwidths 0.01 and
+0.02 and orders 2 to 8, whose floating-point loop is stable prepares with
+e >= 3 and is supported.
 
 The rule bounds every term of the block machine by its largest value. The
 terms of the two inequalities stand for:

@@ -43,7 +43,7 @@ write-only, W1S write one to start (reads zero).
      - ``STATUS``
      - RO
      - 0x20
-     - [0] ``ACTIVE`` bank. [1] ``PREP_BUSY``. [2] ``READY``, the inactive set holds the constants of the inactive bank. [3] ``PREP_ERROR`` of the last preparation. [4] ``SWAP_PENDING``. [5] ``MUTED`` at the lane port. [13:8] ``QUEUE_LEVEL``, 0 to 32
+     - [0] ``ACTIVE`` bank. [1] ``PREP_BUSY``. [2] ``READY``, the inactive set holds the constants of the inactive bank. [3] ``PREP_ERROR`` of the last preparation. [4] ``SWAP_PENDING``. [5] ``MUTED`` at the lane port. [13:8] ``QUEUE_LEVEL``, 0 to 32. [18:16] ``PREP_CAUSE`` of the last preparation, 0 without error (see Expansion engine)
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
