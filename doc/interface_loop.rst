@@ -151,8 +151,8 @@ when any of these holds:
   the engine shifts ``p_(i-1)`` left by at most 15 places,
 * a rounded constant lies outside the 24-bit range (below),
 * no threshold exponent qualifies (below),
-* the threshold exponent is below 3, so ``THR`` would be below 2^21 LSBs
-  (8.0).
+* the input sum ``SG`` of the threshold rule is larger than the threshold
+  ``THR`` (below).
 
 ``STATUS.PREP_CAUSE`` names the first condition of this list that holds,
 with the codes 1 to 6 in the order of the list, and is 0 after a preparation
@@ -195,17 +195,22 @@ the threshold exponent e is the largest integer from -8 to 5 for which
     SF * 2^e + 3 * SG + 2^7 <= 2^25
     SR * 2^e + 3 * SH + 2^20 + 2^7 <= 2^28
 
-and the threshold is ``THR = 2^(18+e)`` LSBs. If no e qualifies, or the
-largest that qualifies is below 3, preparation ends with ``PREP_ERROR``.
+and the threshold is ``THR = 2^(18+e)`` LSBs. If no e qualifies, preparation
+ends with ``PREP_ERROR``. It also ends with ``PREP_ERROR`` when ``SG > THR``,
+and then the constants and ``THR`` are written as computed.
 
-The minimum of e = 3 is the support rule at the band edges. A bank whose
-threshold would be 4.0 or less has state products so large against its state
-bound that it overloads at every input level (the inverse Chebyshev 80 dB
-banks at centers 0.02 and 0.48 with bandwidth 0.01, orders 4 and 8, above),
-so it is refused at preparation and can never be swapped in. Every other bank
-of the four test families at centers 0.02 and 0.48, with bandwidths 0.01 and
-0.02 and orders 2 to 8, whose floating-point loop is stable prepares with
-e >= 3 and is supported.
+The second rule is the support rule at the band edges. ``SG`` is the largest
+change that inputs of magnitude 1 can make to a state entry in one two-block
+update, so with ``SG > THR`` a restarted loop can be driven past its own
+threshold by the decisions alone and overloads again. The inverse Chebyshev
+80 dB banks at centers 0.02 and 0.48 with bandwidth 0.01, orders 4 and 8,
+have ``SG`` = 7.8 to 16.9 against ``THR`` = 4.0 and overload at every input
+level, so they are refused at preparation and can never be swapped in. Every
+bank of the four test families at centers 0.02 and 0.48, with bandwidths 0.01
+and 0.02 and orders 2 to 8, whose floating-point loop is stable has ``SG`` at
+most 0.52 ``THR`` and is supported. Of the twelve test points only the
+inverse Chebyshev point at order 6, whose loop is unstable (above), is
+refused (``SG`` = 1.17 ``THR``).
 
 The rule bounds every term of the block machine by its largest value. The
 terms of the two inequalities stand for:

@@ -522,9 +522,9 @@ and with the oscillator columns counted as inputs, in LSBs of 18 fraction bits:
     SH = sum_t |h_t| + max_k sum_(l=8,9) |R_k[l]|
 
 where ``SG`` and ``SH`` take the larger of the running and the stopped
-variant. A constant out of its range, no qualifying e, or a largest
-qualifying e below 3 in any of the three sets ends preparation with
-``PREP_ERROR``, and ``STATUS.PREP_CAUSE`` is set as in TX4.
+variant. A constant out of its range, no qualifying e, or ``SG > THR`` in
+any of the three sets ends preparation with ``PREP_ERROR``, and
+``STATUS.PREP_CAUSE`` is set as in TX4.
 
 Registers
 ~~~~~~~~~
