@@ -110,7 +110,7 @@ mutants:
 # Mutants of the units whose own tests pass
 mutants-ci:
 	$(PYTHON) dv/scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs 4 \
-	  --times $(TEST_TIMES) --units $(shell grep -v '^#' dv/mutants_ci.txt)
+	  --times $(TEST_TIMES) --units-file dv/mutants_ci.txt
 
 # SymbiYosys proofs (outside CI): the overload detector without bound, the
 # command queue bounded at depth 22

@@ -325,8 +325,15 @@ def run(args):
     waived = read_id_list(ROOT / "dv" / "mutants_waived.txt")
     proved = read_id_list(ROOT / "dv" / "mutants_equivalent.txt")
     known_open = read_id_list(ROOT / "dv" / "mutants_open.txt")
-    if args.units:
-        rows = [r for r in rows if r["unit"] in args.units]
+    units = list(args.units or [])
+    if args.units_file:
+        listed = read_id_list(ROOT / args.units_file)
+        if not listed:
+            print(f"{args.units_file} names no unit")
+            return 1
+        units += list(listed)
+    if units:
+        rows = [r for r in rows if r["unit"] in units]
     proved_rows = [r for r in rows if r["id"] in proved]
     for row in proved_rows:
         print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['operator']:15} "
@@ -390,6 +397,7 @@ def main():
     p_run.add_argument("--build", required=True)
     p_run.add_argument("--jobs", type=int, default=4)
     p_run.add_argument("--units", nargs="*")
+    p_run.add_argument("--units-file", help="list of units, one a line")
     p_run.add_argument("--times", help="measured seconds that order the run")
     args = parser.parse_args()
     return draw(args) if args.cmd == "draw" else run(args)
