@@ -15,6 +15,12 @@ OSC1_TOP   := hk_osc1
 VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -I$(RTL_INC) \
               --build-jobs 4 -O2
+
+# Compiler cache for the images. The mutant copies share the cache of the tree,
+# so a copy recompiles only the C++ files that its one changed line touches.
+CCACHE := $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+VFLAGS_SIM += $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE))
 SIM_PLUS   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 TESTS :=

@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures as cf
 import csv
+import os
 import pathlib
 import re
 import shutil
@@ -14,6 +15,7 @@ from run_group import run_group
 from run_tests import image_map, read_times
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+CACHE_ENV = dict(os.environ)
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 HEADER = ("# Deliberate test bugs. Each row is a one-line fault that is applied to a copy\n"
           "# of the tree and run against its test. It is never a switch in the product.\n")
@@ -305,7 +307,7 @@ def run_one(row, build):
             return row, "no-build", proc.stdout[-400:] + proc.stderr[-400:]
     build_cmd = ["make", "-s", "--no-print-directory", f"BUILD={work}/build",
                  f"build-{row['test']}"]
-    proc = subprocess.run(build_cmd, cwd=work, capture_output=True, text=True)
+    proc = subprocess.run(build_cmd, cwd=work, capture_output=True, text=True, env=CACHE_ENV)
     if proc.returncode != 0:
         return row, "no-build", proc.stdout[-400:] + proc.stderr[-400:]
     code, out = run_group(["make", "-s", "--no-print-directory", f"BUILD={work}/build",
@@ -321,6 +323,8 @@ def run_one(row, build):
 
 
 def run(args):
+    # Every copy compiles through the compiler cache of the tree's own build
+    CACHE_ENV.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     rows = read_table(ROOT / args.table)
     waived = read_id_list(ROOT / "dv" / "mutants_waived.txt")
     proved = read_id_list(ROOT / "dv" / "mutants_equivalent.txt")
