@@ -44,7 +44,7 @@ all: lint test elab
 # the text differs from the test before. A shell per test made every make call
 # take over a second.
 define TEST_KEY
-$(1)_KEY_TEXT := $$($(1)_SRC) $$($(1)_VFLAGS)
+$(1)_KEY_TEXT := $$(strip $$($(1)_SRC) $$($(1)_VFLAGS))
 ifneq ($$($(1)_KEY_TEXT),$$(LAST_KEY_TEXT))
 LAST_KEY_TEXT := $$($(1)_KEY_TEXT)
 LAST_KEY := $$(shell printf '%s' '$$($(1)_KEY_TEXT)' | md5sum | cut -c1-12)
