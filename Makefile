@@ -15,6 +15,12 @@ OSC1_TOP   := hk_osc1
 VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -I$(RTL_INC) \
               --build-jobs 4 -O2
+
+# Compiler cache for the images. The mutant copies share the cache of the tree,
+# so a copy recompiles only the C++ files that its one changed line touches.
+CCACHE := $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+VFLAGS_SIM += $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE))
 SIM_PLUS   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 TESTS :=
@@ -38,7 +44,7 @@ all: lint test elab
 # the text differs from the test before. A shell per test made every make call
 # take over a second.
 define TEST_KEY
-$(1)_KEY_TEXT := $$($(1)_SRC) $$($(1)_VFLAGS)
+$(1)_KEY_TEXT := $$(strip $$($(1)_SRC) $$($(1)_VFLAGS))
 ifneq ($$($(1)_KEY_TEXT),$$(LAST_KEY_TEXT))
 LAST_KEY_TEXT := $$($(1)_KEY_TEXT)
 LAST_KEY := $$(shell printf '%s' '$$($(1)_KEY_TEXT)' | md5sum | cut -c1-12)
@@ -110,7 +116,7 @@ mutants:
 # Mutants of the units whose own tests pass
 mutants-ci:
 	$(PYTHON) dv/scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs 4 \
-	  --times $(TEST_TIMES) --units $(shell grep -v '^#' dv/mutants_ci.txt)
+	  --times $(TEST_TIMES) --units-file dv/mutants_ci.txt
 
 # SymbiYosys proofs (outside CI): the overload detector without bound, the
 # command queue bounded at depth 22
