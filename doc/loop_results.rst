@@ -67,6 +67,12 @@ figure with its target and passes only when all targets are met.
        order 4 at 0 dBFS
      - 12 runs of 65536 samples, no simulation
      - no
+   * - ``snr-const-width``
+     - the block machine with wider constant and state words and with other
+       constant roundings (*Loop coefficient design*, section "Wider words and
+       other roundings")
+     - about 5,000 runs, no simulation
+     - no
 
 All five share one testbench image, which takes about four minutes to build
 with two jobs on a busy machine. Once built, ``run-snr_points`` simulates for

@@ -44,3 +44,9 @@ snr-const-rounding:
 	$(PYTHON) dv/unit/snr/const_rounding.py --case cheby2_4 --level -10
 	$(PYTHON) dv/unit/snr/const_rounding.py --case cheby2_4 --level -20
 	$(PYTHON) dv/unit/snr/const_rounding.py --case ellip_4 --level 0
+
+# The block machine with wider constant and state words and with other
+# constant roundings, against the float loop, outside CI
+.PHONY: snr-const-width
+snr-const-width:
+	$(PYTHON) dv/unit/snr/const_width.py

@@ -97,6 +97,7 @@ come with the machine image, and the Python packages are listed in
 | `make loop-edges` | the band-edge banks at centers 0.02 and 0.48, with their thresholds |
 | `make snr-points-long` | the SNR test points over eight tone phases of 262,144 samples (about 30 minutes, outside CI) |
 | `make snr-const-rounding` | the loop's block machine in floating point with exact and with rounded constants at the inverse-Chebyshev order-4 point (about 3 minutes, outside CI) |
+| `make snr-const-width` | the block machine with wider constant and state words and with other constant roundings, against the floating-point loop (about 9 minutes, outside CI) |
 | `make timing-loop`, `make synth`, `make synth-osc1` | OpenROAD flow synthesis and slow-corner timing of the loop slice, `hk_tx4` and `hk_osc1` (outside CI, see `doc/timing.rst`) |
 
 CI runs `bash .ci/run`, which installs the Python packages and starts
