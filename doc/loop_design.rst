@@ -311,6 +311,221 @@ Note that the realized inverse Chebyshev NTF of order 4 deviates from the
 design by 0.88 in magnitude (near its peak of 9). Its poles are very sensitive
 to the feedforward words, and three-digit words cannot place them closer.
 
+Wider words and other roundings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The inverse Chebyshev bank of order 4 misses Target 3 at -10 dBFS by
+-4.77 dB (*Modulator loop results*, section "SNR at the test points"). This
+is the second attempt at it. We tried wider words and other roundings of the
+derived constants in a model of the block machine whose constant and state
+fraction bits are parameters (``dv/unit/snr/const_width.py``, run by ``make
+snr-const-width`` outside CI in about nine minutes). At 18 and 18 bits it
+takes the engine's constants and makes every decision of the bit-exact model,
+which the script checks before its tables. At other widths each constant is
+rounded once from its exact value and keeps the range of -32 to 32, and the
+threshold keeps its value in loop units, as the threshold rule gives at any
+width. Every figure of this section is printed by that target.
+
+The first table gives the mean SNR difference to the floating-point loop over
+the phases of ``run-snr_points`` (four of 65536 samples) and of
+``snr-points-long`` (eight of 262144 samples). In parentheses is the number of
+runs in which every decision equals that of the floating-point loop. Widths
+are written as constant over state fraction bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - widths
+     - 4 runs, -10 dBFS
+     - 4 runs, -20 dBFS
+     - 8 long runs, -10 dBFS
+     - 8 long runs, -20 dBFS
+   * - 18/18 (specified)
+     - -4.77 (0)
+     - -0.21 (0)
+     - +1.14 (0)
+     - +0.22 (0)
+   * - 24/18
+     - -2.96 (0)
+     - -0.57 (0)
+     - +1.21 (0)
+     - +0.00 (0)
+   * - 20/20
+     - -1.64 (0)
+     - -1.35 (0)
+     - +0.91 (0)
+     - +0.04 (0)
+   * - 22/22
+     - -0.88 (0)
+     - -0.44 (0)
+     - +1.30 (0)
+     - +0.02 (0)
+   * - 24/24
+     - -0.13 (2)
+     - +0.41 (2)
+     - +1.45 (0)
+     - -0.11 (0)
+   * - 26/26
+     - -0.92 (1)
+     - +0.37 (2)
+     - +1.00 (1)
+     - -0.25 (0)
+   * - 28/28
+     - +0.00 (4)
+     - +0.37 (3)
+     - +0.08 (4)
+     - +0.15 (2)
+   * - 30/30
+     - +0.00 (4)
+     - +0.00 (4)
+     - +0.00 (8)
+     - +0.00 (8)
+
+The difference does not fall steadily with the width. A run either keeps every
+decision of the floating-point loop, and then its difference is zero, or it
+departs at some sample and becomes another run of the same loop, whose SNR is
+a new draw. Wider constants alone do not keep a run on the floating-point
+decisions (24/18 keeps none), because the rounded state products make it depart
+just as early. Only 28 bits and more in both words keep most runs.
+
+Moving the four phases shows how large that draw is. The second table
+repeats the measurement on 32 sets of four phases 90 degrees apart, set k
+offset from the test's phases by (k + 0.5) 90/32 degrees.
+
+.. list-table::
+   :header-rows: 1
+
+   * - widths
+     - -10 dBFS, mean of the sets
+     - spread of the set means
+     - sets beyond 1 dB
+     - runs that keep every decision
+   * - 18/18
+     - -0.14
+     - 1.10
+     - 11 of 32
+     - 0 of 128
+   * - 22/22
+     - +0.21
+     - 1.26
+     - 14 of 32
+     - 1 of 128
+   * - 24/24
+     - +0.17
+     - 0.68
+     - 3 of 32
+     - 35 of 128
+   * - 26/26
+     - +0.05
+     - 0.74
+     - 4 of 32
+     - 85 of 128
+   * - 28/28
+     - +0.13
+     - 0.61
+     - 1 of 32
+     - 108 of 128
+   * - 30/30
+     - +0.08
+     - 0.29
+     - 1 of 32
+     - 118 of 128
+
+At -20 dBFS the specified widths miss in 7 of 32 sets, and 28/28 and 30/30 in
+none. Over 64 phases the fixed-point loop at the specified widths is +0.25 dB
+(standard error 0.33 dB) from the floating-point loop at -10 dBFS and -0.17 dB
+(0.16 dB) at -20 dBFS, so it loses no measurable SNR on average. What sets this
+point apart is the floating-point loop itself. The SNR of one run has a
+standard deviation of 1.93 dB at -10 dBFS and 0.77 dB at -20 dBFS, against 0.21
+to 0.56 dB at the other levels except the order-8 inverse Chebyshev bank at -14
+dBFS. The test's four phases sit 2.5 dB above the mean of the 64 phases (54.13
+against 51.58 dB). The inputs at 0 and 180 degrees are exact negatives, so the
+floating-point loop gives them the same SNR, and the four phases hold only
+three different floating-point runs. One of the four fixed-point runs also
+restarted on overload, which none of the 64 did.
+
+We also tried other roundings of the constants. The block machine is the
+unrolling of a sample-rate loop only when F, R, G and h are exact powers of one
+matrix. No rounding to a finite word achieves that in general, because the 95
+constants of an order-4 bank would all have to fall on the grid of the constant
+word while they depend on only the 24 entries of A, b and c. We compared, in
+the block machine in double precision, each constant rounded once (the
+specified rule), R computed from the rounded F (``R_k = c' A^k F``, so the
+decisions of a block agree with the next chain state), and the engine recursion
+with its word rounded to the constant width at every step. The rounded F moves
+the eigenvalues of ``A^8`` by 2.6e-6 at 18 bits, no more than the rounding
+itself. At 18 bits neither other rounding keeps a single run on the
+floating-point decisions, and at 24 bits they keep about as many runs as the
+specified one (in parentheses, of four).
+
+.. list-table::
+   :header-rows: 1
+
+   * - rounding
+     - 18 bits, -10 / -20 dBFS
+     - 24 bits, -10 / -20 dBFS
+   * - each constant once
+     - -3.53 (0) / -1.37 (0)
+     - -0.05 (1) / +0.40 (3)
+   * - R from the rounded F
+     - -3.53 (0) / -1.35 (0)
+     - -0.05 (1) / +0.40 (3)
+   * - rounded engine recursion
+     - -3.44 (0) / -0.63 (0)
+     - -0.45 (1) / +0.00 (4)
+
+At the other 20 levels every width with equal constant and state bits stays
+within 1 dB over the four phases. In the long runs 20/20 and 28/28 restart on
+overload in one and two of the eight runs of the order-8 inverse Chebyshev
+bank at -14 dBFS (-7.68 and -15.14 dB), and the other widths stay within
+0.71 dB at every level. That level is as fragile in the floating-point loop,
+which restarts in 4 of 64 runs with a standard deviation of 14.7 dB per run.
+The one level where the specified widths lose SNR on average is the same bank
+at -24 dBFS, by 0.63 dB (standard error 0.05 dB over 64 phases). With 22 bits
+and more in both words it is within 0.21 dB in both measurements.
+
+So 30 fraction bits in both words would pass both measurements at every level,
+and they pass because the fixed-point loop then makes the decisions of the
+floating-point loop in every run of this bank, not because the 18-bit loop
+loses SNR. On other phases 30/30 still misses in 1 of 32 sets. The cost would
+be:
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - specified
+     - 30/30
+   * - derived constant
+     - 24 bits, 18 fraction bits
+     - 36 bits, 30 fraction bits
+   * - state
+     - 26 bits
+     - 38 bits
+   * - base value, candidate offset
+     - 29 bits
+     - 41 bits
+   * - radix-4 rows of one product
+     - 12
+     - 18
+   * - terms of one state entry
+     - 106 of 26 bits
+     - 154 of 38 bits
+   * - engine word
+     - 48 bits, 32 fraction bits
+     - 60 bits, 44 fraction bits
+
+A state entry sums 8 products, two x partial sums and 8 decision terms, so its
+tree carries about 2.1 times the bits, and the base trees grow alike. The
+threshold rule keeps its form, with the bounds at 2^37 and 2^40 LSBs and
+``THR = 2^(30+e)``, and gives each of the thirteen banks of the SNR tests its
+present exponent. Its rounding margin of 2^7 LSBs stays above the largest
+rounding errors, 121 LSBs for a state entry and 122 for a base value.
+
+The specification keeps its widths. The miss at -10 dBFS is the spread of the
+SNR of single runs and a rare overload restart, and not a loss of the
+fixed-point loop.
+
 Band edges
 ----------
 

@@ -237,9 +237,18 @@ sensitive to its coefficients (see *Loop coefficient design*, section
 "Stability findings"), so a change far below the constant LSB moves its in-band
 noise. The direction is not fixed. At -20 dBFS the RTL is within 0.21 dB, with
 one phase 1.45 dB better than the floating-point loop, and in the longer runs
-below the RTL is 1.14 dB better than the floating-point loop at -10 dBFS. More
-fraction bits in the derived constants would be the fix to try, which is a
-change of the specification's widths.
+below the RTL is 1.14 dB better than the floating-point loop at -10 dBFS.
+
+Wider words do not remove the miss (*Loop coefficient design*, section "Wider
+words and other roundings", ``make snr-const-width``). The rounding only makes
+each fixed-point run depart from the floating-point decisions, and the SNR of
+a single run at this level scatters by 1.93 dB (standard deviation over 64
+phases). Averaged over those 64 phases the fixed-point loop is +0.25 dB
+(standard error 0.33 dB) from the floating-point loop, and 11 of 32 other sets
+of four phases would miss the target. Only 30 fraction bits in both the
+constant and the state words pass both measurements above, by making every
+decision of the floating-point loop, at about twice the bits in the loop
+trees.
 
 The inverse Chebyshev bank of order 8 now meets the target at both levels
 (-0.40 and -0.78 dB). Its scales changed with the threshold rule, to
