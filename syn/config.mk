@@ -13,6 +13,10 @@ export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 export ADDER_MAP_FILE       =
 
+# Every instance of hk_copy_reg is read as its own module and kept, so the
+# register copies of one signal are not merged back into a single flop.
+export SYNTH_CANONICALIZE_TCL = $(HK_ROOT)/syn/keep_copies.tcl
+
 # Corners
 export CORNER               = WC
 export CORNERS              = WC BC

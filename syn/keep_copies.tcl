@@ -1,0 +1,2 @@
+# Register copies stay separate modules, so opt_merge cannot merge copies of the same signal
+setattr -mod -set keep_hierarchy 1 hk_copy_reg*
