@@ -12,7 +12,7 @@ module hk_ing (
     s_axis_tlast,
     s_axis_tuser,
     time_ing,
-    time_restart,
+    time_restart_early,
     ing_stb,
     ing_i,
     ing_q,
@@ -38,7 +38,7 @@ module hk_ing (
   input wire [HK_TIME_W-1:0] s_axis_tuser;
 
   input wire [HK_TIME_W-1:0] time_ing;
-  input wire time_restart;
+  input wire time_restart_early;
 
   output wire ing_stb;
   output reg [HK_IQ_W-1:0] ing_i;
@@ -47,6 +47,16 @@ module hk_ing (
   output reg [HK_EV_INC_W-1:0] ing_flush_inc;
   output reg ing_underflow;
   output reg ing_drop;
+
+  // Restart copy
+  wire time_restart;
+
+  hk_copy_reg u_restart (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .copy_d(time_restart_early),
+      .copy_q(time_restart)
+  );
 
   localparam [ING_PTR_W-1:0] ING_ONE_ROW = 1;
   localparam [ING_PTR_W-1:0] ING_TWO_ROWS = 2;

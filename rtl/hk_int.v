@@ -9,7 +9,7 @@ module hk_int (
     ing_stb,
     ing_i,
     ing_q,
-    time_restart,
+    time_restart_early,
     int_i,
     int_q
 );
@@ -24,9 +24,27 @@ module hk_int (
   input wire ing_stb;
   input wire [HK_IQ_W-1:0] ing_i;
   input wire [HK_IQ_W-1:0] ing_q;
-  input wire time_restart;
+  input wire time_restart_early;
   output wire [HK_LANES*HK_INT_W-1:0] int_i;
   output wire [HK_LANES*HK_INT_W-1:0] int_q;
+
+  // Restart copies, one for the schedule and one for each filter
+  localparam integer RESTART_COPIES = 7;
+
+  wire [RESTART_COPIES-1:0] restart_copy;
+  wire time_restart = restart_copy[0];
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < RESTART_COPIES; copy = copy + 1) begin : restart
+      hk_copy_reg u_copy (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .copy_d(time_restart_early),
+          .copy_q(restart_copy[copy])
+      );
+    end
+  endgenerate
 
   reg [HK_INT_STB_DEPTH:1] strobe_d;
   wire signed [HK_INT_A_W-1:0] i_sum;
@@ -47,7 +65,7 @@ module hk_int (
   hk_int_hb1 u_hb1_i (
       .clk         (clk),
       .rst_n       (rst_n),
-      .time_restart(time_restart),
+      .time_restart(restart_copy[1]),
       .ing_stb     (ing_stb),
       .ing_data    (ing_i),
       .strobe_d    (strobe_d),
@@ -58,7 +76,7 @@ module hk_int (
   hk_int_hb2 u_hb2_i (
       .clk         (clk),
       .rst_n       (rst_n),
-      .time_restart(time_restart),
+      .time_restart(restart_copy[2]),
       .strobe_d    (strobe_d),
       .hb1_sum     (i_sum),
       .hb1_center  (i_center),
@@ -68,7 +86,7 @@ module hk_int (
   hk_int_poly u_poly_i (
       .clk         (clk),
       .rst_n       (rst_n),
-      .time_restart(time_restart),
+      .time_restart(restart_copy[3]),
       .hb2_out     (i_hb2),
       .int_lanes   (int_i)
   );
@@ -77,7 +95,7 @@ module hk_int (
   hk_int_hb1 u_hb1_q (
       .clk         (clk),
       .rst_n       (rst_n),
-      .time_restart(time_restart),
+      .time_restart(restart_copy[4]),
       .ing_stb     (ing_stb),
       .ing_data    (ing_q),
       .strobe_d    (strobe_d),
@@ -88,7 +106,7 @@ module hk_int (
   hk_int_hb2 u_hb2_q (
       .clk         (clk),
       .rst_n       (rst_n),
-      .time_restart(time_restart),
+      .time_restart(restart_copy[5]),
       .strobe_d    (strobe_d),
       .hb1_sum     (q_sum),
       .hb1_center  (q_center),
@@ -98,7 +116,7 @@ module hk_int (
   hk_int_poly u_poly_q (
       .clk         (clk),
       .rst_n       (rst_n),
-      .time_restart(time_restart),
+      .time_restart(restart_copy[6]),
       .hb2_out     (q_hb2),
       .int_lanes   (int_q)
   );

@@ -8,7 +8,7 @@
 module hk_lf_core (
     clk,
     rst_n,
-    time_restart,
+    time_restart_early,
     stab_restart,
     qz_y,
     qz_dither,
@@ -67,7 +67,7 @@ module hk_lf_core (
 
   input wire clk;
   input wire rst_n;
-  input wire time_restart;
+  input wire time_restart_early;
   input wire stab_restart;
   input wire [HK_LANES-1:0] qz_y;
   input wire [HK_LANES*HK_DITH_W-1:0] qz_dither;
@@ -103,6 +103,30 @@ module hk_lf_core (
   output wire lf_state_valid;
   output wire [HK_S_W-1:0] lf_state_thr;
   output wire [HK_STATES-1:0] lf_state_mask;
+
+  // Restart copies
+  // One for the lane bookkeeping, one for the output registers, one for the
+  // state pair and one for each base and state tree
+  localparam integer RESTART_OUT = 1;
+  localparam integer RESTART_STATE = 2;
+  localparam integer RESTART_BASE = 3;
+  localparam integer RESTART_TREE = RESTART_BASE + HK_LANES;
+  localparam integer RESTART_COPIES = RESTART_TREE + HK_STATES;
+
+  wire [RESTART_COPIES-1:0] restart_copy;
+  wire time_restart = restart_copy[0];
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < RESTART_COPIES; copy = copy + 1) begin : restart
+      hk_copy_reg u_copy (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .copy_d(time_restart_early),
+          .copy_q(restart_copy[copy])
+      );
+    end
+  endgenerate
 
   function automatic [LF_DSEL_W-1:0] booth_digits(input [HK_K_W-1:0] word);
     reg [HK_K_W:0] padded;
@@ -500,7 +524,7 @@ module hk_lf_core (
           .clk           (clk),
           .rst_n         (rst_n),
           .tree_load     (lf_state_valid),
-          .tree_clear    (time_restart),
+          .tree_clear    (restart_copy[RESTART_BASE+k]),
           .tree_digits   (r_digits_d3[k*HK_STATES*LF_DSEL_W+:HK_STATES*LF_DSEL_W]),
           .tree_state    (lf_state),
           .tree_words    (words),
@@ -562,7 +586,7 @@ module hk_lf_core (
           .clk           (clk),
           .rst_n         (rst_n),
           .tree_load     (lf_state_valid),
-          .tree_clear    (time_restart),
+          .tree_clear    (restart_copy[RESTART_TREE+i]),
           .tree_digits   (f_digits_d3[i*HK_STATES*LF_DSEL_W+:PRODUCTS*LF_DSEL_W]),
           .tree_state    (lf_state[0+:PRODUCTS*HK_S_W]),
           .tree_words    (words),
@@ -627,7 +651,7 @@ module hk_lf_core (
       lf_base_sum   <= {BBLOCK_W{1'b0}};
       lf_base_carry <= {BBLOCK_W{1'b0}};
       lf_offset     <= {HK_OFFSETS * HK_B_W{1'b0}};
-    end else if (time_restart) begin
+    end else if (restart_copy[RESTART_OUT]) begin
       lf_base_sum   <= {BBLOCK_W{1'b0}};
       lf_base_carry <= {BBLOCK_W{1'b0}};
       lf_offset     <= {HK_OFFSETS * HK_B_W{1'b0}};
@@ -646,7 +670,7 @@ module hk_lf_core (
     if (!rst_n) begin
       state_sum   <= {SBLOCK_W{1'b0}};
       state_carry <= {SBLOCK_W{1'b0}};
-    end else if (time_restart || stab_restart) begin
+    end else if (restart_copy[RESTART_STATE] || stab_restart) begin
       state_sum   <= {SBLOCK_W{1'b0}};
       state_carry <= {SBLOCK_W{1'b0}};
     end else begin

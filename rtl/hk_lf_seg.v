@@ -7,7 +7,7 @@ module hk_lf_seg (
     clk,
     rst_n,
     time_phase,
-    time_restart,
+    time_restart_early,
     seq_swap_valid,
     seq_swap_lane,
     stab_restart,
@@ -33,7 +33,7 @@ module hk_lf_seg (
   input wire clk;
   input wire rst_n;
   input wire time_phase;
-  input wire time_restart;
+  input wire time_restart_early;
   input wire seq_swap_valid;
   input wire [HK_LANE_W-1:0] seq_swap_lane;
   input wire stab_restart;
@@ -48,6 +48,16 @@ module hk_lf_seg (
   output reg [HK_LANES-1:0] seg_rv_d2;
   output reg [HK_LANES-1:0] seg_rv_d1;
   output wire seg_set_d2;
+
+  // Restart copy
+  wire time_restart;
+
+  hk_copy_reg u_restart (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .copy_d(time_restart_early),
+      .copy_q(time_restart)
+  );
 
   // Per depth, index 0 is the lane port
   reg [DEPTHS-1:0] set_pre;

@@ -7,7 +7,7 @@
 module hk_lf_slot (
     clk,
     rst_n,
-    time_restart,
+    time_restart_early,
     seq_swap_valid,
     osc_slot,
     osc_round_odd,
@@ -74,7 +74,7 @@ module hk_lf_slot (
 
   input wire clk;
   input wire rst_n;
-  input wire time_restart;
+  input wire time_restart_early;
   input wire seq_swap_valid;
   input wire [SLOT_W-1:0] osc_slot;
   input wire osc_round_odd;
@@ -107,6 +107,24 @@ module hk_lf_slot (
   output wire [OBLOCK_W-1:0] lf_osc_sum;
   output wire [OBLOCK_W-1:0] lf_osc_carry;
 
+  // Restart copies, one for the slot state and one for the control
+  localparam integer RESTART_COPIES = 2;
+
+  wire [RESTART_COPIES-1:0] restart_copy;
+  wire time_restart = restart_copy[0];
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < RESTART_COPIES; copy = copy + 1) begin : restart
+      hk_copy_reg u_copy (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .copy_d(time_restart_early),
+          .copy_q(restart_copy[copy])
+      );
+    end
+  endgenerate
+
   // Sample bookkeeping
   wire [SET_W-1:0] ctl_set_d4;
   wire ctl_run_d4;
@@ -129,7 +147,7 @@ module hk_lf_slot (
   hk_lf_slot_ctl u_ctl (
       .clk           (clk),
       .rst_n         (rst_n),
-      .time_restart  (time_restart),
+      .time_restart  (restart_copy[1]),
       .seq_swap_valid(seq_swap_valid),
       .osc_slot      (osc_slot),
       .osc_round_odd (osc_round_odd),

@@ -8,7 +8,7 @@ module hk_lf_xterm (
     clk,
     rst_n,
     time_phase,
-    time_restart,
+    time_restart_early,
     nco_x,
     seq_swap_valid,
     seq_swap_lane,
@@ -41,7 +41,7 @@ module hk_lf_xterm (
   input wire clk;
   input wire rst_n;
   input wire time_phase;
-  input wire time_restart;
+  input wire time_restart_early;
   input wire [XBLOCK_W-1:0] nco_x;
   input wire seq_swap_valid;
   input wire [HK_LANE_W-1:0] seq_swap_lane;
@@ -55,6 +55,24 @@ module hk_lf_xterm (
   output reg [BBLOCK_W-1:0] xt_t3_d0;
   output reg [SBLOCK_W-1:0] xt_st_d2;
   output reg [SBLOCK_W-1:0] xt_st_d1;
+
+  // Restart copies, one for each register stage
+  localparam integer RESTART_COPIES = 6;
+
+  wire [RESTART_COPIES-1:0] restart_copy;
+  wire time_restart = restart_copy[0];
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < RESTART_COPIES; copy = copy + 1) begin : restart
+      hk_copy_reg u_copy (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .copy_d(time_restart_early),
+          .copy_q(restart_copy[copy])
+      );
+    end
+  endgenerate
 
   wire set_after = seg_set_d7 ^ seq_swap_valid;
   wire [HK_LANES-1:0] swap_from = {HK_LANES{1'b1}} << seq_swap_lane;
@@ -220,7 +238,7 @@ module hk_lf_xterm (
       ph_carry_d5 <= {HSLOTS * LF_ACC_W{1'b0}};
       pg_d5       <= {GSLOTS * LF_PROD_W{1'b0}};
       pg_carry_d5 <= {GSLOTS * LF_PROD_W{1'b0}};
-    end else if (time_restart) begin
+    end else if (restart_copy[1]) begin
       x_d5        <= {XBLOCK_W{1'b0}};
       ph_d5       <= {HSLOTS * LF_ACC_W{1'b0}};
       ph_carry_d5 <= {HSLOTS * LF_ACC_W{1'b0}};
@@ -280,7 +298,7 @@ module hk_lf_xterm (
       x_d4  <= {XBLOCK_W{1'b0}};
       ah_d4 <= {HSUMS * LF_ACC_W{1'b0}};
       ag_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
-    end else if (time_restart) begin
+    end else if (restart_copy[2]) begin
       x_d4  <= {XBLOCK_W{1'b0}};
       ah_d4 <= {HSUMS * LF_ACC_W{1'b0}};
       ag_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
@@ -295,7 +313,7 @@ module hk_lf_xterm (
     if (!rst_n) begin
       ah_carry_d4 <= {HSUMS * LF_ACC_W{1'b0}};
       ag_carry_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
-    end else if (time_restart) begin
+    end else if (restart_copy[3]) begin
       ah_carry_d4 <= {HSUMS * LF_ACC_W{1'b0}};
       ag_carry_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
     end else begin
@@ -343,7 +361,7 @@ module hk_lf_xterm (
       xt_x_d3  <= {XBLOCK_W{1'b0}};
       xh_d3    <= {HSUMS * HK_B_W{1'b0}};
       xt_st_d3 <= {SBLOCK_W{1'b0}};
-    end else if (time_restart) begin
+    end else if (restart_copy[4]) begin
       xt_x_d3  <= {XBLOCK_W{1'b0}};
       xh_d3    <= {HSUMS * HK_B_W{1'b0}};
       xt_st_d3 <= {SBLOCK_W{1'b0}};
@@ -367,7 +385,7 @@ module hk_lf_xterm (
       xt_t3_d0 <= {BBLOCK_W{1'b0}};
       xt_st_d2 <= {SBLOCK_W{1'b0}};
       xt_st_d1 <= {SBLOCK_W{1'b0}};
-    end else if (time_restart) begin
+    end else if (restart_copy[5]) begin
       xt_t1_d2 <= {BBLOCK_W{1'b0}};
       xt_t2_d2 <= {BBLOCK_W{1'b0}};
       xt_t2_d1 <= {BBLOCK_W{1'b0}};

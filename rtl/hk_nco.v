@@ -19,7 +19,7 @@ module hk_nco (
     seq_gain_lane_next,
     seq_gain_value_next,
     reg_nco_phase0,
-    time_restart,
+    time_restart_early,
     nco_x
 );
   // Shared constants, not every one is used in this module
@@ -41,8 +41,27 @@ module hk_nco (
   input wire [HK_LANE_W-1:0] seq_gain_lane_next;
   input wire [HK_GAIN_W-1:0] seq_gain_value_next;
   input wire [HK_PHASE_W-1:0] reg_nco_phase0;
-  input wire time_restart;
+  input wire time_restart_early;
   output wire [HK_LANES*HK_X_W-1:0] nco_x;
+
+  // Restart copies
+  // One for the word and gain ports, one for the phase and one for each lane
+  localparam integer RESTART_COPIES = 2 + HK_LANES;
+
+  wire [RESTART_COPIES-1:0] restart_copy;
+  wire time_restart = restart_copy[0];
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < RESTART_COPIES; copy = copy + 1) begin : restart
+      hk_copy_reg u_copy (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .copy_d(time_restart_early),
+          .copy_q(restart_copy[copy])
+      );
+    end
+  endgenerate
 
   localparam integer COUNT_W = 4;
   localparam integer PORT_COUNT_INT = HK_NCO_PORT_DELAY - 2;
@@ -204,7 +223,7 @@ module hk_nco (
   hk_nco_phase u_phase (
       .clk            (clk),
       .rst_n          (rst_n),
-      .time_restart   (time_restart),
+      .time_restart   (restart_copy[1]),
       .lane_word      (lane_word),
       .preset_valid   (rt_valid_q & rt_preset_q),
       .preset_lane    (rt_lane_q),
@@ -220,7 +239,7 @@ module hk_nco (
       hk_nco_mix u_mix (
           .clk         (clk),
           .rst_n       (rst_n),
-          .time_restart(time_restart),
+          .time_restart(restart_copy[2+index]),
           .lane_i      (int_i[index*HK_INT_W+:HK_INT_W]),
           .lane_q      (int_q[index*HK_INT_W+:HK_INT_W]),
           .lane_gain   (lane_gain[index*HK_GAIN_W+:HK_GAIN_W]),

@@ -3,7 +3,7 @@ module hk_obs (
     clk,
     rst_n,
     qz_dec,
-    time_restart,
+    time_restart_early,
     reg_obs_start,
     reg_obs_ftw,
     reg_obs_ratio_log2,
@@ -27,7 +27,7 @@ module hk_obs (
   input wire clk;
   input wire rst_n;
   input wire [LANES-1:0] qz_dec;
-  input wire time_restart;
+  input wire time_restart_early;
   input wire [CH-1:0] reg_obs_start;
   input wire [CH*HK_OBS_FTW_W-1:0] reg_obs_ftw;
   input wire [CH*HK_OBS_RATIO_W-1:0] reg_obs_ratio_log2;
@@ -44,19 +44,19 @@ module hk_obs (
       hk_obs_chan #(
           .LANES(LANES)
       ) u_chan (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .qz_dec         (qz_dec),
-          .time_restart   (time_restart),
-          .chan_start     (reg_obs_start[channel]),
-          .chan_ftw       (reg_obs_ftw[channel*HK_OBS_FTW_W+:HK_OBS_FTW_W]),
-          .chan_ratio_log2(reg_obs_ratio_log2[channel*HK_OBS_RATIO_W+:HK_OBS_RATIO_W]),
-          .chan_length    (reg_obs_length[channel*HK_OBS_LENGTH_W+:HK_OBS_LENGTH_W]),
-          .chan_busy      (obs_busy[channel]),
-          .chan_done      (obs_done[channel]),
-          .chan_aborted   (obs_aborted[channel]),
-          .chan_end       (obs_end[channel]),
-          .chan_power     (obs_power[channel*HK_OBS_POWER_W+:HK_OBS_POWER_W])
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .qz_dec            (qz_dec),
+          .time_restart_early(time_restart_early),
+          .chan_start        (reg_obs_start[channel]),
+          .chan_ftw          (reg_obs_ftw[channel*HK_OBS_FTW_W+:HK_OBS_FTW_W]),
+          .chan_ratio_log2   (reg_obs_ratio_log2[channel*HK_OBS_RATIO_W+:HK_OBS_RATIO_W]),
+          .chan_length       (reg_obs_length[channel*HK_OBS_LENGTH_W+:HK_OBS_LENGTH_W]),
+          .chan_busy         (obs_busy[channel]),
+          .chan_done         (obs_done[channel]),
+          .chan_aborted      (obs_aborted[channel]),
+          .chan_end          (obs_end[channel]),
+          .chan_power        (obs_power[channel*HK_OBS_POWER_W+:HK_OBS_POWER_W])
       );
     end
   endgenerate

@@ -9,7 +9,7 @@ module hk_obs_chan (
     clk,
     rst_n,
     qz_dec,
-    time_restart,
+    time_restart_early,
     chan_start,
     chan_ftw,
     chan_ratio_log2,
@@ -39,7 +39,7 @@ module hk_obs_chan (
   input wire clk;
   input wire rst_n;
   input wire [LANES-1:0] qz_dec;
-  input wire time_restart;
+  input wire time_restart_early;
   input wire chan_start;
   input wire [HK_OBS_FTW_W-1:0] chan_ftw;
   input wire [HK_OBS_RATIO_W-1:0] chan_ratio_log2;
@@ -49,6 +49,16 @@ module hk_obs_chan (
   output reg chan_aborted;
   output wire chan_end;
   output wire [HK_OBS_POWER_W-1:0] chan_power;
+
+  // Restart copy
+  wire time_restart;
+
+  hk_copy_reg u_restart (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .copy_d(time_restart_early),
+      .copy_q(time_restart)
+  );
 
   // Start and setup one cycle later
   reg start_q;

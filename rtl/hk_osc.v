@@ -8,7 +8,7 @@
 module hk_osc (
     clk,
     rst_n,
-    time_restart,
+    time_restart_early,
     time_arm_clear,
     reg_sync_load,
     reg_osc_sel,
@@ -90,7 +90,7 @@ module hk_osc (
 
   input wire clk;
   input wire rst_n;
-  input wire time_restart;
+  input wire time_restart_early;
   input wire time_arm_clear;
   input wire [HK_TIME_W-1:0] reg_sync_load;
   input wire reg_osc_sel;
@@ -131,6 +131,16 @@ module hk_osc (
   output wire [SLOTS*HK_OSC_IC_W-1:0] osc_prep_ic1;
   output wire [SLOTS*HK_OSC_IC_W-1:0] osc_prep_ic2;
   output wire osc_flush;
+
+  // Restart copy
+  wire time_restart;
+
+  hk_copy_reg u_restart (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .copy_d(time_restart_early),
+      .copy_q(time_restart)
+  );
 
   integer index;
 

@@ -1,3 +1,4 @@
+rtl/hk_copy_reg.v
 rtl/hk_lf.v
 rtl/hk_lf_core.v
 rtl/hk_lf_csa.v

@@ -41,7 +41,7 @@ module hk_osc1 (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [HK_TIME_W-1:0] time_ing;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire time_restart;
+  wire time_restart_early;
   wire time_arm_clear;
   wire time_sync_unarmed;
 
@@ -103,9 +103,8 @@ module hk_osc1 (
   wire [LANE_W-1:0] seq_gain_lane;
   wire [HK_GAIN_W-1:0] seq_gain_value;
   /* verilator lint_on UNUSEDSIGNAL */
-  // The early taps and the restart copy feed the NCO, which OSC1 does not have
+  // The early taps feed the NCO, which OSC1 does not have
   /* verilator lint_off UNUSEDSIGNAL */
-  wire time_restart_nco;
   wire seq_rt_valid_next;
   wire [LANE_W-1:0] seq_rt_lane_next;
   wire [HK_FTW_W-1:0] seq_rt_ftw_next;
@@ -168,19 +167,18 @@ module hk_osc1 (
   hk_time #(
       .LANES(LANES)
   ) u_time (
-      .clk              (clk),
-      .rst_n            (core_rst_n),
-      .sync_in          (sync_in),
-      .reg_sync_arm     (reg_sync_arm),
-      .reg_sync_load    (reg_sync_load),
-      .time_out         (time_out),
-      .time_out_next    (time_out_next),
-      .time_cmd         (time_cmd),
-      .time_ing         (time_ing),
-      .time_restart     (time_restart),
-      .time_restart_nco (time_restart_nco),
-      .time_arm_clear   (time_arm_clear),
-      .time_sync_unarmed(time_sync_unarmed)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .sync_in           (sync_in),
+      .reg_sync_arm      (reg_sync_arm),
+      .reg_sync_load     (reg_sync_load),
+      .time_out          (time_out),
+      .time_out_next     (time_out_next),
+      .time_cmd          (time_cmd),
+      .time_ing          (time_ing),
+      .time_restart_early(time_restart_early),
+      .time_arm_clear    (time_arm_clear),
+      .time_sync_unarmed (time_sync_unarmed)
   );
 
   // The push answer comes from hk_osc, which answers refused oscillator
@@ -202,7 +200,7 @@ module hk_osc1 (
       .pslverr           (pslverr),
       .irq               (irq),
       .time_out          (time_out),
-      .time_restart      (time_restart),
+      .time_restart_early(time_restart_early),
       .time_arm_clear    (time_arm_clear),
       .time_sync_unarmed (time_sync_unarmed),
       .reg_sync_arm      (reg_sync_arm),
@@ -267,45 +265,45 @@ module hk_osc1 (
   );
 
   hk_osc u_osc (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .time_restart    (time_restart),
-      .time_arm_clear  (time_arm_clear),
-      .reg_sync_load   (reg_sync_load),
-      .reg_osc_sel     (reg_osc_sel),
-      .reg_osc_write   (reg_osc_write),
-      .reg_osc_addr    (reg_osc_addr),
-      .reg_osc_wdata   (reg_osc_wdata),
-      .reg_active      (reg_active),
-      .reg_prep_busy   (reg_prep_busy),
-      .seq_swap_pending(seq_swap_pending),
-      .reg_cmd_push    (reg_cmd_push),
-      .reg_cmd_type    (reg_cmd_type),
-      .reg_cmd_time    (reg_cmd_time),
-      .reg_cmd_arg0    (reg_cmd_arg0),
-      .seq_push_done   (seq_push_done),
-      .seq_push_error  (seq_push_error),
-      .seq_rt_valid    (seq_rt_valid),
-      .seq_rt_ftw      (seq_rt_ftw),
-      .osc_rdata       (osc_rdata),
-      .osc_error       (osc_error),
-      .osc_bank_write  (osc_bank_write),
-      .osc_cmd_push    (osc_cmd_push),
-      .osc_cmd_type    (osc_cmd_type),
-      .osc_push_done   (osc_push_done),
-      .osc_push_error  (osc_push_error),
-      .osc_rej_slot    (osc_rej_slot),
-      .osc_slot        (osc_slot),
-      .osc_round_odd   (osc_round_odd),
-      .osc_running     (osc_running),
-      .osc_load_valid  (osc_load_valid),
-      .osc_load_run    (osc_load_run),
-      .osc_clear       (osc_clear),
-      .osc_prep_k0     (osc_prep_k0),
-      .osc_prep_k1     (osc_prep_k1),
-      .osc_prep_ic1    (osc_prep_ic1),
-      .osc_prep_ic2    (osc_prep_ic2),
-      .osc_flush       (osc_flush)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .time_restart_early(time_restart_early),
+      .time_arm_clear    (time_arm_clear),
+      .reg_sync_load     (reg_sync_load),
+      .reg_osc_sel       (reg_osc_sel),
+      .reg_osc_write     (reg_osc_write),
+      .reg_osc_addr      (reg_osc_addr),
+      .reg_osc_wdata     (reg_osc_wdata),
+      .reg_active        (reg_active),
+      .reg_prep_busy     (reg_prep_busy),
+      .seq_swap_pending  (seq_swap_pending),
+      .reg_cmd_push      (reg_cmd_push),
+      .reg_cmd_type      (reg_cmd_type),
+      .reg_cmd_time      (reg_cmd_time),
+      .reg_cmd_arg0      (reg_cmd_arg0),
+      .seq_push_done     (seq_push_done),
+      .seq_push_error    (seq_push_error),
+      .seq_rt_valid      (seq_rt_valid),
+      .seq_rt_ftw        (seq_rt_ftw),
+      .osc_rdata         (osc_rdata),
+      .osc_error         (osc_error),
+      .osc_bank_write    (osc_bank_write),
+      .osc_cmd_push      (osc_cmd_push),
+      .osc_cmd_type      (osc_cmd_type),
+      .osc_push_done     (osc_push_done),
+      .osc_push_error    (osc_push_error),
+      .osc_rej_slot      (osc_rej_slot),
+      .osc_slot          (osc_slot),
+      .osc_round_odd     (osc_round_odd),
+      .osc_running       (osc_running),
+      .osc_load_valid    (osc_load_valid),
+      .osc_load_run      (osc_load_run),
+      .osc_clear         (osc_clear),
+      .osc_prep_k0       (osc_prep_k0),
+      .osc_prep_k1       (osc_prep_k1),
+      .osc_prep_ic1      (osc_prep_ic1),
+      .osc_prep_ic2      (osc_prep_ic2),
+      .osc_flush         (osc_flush)
   );
 
   // Pushes reach hk_seq through the screen of hk_osc, with type 5 given as 0
@@ -316,7 +314,7 @@ module hk_osc1 (
       .rst_n              (core_rst_n),
       .time_out           (time_out),
       .time_cmd           (time_cmd),
-      .time_restart       (time_restart),
+      .time_restart_early (time_restart_early),
       .reg_cmd_push       (osc_cmd_push),
       .reg_cmd_type       (osc_cmd_type),
       .reg_cmd_time       (reg_cmd_time),
@@ -365,58 +363,58 @@ module hk_osc1 (
   hk_loop #(
       .LANES(LANES)
   ) u_loop (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .nco_x          ({(LANES * HK_X_W) {1'b0}}),
-      .time_phase     (1'b0),
-      .time_restart   (time_restart),
-      .seq_swap_valid (seq_swap_valid),
-      .seq_swap_lane  (seq_swap_lane),
-      .seq_dith_valid (seq_dith_valid),
-      .seq_dith_lane  (seq_dith_lane),
-      .seq_dith_enable(seq_dith_enable),
-      .seq_dith_level (seq_dith_level),
-      .reg_dither_seed(reg_dither_seed),
-      .reg_prep_start (reg_prep_start),
-      .reg_prep_set   (reg_prep_set),
-      .reg_prep_cfg   (reg_prep_cfg),
-      .reg_prep_kc    (reg_prep_kc),
-      .reg_prep_d     (reg_prep_d),
-      .reg_prep_a     (reg_prep_a),
-      .reg_prep_b     (reg_prep_b),
-      .osc_slot       (osc_slot),
-      .osc_round_odd  (osc_round_odd),
-      .osc_running    (osc_running),
-      .osc_load_valid (osc_load_valid),
-      .osc_load_run   (osc_load_run),
-      .osc_clear      (osc_clear),
-      .osc_prep_k0    (osc_prep_k0),
-      .osc_prep_k1    (osc_prep_k1),
-      .osc_prep_ic1   (osc_prep_ic1),
-      .osc_prep_ic2   (osc_prep_ic2),
-      .qz_dec         (qz_dec),
-      .stab_overload  (stab_overload),
-      .lf_prep_busy   (lf_prep_busy),
-      .lf_prep_done   (lf_prep_done),
-      .lf_prep_error  (lf_prep_error)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .nco_x             ({(LANES * HK_X_W) {1'b0}}),
+      .time_phase        (1'b0),
+      .time_restart_early(time_restart_early),
+      .seq_swap_valid    (seq_swap_valid),
+      .seq_swap_lane     (seq_swap_lane),
+      .seq_dith_valid    (seq_dith_valid),
+      .seq_dith_lane     (seq_dith_lane),
+      .seq_dith_enable   (seq_dith_enable),
+      .seq_dith_level    (seq_dith_level),
+      .reg_dither_seed   (reg_dither_seed),
+      .reg_prep_start    (reg_prep_start),
+      .reg_prep_set      (reg_prep_set),
+      .reg_prep_cfg      (reg_prep_cfg),
+      .reg_prep_kc       (reg_prep_kc),
+      .reg_prep_d        (reg_prep_d),
+      .reg_prep_a        (reg_prep_a),
+      .reg_prep_b        (reg_prep_b),
+      .osc_slot          (osc_slot),
+      .osc_round_odd     (osc_round_odd),
+      .osc_running       (osc_running),
+      .osc_load_valid    (osc_load_valid),
+      .osc_load_run      (osc_load_run),
+      .osc_clear         (osc_clear),
+      .osc_prep_k0       (osc_prep_k0),
+      .osc_prep_k1       (osc_prep_k1),
+      .osc_prep_ic1      (osc_prep_ic1),
+      .osc_prep_ic2      (osc_prep_ic2),
+      .qz_dec            (qz_dec),
+      .stab_overload     (stab_overload),
+      .lf_prep_busy      (lf_prep_busy),
+      .lf_prep_done      (lf_prep_done),
+      .lf_prep_error     (lf_prep_error)
   );
 
   hk_out #(
       .LANES(LANES)
   ) u_out (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .qz_dec          (qz_dec),
-      .seq_mute_valid  (seq_mute_valid),
-      .seq_mute_lane   (seq_mute_lane),
-      .seq_mute_on     (seq_mute_on),
-      .reg_mute_pattern(reg_mute_pattern),
-      .reg_marker_log2 (reg_marker_log2),
-      .time_out_next   (time_out_next),
-      .time_restart    (time_restart),
-      .out_lane        (out_lane),
-      .out_marker      (out_marker),
-      .out_muted       (out_muted)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .qz_dec            (qz_dec),
+      .seq_mute_valid    (seq_mute_valid),
+      .seq_mute_lane     (seq_mute_lane),
+      .seq_mute_on       (seq_mute_on),
+      .reg_mute_pattern  (reg_mute_pattern),
+      .reg_marker_log2   (reg_marker_log2),
+      .time_out_next     (time_out_next),
+      .time_restart_early(time_restart_early),
+      .out_lane          (out_lane),
+      .out_marker        (out_marker),
+      .out_muted         (out_muted)
   );
 
   hk_obs #(
@@ -425,7 +423,7 @@ module hk_osc1 (
       .clk               (clk),
       .rst_n             (core_rst_n),
       .qz_dec            (qz_dec),
-      .time_restart      (time_restart),
+      .time_restart_early(time_restart_early),
       .reg_obs_start     (reg_obs_start),
       .reg_obs_ftw       (reg_obs_ftw),
       .reg_obs_ratio_log2(reg_obs_ratio_log2),

@@ -14,7 +14,7 @@ module hk_out (
     reg_mute_pattern,
     reg_marker_log2,
     time_out_next,
-    time_restart,
+    time_restart_early,
     out_lane,
     out_marker,
     out_muted
@@ -48,10 +48,20 @@ module hk_out (
   // Markers need only the bits below the longest period
   input wire [HK_TIME_W-1:0] time_out_next;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire time_restart;
+  input wire time_restart_early;
   output reg [LANES-1:0] out_lane;
   output wire out_marker;
   output reg out_muted;
+
+  // Restart copy
+  wire time_restart;
+
+  hk_copy_reg u_restart (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .copy_d(time_restart_early),
+      .copy_q(time_restart)
+  );
 
   reg mute_q;
   reg [HOLD_W-1:0] hold_q;

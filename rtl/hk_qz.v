@@ -15,7 +15,7 @@ module hk_qz (
     seq_dith_enable,
     seq_dith_level,
     reg_dither_seed,
-    time_restart,
+    time_restart_early,
     qz_y,
     qz_dec,
     qz_dither
@@ -42,10 +42,20 @@ module hk_qz (
   input wire seq_dith_enable;
   input wire [HK_QZ_LEVEL_W-1:0] seq_dith_level;
   input wire [HK_QZ_SEED_W-1:0] reg_dither_seed;
-  input wire time_restart;
+  input wire time_restart_early;
   output wire [LANES-1:0] qz_y;
   output reg [LANES-1:0] qz_dec;
   output wire [LANES*HK_DITH_W-1:0] qz_dither;
+
+  // Restart copy
+  wire time_restart;
+
+  hk_copy_reg u_restart (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .copy_d(time_restart_early),
+      .copy_q(time_restart)
+  );
 
   genvar lane;
   genvar choice;

@@ -19,7 +19,7 @@ module hk_reg (
     pready,
     pslverr,
     time_out,
-    time_restart,
+    time_restart_early,
     time_arm_clear,
     time_sync_unarmed,
     seq_push_done,
@@ -131,7 +131,7 @@ module hk_reg (
 
   // Unit events
   input wire [HK_TIME_W-1:0] time_out;
-  input wire time_restart;
+  input wire time_restart_early;
   input wire time_arm_clear;
   input wire time_sync_unarmed;
   input wire seq_push_done;
@@ -205,6 +205,16 @@ module hk_reg (
   output wire [HK_DATA_W-1:0] reg_osc_wdata;
 
   output reg irq;
+
+  // Restart copy
+  wire time_restart;
+
+  hk_copy_reg u_restart (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .copy_d(time_restart_early),
+      .copy_q(time_restart)
+  );
 
   // Register state
   reg sync_arm_q;

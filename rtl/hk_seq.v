@@ -8,7 +8,7 @@ module hk_seq (
     rst_n,
     time_out,
     time_cmd,
-    time_restart,
+    time_restart_early,
     reg_cmd_push,
     reg_cmd_type,
     reg_cmd_time,
@@ -95,7 +95,7 @@ module hk_seq (
   /* verilator lint_off UNUSEDSIGNAL */  // stage times are multiples of LANES
   input wire [HK_TIME_W-1:0] time_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire time_restart;
+  input wire time_restart_early;
   input wire reg_cmd_push;
   input wire [HK_CMD_TYPE_W-1:0] reg_cmd_type;
   input wire [HK_TIME_W-1:0] reg_cmd_time;
@@ -140,6 +140,16 @@ module hk_seq (
   output wire seq_mute_valid;
   output reg [LANE_W-1:0] seq_mute_lane;
   output reg seq_mute_on;
+
+  // Restart copy
+  wire time_restart;
+
+  hk_copy_reg u_restart (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .copy_d(time_restart_early),
+      .copy_q(time_restart)
+  );
 
   integer type_index;
 

@@ -16,7 +16,7 @@ module hk_stab (
     lf_osc_carry,
     lf_base_sum,
     lf_base_carry,
-    time_restart,
+    time_restart_early,
     stab_restart,
     stab_overload
 );
@@ -43,9 +43,19 @@ module hk_stab (
   input wire [OBLOCK_W-1:0] lf_osc_carry;
   input wire [BBLOCK_W-1:0] lf_base_sum;
   input wire [BBLOCK_W-1:0] lf_base_carry;
-  input wire time_restart;
+  input wire time_restart_early;
   output reg stab_restart;
   output wire stab_overload;
+
+  // Restart copy
+  wire time_restart;
+
+  hk_copy_reg u_restart (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .copy_d(time_restart_early),
+      .copy_q(time_restart)
+  );
 
   // State entries against +-THR
   // S > THR is the sign of S - THR - 1 = sum + carry + ~THR, and S < -THR the

@@ -15,8 +15,7 @@ module hk_time (
     time_out_next,
     time_cmd,
     time_ing,
-    time_restart,
-    time_restart_nco,
+    time_restart_early,
     time_arm_clear,
     time_sync_unarmed
 );
@@ -45,19 +44,19 @@ module hk_time (
   output wire [HK_TIME_W-1:0] time_out_next;
   output reg [HK_TIME_W-1:0] time_cmd;
   output reg [HK_TIME_W-1:0] time_ing;
-  output wire time_restart;
-  output wire time_restart_nco;
+  output wire time_restart_early;
   output wire time_arm_clear;
   output wire time_sync_unarmed;
 
   // Sync sampling
   // Both sample flops reset high, so a sync_in that is already high when
   // reset ends is not taken as a pulse. A pulse needs a low sample first.
-  reg sync_sample;
-  reg sync_sample_d1;
-  reg load_s1;
-  reg load_s2;
-  reg load_s3;
+  reg  sync_sample;
+  reg  sync_sample_d1;
+  reg  load_s1;
+  reg  load_s2;
+  reg  load_s3;
+  wire time_restart = load_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,9 +72,9 @@ module hk_time (
   wire load_busy = load_s1 | load_s2 | load_s3;
   wire sync_take = sync_pulse & reg_sync_arm & ~load_busy;
 
-  assign time_arm_clear    = sync_take;
-  assign time_sync_unarmed = sync_pulse & ~sync_take;
-  assign time_restart      = load_s3;
+  assign time_arm_clear     = sync_take;
+  assign time_sync_unarmed  = sync_pulse & ~sync_take;
+  assign time_restart_early = load_s2;
 
   // Load countdown
   always @(posedge clk or negedge rst_n) begin
@@ -89,19 +88,6 @@ module hk_time (
       load_s3 <= load_s2;
     end
   end
-
-  // Restart copy for hk_nco
-  // It is stored inverted because Yosys merges flops with equal inputs, keep
-  // attribute or not, and a plain copy of load_s3 would put the NCO back on
-  // the time_restart net.
-  reg restart_nco_n;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) restart_nco_n <= 1'b1;
-    else restart_nco_n <= ~load_s2;
-  end
-
-  assign time_restart_nco = ~restart_nco_n;
 
   // Load values, low halves then high halves
   reg [HK_TIME_W-1:0] load_out_s1;

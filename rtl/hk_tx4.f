@@ -1,3 +1,4 @@
+rtl/hk_copy_reg.v
 rtl/hk_ing.v
 rtl/hk_int.v
 rtl/hk_int_hb1.v

@@ -41,8 +41,7 @@ module hk_tx4 (
   wire [HK_TIME_W-1:0] time_out_next;
   wire [HK_TIME_W-1:0] time_cmd;
   wire [HK_TIME_W-1:0] time_ing;
-  wire time_restart;
-  wire time_restart_nco;
+  wire time_restart_early;
   wire time_arm_clear;
   wire time_sync_unarmed;
 
@@ -154,19 +153,18 @@ module hk_tx4 (
   );
 
   hk_time u_time (
-      .clk              (clk),
-      .rst_n            (core_rst_n),
-      .sync_in          (sync_in),
-      .reg_sync_arm     (reg_sync_arm),
-      .reg_sync_load    (reg_sync_load),
-      .time_out         (time_out),
-      .time_out_next    (time_out_next),
-      .time_cmd         (time_cmd),
-      .time_ing         (time_ing),
-      .time_restart     (time_restart),
-      .time_restart_nco (time_restart_nco),
-      .time_arm_clear   (time_arm_clear),
-      .time_sync_unarmed(time_sync_unarmed)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .sync_in           (sync_in),
+      .reg_sync_arm      (reg_sync_arm),
+      .reg_sync_load     (reg_sync_load),
+      .time_out          (time_out),
+      .time_out_next     (time_out_next),
+      .time_cmd          (time_cmd),
+      .time_ing          (time_ing),
+      .time_restart_early(time_restart_early),
+      .time_arm_clear    (time_arm_clear),
+      .time_sync_unarmed (time_sync_unarmed)
   );
 
   hk_reg u_reg (
@@ -184,7 +182,7 @@ module hk_tx4 (
       .pslverr           (pslverr),
       .irq               (irq),
       .time_out          (time_out),
-      .time_restart      (time_restart),
+      .time_restart_early(time_restart_early),
       .time_arm_clear    (time_arm_clear),
       .time_sync_unarmed (time_sync_unarmed),
       .reg_sync_arm      (reg_sync_arm),
@@ -253,7 +251,7 @@ module hk_tx4 (
       .rst_n              (core_rst_n),
       .time_out           (time_out),
       .time_cmd           (time_cmd),
-      .time_restart       (time_restart),
+      .time_restart_early (time_restart_early),
       .reg_cmd_push       (reg_cmd_push),
       .reg_cmd_type       (reg_cmd_type),
       .reg_cmd_time       (reg_cmd_time),
@@ -299,33 +297,33 @@ module hk_tx4 (
   );
 
   hk_ing u_ing (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tlast (s_axis_tlast),
-      .s_axis_tuser (s_axis_tuser),
-      .time_ing     (time_ing),
-      .time_restart (time_restart),
-      .ing_stb      (ing_stb),
-      .ing_i        (ing_i),
-      .ing_q        (ing_q),
-      .ing_late_inc (ing_late_inc),
-      .ing_flush_inc(ing_flush_inc),
-      .ing_underflow(ing_underflow),
-      .ing_drop     (ing_drop)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .s_axis_tvalid     (s_axis_tvalid),
+      .s_axis_tready     (s_axis_tready),
+      .s_axis_tdata      (s_axis_tdata),
+      .s_axis_tlast      (s_axis_tlast),
+      .s_axis_tuser      (s_axis_tuser),
+      .time_ing          (time_ing),
+      .time_restart_early(time_restart_early),
+      .ing_stb           (ing_stb),
+      .ing_i             (ing_i),
+      .ing_q             (ing_q),
+      .ing_late_inc      (ing_late_inc),
+      .ing_flush_inc     (ing_flush_inc),
+      .ing_underflow     (ing_underflow),
+      .ing_drop          (ing_drop)
   );
 
   hk_int u_int (
-      .clk         (clk),
-      .rst_n       (core_rst_n),
-      .ing_stb     (ing_stb),
-      .ing_i       (ing_i),
-      .ing_q       (ing_q),
-      .time_restart(time_restart),
-      .int_i       (int_i),
-      .int_q       (int_q)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .ing_stb           (ing_stb),
+      .ing_i             (ing_i),
+      .ing_q             (ing_q),
+      .time_restart_early(time_restart_early),
+      .int_i             (int_i),
+      .int_q             (int_q)
   );
 
   hk_nco u_nco (
@@ -342,61 +340,61 @@ module hk_tx4 (
       .seq_gain_lane_next (seq_gain_lane_next),
       .seq_gain_value_next(seq_gain_value_next),
       .reg_nco_phase0     (reg_nco_phase0),
-      .time_restart       (time_restart_nco),
+      .time_restart_early (time_restart_early),
       .nco_x              (nco_x)
   );
 
   hk_loop u_loop (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .nco_x          (nco_x),
-      .time_phase     (time_out[2]),
-      .time_restart   (time_restart),
-      .seq_swap_valid (seq_swap_valid),
-      .seq_swap_lane  (seq_swap_lane),
-      .osc_slot       ({HK_OSC_SLOT_W{1'b0}}),
-      .osc_round_odd  (1'b0),
-      .osc_running    ({HK_OSC_SLOTS{1'b0}}),
-      .osc_load_valid (1'b0),
-      .osc_load_run   (1'b0),
-      .osc_clear      (1'b0),
-      .osc_prep_k0    ({(HK_OSC_SLOTS * HK_OSC_K0_W) {1'b0}}),
-      .osc_prep_k1    ({(HK_OSC_SLOTS * HK_OSC_K1_W) {1'b0}}),
-      .osc_prep_ic1   ({(HK_OSC_SLOTS * HK_OSC_IC_W) {1'b0}}),
-      .osc_prep_ic2   ({(HK_OSC_SLOTS * HK_OSC_IC_W) {1'b0}}),
-      .seq_dith_valid (seq_dith_valid),
-      .seq_dith_lane  (seq_dith_lane),
-      .seq_dith_enable(seq_dith_enable),
-      .seq_dith_level (seq_dith_level),
-      .reg_dither_seed(reg_dither_seed),
-      .reg_prep_start (reg_prep_start),
-      .reg_prep_set   (reg_prep_set),
-      .reg_prep_cfg   (reg_prep_cfg),
-      .reg_prep_kc    (reg_prep_kc),
-      .reg_prep_d     (reg_prep_d),
-      .reg_prep_a     (reg_prep_a),
-      .reg_prep_b     (reg_prep_b),
-      .qz_dec         (qz_dec),
-      .stab_overload  (stab_overload),
-      .lf_prep_busy   (lf_prep_busy),
-      .lf_prep_done   (lf_prep_done),
-      .lf_prep_error  (lf_prep_error)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .nco_x             (nco_x),
+      .time_phase        (time_out[2]),
+      .time_restart_early(time_restart_early),
+      .seq_swap_valid    (seq_swap_valid),
+      .seq_swap_lane     (seq_swap_lane),
+      .osc_slot          ({HK_OSC_SLOT_W{1'b0}}),
+      .osc_round_odd     (1'b0),
+      .osc_running       ({HK_OSC_SLOTS{1'b0}}),
+      .osc_load_valid    (1'b0),
+      .osc_load_run      (1'b0),
+      .osc_clear         (1'b0),
+      .osc_prep_k0       ({(HK_OSC_SLOTS * HK_OSC_K0_W) {1'b0}}),
+      .osc_prep_k1       ({(HK_OSC_SLOTS * HK_OSC_K1_W) {1'b0}}),
+      .osc_prep_ic1      ({(HK_OSC_SLOTS * HK_OSC_IC_W) {1'b0}}),
+      .osc_prep_ic2      ({(HK_OSC_SLOTS * HK_OSC_IC_W) {1'b0}}),
+      .seq_dith_valid    (seq_dith_valid),
+      .seq_dith_lane     (seq_dith_lane),
+      .seq_dith_enable   (seq_dith_enable),
+      .seq_dith_level    (seq_dith_level),
+      .reg_dither_seed   (reg_dither_seed),
+      .reg_prep_start    (reg_prep_start),
+      .reg_prep_set      (reg_prep_set),
+      .reg_prep_cfg      (reg_prep_cfg),
+      .reg_prep_kc       (reg_prep_kc),
+      .reg_prep_d        (reg_prep_d),
+      .reg_prep_a        (reg_prep_a),
+      .reg_prep_b        (reg_prep_b),
+      .qz_dec            (qz_dec),
+      .stab_overload     (stab_overload),
+      .lf_prep_busy      (lf_prep_busy),
+      .lf_prep_done      (lf_prep_done),
+      .lf_prep_error     (lf_prep_error)
   );
 
   hk_out u_out (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .qz_dec          (qz_dec),
-      .seq_mute_valid  (seq_mute_valid),
-      .seq_mute_lane   (seq_mute_lane),
-      .seq_mute_on     (seq_mute_on),
-      .reg_mute_pattern(reg_mute_pattern),
-      .reg_marker_log2 (reg_marker_log2),
-      .time_out_next   (time_out_next),
-      .time_restart    (time_restart),
-      .out_lane        (out_lane),
-      .out_marker      (out_marker),
-      .out_muted       (out_muted)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .qz_dec            (qz_dec),
+      .seq_mute_valid    (seq_mute_valid),
+      .seq_mute_lane     (seq_mute_lane),
+      .seq_mute_on       (seq_mute_on),
+      .reg_mute_pattern  (reg_mute_pattern),
+      .reg_marker_log2   (reg_marker_log2),
+      .time_out_next     (time_out_next),
+      .time_restart_early(time_restart_early),
+      .out_lane          (out_lane),
+      .out_marker        (out_marker),
+      .out_muted         (out_muted)
   );
 
   hk_obs #(
@@ -405,7 +403,7 @@ module hk_tx4 (
       .clk               (clk),
       .rst_n             (core_rst_n),
       .qz_dec            (qz_dec),
-      .time_restart      (time_restart),
+      .time_restart_early(time_restart_early),
       .reg_obs_start     (reg_obs_start),
       .reg_obs_ftw       (reg_obs_ftw),
       .reg_obs_ratio_log2(reg_obs_ratio_log2),

@@ -9,6 +9,7 @@ module hk_ing_sva (
     input logic [63:0] s_axis_tuser,
     input logic [63:0] time_ing,
     input logic        time_restart,
+    input logic        time_restart_early,
     input logic        ing_stb,
     input logic        ing_load,
     input logic        ing_head_next,
@@ -72,5 +73,8 @@ module hk_ing_sva (
     ing_decide && ing_hit |=> ing_stb && (time_ing[26:4] == $past(
       ing_row_tag
   )));
+
+  // Restart copy
+  assert property (@(posedge clk) disable iff (!rst_n) time_restart == $past(time_restart_early));
 
 endmodule

@@ -1,1 +1,1 @@
-bind hk_int hk_int_sva u_sva (.*);
+bind hk_int hk_int_sva #(.RESTART_COPIES(RESTART_COPIES)) u_sva (.*);

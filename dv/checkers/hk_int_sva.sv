@@ -1,9 +1,13 @@
 // Interpolator checks
-module hk_int_sva (
+module hk_int_sva #(
+    parameter integer RESTART_COPIES = 1
+) (
     clk,
     rst_n,
     ing_stb,
     time_restart,
+    time_restart_early,
+    restart_copy,
     strobe_d,
     int_i,
     int_q
@@ -15,6 +19,8 @@ module hk_int_sva (
   input logic rst_n;
   input logic ing_stb;
   input logic time_restart;
+  input logic time_restart_early;
+  input logic [RESTART_COPIES-1:0] restart_copy;
   input logic [HK_INT_STB_DEPTH:1] strobe_d;
   input logic [HK_LANES*HK_INT_W-1:0] int_i;
   input logic [HK_LANES*HK_INT_W-1:0] int_q;
@@ -37,5 +43,10 @@ module hk_int_sva (
   // Schedule carries at most one slot in any four cycles
   a_schedule_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(strobe_d[4:1]));
+
+  // Restart copies
+  assert property (@(posedge clk) disable iff (!rst_n) restart_copy == {RESTART_COPIES{$past(
+      time_restart_early
+  )}});
 
 endmodule

@@ -1,2 +1,2 @@
 // Attach the slot core checker
-bind hk_lf_slot hk_lf_slot_sva u_sva (.*);
+bind hk_lf_slot hk_lf_slot_sva #(.RESTART_COPIES(RESTART_COPIES)) u_sva (.*);

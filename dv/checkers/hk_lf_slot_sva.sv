@@ -1,8 +1,12 @@
 // Bound assertions for the one-lane slot core
-module hk_lf_slot_sva (
+module hk_lf_slot_sva #(
+    parameter integer RESTART_COPIES = 1
+) (
     clk,
     rst_n,
     time_restart,
+    time_restart_early,
+    restart_copy,
     stab_restart,
     qz_y,
     ctl_slot_d4,
@@ -40,6 +44,8 @@ module hk_lf_slot_sva (
   input logic clk;
   input logic rst_n;
   input logic time_restart;
+  input logic time_restart_early;
+  input logic [RESTART_COPIES-1:0] restart_copy;
   input logic stab_restart;
   input logic qz_y;
   input logic [HK_OSC_SLOT_W-1:0] ctl_slot_d4;
@@ -139,5 +145,10 @@ module hk_lf_slot_sva (
   // Every slot restarts after a load
   a_load_pending :
   assert property (@(posedge clk) disable iff (!rst_n) time_restart |=> ctl_restart_d3);
+
+  // Restart copies
+  assert property (@(posedge clk) disable iff (!rst_n) restart_copy == {RESTART_COPIES{$past(
+      time_restart_early
+  )}});
 
 endmodule

@@ -3,7 +3,7 @@ module hk_lf_sva (
     clk,
     rst_n,
     time_phase,
-    time_restart,
+    time_restart_early,
     stab_restart,
     qz_dither,
     seg_rv_d3,
@@ -29,7 +29,7 @@ module hk_lf_sva (
   input logic clk;
   input logic rst_n;
   input logic time_phase;
-  input logic time_restart;
+  input logic time_restart_early;
   input logic stab_restart;
   input logic [LANES*HK_DITH_W-1:0] qz_dither;
   input logic [LANES-1:0] seg_rv_d3;
@@ -41,6 +41,13 @@ module hk_lf_sva (
   input logic [HK_STATES*HK_S_W-1:0] lf_state;
   input logic lf_state_valid;
   input logic [HK_STATES-1:0] lf_state_mask;
+
+  // Restart as the sections see it, one cycle after the early restart
+  logic time_restart;
+
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) time_restart <= 1'b0;
+    else time_restart <= time_restart_early;
 
   // Values as the quantizer and the stage A compare see them
   logic signed [HK_B_W-1:0] base[LANES];

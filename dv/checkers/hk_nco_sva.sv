@@ -1,10 +1,14 @@
 // NCO checks
-module hk_nco_sva (
+module hk_nco_sva #(
+    parameter integer RESTART_COPIES = 1
+) (
     clk,
     rst_n,
     rt_valid_q,
     gain_valid_q,
     time_restart,
+    time_restart_early,
+    restart_copy,
     word_pending_valid,
     gain_pending_valid,
     nco_x
@@ -17,6 +21,8 @@ module hk_nco_sva (
   input logic rt_valid_q;
   input logic gain_valid_q;
   input logic time_restart;
+  input logic time_restart_early;
+  input logic [RESTART_COPIES-1:0] restart_copy;
   input logic word_pending_valid;
   input logic gain_pending_valid;
   input logic [HK_LANES*HK_X_W-1:0] nco_x;
@@ -40,5 +46,10 @@ module hk_nco_sva (
   // A load clears the whole pipeline
   a_restart_clears :
   assert property (@(posedge clk) disable iff (!rst_n) time_restart |=> (nco_x == '0) [* 7]);
+
+  // Restart copies
+  assert property (@(posedge clk) disable iff (!rst_n) restart_copy == {RESTART_COPIES{$past(
+      time_restart_early
+  )}});
 
 endmodule

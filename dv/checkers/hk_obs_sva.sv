@@ -3,6 +3,7 @@ module hk_obs_sva (
     clk,
     rst_n,
     time_restart,
+    time_restart_early,
     chan_start,
     start_q,
     chan_busy,
@@ -24,6 +25,7 @@ module hk_obs_sva (
   input logic clk;
   input logic rst_n;
   input logic time_restart;
+  input logic time_restart_early;
   input logic chan_start;
   input logic start_q;
   input logic chan_busy;
@@ -108,5 +110,8 @@ module hk_obs_sva (
   a_power_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_prev && !end_prev |-> chan_power == power_prev);
+
+  // Restart copy
+  assert property (@(posedge clk) disable iff (!rst_n) time_restart == $past(time_restart_early));
 
 endmodule

@@ -3,6 +3,7 @@ module hk_osc_sva (
     input logic clk,
     input logic rst_n,
     input logic time_restart,
+    input logic time_restart_early,
     input logic time_arm_clear,
     input logic [63:0] reg_sync_load,
     input logic reg_osc_sel,
@@ -167,5 +168,8 @@ module hk_osc_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       osc_bank_write |-> reg_osc_addr[5] != reg_active && !reg_prep_busy && !seq_swap_pending &&
       !osc_error);
+
+  // Restart copy
+  assert property (@(posedge clk) disable iff (!rst_n) time_restart == $past(time_restart_early));
 
 endmodule

@@ -9,6 +9,7 @@ module hk_out_sva #(
     reg_marker_log2,
     time_out_next,
     time_restart,
+    time_restart_early,
     mute_q,
     out_lane,
     out_marker,
@@ -25,6 +26,7 @@ module hk_out_sva #(
   input logic [HK_MARKER_W-1:0] reg_marker_log2;
   input logic [HK_TIME_W-1:0] time_out_next;
   input logic time_restart;
+  input logic time_restart_early;
   input logic mute_q;
   input logic [LANES-1:0] out_lane;
   input logic out_marker;
@@ -88,5 +90,8 @@ module hk_out_sva #(
   a_restart_pattern :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_prev & (|restart_prev) |-> out_lane == expected_pattern && out_muted);
+
+  // Restart copy
+  assert property (@(posedge clk) disable iff (!rst_n) time_restart == $past(time_restart_early));
 
 endmodule

@@ -8,6 +8,7 @@ module hk_qz_sva #(
     input logic [3:0] seq_dith_level,
     input logic [30:0] reg_dither_seed,
     input logic time_restart,
+    input logic time_restart_early,
     input logic [LANES-1:0] qz_y,
     input logic [LANES-1:0] qz_dec,
     input logic [LANES*20-1:0] qz_dither
@@ -43,5 +44,8 @@ module hk_qz_sva #(
         qz_dither[lane*20+:20]
     ) <= 20'sd260096);
   end
+
+  // Restart copy
+  assert property (@(posedge clk) disable iff (!rst_n) time_restart == $past(time_restart_early));
 
 endmodule

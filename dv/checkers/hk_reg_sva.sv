@@ -2,6 +2,8 @@
 module hk_reg_sva (
     clk,
     rst_n,
+    time_restart,
+    time_restart_early,
     paddr,
     psel,
     penable,
@@ -44,6 +46,8 @@ module hk_reg_sva (
 
   input logic clk;
   input logic rst_n;
+  input logic time_restart;
+  input logic time_restart_early;
   input logic [HK_ADDR_W-1:0] paddr;
   input logic psel;
   input logic penable;
@@ -262,5 +266,8 @@ module hk_reg_sva (
       assert property (@(posedge clk) disable iff (!rst_n) cnt_clear |=> count == '0);
     end
   endgenerate
+
+  // Restart copy
+  assert property (@(posedge clk) disable iff (!rst_n) time_restart == $past(time_restart_early));
 
 endmodule

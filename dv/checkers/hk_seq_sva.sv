@@ -7,6 +7,7 @@ module hk_seq_sva #(
     input logic rst_n,
     input logic [63:0] time_out,
     input logic time_restart,
+    input logic time_restart_early,
     input logic reg_cmd_push,
     input logic [2:0] reg_cmd_type,
     input logic [63:0] reg_cmd_time,
@@ -240,5 +241,8 @@ module hk_seq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) seq_gain_valid |-> seq_gain_lane == $past(
       seq_gain_lane_next
   ));
+
+  // Restart copy
+  assert property (@(posedge clk) disable iff (!rst_n) time_restart == $past(time_restart_early));
 
 endmodule

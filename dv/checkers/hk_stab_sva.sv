@@ -12,6 +12,7 @@ module hk_stab_sva (
     lf_base_sum,
     lf_base_carry,
     time_restart,
+    time_restart_early,
     stab_restart,
     stab_overload
 );
@@ -35,6 +36,7 @@ module hk_stab_sva (
   input logic [LANES*HK_B_W-1:0] lf_base_sum;
   input logic [LANES*HK_B_W-1:0] lf_base_carry;
   input logic time_restart;
+  input logic time_restart_early;
   input logic stab_restart;
   input logic stab_overload;
 
@@ -114,5 +116,8 @@ module hk_stab_sva (
   // One count per restart
   a_overload_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) stab_overload == stab_restart);
+
+  // Restart copy
+  assert property (@(posedge clk) disable iff (!rst_n) time_restart == $past(time_restart_early));
 
 endmodule

@@ -12,7 +12,7 @@ module hk_time_sva #(
     input logic [63:0] time_cmd,
     input logic [63:0] time_ing,
     input logic time_restart,
-    input logic time_restart_nco,
+    input logic time_restart_early,
     input logic time_arm_clear,
     input logic time_sync_unarmed
 );
@@ -67,7 +67,7 @@ module hk_time_sva #(
   a_restart_cause :
   assert property (@(posedge clk) disable iff (!rst_n) time_restart |-> $past(time_arm_clear, 3));
   a_restart_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) time_restart_nco == time_restart);
+  assert property (@(posedge clk) disable iff (!rst_n) time_restart == $past(time_restart_early));
   a_load_value :
   assert property (@(posedge clk) disable iff (!rst_n) time_arm_clear |-> ##4 time_out == $past(
       reg_sync_load, 4

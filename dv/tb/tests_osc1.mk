@@ -1,7 +1,8 @@
 # hk_osc1 top-level tests
 OSC1_RTL_SRC := $(shell test -f $(OSC1_F) && sed -e 's://.*::' -e 's:#.*::' $(OSC1_F) | grep -v '^[[:space:]]*[-+]' | grep .)
 OSC1_MODULES := $(basename $(notdir $(OSC1_RTL_SRC)))
-OSC1_CHECKERS := $(foreach m,$(OSC1_MODULES),$(wildcard dv/checkers/$(m)_sva.sv dv/checkers/$(m)_bind.sv))
+OSC1_CHECKERS := $(foreach m,$(OSC1_MODULES),$(wildcard dv/checkers/$(m)_sva.sv dv/checkers/$(m)_bind.sv)) \
+                 dv/checkers/hk_restart_sva.sv
 OSC1_TB_SRC := dv/tb/hk_tb_if.sv dv/tb/hk_tb_pkg.sv $(OSC1_RTL_SRC) $(OSC1_CHECKERS) dv/tb/tb_hk_osc1.sv
 OSC1_CASES := $(CURDIR)/dv/tests/cases/osc1_scenarios.py
 

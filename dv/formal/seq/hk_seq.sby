@@ -8,12 +8,13 @@ depth 22
 abc bmc3
 
 [script]
-read_slang -I. hk_time.v hk_seq.v hk_seq_fv.sv --top hk_seq_fv
+read_slang -I. hk_copy_reg.v hk_time.v hk_seq.v hk_seq_fv.sv --top hk_seq_fv
 prep -top hk_seq_fv
 
 [files]
 ../../../rtl/include/hk_defs.vh
 ../../../rtl/include/hk_seq_defs.vh
+../../../rtl/hk_copy_reg.v
 ../../../rtl/hk_time.v
 ../../../rtl/hk_seq.v
 hk_seq_fv.sv

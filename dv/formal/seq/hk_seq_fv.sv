@@ -64,7 +64,7 @@ module hk_seq_fv (
   // Units
   wire [63:0] time_out;
   wire [63:0] time_cmd;
-  wire time_restart;
+  wire time_restart_early;
   wire [5:0] seq_level;
   wire [5:0] seq_flush_inc;
   wire seq_swap_reject;
@@ -84,7 +84,7 @@ module hk_seq_fv (
       .time_out_next(),
       .time_cmd(time_cmd),
       .time_ing(),
-      .time_restart(time_restart),
+      .time_restart_early(time_restart_early),
       .time_arm_clear(time_arm_clear),
       .time_sync_unarmed()
   );
@@ -96,7 +96,7 @@ module hk_seq_fv (
       .rst_n(rst_n),
       .time_out(time_out),
       .time_cmd(time_cmd),
-      .time_restart(time_restart),
+      .time_restart_early(time_restart_early),
       .reg_cmd_push(reg_cmd_push),
       .reg_cmd_type(reg_cmd_type),
       .reg_cmd_time(reg_cmd_time),

@@ -16,14 +16,15 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-lanes4: read_slang -I. -G LANES=4 hk_qz_sign.v hk_stab.v hk_lf_seg.v hk_lf_slot_ctl.v hk_stab_fv.sv --top hk_stab_fv
-lanes1: read_slang -I. -G LANES=1 hk_qz_sign.v hk_stab.v hk_lf_seg.v hk_lf_slot_ctl.v hk_stab_fv.sv --top hk_stab_fv
+lanes4: read_slang -I. -G LANES=4 hk_copy_reg.v hk_qz_sign.v hk_stab.v hk_lf_seg.v hk_lf_slot_ctl.v hk_stab_fv.sv --top hk_stab_fv
+lanes1: read_slang -I. -G LANES=1 hk_copy_reg.v hk_qz_sign.v hk_stab.v hk_lf_seg.v hk_lf_slot_ctl.v hk_stab_fv.sv --top hk_stab_fv
 prep -top hk_stab_fv
 
 [files]
 ../../../rtl/include/hk_defs.vh
 ../../../rtl/include/hk_osc_defs.vh
 ../../../rtl/include/hk_qz_defs.vh
+../../../rtl/hk_copy_reg.v
 ../../../rtl/hk_qz_sign.v
 ../../../rtl/hk_stab.v
 ../../../rtl/hk_lf_seg.v

@@ -15,7 +15,7 @@ module hk_stab_fv #(
     input logic [HK_OSC_STATES*HK_OSC_W-1:0] lf_osc_carry,
     input logic [LANES*HK_B_W-1:0] lf_base_sum,
     input logic [LANES*HK_B_W-1:0] lf_base_carry,
-    input logic time_restart,
+    input logic time_restart_early,
     input logic time_phase,
     input logic seq_swap_valid,
     input logic [HK_LANE_W-1:0] seq_swap_lane,
@@ -39,6 +39,16 @@ module hk_stab_fv #(
     rst_n <= 1'b1;
     past_run <= rst_n;
   end
+
+  // Restart as the units register it
+  wire time_restart;
+
+  hk_copy_reg u_restart (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .copy_d(time_restart_early),
+      .copy_q(time_restart)
+  );
 
   // Thresholds are 2^(18+e) for e from -8 to 5 while the state is valid
   wire thr_power = lf_state_thr != '0 && (lf_state_thr & (lf_state_thr - 1'b1)) == '0;
@@ -140,20 +150,20 @@ module hk_stab_fv #(
   hk_stab #(
       .LANES(LANES)
   ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .lf_state_sum  (lf_state_sum),
-      .lf_state_carry(lf_state_carry),
-      .lf_state_valid(lf_state_valid),
-      .lf_state_thr  (lf_state_thr),
-      .lf_state_mask (lf_state_mask),
-      .lf_osc_sum    (lf_osc_sum),
-      .lf_osc_carry  (lf_osc_carry),
-      .lf_base_sum   (lf_base_sum),
-      .lf_base_carry (lf_base_carry),
-      .time_restart  (time_restart),
-      .stab_restart  (stab_restart),
-      .stab_overload (stab_overload)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lf_state_sum      (lf_state_sum),
+      .lf_state_carry    (lf_state_carry),
+      .lf_state_valid    (lf_state_valid),
+      .lf_state_thr      (lf_state_thr),
+      .lf_state_mask     (lf_state_mask),
+      .lf_osc_sum        (lf_osc_sum),
+      .lf_osc_carry      (lf_osc_carry),
+      .lf_base_sum       (lf_base_sum),
+      .lf_base_carry     (lf_base_carry),
+      .time_restart_early(time_restart_early),
+      .stab_restart      (stab_restart),
+      .stab_overload     (stab_overload)
   );
 
   // Restart and flag
@@ -215,24 +225,24 @@ module hk_stab_fv #(
       wire [HK_LANES-1:0] seg_rv_d3;
 
       hk_lf_seg u_seg (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .time_phase    (time_phase),
-          .time_restart  (time_restart),
-          .seq_swap_valid(seq_swap_valid),
-          .seq_swap_lane (seq_swap_lane),
-          .stab_restart  (stab_restart),
-          .seg_set_d7    (),
-          .seg_sel_set   (),
-          .seg_sel_swap  (),
-          .seg_sel_lane  (),
-          .seg_sel_odd   (),
-          .seg_swap_d3   (seg_swap_d3),
-          .seg_lane_d3   (),
-          .seg_rv_d3     (seg_rv_d3),
-          .seg_rv_d2     (),
-          .seg_rv_d1     (),
-          .seg_set_d2    ()
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .time_phase        (time_phase),
+          .time_restart_early(time_restart_early),
+          .seq_swap_valid    (seq_swap_valid),
+          .seq_swap_lane     (seq_swap_lane),
+          .stab_restart      (stab_restart),
+          .seg_set_d7        (),
+          .seg_sel_set       (),
+          .seg_sel_swap      (),
+          .seg_sel_lane      (),
+          .seg_sel_odd       (),
+          .seg_swap_d3       (seg_swap_d3),
+          .seg_lane_d3       (),
+          .seg_rv_d3         (seg_rv_d3),
+          .seg_rv_d2         (),
+          .seg_rv_d1         (),
+          .seg_set_d2        ()
       );
 
       always_comb begin

@@ -22,7 +22,7 @@ module tb_hk_ing;
   logic                   s_axis_tlast;
   logic [  HK_TIME_W-1:0] s_axis_tuser;
   logic [  HK_TIME_W-1:0] time_ing;
-  logic                   time_restart;
+  logic                   time_restart_early;
   logic                   ing_stb;
   logic [    HK_IQ_W-1:0] ing_i;
   logic [    HK_IQ_W-1:0] ing_q;
@@ -32,22 +32,22 @@ module tb_hk_ing;
   logic                   ing_drop;
 
   hk_ing dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tlast (s_axis_tlast),
-      .s_axis_tuser (s_axis_tuser),
-      .time_ing     (time_ing),
-      .time_restart (time_restart),
-      .ing_stb      (ing_stb),
-      .ing_i        (ing_i),
-      .ing_q        (ing_q),
-      .ing_late_inc (ing_late_inc),
-      .ing_flush_inc(ing_flush_inc),
-      .ing_underflow(ing_underflow),
-      .ing_drop     (ing_drop)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axis_tvalid     (s_axis_tvalid),
+      .s_axis_tready     (s_axis_tready),
+      .s_axis_tdata      (s_axis_tdata),
+      .s_axis_tlast      (s_axis_tlast),
+      .s_axis_tuser      (s_axis_tuser),
+      .time_ing          (time_ing),
+      .time_restart_early(time_restart_early),
+      .ing_stb           (ing_stb),
+      .ing_i             (ing_i),
+      .ing_q             (ing_q),
+      .ing_late_inc      (ing_late_inc),
+      .ing_flush_inc     (ing_flush_inc),
+      .ing_underflow     (ing_underflow),
+      .ing_drop          (ing_drop)
   );
 
   always #5 clk = ~clk;
@@ -77,6 +77,7 @@ module tb_hk_ing;
   longint unsigned load_value;
   bit              restart_now = 0;
   bit              restart_prev = 0;
+  bit              restart_early = 0;
   bit              reset_prev = 1;
 
   // Scoreboard state
@@ -352,13 +353,15 @@ module tb_hk_ing;
     else if (reset_prev) now = 128;
     else if (restart_prev) now = load_value + 128;
     else now = now + 4;
-    restart_now = rst_n && restart_request && !restart_prev;
+    // The unit registers the early restart, so a restart is decided one cycle ahead
+    restart_now = rst_n && restart_early;
     if (restart_now) begin
       load_value = restart_value;
       restart_request = 0;
     end
+    restart_early = rst_n && restart_request && !restart_now;
     time_ing = now;
-    time_restart = restart_now;
+    time_restart_early = restart_early;
 
     if (!rst_n) drive_valid = 0;
     else if (!drive_valid && beats.size() > 0 && $urandom_range(999) < valid_permille) begin

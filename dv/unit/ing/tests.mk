@@ -1,5 +1,5 @@
 # Ingress unit tests
-ING_SRC := rtl/hk_ram_1r1w.v rtl/hk_ing.v dv/checkers/hk_ing_sva.sv dv/checkers/hk_ing_bind.sv \
+ING_SRC := rtl/hk_copy_reg.v rtl/hk_ram_1r1w.v rtl/hk_ing.v dv/checkers/hk_ing_sva.sv dv/checkers/hk_ing_bind.sv \
            dv/unit/ing/tb_hk_ing.sv
 
 # $(1) test name, $(2) scenario, $(3) seed

@@ -1,4 +1,4 @@
-INT_SRC := rtl/hk_int.v rtl/hk_int_hb1.v rtl/hk_int_hb2.v rtl/hk_int_poly.v \
+INT_SRC := rtl/hk_copy_reg.v rtl/hk_int.v rtl/hk_int_hb1.v rtl/hk_int_hb2.v rtl/hk_int_poly.v \
            dv/checkers/hk_int_sva.sv dv/checkers/hk_int_bind.sv dv/unit/hk_tb_vectors.sv \
            dv/unit/int/hk_tb_int_slice.sv dv/unit/int/tb_hk_int.sv
 INT_GEN := python3 $(CURDIR)/dv/unit/int/gen_int_vectors.py

@@ -15,7 +15,7 @@ module tb_hk_lf;
   logic rst_n = 1'b0;
   logic [LANES*X_W-1:0] nco_x = '0;
   logic time_phase = 1'b0;
-  logic time_restart = 1'b0;
+  logic time_restart_early = 1'b0;
   logic seq_swap_valid = 1'b0;
   logic [1:0] seq_swap_lane = '0;
   logic [LANES-1:0] qz_y = '0;
@@ -45,50 +45,50 @@ module tb_hk_lf;
   always #1 clk = ~clk;
 
   hk_lf u_lf (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .nco_x         (nco_x),
-      .time_phase    (time_phase),
-      .time_restart  (time_restart),
-      .seq_swap_valid(seq_swap_valid),
-      .seq_swap_lane (seq_swap_lane),
-      .reg_prep_start(reg_prep_start),
-      .reg_prep_set  (reg_prep_set),
-      .reg_prep_cfg  (reg_prep_cfg),
-      .reg_prep_kc   (reg_prep_kc),
-      .reg_prep_d    (reg_prep_d),
-      .reg_prep_a    (reg_prep_a),
-      .reg_prep_b    (reg_prep_b),
-      .qz_y          (qz_y),
-      .qz_dither     (qz_dither),
-      .stab_restart  (stab_restart),
-      .lf_base_sum   (lf_base_sum),
-      .lf_base_carry (lf_base_carry),
-      .lf_offset     (lf_offset),
-      .lf_state      (lf_state),
-      .lf_state_sum  (lf_state_sum),
-      .lf_state_carry(lf_state_carry),
-      .lf_state_valid(lf_state_valid),
-      .lf_state_thr  (lf_state_thr),
-      .lf_state_mask (lf_state_mask),
-      .lf_prep_busy  (lf_prep_busy),
-      .lf_prep_done  (lf_prep_done),
-      .lf_prep_error (lf_prep_error)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .nco_x             (nco_x),
+      .time_phase        (time_phase),
+      .time_restart_early(time_restart_early),
+      .seq_swap_valid    (seq_swap_valid),
+      .seq_swap_lane     (seq_swap_lane),
+      .reg_prep_start    (reg_prep_start),
+      .reg_prep_set      (reg_prep_set),
+      .reg_prep_cfg      (reg_prep_cfg),
+      .reg_prep_kc       (reg_prep_kc),
+      .reg_prep_d        (reg_prep_d),
+      .reg_prep_a        (reg_prep_a),
+      .reg_prep_b        (reg_prep_b),
+      .qz_y              (qz_y),
+      .qz_dither         (qz_dither),
+      .stab_restart      (stab_restart),
+      .lf_base_sum       (lf_base_sum),
+      .lf_base_carry     (lf_base_carry),
+      .lf_offset         (lf_offset),
+      .lf_state          (lf_state),
+      .lf_state_sum      (lf_state_sum),
+      .lf_state_carry    (lf_state_carry),
+      .lf_state_valid    (lf_state_valid),
+      .lf_state_thr      (lf_state_thr),
+      .lf_state_mask     (lf_state_mask),
+      .lf_prep_busy      (lf_prep_busy),
+      .lf_prep_done      (lf_prep_done),
+      .lf_prep_error     (lf_prep_error)
   );
 
   hk_stab u_stab (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .lf_state_sum  (lf_state_sum),
-      .lf_state_carry(lf_state_carry),
-      .lf_state_valid(lf_state_valid),
-      .lf_state_thr  (lf_state_thr),
-      .lf_state_mask (lf_state_mask),
-      .lf_base_sum   (lf_base_sum),
-      .lf_base_carry (lf_base_carry),
-      .time_restart  (time_restart),
-      .stab_restart  (stab_restart),
-      .stab_overload (stab_overload)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lf_state_sum      (lf_state_sum),
+      .lf_state_carry    (lf_state_carry),
+      .lf_state_valid    (lf_state_valid),
+      .lf_state_thr      (lf_state_thr),
+      .lf_state_mask     (lf_state_mask),
+      .lf_base_sum       (lf_base_sum),
+      .lf_base_carry     (lf_base_carry),
+      .time_restart_early(time_restart_early),
+      .stab_restart      (stab_restart),
+      .stab_overload     (stab_overload)
   );
 
   int cycles = 0;
@@ -225,12 +225,30 @@ module tb_hk_lf;
 `endif
   endtask
 
+  // Restart of every cycle line, read ahead, because the units take the
+  // restart one cycle early
+  bit restart_at[$];
+
+  task automatic read_restarts(input string path);
+    string tag;
+    fd = $fopen(path, "r");
+    if (fd == 0) fail({"cannot open ", path});
+    forever begin
+      read_words(tag);
+      if (tag == "C") restart_at.push_back(words[1][0]);
+      else if (tag != "K" && tag != "P") break;
+    end
+    $fclose(fd);
+    line_no = 0;
+    if (restart_at.size() > 0 && restart_at[0]) fail("restart in the first cycle");
+  endtask
+
   task automatic run_cycle();
     int w;
     logic [LANES-1:0] y;
     logic [LANES-1:0] y_expected;
-    time_phase   = words[0][0];
-    time_restart = words[1][0];
+    time_phase = words[0][0];
+    time_restart_early = checked + 1 < restart_at.size() ? restart_at[checked+1] : 1'b0;
     for (int k = 0; k < LANES; k++) nco_x[k*X_W+:X_W] = words[2+k][X_W-1:0];
     seq_swap_valid = words[6][0];
     seq_swap_lane  = words[7][1:0];
@@ -284,7 +302,8 @@ module tb_hk_lf;
     string tag;
     if (!$value$plusargs("vectors=%s", path)) path = "vectors.txt";
     split_state = $test$plusargs("split_state");
-    split_base = $test$plusargs("split_base");
+    split_base  = $test$plusargs("split_base");
+    read_restarts(path);
     fd = $fopen(path, "r");
     if (fd == 0) fail({"cannot open ", path});
     repeat (3) @(posedge clk);

@@ -23,7 +23,7 @@ module tb_hk_loop;
   // Stimulus side
   logic [HK_LANES*HK_X_W-1:0] nco_x;
   logic time_phase;
-  logic time_restart;
+  logic time_restart_early;
   logic seq_swap_valid;
   logic [HK_LANE_W-1:0] seq_swap_lane;
   logic seq_dith_valid;
@@ -47,30 +47,30 @@ module tb_hk_loop;
   logic lf_prep_error;
 
   hk_loop u_loop (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .nco_x          (nco_x),
-      .time_phase     (time_phase),
-      .time_restart   (time_restart),
-      .seq_swap_valid (seq_swap_valid),
-      .seq_swap_lane  (seq_swap_lane),
-      .seq_dith_valid (seq_dith_valid),
-      .seq_dith_lane  (seq_dith_lane),
-      .seq_dith_enable(seq_dith_enable),
-      .seq_dith_level (seq_dith_level),
-      .reg_dither_seed(reg_dither_seed),
-      .reg_prep_start (reg_prep_start),
-      .reg_prep_set   (reg_prep_set),
-      .reg_prep_cfg   (reg_prep_cfg),
-      .reg_prep_kc    (reg_prep_kc),
-      .reg_prep_d     (reg_prep_d),
-      .reg_prep_a     (reg_prep_a),
-      .reg_prep_b     (reg_prep_b),
-      .qz_dec         (qz_dec),
-      .stab_overload  (stab_overload),
-      .lf_prep_busy   (lf_prep_busy),
-      .lf_prep_done   (lf_prep_done),
-      .lf_prep_error  (lf_prep_error)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .nco_x             (nco_x),
+      .time_phase        (time_phase),
+      .time_restart_early(time_restart_early),
+      .seq_swap_valid    (seq_swap_valid),
+      .seq_swap_lane     (seq_swap_lane),
+      .seq_dith_valid    (seq_dith_valid),
+      .seq_dith_lane     (seq_dith_lane),
+      .seq_dith_enable   (seq_dith_enable),
+      .seq_dith_level    (seq_dith_level),
+      .reg_dither_seed   (reg_dither_seed),
+      .reg_prep_start    (reg_prep_start),
+      .reg_prep_set      (reg_prep_set),
+      .reg_prep_cfg      (reg_prep_cfg),
+      .reg_prep_kc       (reg_prep_kc),
+      .reg_prep_d        (reg_prep_d),
+      .reg_prep_a        (reg_prep_a),
+      .reg_prep_b        (reg_prep_b),
+      .qz_dec            (qz_dec),
+      .stab_overload     (stab_overload),
+      .lf_prep_busy      (lf_prep_busy),
+      .lf_prep_done      (lf_prep_done),
+      .lf_prep_error     (lf_prep_error)
   );
 
   // Internal loop signals that the model also predicts
@@ -161,7 +161,8 @@ module tb_hk_loop;
     s = stim_mem[c];
     nco_x = s[79:0];
     time_phase = s[80];
-    time_restart = s[81];
+    // The loop takes the restart one cycle early, from the next cycle's stimulus
+    time_restart_early = c + 1 < cycles && !stim_mem[c+1][103] ? stim_mem[c+1][81] : 1'b0;
     seq_swap_valid = s[82];
     seq_swap_lane = s[84:83];
     seq_dith_valid = s[85];

@@ -11,7 +11,7 @@ module tb_hk_loop1;
   always #5 clk = ~clk;
 
   // Loop inputs of one cycle
-  logic time_restart = 1'b0;
+  logic time_restart_early = 1'b0;
   logic seq_swap_valid = 1'b0;
   logic seq_dith_valid = 1'b0;
   logic seq_dith_enable = 1'b0;
@@ -43,40 +43,40 @@ module tb_hk_loop1;
   hk_loop #(
       .LANES(1)
   ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .nco_x          ('0),
-      .time_phase     (1'b0),
-      .time_restart   (time_restart),
-      .seq_swap_valid (seq_swap_valid),
-      .seq_swap_lane  (1'b0),
-      .osc_slot       (osc_slot),
-      .osc_round_odd  (osc_round_odd),
-      .osc_running    (osc_running),
-      .osc_load_valid (osc_load_valid),
-      .osc_load_run   (osc_load_run),
-      .osc_clear      (osc_clear),
-      .osc_prep_k0    (osc_prep_k0),
-      .osc_prep_k1    (osc_prep_k1),
-      .osc_prep_ic1   (osc_prep_ic1),
-      .osc_prep_ic2   (osc_prep_ic2),
-      .seq_dith_valid (seq_dith_valid),
-      .seq_dith_lane  (1'b0),
-      .seq_dith_enable(seq_dith_enable),
-      .seq_dith_level (seq_dith_level),
-      .reg_dither_seed(reg_dither_seed),
-      .reg_prep_start (reg_prep_start),
-      .reg_prep_set   (reg_prep_set),
-      .reg_prep_cfg   (reg_prep_cfg),
-      .reg_prep_kc    (reg_prep_kc),
-      .reg_prep_d     (reg_prep_d),
-      .reg_prep_a     (reg_prep_a),
-      .reg_prep_b     (reg_prep_b),
-      .qz_dec         (qz_dec),
-      .stab_overload  (stab_overload),
-      .lf_prep_busy   (lf_prep_busy),
-      .lf_prep_done   (lf_prep_done),
-      .lf_prep_error  (lf_prep_error)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .nco_x             ('0),
+      .time_phase        (1'b0),
+      .time_restart_early(time_restart_early),
+      .seq_swap_valid    (seq_swap_valid),
+      .seq_swap_lane     (1'b0),
+      .osc_slot          (osc_slot),
+      .osc_round_odd     (osc_round_odd),
+      .osc_running       (osc_running),
+      .osc_load_valid    (osc_load_valid),
+      .osc_load_run      (osc_load_run),
+      .osc_clear         (osc_clear),
+      .osc_prep_k0       (osc_prep_k0),
+      .osc_prep_k1       (osc_prep_k1),
+      .osc_prep_ic1      (osc_prep_ic1),
+      .osc_prep_ic2      (osc_prep_ic2),
+      .seq_dith_valid    (seq_dith_valid),
+      .seq_dith_lane     (1'b0),
+      .seq_dith_enable   (seq_dith_enable),
+      .seq_dith_level    (seq_dith_level),
+      .reg_dither_seed   (reg_dither_seed),
+      .reg_prep_start    (reg_prep_start),
+      .reg_prep_set      (reg_prep_set),
+      .reg_prep_cfg      (reg_prep_cfg),
+      .reg_prep_kc       (reg_prep_kc),
+      .reg_prep_d        (reg_prep_d),
+      .reg_prep_a        (reg_prep_a),
+      .reg_prep_b        (reg_prep_b),
+      .qz_dec            (qz_dec),
+      .stab_overload     (stab_overload),
+      .lf_prep_busy      (lf_prep_busy),
+      .lf_prep_done      (lf_prep_done),
+      .lf_prep_error     (lf_prep_error)
   );
 
   // The sets file begins with the dither seed
@@ -176,6 +176,7 @@ module tb_hk_loop1;
   int errors = 0;
   int overloads = 0;
   int v[13];
+  int rows[];
   string sets_path;
   string stim_path;
 
@@ -199,25 +200,33 @@ module tb_hk_loop1;
     repeat (2) @(negedge clk);
     prepare_bank("prep.txt");
     idle_run = 1'b0;
-    time_restart = 1'b1;
+    time_restart_early = 1'b1;
+    @(negedge clk);
+    time_restart_early = 1'b0;
     @(negedge clk);
 `endif
+    // The stimulus is read ahead, because the loop takes the restart one cycle early
+    rows = new[cycles * 13];
     for (int c = 0; c < cycles; c++) begin
       for (int k = 0; k < 13; k++) begin
-        if ($fscanf(fd, "%d", v[k]) != 1) $fatal(1, "stimulus ends at cycle %0d", c);
+        if ($fscanf(fd, "%d", rows[c*13+k]) != 1) $fatal(1, "stimulus ends at cycle %0d", c);
       end
-      rst_n           = 1'b1;
-      time_restart    = v[0][0];
-      seq_swap_valid  = v[1][0];
-      seq_dith_valid  = v[2][0];
-      seq_dith_enable = v[3][0];
-      seq_dith_level  = v[4][3:0];
-      osc_slot        = v[5][1:0];
-      osc_round_odd   = v[6][0];
-      osc_running     = v[7][2:0];
-      osc_load_valid  = v[8][0];
-      osc_load_run    = v[9][0];
-      osc_clear       = v[10][0];
+    end
+    if (cycles > 0 && rows[0][0]) $fatal(1, "restart in the first cycle");
+    for (int c = 0; c < cycles; c++) begin
+      for (int k = 0; k < 13; k++) v[k] = rows[c*13+k];
+      rst_n              = 1'b1;
+      time_restart_early = c + 1 < cycles ? rows[(c+1)*13][0] : 1'b0;
+      seq_swap_valid     = v[1][0];
+      seq_dith_valid     = v[2][0];
+      seq_dith_enable    = v[3][0];
+      seq_dith_level     = v[4][3:0];
+      osc_slot           = v[5][1:0];
+      osc_round_odd      = v[6][0];
+      osc_running        = v[7][2:0];
+      osc_load_valid     = v[8][0];
+      osc_load_run       = v[9][0];
+      osc_clear          = v[10][0];
       // A restart pulse belongs to the sample now at D = 1, counted only if the model has it
       if (v[11] != 0) begin
         checked++;

@@ -1,11 +1,12 @@
 # One-lane slot loop: hk_loop with LANES = 1 against the OSC1 model
-LOOP1_RTL := rtl/hk_loop.v rtl/hk_lf.v $(sort $(wildcard rtl/hk_lf_slot*.v)) rtl/hk_lf_csa.v \
+LOOP1_RTL := rtl/hk_copy_reg.v rtl/hk_loop.v rtl/hk_lf.v $(sort $(wildcard rtl/hk_lf_slot*.v)) rtl/hk_lf_csa.v \
              rtl/hk_lf_seg.v rtl/hk_lf_xterm.v rtl/hk_lf_core.v rtl/hk_lf_tree.v rtl/hk_lf_prod.v \
              rtl/hk_qz.v rtl/hk_qz_sign.v rtl/hk_qz_dither.v rtl/hk_stab.v
 LOOP1_SVA := $(wildcard dv/checkers/hk_lf_slot_sva.sv dv/checkers/hk_lf_slot_bind.sv \
                         dv/checkers/hk_qz_sva.sv dv/checkers/hk_qz_bind.sv \
                         dv/checkers/hk_stab_sva.sv dv/checkers/hk_stab_bind.sv \
-                        dv/checkers/hk_lf_sva.sv dv/checkers/hk_lf_bind.sv)
+                        dv/checkers/hk_lf_sva.sv dv/checkers/hk_lf_bind.sv \
+                        dv/checkers/hk_restart_sva.sv)
 LOOP1_SRC := $(LOOP1_RTL) dv/unit/lf_core/hk_lf_cset_stub.sv $(LOOP1_SVA) dv/unit/loop1/tb_hk_loop1.sv
 
 # The trees make large C++ files, so the build is split and lightly optimized

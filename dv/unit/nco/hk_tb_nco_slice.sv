@@ -1,9 +1,9 @@
 // hk_nco with its sequencer and register inputs taken from one field of a test vector.
-// The retune and gain taps come one cycle early, from the next vector's field.
+// The retune and gain taps and the restart come one cycle early, from the next vector's field.
 module hk_tb_nco_slice (
     clk,
     rst_n,
-    time_restart,
+    time_restart_early,
     command,
     command_next,
     int_i,
@@ -17,7 +17,7 @@ module hk_tb_nco_slice (
 
   input wire clk;
   input wire rst_n;
-  input wire time_restart;
+  input wire time_restart_early;
   input wire [COMMAND_W-1:0] command;
   input wire [COMMAND_W-1:0] command_next;
   input wire [HK_LANES*HK_INT_W-1:0] int_i;
@@ -49,7 +49,7 @@ module hk_tb_nco_slice (
       .seq_gain_lane_next (seq_gain_lane_next),
       .seq_gain_value_next(seq_gain_value_next),
       .reg_nco_phase0     (reg_nco_phase0),
-      .time_restart       (time_restart),
+      .time_restart_early (time_restart_early),
       .nco_x              (nco_x)
   );
 

@@ -15,8 +15,8 @@ module tb_hk_fe;
 
   always #5 clk = ~clk;
 
-  // hk_seq gives the retune and gain taps one cycle early, so they are taken
-  // from the vector of the next cycle
+  // hk_seq gives the retune and gain taps and hk_time the restart one cycle
+  // early, so they are taken from the vector of the next cycle
   always @(posedge clk) if (rst_n) cycle <= cycle + 1;
 
   assign vector_next = u_vectors.vectors[cycle+2];
@@ -34,22 +34,23 @@ module tb_hk_fe;
 
   // Vector fields: the ingress fields with time_restart, then the NCO command fields
   hk_tb_int_slice u_int (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .ingress(vector[33:0]),
-      .int_i  (int_i),
-      .int_q  (int_q)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ingress     (vector[33:0]),
+      .restart_next(vector_next[1]),
+      .int_i       (int_i),
+      .int_q       (int_q)
   );
 
   hk_tb_nco_slice u_nco (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .time_restart(vector[1]),
-      .command     (vector[136:34]),
-      .command_next(vector_next[136:34]),
-      .int_i       (int_i),
-      .int_q       (int_q),
-      .nco_x       (nco_x)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .time_restart_early(vector_next[1]),
+      .command           (vector[136:34]),
+      .command_next      (vector_next[136:34]),
+      .int_i             (int_i),
+      .int_q             (int_q),
+      .nco_x             (nco_x)
   );
 
 endmodule

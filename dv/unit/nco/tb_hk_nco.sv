@@ -13,8 +13,8 @@ module tb_hk_nco;
 
   always #5 clk = ~clk;
 
-  // hk_seq gives the retune and gain taps one cycle early, so they are taken
-  // from the vector of the next cycle
+  // hk_seq gives the retune and gain taps and hk_time the restart one cycle
+  // early, so they are taken from the vector of the next cycle
   always @(posedge clk) if (rst_n) cycle <= cycle + 1;
 
   assign vector_next = u_vectors.vectors[cycle+2];
@@ -32,14 +32,14 @@ module tb_hk_nco;
 
   // Vector fields: time_restart, the NCO command fields, then int_i and int_q
   hk_tb_nco_slice u_nco (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .time_restart(vector[0]),
-      .command     (vector[103:1]),
-      .command_next(vector_next[103:1]),
-      .int_i       (vector[104+:HK_LANES*HK_INT_W]),
-      .int_q       (vector[176+:HK_LANES*HK_INT_W]),
-      .nco_x       (nco_x)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .time_restart_early(vector_next[0]),
+      .command           (vector[103:1]),
+      .command_next      (vector_next[103:1]),
+      .int_i             (vector[104+:HK_LANES*HK_INT_W]),
+      .int_q             (vector[176+:HK_LANES*HK_INT_W]),
+      .nco_x             (nco_x)
   );
 
 endmodule

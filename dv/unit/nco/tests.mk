@@ -1,4 +1,4 @@
-NCO_SRC := rtl/hk_nco.v rtl/hk_nco_phase.v rtl/hk_nco_mix.v rtl/hk_nco_table.v \
+NCO_SRC := rtl/hk_copy_reg.v rtl/hk_nco.v rtl/hk_nco_phase.v rtl/hk_nco_mix.v rtl/hk_nco_table.v \
            dv/checkers/hk_nco_sva.sv dv/checkers/hk_nco_bind.sv dv/unit/hk_tb_vectors.sv \
            dv/unit/nco/hk_tb_nco_slice.sv dv/unit/nco/tb_hk_nco.sv
 NCO_GEN := python3 $(CURDIR)/dv/unit/nco/gen_nco_vectors.py
@@ -31,7 +31,7 @@ PY_TESTS += py:dv/unit/nco/test_nco_table.py
 
 TESTS += fe_chain
 fe_chain_TOP  := tb_hk_fe
-fe_chain_SRC  := rtl/hk_int.v rtl/hk_int_hb1.v rtl/hk_int_hb2.v rtl/hk_int_poly.v \
+fe_chain_SRC  := rtl/hk_copy_reg.v rtl/hk_int.v rtl/hk_int_hb1.v rtl/hk_int_hb2.v rtl/hk_int_poly.v \
                  rtl/hk_nco.v rtl/hk_nco_phase.v rtl/hk_nco_mix.v rtl/hk_nco_table.v \
                  dv/checkers/hk_int_sva.sv dv/checkers/hk_int_bind.sv \
                  dv/checkers/hk_nco_sva.sv dv/checkers/hk_nco_bind.sv \

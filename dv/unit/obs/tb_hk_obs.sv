@@ -11,7 +11,7 @@ module tb_hk_obs;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic [Lanes-1:0] qz_dec = '0;
-  logic time_restart = 1'b0;
+  logic time_restart_early = 1'b0;
   logic [Channels-1:0] reg_obs_start = '0;
   logic [Channels*32-1:0] reg_obs_ftw = '0;
   logic [Channels*4-1:0] reg_obs_ratio_log2 = {Channels{4'd4}};
@@ -28,7 +28,7 @@ module tb_hk_obs;
       .clk               (clk),
       .rst_n             (rst_n),
       .qz_dec            (qz_dec),
-      .time_restart      (time_restart),
+      .time_restart_early(time_restart_early),
       .reg_obs_start     (reg_obs_start),
       .reg_obs_ftw       (reg_obs_ftw),
       .reg_obs_ratio_log2(reg_obs_ratio_log2),
@@ -137,7 +137,10 @@ module tb_hk_obs;
       @(posedge clk);
       #1;
       rst_n = rows[c].rst_n;
-      time_restart = rows[c].restart;
+      // The unit takes the restart one cycle early, so it cannot follow a reset directly
+      if (rows[c].restart && rst_n && (c == 0 || !rows[c-1].rst_n))
+        $fatal(1, "TEST FAILED: restart in the first cycle after reset, row %0d", c);
+      time_restart_early = c + 1 < rows.size() && rows[c+1].rst_n ? rows[c+1].restart : 1'b0;
       reg_obs_start = rows[c].start;
       qz_dec = rows[c].dec[Lanes-1:0];
       for (int ch = 0; ch < Channels; ch++) begin

@@ -1,5 +1,5 @@
 # hk_obs unit tests
-OBS_RTL_SRC := $(sort $(wildcard rtl/hk_obs*.v))
+OBS_RTL_SRC := rtl/hk_copy_reg.v $(sort $(wildcard rtl/hk_obs*.v))
 OBS_SRC     := $(OBS_RTL_SRC) $(sort $(wildcard dv/checkers/hk_obs*_sva.sv)) $(wildcard dv/checkers/hk_obs*_bind.sv) \
                dv/unit/obs/tb_hk_obs.sv
 OBS_GEN     := $(PYTHON) $(CURDIR)/dv/unit/obs/gen_obs_vectors.py

@@ -16,6 +16,7 @@ module tb_hk_osc;
 
   // DUT inputs
   logic time_restart = 1'b0;
+  logic time_restart_early = 1'b0;
   logic time_arm_clear = 1'b0;
   logic [HK_TIME_W-1:0] reg_sync_load = '0;
   logic reg_osc_sel = 1'b0;
@@ -55,44 +56,44 @@ module tb_hk_osc;
   wire osc_clear;
 
   hk_osc dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .time_restart    (time_restart),
-      .time_arm_clear  (time_arm_clear),
-      .reg_sync_load   (reg_sync_load),
-      .reg_osc_sel     (reg_osc_sel),
-      .reg_osc_write   (reg_osc_write),
-      .reg_osc_addr    (reg_osc_addr),
-      .reg_osc_wdata   (reg_osc_wdata),
-      .reg_active      (reg_active),
-      .reg_prep_busy   (reg_prep_busy),
-      .seq_swap_pending(seq_swap_pending),
-      .reg_cmd_push    (reg_cmd_push),
-      .reg_cmd_type    (reg_cmd_type),
-      .reg_cmd_time    (reg_cmd_time),
-      .reg_cmd_arg0    (reg_cmd_arg0),
-      .seq_push_done   (seq_push_done),
-      .seq_push_error  (seq_push_error),
-      .seq_rt_valid    (seq_rt_valid),
-      .seq_rt_ftw      (seq_rt_ftw),
-      .osc_rdata       (osc_rdata),
-      .osc_error       (osc_error),
-      .osc_bank_write  (osc_bank_write),
-      .osc_cmd_push    (osc_cmd_push),
-      .osc_cmd_type    (osc_cmd_type),
-      .osc_push_done   (osc_push_done),
-      .osc_push_error  (osc_push_error),
-      .osc_rej_slot    (osc_rej_slot),
-      .osc_prep_k0     (osc_prep_k0),
-      .osc_prep_k1     (osc_prep_k1),
-      .osc_prep_ic1    (osc_prep_ic1),
-      .osc_prep_ic2    (osc_prep_ic2),
-      .osc_slot        (osc_slot),
-      .osc_round_odd   (osc_round_odd),
-      .osc_running     (osc_running),
-      .osc_load_valid  (osc_load_valid),
-      .osc_load_run    (osc_load_run),
-      .osc_clear       (osc_clear)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .time_restart_early(time_restart_early),
+      .time_arm_clear    (time_arm_clear),
+      .reg_sync_load     (reg_sync_load),
+      .reg_osc_sel       (reg_osc_sel),
+      .reg_osc_write     (reg_osc_write),
+      .reg_osc_addr      (reg_osc_addr),
+      .reg_osc_wdata     (reg_osc_wdata),
+      .reg_active        (reg_active),
+      .reg_prep_busy     (reg_prep_busy),
+      .seq_swap_pending  (seq_swap_pending),
+      .reg_cmd_push      (reg_cmd_push),
+      .reg_cmd_type      (reg_cmd_type),
+      .reg_cmd_time      (reg_cmd_time),
+      .reg_cmd_arg0      (reg_cmd_arg0),
+      .seq_push_done     (seq_push_done),
+      .seq_push_error    (seq_push_error),
+      .seq_rt_valid      (seq_rt_valid),
+      .seq_rt_ftw        (seq_rt_ftw),
+      .osc_rdata         (osc_rdata),
+      .osc_error         (osc_error),
+      .osc_bank_write    (osc_bank_write),
+      .osc_cmd_push      (osc_cmd_push),
+      .osc_cmd_type      (osc_cmd_type),
+      .osc_push_done     (osc_push_done),
+      .osc_push_error    (osc_push_error),
+      .osc_rej_slot      (osc_rej_slot),
+      .osc_prep_k0       (osc_prep_k0),
+      .osc_prep_k1       (osc_prep_k1),
+      .osc_prep_ic1      (osc_prep_ic1),
+      .osc_prep_ic2      (osc_prep_ic2),
+      .osc_slot          (osc_slot),
+      .osc_round_odd     (osc_round_odd),
+      .osc_running       (osc_running),
+      .osc_load_valid    (osc_load_valid),
+      .osc_load_run      (osc_load_run),
+      .osc_clear         (osc_clear)
   );
 
   // Reference model, written from the specification
@@ -600,7 +601,10 @@ module tb_hk_osc;
     load_sequence  = 0;
     to_cycle(load_cycle - 3);
     time_arm_clear = 0;
+    to_cycle(load_cycle - 2);
+    time_restart_early = 1;
     to_cycle(load_cycle - 1);
+    time_restart_early = 0;
     time_restart = 1;
     to_cycle(load_cycle);
     time_restart  = 0;
@@ -653,8 +657,10 @@ module tb_hk_osc;
     if (scramble) reg_sync_load = {$urandom, $urandom} & ~64'hF;
     @(posedge clk);
     #2;
+    time_restart_early = 1;
     @(posedge clk);
     #2;
+    time_restart_early = 0;
     time_restart = 1;
     @(posedge clk);
     #2;

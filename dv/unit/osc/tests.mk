@@ -3,7 +3,7 @@ PY_TESTS += py:dv/model/tests/test_osc.py py:dv/unit/osc/test_osc_exact_tones.py
             py:dv/unit/osc/test_osc_tone_sweep.py py:dv/unit/osc/test_osc_amplitude_rule.py \
             py:dv/unit/osc/test_osc_lossless.py py:dv/unit/osc/test_osc_stopped_slot.py
 
-OSC_SRC := $(sort $(wildcard rtl/hk_osc.v rtl/hk_osc_*.v)) \
+OSC_SRC := $(sort $(wildcard rtl/hk_copy_reg.v rtl/hk_osc.v rtl/hk_osc_*.v)) \
            dv/checkers/hk_osc_sva.sv dv/checkers/hk_osc_bind.sv dv/unit/osc/tb_hk_osc.sv
 
 define OSC_TEST

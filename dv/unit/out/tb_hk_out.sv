@@ -22,6 +22,7 @@ module tb_hk_out;
   logic [4:0] reg_marker_log2 = 5'd8;
   logic [63:0] time_out_next;
   logic time_restart = 1'b0;
+  logic time_restart_early = 1'b0;
   wire [LANES-1:0] out_lane;
   wire out_marker;
   wire out_muted;
@@ -29,19 +30,19 @@ module tb_hk_out;
   hk_out #(
       .LANES(LANES)
   ) dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .qz_dec          (qz_dec),
-      .seq_mute_valid  (seq_mute_valid),
-      .seq_mute_lane   (seq_mute_lane),
-      .seq_mute_on     (seq_mute_on),
-      .reg_mute_pattern(reg_mute_pattern),
-      .reg_marker_log2 (reg_marker_log2),
-      .time_out_next   (time_out_next),
-      .time_restart    (time_restart),
-      .out_lane        (out_lane),
-      .out_marker      (out_marker),
-      .out_muted       (out_muted)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .qz_dec            (qz_dec),
+      .seq_mute_valid    (seq_mute_valid),
+      .seq_mute_lane     (seq_mute_lane),
+      .seq_mute_on       (seq_mute_on),
+      .reg_mute_pattern  (reg_mute_pattern),
+      .reg_marker_log2   (reg_marker_log2),
+      .time_out_next     (time_out_next),
+      .time_restart_early(time_restart_early),
+      .out_lane          (out_lane),
+      .out_marker        (out_marker),
+      .out_muted         (out_muted)
   );
 
   int cycle = 0;
@@ -84,6 +85,7 @@ module tb_hk_out;
   bit cmd_on;
   bit next_on = 1'b0;
   bit force_load = 1'b0;
+  logic [63:0] load_next;
   logic [63:0] force_value;
 
   task automatic schedule(input logic [63:0] base);
@@ -126,7 +128,11 @@ module tb_hk_out;
   always @(posedge clk) begin
     #1;
     seq_mute_valid = 0;
-    time_restart = 0;
+
+    // A load is decided one cycle ahead, because the unit registers the early restart
+    time_restart   = rst_n && time_restart_early;
+    if (time_restart) load_value = load_next;
+    time_restart_early = 0;
     qz_dec = LANES'($urandom);
     if (!rst_n) begin
       cmd_valid = 0;
@@ -138,9 +144,9 @@ module tb_hk_out;
 
       // Sync load
       if (force_load || (load_rate > 0 && $urandom_range(0, 9999) < load_rate)) begin
-        time_restart = 1;
-        load_value   = force_load ? force_value : {$urandom, $urandom} & ~64'hF;
-        force_load   = 0;
+        time_restart_early = 1;
+        load_next          = force_load ? force_value : {$urandom, $urandom} & ~64'hF;
+        force_load         = 0;
       end
 
       // Mute tap at D = 1

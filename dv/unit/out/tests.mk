@@ -1,5 +1,5 @@
 # hk_out unit tests
-OUT_SRC := rtl/hk_out.v dv/checkers/hk_out_sva.sv dv/checkers/hk_out_bind.sv \
+OUT_SRC := rtl/hk_copy_reg.v rtl/hk_out.v dv/checkers/hk_out_sva.sv dv/checkers/hk_out_bind.sv \
            dv/unit/out/tb_hk_out.sv
 
 define OUT_TEST

@@ -20,25 +20,26 @@ module tb_hk_qz;
   logic [3:0] seq_dith_level = '0;
   logic [30:0] reg_dither_seed = 31'd1;
   logic time_restart = 1'b0;
+  logic time_restart_early = 1'b0;
   wire [HK_LANES-1:0] qz_y;
   wire [HK_LANES-1:0] qz_dec;
   wire [HK_LANES*HK_DITH_W-1:0] qz_dither;
 
   hk_qz dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .lf_base_sum    (lf_base_sum),
-      .lf_base_carry  (lf_base_carry),
-      .lf_offset      (lf_offset),
-      .seq_dith_valid (seq_dith_valid),
-      .seq_dith_lane  (seq_dith_lane),
-      .seq_dith_enable(seq_dith_enable),
-      .seq_dith_level (seq_dith_level),
-      .reg_dither_seed(reg_dither_seed),
-      .time_restart   (time_restart),
-      .qz_y           (qz_y),
-      .qz_dec         (qz_dec),
-      .qz_dither      (qz_dither)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lf_base_sum       (lf_base_sum),
+      .lf_base_carry     (lf_base_carry),
+      .lf_offset         (lf_offset),
+      .seq_dith_valid    (seq_dith_valid),
+      .seq_dith_lane     (seq_dith_lane),
+      .seq_dith_enable   (seq_dith_enable),
+      .seq_dith_level    (seq_dith_level),
+      .reg_dither_seed   (reg_dither_seed),
+      .time_restart_early(time_restart_early),
+      .qz_y              (qz_y),
+      .qz_dec            (qz_dec),
+      .qz_dither         (qz_dither)
   );
 
   always #5 clk = ~clk;
@@ -205,7 +206,9 @@ module tb_hk_qz;
         ) == 1 ? 1 : $urandom) | 31'd1 << $urandom_range(
             0, 30
         );
+      // The unit registers the early restart, which is high one cycle ahead
       time_restart = restart_gap == 0;
+      time_restart_early = restart_gap == 1;
       #1;
 
       // Outputs of this cycle

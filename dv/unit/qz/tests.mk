@@ -1,4 +1,4 @@
-QZ_SRC := rtl/hk_qz.v rtl/hk_qz_sign.v rtl/hk_qz_dither.v dv/checkers/hk_qz_sva.sv \
+QZ_SRC := rtl/hk_copy_reg.v rtl/hk_qz.v rtl/hk_qz_sign.v rtl/hk_qz_dither.v dv/checkers/hk_qz_sva.sv \
           dv/checkers/hk_qz_bind.sv dv/unit/qz/tb_hk_qz.sv
 
 TESTS += qz_random_s1

@@ -41,6 +41,7 @@ module tb_hk_reg;
   wire pslverr;
 
   logic time_restart;
+  logic time_restart_early = 1'b0;
   logic time_arm_clear;
   logic time_sync_unarmed;
   logic seq_push_done;
@@ -121,7 +122,7 @@ module tb_hk_reg;
       .pready            (pready),
       .pslverr           (pslverr),
       .time_out          (time_out),
-      .time_restart      (time_restart),
+      .time_restart_early(time_restart_early),
       .time_arm_clear    (time_arm_clear),
       .time_sync_unarmed (time_sync_unarmed),
       .seq_push_done     (seq_push_done),
@@ -632,7 +633,9 @@ module tb_hk_reg;
 
   always @(posedge clk) begin
     #1;
-    time_restart = 0;
+    // The unit registers the early restart, so a restart follows it by one cycle
+    time_restart = rst_n && time_restart_early;
+    time_restart_early = 0;
     time_arm_clear = 0;
     time_sync_unarmed = 0;
     seq_push_done = 0;
@@ -719,7 +722,7 @@ module tb_hk_reg;
 
       // Random events
       if (ev_rate > 0) begin
-        if ($urandom_range(0, 999) < ev_rate) time_restart = 1;
+        if ($urandom_range(0, 999) < ev_rate) time_restart_early = 1;
         if ($urandom_range(0, 999) < ev_rate) time_arm_clear = 1;
         if ($urandom_range(0, 999) < ev_rate) time_sync_unarmed = 1;
         if (!swap_auto && $urandom_range(0, 999) < ev_rate) seq_swap_reject = 1;
@@ -971,7 +974,7 @@ module tb_hk_reg;
     fork
       pulse(seq_rej_order);
       pulse(seq_swap_reject);
-      pulse(time_restart);
+      pulse(time_restart_early);
       pulse(time_sync_unarmed);
       pulse(ing_drop);
       pulse(ing_underflow);

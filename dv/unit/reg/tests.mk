@@ -1,5 +1,5 @@
 # hk_reg unit tests, TX4 and OSC1 builds
-REG_SRC := rtl/hk_reg.v rtl/hk_reg_cnt.v rtl/hk_reg_bank.v \
+REG_SRC := rtl/hk_copy_reg.v rtl/hk_reg.v rtl/hk_reg_cnt.v rtl/hk_reg_bank.v \
            dv/checkers/hk_reg_sva.sv dv/checkers/hk_reg_bind.sv dv/unit/reg/tb_hk_reg.sv
 
 define REG_TEST

@@ -26,7 +26,8 @@ module tb_hk_seq;
   wire [63:0] time_out_next;
   wire [63:0] time_cmd;
   wire [63:0] time_ing;
-  wire time_restart;
+  wire time_restart_early;
+  logic time_restart;
   wire time_arm_clear;
   wire time_sync_unarmed;
   wire seq_push_done;
@@ -70,7 +71,7 @@ module tb_hk_seq;
       .time_out_next(time_out_next),
       .time_cmd(time_cmd),
       .time_ing(time_ing),
-      .time_restart(time_restart),
+      .time_restart_early(time_restart_early),
       .time_arm_clear(time_arm_clear),
       .time_sync_unarmed(time_sync_unarmed)
   );
@@ -82,7 +83,7 @@ module tb_hk_seq;
       .rst_n(rst_n),
       .time_out(time_out),
       .time_cmd(time_cmd),
-      .time_restart(time_restart),
+      .time_restart_early(time_restart_early),
       .reg_cmd_push(reg_cmd_push),
       .reg_cmd_type(reg_cmd_type),
       .reg_cmd_time(reg_cmd_time),
@@ -120,6 +121,11 @@ module tb_hk_seq;
   );
 
   always #5 clk = ~clk;
+
+  // Restart as a unit registers it from the early restart
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) time_restart <= 1'b0;
+    else time_restart <= time_restart_early;
 
   hk_time_model tmodel = new(LANES);
   hk_seq_model smodel = new(LANES);

@@ -1,6 +1,6 @@
 # hk_seq unit tests
 
-SEQ_TB_SRC := rtl/hk_time.v rtl/hk_seq.v dv/checkers/hk_time_sva.sv dv/checkers/hk_time_bind.sv \
+SEQ_TB_SRC := rtl/hk_copy_reg.v rtl/hk_time.v rtl/hk_seq.v dv/checkers/hk_time_sva.sv dv/checkers/hk_time_bind.sv \
               dv/checkers/hk_seq_sva.sv dv/checkers/hk_seq_bind.sv \
               dv/unit/time/hk_time_model_pkg.sv dv/unit/seq/hk_seq_model_pkg.sv dv/unit/seq/tb_hk_seq.sv
 

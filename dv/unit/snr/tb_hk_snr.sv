@@ -22,7 +22,7 @@ module tb_hk_snr;
   // Stimulus side
   logic [HK_LANES*HK_X_W-1:0] nco_x;
   logic time_phase;
-  logic time_restart;
+  logic time_restart_early;
   logic seq_swap_valid;
   logic [HK_LANE_W-1:0] seq_swap_lane;
   logic seq_dith_valid;
@@ -46,30 +46,30 @@ module tb_hk_snr;
   logic lf_prep_error;
 
   hk_loop u_loop (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .nco_x          (nco_x),
-      .time_phase     (time_phase),
-      .time_restart   (time_restart),
-      .seq_swap_valid (seq_swap_valid),
-      .seq_swap_lane  (seq_swap_lane),
-      .seq_dith_valid (seq_dith_valid),
-      .seq_dith_lane  (seq_dith_lane),
-      .seq_dith_enable(seq_dith_enable),
-      .seq_dith_level (seq_dith_level),
-      .reg_dither_seed(reg_dither_seed),
-      .reg_prep_start (reg_prep_start),
-      .reg_prep_set   (reg_prep_set),
-      .reg_prep_cfg   (reg_prep_cfg),
-      .reg_prep_kc    (reg_prep_kc),
-      .reg_prep_d     (reg_prep_d),
-      .reg_prep_a     (reg_prep_a),
-      .reg_prep_b     (reg_prep_b),
-      .qz_dec         (qz_dec),
-      .stab_overload  (stab_overload),
-      .lf_prep_busy   (lf_prep_busy),
-      .lf_prep_done   (lf_prep_done),
-      .lf_prep_error  (lf_prep_error)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .nco_x             (nco_x),
+      .time_phase        (time_phase),
+      .time_restart_early(time_restart_early),
+      .seq_swap_valid    (seq_swap_valid),
+      .seq_swap_lane     (seq_swap_lane),
+      .seq_dith_valid    (seq_dith_valid),
+      .seq_dith_lane     (seq_dith_lane),
+      .seq_dith_enable   (seq_dith_enable),
+      .seq_dith_level    (seq_dith_level),
+      .reg_dither_seed   (reg_dither_seed),
+      .reg_prep_start    (reg_prep_start),
+      .reg_prep_set      (reg_prep_set),
+      .reg_prep_cfg      (reg_prep_cfg),
+      .reg_prep_kc       (reg_prep_kc),
+      .reg_prep_d        (reg_prep_d),
+      .reg_prep_a        (reg_prep_a),
+      .reg_prep_b        (reg_prep_b),
+      .qz_dec            (qz_dec),
+      .stab_overload     (stab_overload),
+      .lf_prep_busy      (lf_prep_busy),
+      .lf_prep_done      (lf_prep_done),
+      .lf_prep_error     (lf_prep_error)
   );
 
   // The restart flag is not a port of the wrapper, so we probe the
@@ -120,7 +120,7 @@ module tb_hk_snr;
 
   task automatic idle_inputs();
     nco_x = '0;
-    time_restart = 1'b0;
+    time_restart_early = 1'b0;
     seq_swap_valid = 1'b0;
     seq_swap_lane = '0;
     seq_dith_valid = 1'b0;

@@ -19,7 +19,8 @@ module tb_hk_time;
   wire [63:0] time_out_next;
   wire [63:0] time_cmd;
   wire [63:0] time_ing;
-  wire time_restart;
+  wire time_restart_early;
+  logic time_restart;
   wire time_arm_clear;
   wire time_sync_unarmed;
 
@@ -35,12 +36,17 @@ module tb_hk_time;
       .time_out_next(time_out_next),
       .time_cmd(time_cmd),
       .time_ing(time_ing),
-      .time_restart(time_restart),
+      .time_restart_early(time_restart_early),
       .time_arm_clear(time_arm_clear),
       .time_sync_unarmed(time_sync_unarmed)
   );
 
   always #5 clk = ~clk;
+
+  // Restart as a unit registers it from the early restart
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) time_restart <= 1'b0;
+    else time_restart <= time_restart_early;
 
   hk_time_model model = new(LANES);
   string test_name = "directed";
