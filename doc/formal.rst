@@ -31,8 +31,10 @@ The inputs are free in every cycle, with two limits:
   from -8 to 5, as the threshold rule derives it,
 * at one lane ``osc_slot`` is below 3.
 
-The mask, the valid bit, every sum and carry word, ``time_restart``, the swap
-inputs and the slot control inputs take any value. Reset is asserted in the
+The mask, the valid bit, every sum and carry word, ``time_restart_early``, the
+swap inputs and the slot control inputs take any value. The harness registers
+``time_restart`` from ``time_restart_early`` in an ``hk_copy_reg``, as the units
+do. Reset is asserted in the
 first cycle only. The proof runs at the RTL widths (26-bit states, 29-bit
 base values, 62-bit oscillator entries), since the harness controls no width.
 

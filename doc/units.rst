@@ -12,9 +12,11 @@ A *tap* at depth D carries a command in the cycle in which the block at depth
 D (samples ``t_out + 4D`` to ``t_out + 4D + 3``) holds its sample T, with
 ``lane = T mod 4``. Every tap is a one-cycle pulse.
 
-``time_restart`` is high in the last cycle before a load cycle. A register
-that must read zero in the load cycle clears on the edge that ends this
-cycle, so a unit writes ``if (time_restart) q <= 0``.
+``time_restart_early`` is high two cycles before a load cycle. Every unit
+registers it in its own copy, ``time_restart``, which is then high in the last
+cycle before the load cycle (see `Restart copies`_). A register that must read
+zero in the load cycle clears on the edge that ends this cycle, so a unit
+writes ``if (time_restart) q <= 0``.
 
 hk_time
 -------
@@ -46,7 +48,7 @@ hk_time
    * - ``time_out_next``
      - out
      - TIME_W
-     - the value ``time_out`` takes at the next edge (V after ``time_restart``)
+     - the value ``time_out`` takes at the next edge (V after a restart)
    * - ``time_cmd``
      - out
      - TIME_W
@@ -55,14 +57,10 @@ hk_time
      - out
      - TIME_W
      - ``t_out + 128``, registered
-   * - ``time_restart``
+   * - ``time_restart_early``
      - out
      - 1
-     - see above
-   * - ``time_restart_nco``
-     - out
-     - 1
-     - copy of ``time_restart`` from its own flop, for ``hk_nco`` only
+     - high in the cycle before the ``time_restart`` cycle, from a flop, see above
    * - ``time_arm_clear``
      - out
      - 1
@@ -87,10 +85,10 @@ hk_seq
      - in
      - TIME_W
      - stage times
-   * - ``time_restart``
+   * - ``time_restart_early``
      - in
      - 1
-     - flush
+     - flush, registered in the unit
    * - ``reg_cmd_push``
      - in
      - 1
@@ -196,7 +194,7 @@ A read holds ``pready`` low in its first access cycle and registers
 hk_ing
 ------
 
-Inputs: the ``s_axis_*`` ports, ``time_ing``, ``time_restart``. Outputs:
+Inputs: the ``s_axis_*`` ports, ``time_ing``, ``time_restart_early``. Outputs:
 ``s_axis_tready``, ``ing_stb`` (high in every cycle with
 ``time_ing mod 16 = 0``), ``ing_i``, ``ing_q`` (IQ_W each, the sample of slot
 ``time_ing`` in that cycle, zero otherwise), ``ing_late_inc`` and
@@ -206,7 +204,7 @@ Inputs: the ``s_axis_*`` ports, ``time_ing``, ``time_restart``. Outputs:
 hk_int
 ------
 
-Inputs: ``ing_stb``, ``ing_i``, ``ing_q``, ``time_restart``. Outputs:
+Inputs: ``ing_stb``, ``ing_i``, ``ing_q``, ``time_restart_early``. Outputs:
 ``int_i``, ``int_q`` (4 x INT_W), the interpolated block at D = 14.
 
 hk_nco
@@ -214,7 +212,7 @@ hk_nco
 
 Inputs: ``int_i``, ``int_q``, the early retune and gain taps
 (``seq_rt_*_next``, ``seq_gain_*_next``), ``reg_nco_phase0`` and
-``time_restart``, which ``hk_tx4`` connects to ``time_restart_nco``. Output:
+``time_restart_early``. Output:
 ``nco_x`` (4 x X_W), the block at D = 7.
 
 The NCO registers the early taps and the lane words and gains of the next
@@ -241,10 +239,10 @@ hk_lf
      - in
      - 1
      - ``time_out[2]``, parity of the block at the lane port
-   * - ``time_restart``
+   * - ``time_restart_early``
      - in
      - 1
-     - flush and restart
+     - flush and restart, registered in each section
    * - ``seq_swap_valid``, ``seq_swap_lane``
      - in
      - 1, 2
@@ -388,7 +386,7 @@ hk_stab
 
 Inputs: ``lf_state_sum``, ``lf_state_carry``, ``lf_state_valid``,
 ``lf_state_thr``, ``lf_state_mask``, ``lf_base_sum``, ``lf_base_carry``,
-``time_restart``. The state compare works on the carry-save pair with one 3:2
+``time_restart_early``. The state compare works on the carry-save pair with one 3:2
 level and a sign tree, which is exact while THR is below 2^24 (the threshold
 rule keeps it at 2^23 or less).
 Outputs: ``stab_restart`` (registered, high in the cycle after a flag, which
@@ -399,7 +397,7 @@ hk_qz
 -----
 
 Inputs: ``lf_base_sum``, ``lf_base_carry``, ``lf_offset``, the dither tap,
-``reg_dither_seed``, ``time_restart``. Outputs: ``qz_y`` (combinational
+``reg_dither_seed``, ``time_restart_early``. Outputs: ``qz_y`` (combinational
 decisions of the block at D = 2), ``qz_dec`` (registered decisions, block at
 D = 1) and ``qz_dither`` (registered dither, block at D = 3).
 
@@ -407,7 +405,7 @@ hk_out
 ------
 
 Inputs: ``qz_dec``, the mute tap, ``reg_mute_pattern``, ``reg_marker_log2``,
-``time_out_next``, ``time_restart``. Outputs: ``out_lane``, ``out_marker`` (the
+``time_out_next``, ``time_restart_early``. Outputs: ``out_lane``, ``out_marker`` (the
 top-level pins, registered) and ``out_muted``.
 
 hk_obs
@@ -431,10 +429,10 @@ the observation path is the same for every P.
      - in
      - LANES
      - registered decisions of the block at D = 1, before the mute
-   * - ``time_restart``
+   * - ``time_restart_early``
      - in
      - 1
-     - aborts every busy measurement
+     - registered in each channel, aborts every busy measurement
    * - ``reg_obs_start``
      - in
      - 2
@@ -489,10 +487,88 @@ Wrappers
 --------
 
 ``hk_rst_sync`` (``rst_n_in``, ``rst_n_out``): two-flop reset synchronizer.
+``hk_copy_reg`` (parameter ``WIDTH``, ports ``copy_d``, ``copy_q``): a register
+that resets to zero, used for the restart copies.
 ``hk_ram_1r1w`` (parameters ``DEPTH``, ``ADDR_W``, ``WIDTH``, and ports
 ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``, ``rd_data`` with
 one cycle of read latency): behavioral array in simulation, the ASAP7
 ``fakeregfile_128x64`` macro when ``HK_ASAP7`` is defined.
+
+Restart copies
+--------------
+
+The restart of a sync load is known three cycles ahead, and it clears or
+loads registers in almost every unit. A single restart net would run from one
+flop in ``hk_time`` to tens of thousands of register bits across the block, and
+in an earlier synthesis it limited the clock. ``hk_time`` therefore publishes
+``time_restart_early``, one cycle before the restart, and every unit registers
+its own copy. A unit with separate sections registers one copy per section,
+lane or channel, so each copy starts at a flop next to the registers it
+drives.
+
+Every copy is an ``hk_copy_reg``. Yosys merges flops with equal inputs, and
+also equal module instances, so plain copies would collapse back into one
+flop. The synthesis flow reads every instance as its own module, and
+``syn/keep_copies.tcl`` (hooked in as ``SYNTH_CANONICALIZE_TCL``) marks every
+module whose name starts with ``hk_copy_reg`` as ``keep_hierarchy``, so the
+copies are neither flattened nor merged. Each unit's bound checker asserts that
+its copies equal ``time_restart_early`` of the previous cycle.
+
+The loads below count, for each copy, the register and gate inputs it drives
+in the generic netlist before technology mapping, with a multiplexer select
+counted once per bit. The rule is one copy per section, not a fixed load
+bound. Most copies drive a few hundred loads, and the largest drives 8,784
+(the D = 5 stage of the x-term section), which the flow buffers from the copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - unit
+     - copies
+     - loads per copy
+   * - ``hk_seq``
+     - 1
+     - 1,015
+   * - ``hk_ing``
+     - 1
+     - 446
+   * - ``hk_int``
+     - 7
+     - 14 (schedule), 217, 328 and 192 (half-band 1, half-band 2 and polyphase stage, for I and for Q)
+   * - ``hk_nco``
+     - 6
+     - 155 (ports), 356 (phase), 567 per lane mixer
+   * - ``hk_reg``
+     - 1
+     - 2
+   * - ``hk_out``
+     - 1
+     - 4
+   * - ``hk_obs``
+     - 1 per channel
+     - 2
+   * - ``hk_osc``
+     - 1
+     - 144
+   * - ``hk_qz``
+     - 1
+     - 136
+   * - ``hk_stab``
+     - 1
+     - 1
+   * - ``hk_lf_seg``
+     - 1
+     - 40
+   * - ``hk_lf_xterm``
+     - 6
+     - 2,384, 8,784, 1,168, 1,088, 752 and 1,112, one per register stage
+   * - ``hk_lf_core``
+     - 15
+     - 21 (lane bookkeeping), 638 (output registers), 1 (state pair), 208 per base tree, 52 to 208 per state tree
+   * - ``hk_lf_slot``
+     - 2
+     - 722 (slot state), 15 (slot control)
 
 Lane count
 ----------
@@ -805,10 +881,10 @@ push falls in a load cycle or the cycle after one.
      - dir
      - width
      - meaning
-   * - ``time_restart``, ``time_arm_clear``
+   * - ``time_restart_early``, ``time_arm_clear``
      - in
      - 1
-     - from ``hk_time``
+     - from ``hk_time``, the restart registered in the unit
    * - ``reg_sync_load``
      - in
      - TIME_W
