@@ -65,14 +65,13 @@ module hk_seq (
   localparam integer LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam integer LANE_SHIFT = $clog2(LANES);
   localparam [LANE_W-1:0] LANE_MASK = LANES[LANE_W-1:0] - 1'b1;
-  localparam integer SUM_W = HK_TIME_W + 1;
-  localparam integer PAD_W = SUM_W - 32;
+  localparam integer PAD_W = HK_TIME_W - 32;
   localparam integer DITH_LEVEL_W = 4;
-  localparam [SUM_W-1:0] LEAD_AHEAD = {{PAD_W{1'b0}}, HK_MIN_LEAD + 2 * LANES};
-  localparam [SUM_W-1:0] LEAD_PREV = {{PAD_W{1'b0}}, HK_MIN_LEAD};
-  localparam [SUM_W-1:0] POP_AHEAD = {{PAD_W{1'b0}}, LANES * (HK_SEQ_POP_AHEAD_CYC + 1)};
+  localparam [HK_TIME_W-1:0] LEAD_AHEAD = {{PAD_W{1'b0}}, HK_MIN_LEAD + 2 * LANES};
+  localparam [HK_TIME_W-1:0] LEAD_PREV = {{PAD_W{1'b0}}, HK_MIN_LEAD};
+  localparam [HK_TIME_W-1:0] POP_AHEAD = {{PAD_W{1'b0}}, LANES * (HK_SEQ_POP_AHEAD_CYC + 1)};
   localparam [HK_TIME_W-1:LANE_SHIFT] CMD_NEXT_BLOCKS = 2;
-  localparam [SUM_W-1:0] SPACING = {{PAD_W{1'b0}}, HK_SPACING};
+  localparam [HK_TIME_W-1:0] SPACING = {{PAD_W{1'b0}}, HK_SPACING};
   localparam [HK_QLEVEL_W-1:0] QUEUE_FULL = SEQ_QDEPTH[HK_QLEVEL_W-1:0];
   localparam [HK_QLEVEL_W-1:0] QUEUE_ONE = 1;
   localparam [HK_CMD_TYPE_W-1:0] TYPE_RETUNE = HK_CMD_RETUNE[HK_CMD_TYPE_W-1:0];
@@ -143,30 +142,42 @@ module hk_seq (
 
   integer type_index;
 
+  // Time order
+  // Times wrap, so a is before b when a - b is negative as a signed word.
+  // The sign bit costs one carry chain, like a plain compare.
+  function time_before;
+    input [HK_TIME_W-1:0] time_a;
+    input [HK_TIME_W-1:0] time_b;
+    reg [HK_TIME_W-1:0] difference;
+    begin
+      difference  = time_a - time_b;
+      time_before = difference[HK_TIME_W-1];
+    end
+  endfunction
+
   // Stage times for the next cycle
   // Each register is one add on a time input, and each is wrong for a cycle
   // or two after a load or a reset. The queue and staging are empty then, and
-  // pushes take the slow path. The sums keep their carry, so near the top of
-  // the timebase a push is refused rather than compared against a wrapped time.
-  reg [SUM_W-1:0] seq_lead_ahead;
-  reg [SUM_W-1:0] seq_lead_prev;
-  reg [SUM_W-1:0] seq_pop_limit;
+  // pushes take the slow path.
+  reg [HK_TIME_W-1:0] seq_lead_ahead;
+  reg [HK_TIME_W-1:0] seq_lead_prev;
+  reg [HK_TIME_W-1:0] seq_pop_limit;
   reg [HK_TIME_W-1:LANE_SHIFT] seq_cmd_next;
   reg seq_load_cycle;
   reg seq_load_cycle_d1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_lead_ahead    <= {SUM_W{1'b0}};
-      seq_lead_prev     <= {SUM_W{1'b0}};
-      seq_pop_limit     <= {SUM_W{1'b0}};
+      seq_lead_ahead    <= {HK_TIME_W{1'b0}};
+      seq_lead_prev     <= {HK_TIME_W{1'b0}};
+      seq_pop_limit     <= {HK_TIME_W{1'b0}};
       seq_cmd_next      <= {(HK_TIME_W - LANE_SHIFT) {1'b0}};
       seq_load_cycle    <= 1'b1;
       seq_load_cycle_d1 <= 1'b1;
     end else begin
-      seq_lead_ahead    <= {1'b0, time_out} + LEAD_AHEAD;
-      seq_lead_prev     <= {1'b0, time_out} + LEAD_PREV;
-      seq_pop_limit     <= {1'b0, time_out} + POP_AHEAD;
+      seq_lead_ahead    <= time_out + LEAD_AHEAD;
+      seq_lead_prev     <= time_out + LEAD_PREV;
+      seq_pop_limit     <= time_out + POP_AHEAD;
       seq_cmd_next      <= time_cmd[HK_TIME_W-1:LANE_SHIFT] + CMD_NEXT_BLOCKS;
       seq_load_cycle    <= time_restart;
       seq_load_cycle_d1 <= seq_load_cycle;
@@ -181,7 +192,7 @@ module hk_seq (
   reg seq_last_valid;
   reg [HK_TIME_W-1:0] seq_last_time;
   reg [HK_SEQ_TYPES-1:0] seq_next_valid;
-  reg [SUM_W-1:0] seq_next_time[0:HK_SEQ_TYPES-1];
+  reg [HK_TIME_W-1:0] seq_next_time[0:HK_SEQ_TYPES-1];
   reg pre_late_q;
   reg pre_order_q;
   reg [HK_SEQ_TYPES-1:0] pre_spacing_q;
@@ -198,11 +209,11 @@ module hk_seq (
       pre_order_q   <= 1'b0;
       pre_spacing_q <= {HK_SEQ_TYPES{1'b0}};
     end else begin
-      pre_late_q  <= {1'b0, reg_cmd_time} < seq_lead_ahead;
-      pre_order_q <= seq_last_valid & (reg_cmd_time < seq_last_time);
+      pre_late_q  <= time_before(reg_cmd_time, seq_lead_ahead);
+      pre_order_q <= seq_last_valid & time_before(reg_cmd_time, seq_last_time);
       for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
         pre_spacing_q[type_index] <= seq_next_valid[type_index] &
-            ({1'b0, reg_cmd_time} < seq_next_time[type_index]);
+            time_before(reg_cmd_time, seq_next_time[type_index]);
       end
     end
   end
@@ -222,7 +233,7 @@ module hk_seq (
 
   wire check_bad = (reg_cmd_type > TYPE_DITHER) |
                    ((reg_cmd_type == TYPE_DITHER) & (check_dith_level > DITH_LEVEL_MAX));
-  wire check_late = push_slow_q ? ({1'b0, reg_cmd_time} < seq_lead_prev) : pre_late_q;
+  wire check_late = push_slow_q ? time_before(reg_cmd_time, seq_lead_prev) : pre_late_q;
   wire check_full = (seq_level == QUEUE_FULL) |
                     (seq_wr_valid_s1 & (seq_level == QUEUE_FULL - QUEUE_ONE));
 
@@ -265,7 +276,7 @@ module hk_seq (
       seq_last_time  <= {HK_TIME_W{1'b0}};
       seq_next_valid <= {HK_SEQ_TYPES{1'b0}};
       for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
-        seq_next_time[type_index] <= {SUM_W{1'b0}};
+        seq_next_time[type_index] <= {HK_TIME_W{1'b0}};
       end
     end else if (time_restart) begin
       seq_last_valid <= 1'b0;
@@ -276,7 +287,7 @@ module hk_seq (
       for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
         if (reg_cmd_type == type_index[HK_CMD_TYPE_W-1:0]) begin
           seq_next_valid[type_index] <= 1'b1;
-          seq_next_time[type_index]  <= {1'b0, reg_cmd_time} + SPACING;
+          seq_next_time[type_index]  <= reg_cmd_time + SPACING;
         end
       end
     end
@@ -318,8 +329,8 @@ module hk_seq (
   end
 
   wire queue_write = seq_wr_valid_s1 & ~time_restart;
-  wire queue_pop = (seq_level != {HK_QLEVEL_W{1'b0}}) & ({1'b0, queue_time[0]} < seq_pop_limit) &
-                   ~head_stage_busy & ~time_restart;
+  wire head_due = time_before(queue_time[0], seq_pop_limit);
+  wire queue_pop = (seq_level != {HK_QLEVEL_W{1'b0}}) & head_due & ~head_stage_busy & ~time_restart;
 
   genvar entry;
   generate
