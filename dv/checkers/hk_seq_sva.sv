@@ -66,8 +66,13 @@ module hk_seq_sva #(
     return offset < 64'(LANES);
   endfunction
 
+  // Time order, a is before b
+  function automatic logic time_before(logic [63:0] time_a, logic [63:0] time_b);
+    return $signed(time_a - time_b) < 0;
+  endfunction
+
   function automatic logic overdue(logic [63:0] cmd_time, int depth);
-    return 65'(cmd_time) < 65'(time_out) + 65'(LANES * depth);
+    return time_before(cmd_time, time_out + 64'(LANES * depth));
   endfunction
 
   function automatic logic [LANE_W-1:0] lane_of(logic [63:0] cmd_time);
@@ -162,7 +167,7 @@ module hk_seq_sva #(
       for (int entry = 0; entry + 1 < HK_QDEPTH; entry++) begin
         if (entry + 1 < int'(seq_level))
           a_queue_order :
-          assert (queue_time[entry] <= queue_time[entry+1])
+          assert (!time_before(queue_time[entry+1], queue_time[entry]))
           else $error("queue out of time order at entry %0d", entry);
       end
     end

@@ -53,12 +53,17 @@ package hk_seq_model_pkg;
     return offset < longint'(lanes);
   endfunction
 
+  // Time order: a is before b when a - b, read as a signed 64-bit number, is negative
+  function automatic bit time_before(longint unsigned time_a, longint unsigned time_b);
+    return longint'(time_a - time_b) < 0;
+  endfunction
+
   class hk_seq_model;
     int lanes;
     bit last_valid;
     longint unsigned last_time;
     bit next_valid[TYPES];
-    logic [64:0] next_time[TYPES];
+    longint unsigned next_time[TYPES];
     seq_cmd queue[$];
     seq_cmd owed[$];
     seq_cmd post[$];
@@ -95,13 +100,12 @@ package hk_seq_model_pkg;
       level = queue.size();
     endfunction
 
-    // Sums keep their carry, so nothing wraps.
     function outcome_e check(int kind, longint unsigned cmd_time, bit [31:0] arg0,
                              longint unsigned t);
       if (kind > DITHER || (kind == DITHER && arg0[7:4] > 11)) return INVALID;
-      if (65'(cmd_time) < 65'(t) + 65'(MIN_LEAD)) return LATE;
-      if (last_valid && cmd_time < last_time) return ORDER;
-      if (next_valid[kind] && 65'(cmd_time) < next_time[kind]) return TOO_CLOSE;
+      if (time_before(cmd_time, t + MIN_LEAD)) return LATE;
+      if (last_valid && time_before(cmd_time, last_time)) return ORDER;
+      if (next_valid[kind] && time_before(cmd_time, next_time[kind])) return TOO_CLOSE;
       if (queue.size() >= QDEPTH) return FULL;
       return ACCEPT;
     endfunction
@@ -122,7 +126,7 @@ package hk_seq_model_pkg;
           last_valid = 1'b1;
           last_time = cmd_time;
           next_valid[kind] = 1'b1;
-          next_time[kind] = 65'(cmd_time) + 65'(SPACING);
+          next_time[kind] = cmd_time + SPACING;
           if (kind == SWAP && !restart) pending++;
         end
       end
@@ -184,7 +188,7 @@ package hk_seq_model_pkg;
 
       // Head leaves the queue
       if (queue.size() != 0) begin
-        if (65'(queue[0].t) < 65'(t) + 65'(POP_AHEAD_CYC * lanes)) void'(queue.pop_front());
+        if (time_before(queue[0].t, t + POP_AHEAD_CYC * lanes)) void'(queue.pop_front());
       end
     endfunction
   endclass

@@ -340,9 +340,9 @@ module tb_hk_seq;
 
   function automatic longint unsigned next_free(int kind, longint unsigned lead);
     longint unsigned free_time = tmodel.t + lead;
-    if (smodel.last_valid && smodel.last_time > free_time) free_time = smodel.last_time;
-    if (smodel.next_valid[kind] && smodel.next_time[kind] > 65'(free_time))
-      free_time = 64'(smodel.next_time[kind]);
+    if (smodel.last_valid && time_before(free_time, smodel.last_time)) free_time = smodel.last_time;
+    if (smodel.next_valid[kind] && time_before(free_time, smodel.next_time[kind]))
+      free_time = smodel.next_time[kind];
     return free_time;
   endfunction
 
@@ -514,6 +514,41 @@ module tb_hk_seq;
     end
   endtask
 
+  // Lead, order and spacing across the wrap of the timebase, and the taps after it
+  task automatic run_wrap();
+    longint unsigned first;
+    reg_ready = 1'b1;
+    for (int round = 0; round < 5; round++) begin
+      int kind = round % TYPES;
+      int other = (round + 1) % TYPES;
+      int third = (round + 2) % TYPES;
+      sync_at(tmodel.t + 10 * LANES, 64'(-320));
+      wait_cycles(3);
+
+      first = 64'(-40);
+      push_wait(kind, first);
+      expect_outcome(ACCEPT, "last sample before the wrap");
+      push_wait(kind, first + 63);
+      expect_outcome(TOO_CLOSE, "spacing 63 across the wrap");
+      push_wait(kind, first + 64);
+      expect_outcome(ACCEPT, "spacing 64 across the wrap");
+      push_wait(other, first + 63);
+      expect_outcome(ORDER, "order by one across the wrap");
+      push_wait(other, first + 64);
+      expect_outcome(ACCEPT, "order equal across the wrap");
+
+      // t_out + 128 has wrapped and t_out has not
+      while (!push_idle()) tick();
+      while (time_before(tmodel.t + LANES + 128, first + 72)) tick();
+      push_now(third, tmodel.t + LANES + 127, 0);
+      expect_outcome(LATE, "late by one across the wrap");
+      while (!push_idle()) tick();
+      push_now(third, tmodel.t + LANES + 128, 0);
+      expect_outcome(ACCEPT, "lead exactly 128 across the wrap");
+      wait_quiet();
+    end
+  endtask
+
   // Random streams
   task automatic run_random(int cycles);
     int kind;
@@ -540,7 +575,7 @@ module tb_hk_seq;
           2: when = smodel.last_valid ? smodel.last_time - 64'($urandom_range(0, 2)) : tmodel.t;
           3:
           when = smodel.next_valid[kind%TYPES] ?
-              64'(smodel.next_time[kind%TYPES]) - 64'($urandom_range(0, 2)) : tmodel.t;
+              smodel.next_time[kind%TYPES] - 64'($urandom_range(0, 2)) : tmodel.t;
           4: when = next_free(kind % TYPES, 128) + 64'($urandom_range(0, 800));
           default: when = next_free(kind % TYPES, 128) + 64'($urandom_range(0, 40));
         endcase
@@ -600,6 +635,7 @@ module tb_hk_seq;
       "swap":   run_swaps();
       "flush":  run_flush();
       "reset":  run_reset();
+      "wrap":   run_wrap();
       "random": run_random(60000);
       default:  fail({"unknown test ", test_name});
     endcase
