@@ -58,20 +58,26 @@ module hk_seq (
   `include "hk_seq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // Samples per cycle, and a queue depth that only the formal proof reduces
+  // Samples per cycle, and a queue depth and time width that only the formal proof reduces
   parameter integer LANES = HK_LANES;
   parameter integer SEQ_QDEPTH = HK_QDEPTH;
+  parameter integer SEQ_TIME_W = HK_TIME_W;
 
   localparam integer LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam integer LANE_SHIFT = $clog2(LANES);
   localparam [LANE_W-1:0] LANE_MASK = LANES[LANE_W-1:0] - 1'b1;
-  localparam integer PAD_W = HK_TIME_W - 32;
   localparam integer DITH_LEVEL_W = 4;
-  localparam [HK_TIME_W-1:0] LEAD_AHEAD = {{PAD_W{1'b0}}, HK_MIN_LEAD + 2 * LANES};
-  localparam [HK_TIME_W-1:0] LEAD_PREV = {{PAD_W{1'b0}}, HK_MIN_LEAD};
-  localparam [HK_TIME_W-1:0] POP_AHEAD = {{PAD_W{1'b0}}, LANES * (HK_SEQ_POP_AHEAD_CYC + 1)};
-  localparam [HK_TIME_W-1:LANE_SHIFT] CMD_NEXT_BLOCKS = 2;
-  localparam [HK_TIME_W-1:0] SPACING = {{PAD_W{1'b0}}, HK_SPACING};
+  localparam [SEQ_TIME_W+31:0] LEAD_AHEAD_WIDE = {{SEQ_TIME_W{1'b0}}, HK_MIN_LEAD + 2 * LANES};
+  localparam [SEQ_TIME_W+31:0] LEAD_PREV_WIDE = {{SEQ_TIME_W{1'b0}}, HK_MIN_LEAD};
+  localparam [SEQ_TIME_W+31:0] POP_AHEAD_WIDE = {
+    {SEQ_TIME_W{1'b0}}, LANES * (HK_SEQ_POP_AHEAD_CYC + 1)
+  };
+  localparam [SEQ_TIME_W+31:0] SPACING_WIDE = {{SEQ_TIME_W{1'b0}}, HK_SPACING};
+  localparam [SEQ_TIME_W-1:0] LEAD_AHEAD = LEAD_AHEAD_WIDE[SEQ_TIME_W-1:0];
+  localparam [SEQ_TIME_W-1:0] LEAD_PREV = LEAD_PREV_WIDE[SEQ_TIME_W-1:0];
+  localparam [SEQ_TIME_W-1:0] POP_AHEAD = POP_AHEAD_WIDE[SEQ_TIME_W-1:0];
+  localparam [SEQ_TIME_W-1:LANE_SHIFT] CMD_NEXT_BLOCKS = 2;
+  localparam [SEQ_TIME_W-1:0] SPACING = SPACING_WIDE[SEQ_TIME_W-1:0];
   localparam [HK_QLEVEL_W-1:0] QUEUE_FULL = SEQ_QDEPTH[HK_QLEVEL_W-1:0];
   localparam [HK_QLEVEL_W-1:0] QUEUE_ONE = 1;
   localparam [HK_CMD_TYPE_W-1:0] TYPE_RETUNE = HK_CMD_RETUNE[HK_CMD_TYPE_W-1:0];
@@ -90,14 +96,14 @@ module hk_seq (
 
   input wire clk;
   input wire rst_n;
-  input wire [HK_TIME_W-1:0] time_out;
+  input wire [SEQ_TIME_W-1:0] time_out;
   /* verilator lint_off UNUSEDSIGNAL */  // stage times are multiples of LANES
-  input wire [HK_TIME_W-1:0] time_cmd;
+  input wire [SEQ_TIME_W-1:0] time_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire time_restart;
   input wire reg_cmd_push;
   input wire [HK_CMD_TYPE_W-1:0] reg_cmd_type;
-  input wire [HK_TIME_W-1:0] reg_cmd_time;
+  input wire [SEQ_TIME_W-1:0] reg_cmd_time;
   input wire [HK_SEQ_ARG0_W-1:0] reg_cmd_arg0;
   /* verilator lint_off UNUSEDSIGNAL */  // ARG1 bits above the phase reset are reserved
   input wire [HK_SEQ_ARG0_W-1:0] reg_cmd_arg1;
@@ -145,13 +151,13 @@ module hk_seq (
   // Time order
   // Times wrap, so a is before b when a - b is negative as a signed word.
   // The sign bit costs one carry chain, like a plain compare.
-  function time_before;
-    input [HK_TIME_W-1:0] time_a;
-    input [HK_TIME_W-1:0] time_b;
-    reg [HK_TIME_W-1:0] difference;
+  function automatic time_before;
+    input [SEQ_TIME_W-1:0] time_a;
+    input [SEQ_TIME_W-1:0] time_b;
+    reg [SEQ_TIME_W-1:0] difference;
     begin
       difference  = time_a - time_b;
-      time_before = difference[HK_TIME_W-1];
+      time_before = difference[SEQ_TIME_W-1];
     end
   endfunction
 
@@ -159,26 +165,26 @@ module hk_seq (
   // Each register is one add on a time input, and each is wrong for a cycle
   // or two after a load or a reset. The queue and staging are empty then, and
   // pushes take the slow path.
-  reg [HK_TIME_W-1:0] seq_lead_ahead;
-  reg [HK_TIME_W-1:0] seq_lead_prev;
-  reg [HK_TIME_W-1:0] seq_pop_limit;
-  reg [HK_TIME_W-1:LANE_SHIFT] seq_cmd_next;
+  reg [SEQ_TIME_W-1:0] seq_lead_ahead;
+  reg [SEQ_TIME_W-1:0] seq_lead_prev;
+  reg [SEQ_TIME_W-1:0] seq_pop_limit;
+  reg [SEQ_TIME_W-1:LANE_SHIFT] seq_cmd_next;
   reg seq_load_cycle;
   reg seq_load_cycle_d1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_lead_ahead    <= {HK_TIME_W{1'b0}};
-      seq_lead_prev     <= {HK_TIME_W{1'b0}};
-      seq_pop_limit     <= {HK_TIME_W{1'b0}};
-      seq_cmd_next      <= {(HK_TIME_W - LANE_SHIFT) {1'b0}};
+      seq_lead_ahead    <= {SEQ_TIME_W{1'b0}};
+      seq_lead_prev     <= {SEQ_TIME_W{1'b0}};
+      seq_pop_limit     <= {SEQ_TIME_W{1'b0}};
+      seq_cmd_next      <= {(SEQ_TIME_W - LANE_SHIFT) {1'b0}};
       seq_load_cycle    <= 1'b1;
       seq_load_cycle_d1 <= 1'b1;
     end else begin
       seq_lead_ahead    <= time_out + LEAD_AHEAD;
       seq_lead_prev     <= time_out + LEAD_PREV;
       seq_pop_limit     <= time_out + POP_AHEAD;
-      seq_cmd_next      <= time_cmd[HK_TIME_W-1:LANE_SHIFT] + CMD_NEXT_BLOCKS;
+      seq_cmd_next      <= time_cmd[SEQ_TIME_W-1:LANE_SHIFT] + CMD_NEXT_BLOCKS;
       seq_load_cycle    <= time_restart;
       seq_load_cycle_d1 <= seq_load_cycle;
     end
@@ -190,16 +196,16 @@ module hk_seq (
   // That keeps seq_flush_inc short. A push in the two cycles after a load
   // compares against the lead of its own cycle one cycle later instead.
   reg seq_last_valid;
-  reg [HK_TIME_W-1:0] seq_last_time;
+  reg [SEQ_TIME_W-1:0] seq_last_time;
   reg [HK_SEQ_TYPES-1:0] seq_next_valid;
-  reg [HK_TIME_W-1:0] seq_next_time[0:HK_SEQ_TYPES-1];
+  reg [SEQ_TIME_W-1:0] seq_next_time[0:HK_SEQ_TYPES-1];
   reg pre_late_q;
   reg pre_order_q;
   reg [HK_SEQ_TYPES-1:0] pre_spacing_q;
   reg push_slow_q;
   reg seq_wr_valid_s1;
   reg [HK_CMD_TYPE_W-1:0] seq_wr_type_s1;
-  reg [HK_TIME_W-1:0] seq_wr_time_s1;
+  reg [SEQ_TIME_W-1:0] seq_wr_time_s1;
   reg [HK_SEQ_ARG0_W-1:0] seq_wr_arg0_s1;
   reg [HK_SEQ_ARG1_W-1:0] seq_wr_arg1_s1;
 
@@ -273,10 +279,10 @@ module hk_seq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_last_valid <= 1'b0;
-      seq_last_time  <= {HK_TIME_W{1'b0}};
+      seq_last_time  <= {SEQ_TIME_W{1'b0}};
       seq_next_valid <= {HK_SEQ_TYPES{1'b0}};
       for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
-        seq_next_time[type_index] <= {HK_TIME_W{1'b0}};
+        seq_next_time[type_index] <= {SEQ_TIME_W{1'b0}};
       end
     end else if (time_restart) begin
       seq_last_valid <= 1'b0;
@@ -298,7 +304,7 @@ module hk_seq (
     if (!rst_n) begin
       seq_wr_valid_s1 <= 1'b0;
       seq_wr_type_s1  <= {HK_CMD_TYPE_W{1'b0}};
-      seq_wr_time_s1  <= {HK_TIME_W{1'b0}};
+      seq_wr_time_s1  <= {SEQ_TIME_W{1'b0}};
       seq_wr_arg0_s1  <= {HK_SEQ_ARG0_W{1'b0}};
       seq_wr_arg1_s1  <= {HK_SEQ_ARG1_W{1'b0}};
     end else begin
@@ -314,7 +320,7 @@ module hk_seq (
 
   // Queue
   reg [HK_CMD_TYPE_W-1:0] queue_type[0:SEQ_QDEPTH-1];
-  reg [HK_TIME_W-1:0] queue_time[0:SEQ_QDEPTH-1];
+  reg [SEQ_TIME_W-1:0] queue_time[0:SEQ_QDEPTH-1];
   reg [HK_SEQ_ARG0_W-1:0] queue_arg0[0:SEQ_QDEPTH-1];
   reg [HK_SEQ_ARG1_W-1:0] queue_arg1[0:SEQ_QDEPTH-1];
   reg [HK_SEQ_TYPES-1:0] stage_valid;
@@ -342,7 +348,7 @@ module hk_seq (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           queue_type[entry] <= {HK_CMD_TYPE_W{1'b0}};
-          queue_time[entry] <= {HK_TIME_W{1'b0}};
+          queue_time[entry] <= {SEQ_TIME_W{1'b0}};
           queue_arg0[entry] <= {HK_SEQ_ARG0_W{1'b0}};
           queue_arg1[entry] <= {HK_SEQ_ARG1_W{1'b0}};
         end else if (write_here) begin
@@ -375,7 +381,7 @@ module hk_seq (
   end
 
   // Staging
-  reg [HK_TIME_W-1:0] stage_time[0:HK_SEQ_TYPES-1];
+  reg [SEQ_TIME_W-1:0] stage_time[0:HK_SEQ_TYPES-1];
   reg [HK_SEQ_ARG0_W-1:0] stage_arg0[0:HK_SEQ_TYPES-1];
   reg [HK_SEQ_ARG1_W-1:0] stage_arg1[0:HK_SEQ_TYPES-1];
   reg [HK_SEQ_TYPES-1:0] stage_match;
@@ -383,7 +389,7 @@ module hk_seq (
   always @(*) begin
     for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
       stage_match[type_index] = stage_valid[type_index] &
-          (stage_time[type_index][HK_TIME_W-1:LANE_SHIFT] == seq_cmd_next[HK_TIME_W-1:LANE_SHIFT]);
+          (stage_time[type_index][SEQ_TIME_W-1:LANE_SHIFT] == seq_cmd_next[SEQ_TIME_W-1:LANE_SHIFT]);
     end
   end
 
@@ -391,7 +397,7 @@ module hk_seq (
     if (!rst_n) begin
       stage_valid <= {HK_SEQ_TYPES{1'b0}};
       for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
-        stage_time[type_index] <= {HK_TIME_W{1'b0}};
+        stage_time[type_index] <= {SEQ_TIME_W{1'b0}};
         stage_arg0[type_index] <= {HK_SEQ_ARG0_W{1'b0}};
         stage_arg1[type_index] <= {HK_SEQ_ARG1_W{1'b0}};
       end
