@@ -297,10 +297,14 @@ hk_lf
      - out
      - 1
      - preparation status, ``done`` a pulse with ``error`` valid
+   * - ``lf_prep_cause``
+     - out
+     - PREP_CAUSE_W
+     - ``STATUS.PREP_CAUSE`` of the preparation, valid with ``done`` and held until the next request, nonzero exactly when ``error`` is set
 
 Inside ``hk_lf`` the constant sets and the expansion engine sit in
 ``hk_lf_cset``. Its inputs are ``reg_prep_*``, its outputs
-``lf_prep_busy``, ``lf_prep_done``, ``lf_prep_error`` and the two sets, each
+``lf_prep_busy``, ``lf_prep_done``, ``lf_prep_error``, ``lf_prep_cause`` and the two sets, each
 bus holding set 1 above set 0:
 
 .. list-table::
@@ -354,7 +358,10 @@ change to the bank format, the pass terms or the pass datapath is made once:
      - issue registers and ``hk_lf_eng_sum``, from ``issue_*`` to ``sum_*``
    * - ``hk_lf_eng_thr``
      - both
-     - row sums and the threshold search
+     - row sums and the threshold search, with ``thr_sg_over`` when SG exceeds the THR found
+   * - ``hk_lf_eng_cause``
+     - both
+     - one flag per error condition from the request on, and ``lf_prep_cause`` at the end of the preparation
    * - ``hk_lf_eng_slot_ctl``
      - one lane
      - controller, which walks the slots, runs, steps and phases

@@ -42,7 +42,8 @@ module hk_lf (
     lf_osc_carry,
     lf_prep_busy,
     lf_prep_done,
-    lf_prep_error
+    lf_prep_error,
+    lf_prep_cause
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -104,6 +105,7 @@ module hk_lf (
   output wire lf_prep_busy;
   output wire lf_prep_done;
   output wire lf_prep_error;
+  output wire [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
 
   // Four-lane tree taps, also read by the bound checker. They are zero and
   // have no other reader at one lane.
@@ -153,6 +155,7 @@ module hk_lf (
           .lf_prep_busy  (lf_prep_busy),
           .lf_prep_done  (lf_prep_done),
           .lf_prep_error (lf_prep_error),
+          .lf_prep_cause (lf_prep_cause),
           .cset_f        (cset_f),
           .cset_r        (cset_r),
           .cset_g        (cset_g),
@@ -309,6 +312,7 @@ module hk_lf (
           .lf_prep_busy  (lf_prep_busy),
           .lf_prep_done  (lf_prep_done),
           .lf_prep_error (lf_prep_error),
+          .lf_prep_cause (lf_prep_cause),
           .cset_f        (cset_f),
           .cset_fo       (cset_fo),
           .cset_r        (cset_r),

@@ -19,6 +19,7 @@ module hk_lf_cset (
     lf_prep_busy,
     lf_prep_done,
     lf_prep_error,
+    lf_prep_cause,
     cset_f,
     cset_r,
     cset_g,
@@ -73,6 +74,7 @@ module hk_lf_cset (
   output wire lf_prep_busy;
   output wire lf_prep_done;
   output wire lf_prep_error;
+  output wire [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
   output wire [SETS*F_WORDS*HK_K_W-1:0] cset_f;
   output wire [SETS*R_WORDS*HK_K_W-1:0] cset_r;
   output wire [SETS*G_WORDS*HK_K_W-1:0] cset_g;
@@ -129,6 +131,7 @@ module hk_lf_cset (
           .lf_prep_busy  (lf_prep_busy),
           .lf_prep_done  (lf_prep_done),
           .lf_prep_error (lf_prep_error),
+          .lf_prep_cause (lf_prep_cause),
           .eng_clear     (eng_clear),
           .eng_slot      (eng_slot),
           .eng_wr_en     (eng_wr_en),
@@ -380,6 +383,7 @@ module hk_lf_cset (
           .lf_prep_busy  (lf_prep_busy),
           .lf_prep_done  (lf_prep_done),
           .lf_prep_error (lf_prep_error),
+          .lf_prep_cause (lf_prep_cause),
           .eng_clear     (eng_clear),
           .eng_wr_en     (eng_wr_en),
           .eng_wr_family (eng_wr_family),

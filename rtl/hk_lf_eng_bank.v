@@ -9,7 +9,8 @@ module hk_lf_eng_bank (
     bank_active,
     bank_mask,
     bank_sigma,
-    bank_invalid
+    bank_digit_low,
+    bank_step_high
 );
 
   // Shared constants, most of them unused in this module
@@ -29,7 +30,8 @@ module hk_lf_eng_bank (
   output wire [HK_RES-1:0] bank_active;
   output wire [HK_STATES-1:0] bank_mask;
   output wire [HK_RES*SIGMA_W-1:0] bank_sigma;
-  output reg bank_invalid;
+  output reg bank_digit_low;
+  output reg bank_step_high;
 
   // Order, active resonators and their scales
   wire [HK_ENG_CFG_ORDER_W-1:0] order_code;
@@ -68,20 +70,25 @@ module hk_lf_eng_bank (
   // Format errors, checked once at the request
   integer check_res;
   always @(*) begin
-    bank_invalid = word_reserved(reg_prep_kc[0+:HK_CSD_W]) |
+    bank_digit_low = word_reserved(reg_prep_kc[0+:HK_CSD_W]) |
         word_reserved(reg_prep_kc[HK_CSD_W+:HK_CSD_W]);
     for (check_res = 0; check_res < HK_RES; check_res = check_res + 1) begin
       if (bank_active[check_res]) begin
-        bank_invalid = bank_invalid | word_reserved(reg_prep_d[check_res*HK_CSD_W+:HK_CSD_W]) |
+        bank_digit_low = bank_digit_low | word_reserved(reg_prep_d[check_res*HK_CSD_W+:HK_CSD_W]) |
             word_reserved(reg_prep_a[check_res*HK_CSD_W+:HK_CSD_W]) |
             word_reserved(reg_prep_b[check_res*HK_CSD_W+:HK_CSD_W]);
       end
     end
-    for (check_res = 1; check_res < HK_RES; check_res = check_res + 1) begin
-      if (bank_active[check_res]) begin
-        bank_invalid = bank_invalid |
-            ({1'b0, bank_sigma[(check_res-1)*SIGMA_W+:SIGMA_W]} >
-             {1'b0, bank_sigma[check_res*SIGMA_W+:SIGMA_W]} + HK_ENG_STEP_DOWN_MAX);
+  end
+
+  integer step_res;
+  always @(*) begin
+    bank_step_high = 1'b0;
+    for (step_res = 1; step_res < HK_RES; step_res = step_res + 1) begin
+      if (bank_active[step_res]) begin
+        bank_step_high = bank_step_high |
+            ({1'b0, bank_sigma[(step_res-1)*SIGMA_W+:SIGMA_W]} >
+             {1'b0, bank_sigma[step_res*SIGMA_W+:SIGMA_W]} + HK_ENG_STEP_DOWN_MAX);
       end
     end
   end

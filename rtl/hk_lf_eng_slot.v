@@ -20,6 +20,7 @@ module hk_lf_eng_slot (
     lf_prep_busy,
     lf_prep_done,
     lf_prep_error,
+    lf_prep_cause,
     eng_clear,
     eng_slot,
     eng_wr_en,
@@ -59,6 +60,7 @@ module hk_lf_eng_slot (
   output wire lf_prep_busy;
   output wire lf_prep_done;
   output wire lf_prep_error;
+  output wire [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
   output wire eng_clear;
   output wire [HK_OSC_SLOT_W-1:0] eng_slot;
   output wire eng_wr_en;
@@ -108,19 +110,21 @@ module hk_lf_eng_slot (
   wire [HK_RES-1:0] res_active;
   wire [HK_STATES-1:0] state_mask;
   wire [HK_RES*HK_ENG_SIGMA_W-1:0] bank_sigma;
-  wire bank_invalid;
+  wire bank_digit_low;
+  wire bank_step_high;
 
   hk_lf_eng_bank u_bank (
-      .reg_prep_cfg(reg_prep_cfg),
-      .reg_prep_kc (reg_prep_kc),
-      .reg_prep_d  (reg_prep_d),
-      .reg_prep_a  (reg_prep_a),
-      .reg_prep_b  (reg_prep_b),
-      .bank_states (state_count),
-      .bank_active (res_active),
-      .bank_mask   (state_mask),
-      .bank_sigma  (bank_sigma),
-      .bank_invalid(bank_invalid)
+      .reg_prep_cfg  (reg_prep_cfg),
+      .reg_prep_kc   (reg_prep_kc),
+      .reg_prep_d    (reg_prep_d),
+      .reg_prep_a    (reg_prep_a),
+      .reg_prep_b    (reg_prep_b),
+      .bank_states   (state_count),
+      .bank_active   (res_active),
+      .bank_mask     (state_mask),
+      .bank_sigma    (bank_sigma),
+      .bank_digit_low(bank_digit_low),
+      .bank_step_high(bank_step_high)
   );
 
   // Slot words and K1 digits
@@ -144,9 +148,11 @@ module hk_lf_eng_slot (
   );
 
   // Controller
-  wire error_event;
+  wire state_error;
+  wire const_error;
   wire thr_done;
   wire thr_found;
+  wire thr_sg_over;
   wire run_active;
   wire rows_active;
   wire [1:0] run_kind;
@@ -167,15 +173,19 @@ module hk_lf_eng_slot (
       .clk           (clk),
       .rst_n         (rst_n),
       .reg_prep_start(reg_prep_start),
-      .bank_invalid  (bank_invalid),
-      .error_event   (error_event),
+      .bank_digit_low(bank_digit_low),
+      .bank_step_high(bank_step_high),
+      .state_error   (state_error),
+      .const_error   (const_error),
       .next_kind     (next_kind),
       .next_col      (next_col),
       .thr_done      (thr_done),
       .thr_found     (thr_found),
+      .thr_sg_over   (thr_sg_over),
       .lf_prep_busy  (lf_prep_busy),
       .lf_prep_done  (lf_prep_done),
       .lf_prep_error (lf_prep_error),
+      .lf_prep_cause (lf_prep_cause),
       .eng_clear     (eng_clear),
       .eng_slot      (eng_slot),
       .eng_thr_en    (eng_thr_en),
@@ -516,8 +526,8 @@ module hk_lf_eng_slot (
   wire state_result;
 
   assign state_result = sum_valid && sum_kind == KIND_STATE;
-  assign error_event = issue_overflow || (sum_write && sum_narrow && !sum_fits_const) ||
-      (state_result && !sum_fits_wide && step_index != step_last);
+  assign state_error = state_result && !sum_fits_wide && step_index != step_last;
+  assign const_error = issue_overflow || (sum_write && sum_narrow && !sum_fits_const);
 
   // Write port
   assign eng_wr_en = sum_write;
@@ -543,6 +553,7 @@ module hk_lf_eng_slot (
       .eng_wr_data  (eng_wr_data),
       .thr_done     (thr_done),
       .thr_found    (thr_found),
+      .thr_sg_over  (thr_sg_over),
       .eng_thr      (eng_thr)
   );
 

@@ -6,15 +6,19 @@ module hk_lf_eng_slot_ctl (
     clk,
     rst_n,
     reg_prep_start,
-    bank_invalid,
-    error_event,
+    bank_digit_low,
+    bank_step_high,
+    state_error,
+    const_error,
     next_kind,
     next_col,
     thr_done,
     thr_found,
+    thr_sg_over,
     lf_prep_busy,
     lf_prep_done,
     lf_prep_error,
+    lf_prep_cause,
     eng_clear,
     eng_slot,
     eng_thr_en,
@@ -68,15 +72,19 @@ module hk_lf_eng_slot_ctl (
   input wire clk;
   input wire rst_n;
   input wire reg_prep_start;
-  input wire bank_invalid;
-  input wire error_event;
+  input wire bank_digit_low;
+  input wire bank_step_high;
+  input wire state_error;
+  input wire const_error;
   input wire [1:0] next_kind;
   input wire [FW-1:0] next_col;
   input wire thr_done;
   input wire thr_found;
+  input wire thr_sg_over;
   output reg lf_prep_busy;
   output reg lf_prep_done;
   output reg lf_prep_error;
+  output wire [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
   output reg eng_clear;
   output reg [HK_OSC_SLOT_W-1:0] eng_slot;
   output wire eng_thr_en;
@@ -134,7 +142,7 @@ module hk_lf_eng_slot_ctl (
       eng_clear <= 1'b0;
       thr_start <= 1'b0;
       thr_clear <= 1'b0;
-      if (error_event) begin
+      if (state_error || const_error) begin
         lf_prep_error <= 1'b1;
       end
 
@@ -152,7 +160,7 @@ module hk_lf_eng_slot_ctl (
           if (reg_prep_start) begin
             eng_slot <= {HK_OSC_SLOT_W{1'b0}};
             lf_prep_busy <= 1'b1;
-            lf_prep_error <= bank_invalid;
+            lf_prep_error <= bank_digit_low || bank_step_high;
             eng_clear <= 1'b1;
           end
         end
@@ -193,7 +201,7 @@ module hk_lf_eng_slot_ctl (
 
         ST_THR: begin
           if (thr_done) begin
-            if (!thr_found) begin
+            if (!thr_found || thr_sg_over) begin
               lf_prep_error <= 1'b1;
             end
             if (eng_slot == SLOT_LAST) begin
@@ -212,5 +220,25 @@ module hk_lf_eng_slot_ctl (
       endcase
     end
   end
+
+  // Error cause over the three slots, taken with done
+  wire prep_accept;
+
+  assign prep_accept = eng_state == ST_IDLE && reg_prep_start;
+
+  hk_lf_eng_cause u_cause (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cause_clear   (prep_accept),
+      .bank_digit_low(bank_digit_low),
+      .bank_step_high(bank_step_high),
+      .state_error   (state_error),
+      .const_error   (const_error),
+      .thr_check     (eng_thr_en),
+      .thr_found     (thr_found),
+      .thr_sg_over   (thr_sg_over),
+      .cause_final   (eng_final),
+      .lf_prep_cause (lf_prep_cause)
+  );
 
 endmodule

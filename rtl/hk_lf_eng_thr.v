@@ -1,7 +1,8 @@
 // Row sums of absolute constant values and the threshold search.
 // Every word on the engine write port adds its absolute value to the row sum it
 // belongs to. After the last word we take the row maxima, then test s = e + 8
-// from 0 to 13 with both sides scaled by 2^8 and keep the largest s that passes.
+// from 0 to 13 with both sides scaled by 2^8 and keep the largest s that passes,
+// with a flag when the G sum exceeds the THR of that s.
 // The input terms count three times the G and h sums, because |x - y| reaches 3.
 // At one lane the oscillator columns of F and R join the G and h sums, and G and h
 // take the larger of the running and the stopped variant, so the maxima run over
@@ -19,6 +20,7 @@ module hk_lf_eng_thr (
     eng_wr_data,
     thr_done,
     thr_found,
+    thr_sg_over,
     eng_thr
 );
 
@@ -58,6 +60,7 @@ module hk_lf_eng_thr (
   /* verilator lint_on UNUSEDSIGNAL */
   output reg thr_done;
   output reg thr_found;
+  output reg thr_sg_over;
   output wire [HK_S_W-1:0] eng_thr;
 
   reg [1:0] thr_state;
@@ -254,6 +257,7 @@ module hk_lf_eng_thr (
   reg signed [HK_ENG_CMP_W-1:0] scaled_f;
   reg signed [HK_ENG_CMP_W-1:0] scaled_r;
   reg [HK_ENG_S_W-1:0] best_s;
+  reg [HK_ENG_ABS_W-1:0] search_thr;
 
   wire [HK_ENG_ABS_W-1:0] row_f;
   wire [HK_ENG_ABS_W-1:0] row_r;
@@ -290,7 +294,9 @@ module hk_lf_eng_thr (
       scaled_f <= {HK_ENG_CMP_W{1'b0}};
       scaled_r <= {HK_ENG_CMP_W{1'b0}};
       best_s <= {HK_ENG_S_W{1'b0}};
+      search_thr <= {HK_ENG_ABS_W{1'b0}};
       thr_found <= 1'b0;
+      thr_sg_over <= 1'b0;
     end else if (thr_clear) begin
       max_f <= {HK_ENG_ABS_W{1'b0}};
       max_r <= {HK_ENG_ABS_W{1'b0}};
@@ -299,6 +305,7 @@ module hk_lf_eng_thr (
       triple_h <= {(HK_ENG_ABS_W + 2) {1'b0}};
       best_s <= {HK_ENG_S_W{1'b0}};
       thr_found <= 1'b0;
+      thr_sg_over <= 1'b0;
     end else if (thr_state == THR_MAX) begin
       if (row_f > max_f) max_f <= row_f;
       if (row_r > max_r) max_r <= row_r;
@@ -309,17 +316,20 @@ module hk_lf_eng_thr (
       triple_h <= {1'b0, sum_h, 1'b0} + {2'b00, sum_h};
     end else if (thr_state == THR_SEARCH) begin
       if (search_count == {HK_ENG_S_W{1'b0}}) begin
-        limit_f  <= start_limit_f;
-        limit_r  <= start_limit_r;
+        limit_f <= start_limit_f;
+        limit_r <= start_limit_r;
         scaled_f <= $signed({{(PAD_W + 2) {1'b0}}, max_f});
         scaled_r <= $signed({{(PAD_W + 2) {1'b0}}, max_r});
+        search_thr <= {{(HK_ENG_ABS_W - 1) {1'b0}}, 1'b1} << HK_ENG_THR_LSB;
       end else begin
         if (search_pass) begin
           best_s <= search_s;
           thr_found <= 1'b1;
+          thr_sg_over <= max_g > search_thr;
         end
-        scaled_f <= scaled_f <<< 1;
-        scaled_r <= scaled_r <<< 1;
+        scaled_f   <= scaled_f <<< 1;
+        scaled_r   <= scaled_r <<< 1;
+        search_thr <= search_thr << 1;
       end
     end
   end

@@ -15,6 +15,7 @@ module hk_lf_engine (
     lf_prep_busy,
     lf_prep_done,
     lf_prep_error,
+    lf_prep_cause,
     eng_clear,
     eng_wr_en,
     eng_wr_family,
@@ -42,6 +43,7 @@ module hk_lf_engine (
   output reg lf_prep_busy;
   output reg lf_prep_done;
   output reg lf_prep_error;
+  output wire [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
   output reg eng_clear;
   output wire eng_wr_en;
   output wire [HK_ENG_FAM_W-1:0] eng_wr_family;
@@ -80,19 +82,21 @@ module hk_lf_engine (
   wire [HK_RES-1:0] res_active;
   wire [HK_STATES-1:0] state_mask;
   wire [HK_RES*HK_ENG_SIGMA_W-1:0] bank_sigma;
-  wire bank_invalid;
+  wire bank_digit_low;
+  wire bank_step_high;
 
   hk_lf_eng_bank u_bank (
-      .reg_prep_cfg(reg_prep_cfg),
-      .reg_prep_kc (reg_prep_kc),
-      .reg_prep_d  (reg_prep_d),
-      .reg_prep_a  (reg_prep_a),
-      .reg_prep_b  (reg_prep_b),
-      .bank_states (state_count),
-      .bank_active (res_active),
-      .bank_mask   (state_mask),
-      .bank_sigma  (bank_sigma),
-      .bank_invalid(bank_invalid)
+      .reg_prep_cfg  (reg_prep_cfg),
+      .reg_prep_kc   (reg_prep_kc),
+      .reg_prep_d    (reg_prep_d),
+      .reg_prep_a    (reg_prep_a),
+      .reg_prep_b    (reg_prep_b),
+      .bank_states   (state_count),
+      .bank_active   (res_active),
+      .bank_mask     (state_mask),
+      .bank_sigma    (bank_sigma),
+      .bank_digit_low(bank_digit_low),
+      .bank_step_high(bank_step_high)
   );
 
   // Controller registers
@@ -294,11 +298,12 @@ module hk_lf_engine (
   // Error events. A state word past 48 bits only counts while later steps of
   // the run still read it, so the last step of a run is exempt.
   wire state_result;
-  wire error_event;
+  wire state_error;
+  wire const_error;
 
   assign state_result = sum_valid && sum_kind == HK_ENG_KIND_STATE;
-  assign error_event = issue_overflow || (sum_conv && !sum_fits_const) ||
-      (state_result && !sum_fits_wide && step_index != step_last);
+  assign state_error = state_result && !sum_fits_wide && step_index != step_last;
+  assign const_error = issue_overflow || (sum_conv && !sum_fits_const);
 
   // Write port
   assign eng_wr_en = sum_conv;
@@ -309,6 +314,7 @@ module hk_lf_engine (
   // Row sums and threshold
   wire thr_done;
   wire thr_found;
+  wire thr_sg_over;
 
   hk_lf_eng_thr u_thr (
       .clk          (clk),
@@ -323,6 +329,7 @@ module hk_lf_engine (
       .eng_wr_data  (eng_wr_data),
       .thr_done     (thr_done),
       .thr_found    (thr_found),
+      .thr_sg_over  (thr_sg_over),
       .eng_thr      (eng_thr)
   );
 
@@ -346,7 +353,7 @@ module hk_lf_engine (
       lf_prep_done <= 1'b0;
       eng_clear <= 1'b0;
       thr_start <= 1'b0;
-      if (error_event) begin
+      if (state_error || const_error) begin
         lf_prep_error <= 1'b1;
       end
 
@@ -358,7 +365,7 @@ module hk_lf_engine (
             step_index <= {HK_ENG_STEP_W{1'b0}};
             phase <= {HK_ENG_PHASE_W{1'b0}};
             lf_prep_busy <= 1'b1;
-            lf_prep_error <= bank_invalid;
+            lf_prep_error <= bank_digit_low || bank_step_high;
             eng_clear <= 1'b1;
           end
         end
@@ -398,13 +405,33 @@ module hk_lf_engine (
           eng_state <= ST_IDLE;
           lf_prep_busy <= 1'b0;
           lf_prep_done <= 1'b1;
-          if (!thr_found) begin
+          if (!thr_found || thr_sg_over) begin
             lf_prep_error <= 1'b1;
           end
         end
       endcase
     end
   end
+
+  // Error cause, taken with done
+  wire prep_accept;
+
+  assign prep_accept = eng_state == ST_IDLE && reg_prep_start;
+
+  hk_lf_eng_cause u_cause (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cause_clear   (prep_accept),
+      .bank_digit_low(bank_digit_low),
+      .bank_step_high(bank_step_high),
+      .state_error   (state_error),
+      .const_error   (const_error),
+      .thr_check     (eng_final),
+      .thr_found     (thr_found),
+      .thr_sg_over   (thr_sg_over),
+      .cause_final   (eng_final),
+      .lf_prep_cause (lf_prep_cause)
+  );
 
   // State vector update at the end of a step, or the start vector of the next run
   always @(posedge clk or negedge rst_n) begin

@@ -34,7 +34,8 @@ module hk_loop (
     stab_overload,
     lf_prep_busy,
     lf_prep_done,
-    lf_prep_error
+    lf_prep_error,
+    lf_prep_cause
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -84,6 +85,7 @@ module hk_loop (
   output wire lf_prep_busy;
   output wire lf_prep_done;
   output wire lf_prep_error;
+  output wire [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
 
   wire [LANES*HK_B_W-1:0] lf_base_sum;
   wire [LANES*HK_B_W-1:0] lf_base_carry;
@@ -146,7 +148,8 @@ module hk_loop (
       .lf_osc_carry  (lf_osc_carry),
       .lf_prep_busy  (lf_prep_busy),
       .lf_prep_done  (lf_prep_done),
-      .lf_prep_error (lf_prep_error)
+      .lf_prep_error (lf_prep_error),
+      .lf_prep_cause (lf_prep_cause)
   );
 
   hk_qz #(

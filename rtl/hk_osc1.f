@@ -3,6 +3,7 @@ rtl/hk_lf_core.v
 rtl/hk_lf_csa.v
 rtl/hk_lf_cset.v
 rtl/hk_lf_eng_bank.v
+rtl/hk_lf_eng_cause.v
 rtl/hk_lf_eng_csa.v
 rtl/hk_lf_eng_pass.v
 rtl/hk_lf_eng_rows.v

@@ -150,6 +150,7 @@ module hk_osc1 (
   wire lf_prep_busy;
   wire lf_prep_done;
   wire lf_prep_error;
+  wire [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
   wire [LANES-1:0] qz_dec;
   wire stab_overload;
   wire out_muted;
@@ -249,6 +250,7 @@ module hk_osc1 (
       .lf_prep_busy      (lf_prep_busy),
       .lf_prep_done      (lf_prep_done),
       .lf_prep_error     (lf_prep_error),
+      .lf_prep_cause     (lf_prep_cause),
       .stab_overload     (stab_overload),
       .out_muted         (out_muted),
       .obs_busy          (obs_busy),
@@ -398,7 +400,8 @@ module hk_osc1 (
       .stab_overload  (stab_overload),
       .lf_prep_busy   (lf_prep_busy),
       .lf_prep_done   (lf_prep_done),
-      .lf_prep_error  (lf_prep_error)
+      .lf_prep_error  (lf_prep_error),
+      .lf_prep_cause  (lf_prep_cause)
   );
 
   hk_out #(

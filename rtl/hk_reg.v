@@ -45,6 +45,7 @@ module hk_reg (
     lf_prep_busy,
     lf_prep_done,
     lf_prep_error,
+    lf_prep_cause,
     stab_overload,
     out_muted,
     obs_busy,
@@ -157,6 +158,7 @@ module hk_reg (
   input wire lf_prep_busy;
   input wire lf_prep_done;
   input wire lf_prep_error;
+  input wire [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
   input wire stab_overload;
   input wire out_muted;
   input wire [CH-1:0] obs_busy;
@@ -224,6 +226,7 @@ module hk_reg (
   reg active_q;
   reg ready_q;
   reg prep_error_q;
+  reg [HK_PREP_CAUSE_W-1:0] prep_cause_q;
   reg prep_pending_q;
   reg push_busy_q;
   reg rd_wait_q;
@@ -432,6 +435,7 @@ module hk_reg (
       active_q <= 1'b0;
       ready_q <= 1'b0;
       prep_error_q <= 1'b0;
+      prep_cause_q <= {HK_PREP_CAUSE_W{1'b0}};
       prep_pending_q <= 1'b0;
       reg_prep_start <= 1'b0;
     end else begin
@@ -449,8 +453,10 @@ module hk_reg (
 
       if (prep_accept) begin
         prep_error_q <= 1'b0;
+        prep_cause_q <= {HK_PREP_CAUSE_W{1'b0}};
       end else if (lf_prep_done) begin
         prep_error_q <= lf_prep_error;
+        prep_cause_q <= lf_prep_cause;
       end
 
       // Cover the gap until hk_lf raises its own busy flag
@@ -626,7 +632,9 @@ module hk_reg (
   reg  [HK_DATA_W-1:0] rd_mux;
 
   assign status_word = {
-    {(HK_DATA_W - HK_STATUS_LEVEL_LSB - HK_QLEVEL_W) {1'b0}},
+    {(HK_DATA_W - HK_STATUS_CAUSE_LSB - HK_PREP_CAUSE_W) {1'b0}},
+    prep_cause_q,
+    {(HK_STATUS_CAUSE_LSB - HK_STATUS_LEVEL_LSB - HK_QLEVEL_W) {1'b0}},
     seq_level,
     2'b00,
     out_muted,

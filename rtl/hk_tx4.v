@@ -138,6 +138,7 @@ module hk_tx4 (
   wire lf_prep_busy;
   wire lf_prep_done;
   wire lf_prep_error;
+  wire [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
   wire [HK_LANES-1:0] qz_dec;
   wire stab_overload;
   wire out_muted;
@@ -231,6 +232,7 @@ module hk_tx4 (
       .lf_prep_busy      (lf_prep_busy),
       .lf_prep_done      (lf_prep_done),
       .lf_prep_error     (lf_prep_error),
+      .lf_prep_cause     (lf_prep_cause),
       .stab_overload     (stab_overload),
       .out_muted         (out_muted),
       .obs_busy          (obs_busy),
@@ -380,7 +382,8 @@ module hk_tx4 (
       .stab_overload  (stab_overload),
       .lf_prep_busy   (lf_prep_busy),
       .lf_prep_done   (lf_prep_done),
-      .lf_prep_error  (lf_prep_error)
+      .lf_prep_error  (lf_prep_error),
+      .lf_prep_cause  (lf_prep_cause)
   );
 
   hk_out u_out (

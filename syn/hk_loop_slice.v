@@ -23,7 +23,8 @@ module hk_loop_slice (
     stab_overload,
     lf_prep_busy,
     lf_prep_done,
-    lf_prep_error
+    lf_prep_error,
+    lf_prep_cause
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -57,6 +58,7 @@ module hk_loop_slice (
   output wire lf_prep_busy;
   output wire lf_prep_done;
   output wire lf_prep_error;
+  output wire [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
 
   // Input registers
   // In hk_tx4 these come from flops of hk_nco, hk_time, hk_seq and hk_reg, so
@@ -144,7 +146,8 @@ module hk_loop_slice (
       .stab_overload  (stab_overload),
       .lf_prep_busy   (lf_prep_busy),
       .lf_prep_done   (lf_prep_done),
-      .lf_prep_error  (lf_prep_error)
+      .lf_prep_error  (lf_prep_error),
+      .lf_prep_cause  (lf_prep_cause)
   );
 
 endmodule

@@ -27,6 +27,8 @@ module hk_lf_cset_sva #(
     input logic [59:0] osc_prep_ic2,
     input logic lf_prep_busy,
     input logic lf_prep_done,
+    input logic lf_prep_error,
+    input logic [2:0] lf_prep_cause,
     input logic prep_set_q,
     input logic [SETS*F_WORDS*24-1:0] cset_f,
     input logic [SETS*R_WORDS*24-1:0] cset_r,
@@ -67,6 +69,23 @@ module hk_lf_cset_sva #(
   a_busy_end :
   assert property (@(posedge clk) disable iff (!rst_n) lf_prep_busy ##1 !lf_prep_busy |->
       lf_prep_done);
+
+  // Error cause: cleared at the request, set with done, nonzero exactly with an error
+  localparam int CAUSE_LAST = 6;
+
+  a_cause_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_prep_start |=> lf_prep_cause == 0);
+
+  a_cause_error :
+  assert property (@(posedge clk) disable iff (!rst_n) lf_prep_done |->
+      (lf_prep_cause != 0) == lf_prep_error && lf_prep_cause <= CAUSE_LAST);
+
+  a_cause_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      lf_prep_cause
+  ) |-> lf_prep_done || $past(
+      reg_prep_start
+  ));
 
   // Bank fields and slot words stable while busy
   a_bank_stable :

@@ -33,7 +33,9 @@ module hk_reg_sva (
     reg_obs_length,
     reg_osc_sel,
     osc_bank_write,
-    ready_q
+    ready_q,
+    prep_error_q,
+    prep_cause_q
 );
 
   `include "hk_defs.vh"
@@ -76,6 +78,8 @@ module hk_reg_sva (
   input logic reg_osc_sel;
   input logic osc_bank_write;
   input logic ready_q;
+  input logic prep_error_q;
+  input logic [HK_PREP_CAUSE_W-1:0] prep_cause_q;
 
   wire access = psel & penable;
   wire push_write = access & pwrite & (pstrb == 4'hF) &&
@@ -83,6 +87,7 @@ module hk_reg_sva (
 
   // Previous-cycle copies, kept explicit instead of $past in the consequent
   logic active_prev;
+  logic ready_prev;
   logic swap_done_prev;
   logic [HK_IRQ_NUM-1:0] irq_status_prev;
   logic [HK_IRQ_NUM-1:0] irq_enable_prev;
@@ -102,6 +107,7 @@ module hk_reg_sva (
 
   always @(posedge clk) begin
     active_prev <= active_q;
+    ready_prev <= ready_q;
     swap_done_prev <= seq_swap_done;
     irq_status_prev <= irq_status_q;
     irq_enable_prev <= irq_enable_q;
@@ -214,6 +220,11 @@ module hk_reg_sva (
   a_active_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_prev |-> active_q == (active_prev ^ swap_done_prev));
+  a_cause_error :
+  assert property (@(posedge clk) disable iff (!rst_n) (prep_cause_q != 0) == prep_error_q);
+  a_cause_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev & !ready_prev & ready_q |-> prep_cause_q == 0);
 
   // Oscillator range: one select per access, in its first cycle, full strobes on writes
   wire osc_addr = {paddr[HK_ADDR_W-1:8], 8'h00} == HK_REG_OSC_BASE;

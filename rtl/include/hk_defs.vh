@@ -52,6 +52,7 @@ localparam integer HK_HORIZON_LOG2 = 22;
 localparam integer HK_SYNC_LAT = 4;
 localparam integer HK_SYNC_MUTE_BLOCKS = 3;
 localparam integer HK_PREP_MAX_CYC = 4096;
+localparam integer HK_PREP_CAUSE_W = 3;
 
 // Command queue
 localparam integer HK_QDEPTH = 32;

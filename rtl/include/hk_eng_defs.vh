@@ -73,6 +73,15 @@ localparam integer HK_ENG_SUM_SHIFT = 8;
 localparam [HK_ENG_CMP_W-1:0] HK_ENG_LIMIT_F = (44'd1 << 33) - (44'd1 << 15);
 localparam [HK_ENG_CMP_W-1:0] HK_ENG_LIMIT_R = (44'd1 << 36) - (44'd1 << 28) - (44'd1 << 15);
 
+// Preparation error causes, in the order of the error list
+localparam [HK_PREP_CAUSE_W-1:0] HK_ENG_CAUSE_NONE = 3'd0;
+localparam [HK_PREP_CAUSE_W-1:0] HK_ENG_CAUSE_STATE_RANGE = 3'd1;
+localparam [HK_PREP_CAUSE_W-1:0] HK_ENG_CAUSE_DIGIT_LOW = 3'd2;
+localparam [HK_PREP_CAUSE_W-1:0] HK_ENG_CAUSE_SCALE_STEP = 3'd3;
+localparam [HK_PREP_CAUSE_W-1:0] HK_ENG_CAUSE_CONST_RANGE = 3'd4;
+localparam [HK_PREP_CAUSE_W-1:0] HK_ENG_CAUSE_NO_EXPONENT = 3'd5;
+localparam [HK_PREP_CAUSE_W-1:0] HK_ENG_CAUSE_INPUT_SUM = 3'd6;
+
 // Reset set
 localparam [HK_S_W-1:0] HK_ENG_THR_RESET = 26'h0800000;
 

@@ -101,6 +101,7 @@ localparam integer HK_STATUS_PREP_ERROR = 3;
 localparam integer HK_STATUS_SWAP_PENDING = 4;
 localparam integer HK_STATUS_MUTED = 5;
 localparam integer HK_STATUS_LEVEL_LSB = 8;
+localparam integer HK_STATUS_CAUSE_LSB = 16;
 
 // Observation fields
 localparam integer HK_OBS_CTRL_START = 0;

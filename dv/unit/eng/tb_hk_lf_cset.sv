@@ -19,6 +19,7 @@ module tb_hk_lf_cset;
   wire lf_prep_busy;
   wire lf_prep_done;
   wire lf_prep_error;
+  wire [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
   wire [2*SET_WORDS*HK_K_W-1:0] cset_f;
   wire [2*SET_WORDS*HK_K_W-1:0] cset_r;
   wire [2*SET_WORDS*HK_K_W-1:0] cset_g;
@@ -39,6 +40,7 @@ module tb_hk_lf_cset;
       .lf_prep_busy  (lf_prep_busy),
       .lf_prep_done  (lf_prep_done),
       .lf_prep_error (lf_prep_error),
+      .lf_prep_cause (lf_prep_cause),
       .cset_f        (cset_f),
       .cset_r        (cset_r),
       .cset_g        (cset_g),

@@ -31,6 +31,7 @@ module tb_hk_lf_cset_slot;
   wire lf_prep_busy;
   wire lf_prep_done;
   wire lf_prep_error;
+  wire [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
   wire [SETS*F_WORDS*HK_K_W-1:0] cset_f;
   wire [SETS*R_WORDS*HK_K_W-1:0] cset_r;
   wire [SETS*G_WORDS*HK_K_W-1:0] cset_g;
@@ -63,6 +64,7 @@ module tb_hk_lf_cset_slot;
       .lf_prep_busy  (lf_prep_busy),
       .lf_prep_done  (lf_prep_done),
       .lf_prep_error (lf_prep_error),
+      .lf_prep_cause (lf_prep_cause),
       .cset_f        (cset_f),
       .cset_r        (cset_r),
       .cset_g        (cset_g),

@@ -30,6 +30,7 @@ module hk_lf_cset #(
     output wire                              lf_prep_busy,
     output wire                              lf_prep_done,
     output wire                              lf_prep_error,
+    output wire [                       2:0] lf_prep_cause,
     output wire [       SETS*F_WORDS*24-1:0] cset_f,
     output wire [       SETS*R_WORDS*24-1:0] cset_r,
     output wire [       SETS*G_WORDS*24-1:0] cset_g,
@@ -120,6 +121,7 @@ module hk_lf_cset #(
   assign lf_prep_busy = 1'b0;
   assign lf_prep_done = 1'b0;
   assign lf_prep_error = 1'b0;
+  assign lf_prep_cause = 3'd0;
 
   wire unused = &{1'b0, clk, rst_n, reg_prep_start, reg_prep_set, reg_prep_cfg, reg_prep_kc,
                   reg_prep_d, reg_prep_a, reg_prep_b, osc_prep_k0, osc_prep_k1, osc_prep_ic1,

@@ -41,6 +41,7 @@ module tb_hk_lf;
   wire lf_prep_busy;
   wire lf_prep_done;
   wire lf_prep_error;
+  wire [2:0] lf_prep_cause;
 
   always #1 clk = ~clk;
 
@@ -73,7 +74,8 @@ module tb_hk_lf;
       .lf_state_mask (lf_state_mask),
       .lf_prep_busy  (lf_prep_busy),
       .lf_prep_done  (lf_prep_done),
-      .lf_prep_error (lf_prep_error)
+      .lf_prep_error (lf_prep_error),
+      .lf_prep_cause (lf_prep_cause)
   );
 
   hk_stab u_stab (

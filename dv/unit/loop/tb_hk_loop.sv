@@ -45,6 +45,7 @@ module tb_hk_loop;
   logic lf_prep_busy;
   logic lf_prep_done;
   logic lf_prep_error;
+  logic [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
 
   hk_loop u_loop (
       .clk            (clk),
@@ -70,7 +71,8 @@ module tb_hk_loop;
       .stab_overload  (stab_overload),
       .lf_prep_busy   (lf_prep_busy),
       .lf_prep_done   (lf_prep_done),
-      .lf_prep_error  (lf_prep_error)
+      .lf_prep_error  (lf_prep_error),
+      .lf_prep_cause  (lf_prep_cause)
   );
 
   // Internal loop signals that the model also predicts

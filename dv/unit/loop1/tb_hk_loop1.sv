@@ -39,6 +39,7 @@ module tb_hk_loop1;
   logic lf_prep_busy;
   logic lf_prep_done;
   logic lf_prep_error;
+  logic [2:0] lf_prep_cause;
 
   hk_loop #(
       .LANES(1)
@@ -76,7 +77,8 @@ module tb_hk_loop1;
       .stab_overload  (stab_overload),
       .lf_prep_busy   (lf_prep_busy),
       .lf_prep_done   (lf_prep_done),
-      .lf_prep_error  (lf_prep_error)
+      .lf_prep_error  (lf_prep_error),
+      .lf_prep_cause  (lf_prep_cause)
   );
 
   // The sets file begins with the dither seed

@@ -61,6 +61,7 @@ module tb_hk_reg;
   logic lf_prep_busy;
   logic lf_prep_done;
   logic lf_prep_error;
+  logic [2:0] lf_prep_cause;
   logic stab_overload;
   logic out_muted;
   logic [1:0] obs_busy = '0;
@@ -147,6 +148,7 @@ module tb_hk_reg;
       .lf_prep_busy      (lf_prep_busy),
       .lf_prep_done      (lf_prep_done),
       .lf_prep_error     (lf_prep_error),
+      .lf_prep_cause     (lf_prep_cause),
       .stab_overload     (stab_overload),
       .out_muted         (out_muted),
       .obs_busy          (obs_busy),
@@ -245,6 +247,7 @@ module tb_hk_reg;
   bit [15:0] m_obs_length[2];
   bit m_irq;
   bit m_active, m_ready, m_prep_error, m_prep_flag;
+  bit [2:0] m_prep_cause;
   bit [31:0] m_cnt[NCNT];
   bit [31:0] m_bank[2][15];
 
@@ -271,6 +274,7 @@ module tb_hk_reg;
     m_active = 0;
     m_ready = 0;
     m_prep_error = 0;
+    m_prep_cause = 0;
     m_prep_flag = 0;
     foreach (m_cnt[i]) m_cnt[i] = 0;
     foreach (m_obs_ftw[c]) begin
@@ -325,7 +329,9 @@ module tb_hk_reg;
       12'h008: return {31'd0, m_sync_arm};
       12'h00C:
       return {
-        18'd0,
+        13'd0,
+        m_prep_cause,
+        2'd0,
         seq_level,
         2'd0,
         out_muted,
@@ -619,6 +625,8 @@ module tb_hk_reg;
       else if (lf_prep_done && !lf_prep_error) m_ready = 1;
       if (prep_go) m_prep_error = 0;
       else if (lf_prep_done) m_prep_error = lf_prep_error;
+      if (prep_go) m_prep_cause = 0;
+      else if (lf_prep_done) m_prep_cause = lf_prep_cause;
       if (prep_go) m_prep_flag = 1;
       else if (lf_prep_busy || lf_prep_done) m_prep_flag = 0;
       if (seq_swap_done) m_active = !m_active;
@@ -660,6 +668,7 @@ module tb_hk_reg;
       lf_left = 0;
       lf_prep_busy = 0;
       lf_prep_error = 0;
+      lf_prep_cause = 0;
       push_delay = 0;
       swap_left = 0;
       if (swap_auto) seq_swap_pending = 0;
@@ -692,6 +701,7 @@ module tb_hk_reg;
             lf_prep_busy  = 0;
             lf_prep_done  = 1;
             lf_prep_error = ($urandom_range(0, 99) < lf_error_rate);
+            lf_prep_cause = lf_prep_error ? 3'($urandom_range(1, 6)) : 3'd0;
           end
         end else if (lf_wait == 0) begin
           lf_prep_busy = 1;
@@ -1406,6 +1416,7 @@ module tb_hk_reg;
     lf_prep_busy = 0;
     lf_prep_done = 0;
     lf_prep_error = 0;
+    lf_prep_cause = 0;
     // Start high so the first assertion is a real falling edge
     #1 do_reset();
     case (test_name)

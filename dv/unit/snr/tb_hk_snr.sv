@@ -44,6 +44,7 @@ module tb_hk_snr;
   logic lf_prep_busy;
   logic lf_prep_done;
   logic lf_prep_error;
+  logic [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
 
   hk_loop u_loop (
       .clk            (clk),
@@ -69,7 +70,8 @@ module tb_hk_snr;
       .stab_overload  (stab_overload),
       .lf_prep_busy   (lf_prep_busy),
       .lf_prep_done   (lf_prep_done),
-      .lf_prep_error  (lf_prep_error)
+      .lf_prep_error  (lf_prep_error),
+      .lf_prep_cause  (lf_prep_cause)
   );
 
   // The restart flag is not a port of the wrapper, so we probe the
