@@ -282,9 +282,9 @@ top.
      - \-
    * - R6
      - start times as header entries, horizon, late runs
-     - ``ing_fill``, ``ing_horizon``, ``ing_overlap``, ``ing_late``, ``tx4_ingress_rules``
+     - ``ing_fill``, ``ing_horizon``, ``ing_overlap``, ``ing_late``, ``ing_*_wrap``, ``tx4_ingress_rules``
      - B
-     - one-beat bursts at full rate, start at the horizon boundary
+     - one-beat bursts at full rate, start at the horizon boundary, horizon and late rule across the 2^64 wrap
    * - R7
      - OSC1 start off its slot refused
      - ``osc1_start_slots``, ``osc1_cmd_checks``, ``osc1_sync_pending``

@@ -89,7 +89,7 @@ module hk_ing (
         ing_data_s1     <= s_axis_tdata;
         ing_start_s1    <= s_axis_tuser;
         ing_earliest_s1 <= time_ing[HK_TIME_W-1:ING_SLOT_LOG2] + ING_REACH;
-        ing_horizon_s1  <= {1'b0, time_ing[HK_TIME_W-1:HK_HORIZON_LOG2]} + 1'b1;
+        ing_horizon_s1  <= time_ing[HK_TIME_W-1:HK_HORIZON_LOG2] + 1'b1;
         ing_time_low_s1 <= time_ing[HK_HORIZON_LOG2-1:0];
       end
     end
@@ -135,22 +135,28 @@ module hk_ing (
       (ing_mode == ING_MODE_OPEN) && (ing_live_count == 0) &&
       (ing_expect_slot == ing_release_idx);
 
-  // Beat classification
+  // Beat classification. Times and slots wrap, so every order test takes the
+  // sign of a difference instead of an unsigned compare.
   wire [ING_IDX_W-1:0] ing_start_idx_s1 = ing_start_s1[HK_TIME_W-1:ING_SLOT_LOG2];
   wire ing_misaligned_s1 = |ing_start_s1[ING_SLOT_LOG2-1:0];
-  wire ing_beyond_s1 = {1'b0, ing_start_s1} >= {ing_horizon_s1, ing_time_low_s1};
+  wire [HK_TIME_W-1:0] ing_horizon_gap_s1 = ing_start_s1 - {ing_horizon_s1, ing_time_low_s1};
+  wire ing_beyond_s1 = !ing_horizon_gap_s1[HK_TIME_W-1];
   wire ing_new_s1 = ing_valid_s1 && ing_head_s1;
   wire ing_drop_s1 = ing_new_s1 && (ing_misaligned_s1 || ing_beyond_s1);
   wire ing_continue_s1 = ing_valid_s1 && !ing_head_s1 && (ing_mode == ING_MODE_OPEN);
   wire [ING_IDX_W-1:0] ing_slot_s1 = ing_head_s1 ? ing_start_idx_s1 : ing_next_slot;
-  wire ing_owed_s1 = ing_next_slot < ing_expect_slot;
+  wire [ING_IDX_W-1:0] ing_owed_gap_s1 = ing_next_slot - ing_expect_slot;
+  wire ing_owed_s1 = ing_owed_gap_s1[ING_IDX_W-1];
   wire ing_match_s1 = ing_next_slot == ing_expect_slot;
   wire ing_silent_s1 = ing_continue_s1 && (ing_owed_s1 || (ing_match_s1 && ing_underflow_now));
   wire ing_keep_s1 = (ing_new_s1 && !ing_drop_s1) || (ing_continue_s1 && !ing_silent_s1);
   wire ing_store_s1 = ing_keep_s1 && !ing_load;
-  wire ing_behind_s1 = ing_head_s1 ? (ing_mark_valid && (ing_slot_s1 <= ing_mark)) :
-      (ing_burst_mark_valid && (ing_slot_s1 <= ing_burst_mark));
-  wire ing_doomed_s1 = (ing_slot_s1 < ing_earliest_s1) || ing_behind_s1;
+  wire [ING_IDX_W-1:0] ing_mark_gap_s1 = ing_mark - ing_start_idx_s1;
+  wire [ING_IDX_W-1:0] ing_burst_gap_s1 = ing_burst_mark - ing_next_slot;
+  wire [ING_IDX_W-1:0] ing_reach_gap_s1 = ing_slot_s1 - ing_earliest_s1;
+  wire ing_behind_s1 = ing_head_s1 ? (ing_mark_valid && !ing_mark_gap_s1[ING_IDX_W-1]) :
+      (ing_burst_mark_valid && !ing_burst_gap_s1[ING_IDX_W-1]);
+  wire ing_doomed_s1 = ing_reach_gap_s1[ING_IDX_W-1] || ing_behind_s1;
   wire ing_flush_beat_s1 = ing_valid_s1 &&
       ((ing_keep_s1 && ing_load) || (!ing_head_s1 && (ing_mode == ING_MODE_FLUSH)));
   wire [ING_PTR_W-1:0] ing_rows_s1 = !ing_store_s1 ? {ING_PTR_W{1'b0}} :

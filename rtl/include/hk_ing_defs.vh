@@ -3,7 +3,7 @@
 // Slot arithmetic, times are kept as slot indices (time >> 4)
 localparam integer ING_SLOT_LOG2 = 4;
 localparam integer ING_IDX_W = HK_TIME_W - ING_SLOT_LOG2;
-localparam integer ING_HORIZON_W = HK_TIME_W - HK_HORIZON_LOG2 + 1;
+localparam integer ING_HORIZON_W = HK_TIME_W - HK_HORIZON_LOG2;
 localparam integer ING_PTR_W = HK_FIFO_AW + 1;
 
 // A beat accepted in cycle c can first be released at slot index

@@ -67,6 +67,7 @@ module tb_hk_ing;
   bit              reset_request = 1;
   bit              restart_request = 0;
   longint unsigned restart_value;
+  longint unsigned origin;
   longint          max_cycles = 200000;
   string           test_name;
   int unsigned     seed = 1;
@@ -194,7 +195,9 @@ module tb_hk_ing;
     int late = 0;
     int freed = 0;
     int samples = 0;
-    while (memory.size() > 0 && memory[0].accepted <= cutoff && memory[0].slot < slot) begin
+    while (memory.size() > 0 && memory[0].accepted <= cutoff && earlier(
+        memory[0].slot, slot
+    )) begin
       late++;
       freed += memory[0].entries;
       void'(memory.pop_front());
@@ -242,7 +245,7 @@ module tb_hk_ing;
       burst_t fresh;
       fresh.id = burst_count++;
       fresh.start = beat.user;
-      fresh.dropped = (beat.user[3:0] != 0) || ({1'b0, beat.user} >= {1'b0, now} + {1'b0, HORIZON});
+      fresh.dropped = (beat.user[3:0] != 0) || !earlier(beat.user, now + HORIZON);
       fresh.flushed = restart_now && !fresh.dropped;
       fresh.closed = 0;
       fresh.head_cycle = cycle;
@@ -387,6 +390,11 @@ module tb_hk_ing;
     return {now[63:4], 4'd0};
   endfunction
 
+  // Time order: a is before b when their difference modulo 2^64 is negative
+  function automatic bit earlier(longint unsigned a, longint unsigned b);
+    return longint'(a - b) < 0;
+  endfunction
+
   function automatic void push_burst(longint unsigned start, int length, bit relative = 0);
     for (int n = 0; n < length; n++) begin
       beat_t beat;
@@ -516,7 +524,7 @@ module tb_hk_ing;
       int length = $urandom_range(20, 1);
       push_burst(base, length);
       base = base + 16 * longint'(length) - 16 * longint'($urandom_range(length + 8, 0));
-      if (base < slot_now() + 16 * 4) base = slot_now() + 16 * 40;
+      if (earlier(base, slot_now() + 16 * 4)) base = slot_now() + 16 * 40;
       if (beats.size() > 64) wait_sent();
     end
     wait_empty(20000);
@@ -557,7 +565,7 @@ module tb_hk_ing;
       beat_t held[$] = beats;
       beats.delete();
       wait_sent();
-      while (now < base + 16 * 9) tick(1);
+      while (earlier(now, base + 16 * 9)) tick(1);
       beats = held;
     end
     wait_empty(2000);
@@ -585,7 +593,7 @@ module tb_hk_ing;
         beat_t held[$] = beats;
         beats.delete();
         wait_sent();
-        while (now < base + 16 * (4 + round % 5) + 4 * (round % 4)) tick(1);
+        while (earlier(now, base + 16 * (4 + round % 5) + 4 * (round % 4))) tick(1);
         beats = held;
       end
       wait_empty(2000);
@@ -675,12 +683,12 @@ module tb_hk_ing;
         end
         5: push_burst(cursor - 16 * $urandom_range(40), $urandom_range(80, 1));
         default: begin
-          if (cursor < slot_now()) cursor = slot_now() + 16 * $urandom_range(20);
+          if (earlier(cursor, slot_now())) cursor = slot_now() + 16 * $urandom_range(20);
           stream(cursor, $urandom_range(200, 10), 30, 200);
         end
       endcase
       tick($urandom_range(400));
-      if (cursor < slot_now()) cursor = slot_now() + 16 * $urandom_range(20, 2);
+      if (earlier(cursor, slot_now())) cursor = slot_now() + 16 * $urandom_range(20, 2);
     end
     wait_empty(40000);
   endtask
@@ -690,8 +698,9 @@ module tb_hk_ing;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     do_reset(4);
     tick(3);
-    // Move the timebase well away from zero, so late starts do not wrap
-    if (test_name != "reset") do_restart(64'h1_2345_6780);
+    // Move the timebase away from zero, or with +origin close to the wrap
+    if (!$value$plusargs("origin=%h", origin)) origin = 64'h1_2345_6780;
+    if (test_name != "reset") do_restart(origin);
     case (test_name)
       "rate": test_rate(0);
       "full_rate": test_rate(1);

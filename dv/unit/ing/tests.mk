@@ -23,3 +23,18 @@ $(eval $(call ING_TEST,ing_flush,flush,19))
 $(eval $(call ING_TEST,ing_reset,reset,20))
 $(eval $(call ING_TEST,ing_random_a,random,21))
 $(eval $(call ING_TEST,ing_random_b,random,22))
+
+# The same rules with the timebase started just before the wrap, so slots,
+# the horizon and the late rule cross 2^64 during the test
+define ING_WRAP_TEST
+TESTS += $(1)
+$(1)_TOP  := tb_hk_ing
+$(1)_SRC  := $(ING_SRC)
+$(1)_ARGS := +test=$(2) +seed=$(3) +origin=$(4)
+endef
+
+$(eval $(call ING_WRAP_TEST,ing_horizon_wrap,horizon,24,ffffffffffe00000))
+$(eval $(call ING_WRAP_TEST,ing_overlap_wrap,overlap,25,fffffffffffff000))
+$(eval $(call ING_WRAP_TEST,ing_late_wrap,late,26,fffffffffffff000))
+$(eval $(call ING_WRAP_TEST,ing_late_last_wrap,late_last,27,ffffffffffffff00))
+$(eval $(call ING_WRAP_TEST,ing_random_wrap,random,28,ffffffffffffc180))
