@@ -154,9 +154,13 @@ when any of these holds:
 * the input sum ``SG`` of the threshold rule is larger than the threshold
   ``THR`` (below).
 
-``STATUS.PREP_CAUSE`` names the first condition of this list that holds,
-with the codes 1 to 6 in the order of the list, and is 0 after a preparation
-without error. In every case the whole run still takes place. After a range or threshold
+The conditions have the codes 1 to 6 in the order of the list, and
+``STATUS.PREP_CAUSE`` gives the code of one condition that holds, or 0 after
+a preparation without error. A bank whose words break the format (codes 2 and
+3) gets code 2 or 3, 2 when both hold, whatever the runs do, because the
+engine cannot run the recursion of such a bank exactly. Any other bank gets the
+first of codes 1, 4, 5 and 6 whose condition holds. In every case the whole
+run still takes place. After a range or threshold
 error the constants are written as computed. After any of the first three
 conditions the constants and the threshold of that set are not specified.
 

@@ -1,7 +1,7 @@
 // Cause of a preparation error, shared by both expansion engines.
 // We keep one flag per condition of the error list from the request on and, at
-// the end of the preparation, report the first condition that held, whatever
-// the order in which the conditions were seen.
+// the end of the preparation, report the format conditions first and then the
+// first run condition that held, whatever the order in which they were seen.
 module hk_lf_eng_cause (
     clk,
     rst_n,
@@ -54,16 +54,16 @@ module hk_lf_eng_cause (
   assign no_exponent_next = seen_no_exponent || (thr_check && !thr_found);
   assign sg_over_next = seen_sg_over || (thr_check && thr_found && thr_sg_over);
 
-  // First condition in list order
+  // Format conditions, then the run conditions in list order
   reg [HK_PREP_CAUSE_W-1:0] cause_next;
 
   always @(*) begin
-    if (state_next) begin
-      cause_next = HK_ENG_CAUSE_STATE_RANGE;
-    end else if (seen_digit) begin
+    if (seen_digit) begin
       cause_next = HK_ENG_CAUSE_DIGIT_LOW;
     end else if (seen_step) begin
       cause_next = HK_ENG_CAUSE_SCALE_STEP;
+    end else if (state_next) begin
+      cause_next = HK_ENG_CAUSE_STATE_RANGE;
     end else if (const_next) begin
       cause_next = HK_ENG_CAUSE_CONST_RANGE;
     end else if (no_exponent_next) begin
