@@ -2,12 +2,13 @@
 
 from collections import deque
 
+from .seqtime import MASK64, before, time_add
+
 DEPTH = 128
 SLOT = 16
 LEAD = 128
 HORIZON = 1 << 22
 ARRIVAL = 5             # a beat takes part in releases five cycles after acceptance
-MASK64 = (1 << 64) - 1
 
 
 class Burst:
@@ -72,11 +73,11 @@ class Ingress:
         while visible(0):
             entry = self.memory[0]
             if entry[0] == "hdr":
-                if visible(1) and self.memory[1][0] == "smp" and self.memory[1][2] < slot_time:
+                if visible(1) and self.memory[1][0] == "smp" and before(self.memory[1][2], slot_time):
                     self.memory.popleft()
                     continue
                 break
-            if entry[2] < slot_time:
+            if before(entry[2], slot_time):
                 self.memory.popleft()
                 late += 1
                 continue
@@ -121,7 +122,7 @@ class Ingress:
         burst = self.open
         if burst is None or burst.closed:
             start = user & MASK64
-            bad = (start % SLOT) != 0 or start >= t_out + LEAD + HORIZON
+            bad = (start % SLOT) != 0 or not before(start, time_add(t_out, LEAD + HORIZON))
             burst = Burst(start, bad)
             self.open = burst
             dropped = bad

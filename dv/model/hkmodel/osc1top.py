@@ -59,11 +59,11 @@ def check_push(kind, time, arg0, t_out, slots, t_sync, last_any, last_same, leve
             return "type"
         if slot_of(time, t_sync, slots) != slot:
             return "osc_slot"
-    if time < t_out + sq.MIN_LEAD:
+    if sq.before(time, sq.time_add(t_out, sq.MIN_LEAD)):
         return "late"
-    if last_any is not None and time < last_any:
+    if last_any is not None and sq.before(time, last_any):
         return "order"
-    if last_same.get(kind) is not None and time < last_same[kind] + sq.SPACING:
+    if last_same.get(kind) is not None and sq.before(time, sq.time_add(last_same[kind], sq.SPACING)):
         return "spacing"
     if level >= sq.QDEPTH:
         return "full"
@@ -188,7 +188,7 @@ class Sequencer(sq.Sequencer):
         applied = []
         for kind in list(self.staged):
             command = self.staged[kind]
-            if command.time == t_out + D_CMD:
+            if command.time == sq.time_add(t_out, D_CMD):
                 del self.staged[kind]
                 command.apply_cycle = cycle
                 if kind == sq.SWAP and not ready:
@@ -196,25 +196,25 @@ class Sequencer(sq.Sequencer):
                 else:
                     self.inflight.append(command)
                 applied.append(command)
-        if self.queue and self.queue[0].time < t_out + PREWINDOW:
+        if self.queue and sq.before(self.queue[0].time, sq.time_add(t_out, PREWINDOW)):
             command = self.queue.popleft()
             self.staged[command.kind] = command
-        self.inflight = [c for c in self.inflight if c.time >= t_out + 1]
+        self.inflight = [c for c in self.inflight if not sq.before(c.time, sq.time_add(t_out, 1))]
         return applied
 
     def pending(self, cycle, t_out):
         """Oscillator commands whose push is answered and whose sample is still ahead."""
         return sum(1 for c in self.accepted
                    if c.kind == sq.OSC and not c.undone and c.cycle + PUSH_ANSWER < cycle
-                   and c.time > t_out)
+                   and sq.time_diff(c.time, t_out) > 0)
 
     def flush(self, restart_t_out):
         counted = 0
         for command in self.accepted:
-            if command.rejected or command.undone or command.time <= restart_t_out:
+            if command.rejected or command.undone or sq.time_diff(command.time, restart_t_out) <= 0:
                 continue
             command.undone = True
-            if command.time >= restart_t_out + STAGE[command.kind]:
+            if not sq.before(command.time, sq.time_add(restart_t_out, STAGE[command.kind])):
                 command.flushed = True
                 counted += 1
         self.queue.clear()

@@ -14,6 +14,23 @@ SPACING = 64
 QDEPTH = 32
 PREWINDOW = 88
 SYNC_LAT = 4
+MASK64 = (1 << 64) - 1
+
+
+# Time order
+
+def time_diff(a, b):
+    """a - b modulo 2^64, read as a signed 64-bit number."""
+    d = (a - b) & MASK64
+    return d - (1 << 64) if d >> 63 else d
+
+
+def time_add(a, n):
+    return (a + n) & MASK64
+
+
+def before(a, b):
+    return time_diff(a, b) < 0
 
 
 class Command:
@@ -36,11 +53,11 @@ def check_push(kind, time, arg0, t_out, last_any, last_same, level):
     """Write-time checks, returns None or the refusal reason."""
     if kind > DITHER or (kind == DITHER and ((arg0 >> 4) & 0xF) > 11):
         return "type"
-    if time < t_out + MIN_LEAD:
+    if before(time, time_add(t_out, MIN_LEAD)):
         return "late"
-    if last_any is not None and time < last_any:
+    if last_any is not None and before(time, last_any):
         return "order"
-    if last_same.get(kind) is not None and time < last_same[kind] + SPACING:
+    if last_same.get(kind) is not None and before(time, time_add(last_same[kind], SPACING)):
         return "spacing"
     if level >= QDEPTH:
         return "full"
@@ -81,7 +98,7 @@ class Timebase:
             self.pending_load = None
             self.t_out = value
             return True
-        self.t_out += 4
+        self.t_out = time_add(self.t_out, 4)
         return False
 
 
@@ -118,7 +135,7 @@ class Sequencer:
         applied = []
         for kind in list(self.staged):
             command = self.staged[kind]
-            if t_out + 4 * D_CMD <= command.time <= t_out + 4 * D_CMD + 3:
+            if 0 <= time_diff(command.time, time_add(t_out, 4 * D_CMD)) <= 3:
                 del self.staged[kind]
                 command.apply_cycle = cycle
                 if kind == SWAP and not ready:
@@ -126,17 +143,17 @@ class Sequencer:
                 else:
                     self.inflight.append(command)
                 applied.append(command)
-        if self.queue and self.queue[0].time < t_out + PREWINDOW:
+        if self.queue and before(self.queue[0].time, time_add(t_out, PREWINDOW)):
             command = self.queue.popleft()
             self.staged[command.kind] = command
-        self.inflight = [c for c in self.inflight if c.time >= t_out + 4]
+        self.inflight = [c for c in self.inflight if not before(c.time, time_add(t_out, 4))]
         return applied
 
     def swap_pending(self, t_out):
         """A swap accepted and neither rejected nor past the lane port."""
         for command in self.accepted:
             if command.kind == SWAP and not command.rejected and not command.flushed:
-                if command.time >= t_out:
+                if not before(command.time, t_out):
                     return True
         return False
 
@@ -146,13 +163,13 @@ class Sequencer:
         Every command whose sample has not reached the lane port is undone.
         Those whose own stage is not yet behind them are counted.
         """
-        end = restart_t_out + 4
+        end = time_add(restart_t_out, 4)
         counted = 0
         for command in self.accepted:
-            if command.rejected or command.undone or command.time < end:
+            if command.rejected or command.undone or before(command.time, end):
                 continue
             command.undone = True
-            if command.time >= restart_t_out + 4 * STAGE[command.kind]:
+            if not before(command.time, time_add(restart_t_out, 4 * STAGE[command.kind])):
                 command.flushed = True
                 counted += 1
         self.queue.clear()

@@ -43,6 +43,17 @@ class Beat:
         self.cycle = None
 
 
+class Unwrapped:
+    """A command seen by the data path, with its time unwrapped against an epoch."""
+
+    def __init__(self, command, time):
+        self.kind = command.kind
+        self.time = time
+        self.arg0 = command.arg0
+        self.arg1 = command.arg1
+        self.cycle = command.cycle
+
+
 class Scenario:
     def __init__(self, cycles, reset_cycles=4):
         self.cycles = cycles
@@ -466,11 +477,12 @@ class Top(TopModel):
 
         # ingress release and the beat of this cycle
         if t % ing.SLOT == 0:
-            i, q, late, underflow = ctl.ingress.release(t + ing.LEAD, c)
+            slot = sq.time_add(t, ing.LEAD)
+            i, q, late, underflow = ctl.ingress.release(slot, c)
             count("late", late)
             count("underflow", int(underflow))
             if i or q:
-                ctl.epoch.releases[t + ing.LEAD] = (i, q)
+                ctl.epoch.releases[slot] = (i, q)
         if beat is not None and tready:
             beat.cycle = c
             dropped, flushed = ctl.ingress.accept(t, beat.data, beat.last, beat.user, c)
@@ -488,7 +500,7 @@ class Top(TopModel):
     def _swaps(self, ctl, c, t):
         for command in ctl.seq.accepted:
             if (command.kind == sq.SWAP and not command.rejected
-                    and t <= command.time <= t + 3):
+                    and 0 <= sq.time_diff(command.time, t) <= 3):
                 command.done_cycle = c
         return sum(1 for command in ctl.seq.history
                    if getattr(command, "done_cycle", None) == c and not command.undone)
@@ -527,14 +539,21 @@ class Top(TopModel):
 
     def _run_epoch(self, epoch, carried):
         cycles = epoch.last_cycle - epoch.first_cycle + 1
-        start = epoch.start
         count = 4 * cycles
-        end = start + count
+
+        # The data path counts samples on from the epoch's start without the
+        # wrap, so every time below is unwrapped against it.
+        start = epoch.start
+
+        def unwrap(time):
+            return start + sq.time_diff(time, start)
 
         # settings timeline
-        commands = sorted([c for c in epoch.commands if not c.undone and c.time < end],
+        commands = sorted([Unwrapped(c, unwrap(c.time)) for c in epoch.commands if not c.undone],
                           key=lambda c: (c.time, c.cycle))
-        int_i, int_q = frontend.interpolate(epoch.releases, start, count)
+        commands = [c for c in commands if c.time < start + count]
+        releases = {unwrap(slot): pair for slot, pair in epoch.releases.items()}
+        int_i, int_q = frontend.interpolate(releases, start, count)
         ftw = carried["ftw"]
         gain = carried["gain"]
         phase = epoch.phase0 if epoch.kind == "load" else 0

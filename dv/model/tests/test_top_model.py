@@ -122,6 +122,107 @@ def test_sync_load_forgets_last_times():
     assert seq.push(sq.GAIN, 400, 0, 0, 0, 0) is None
 
 
+# time order across the wrap of the timebase
+
+WRAP = 1 << 64
+
+
+def test_time_difference_is_signed_modulo_2_64():
+    assert sq.time_diff(64, WRAP - 64) == 128
+    assert sq.time_diff(WRAP - 64, 64) == -128
+    assert sq.time_diff(1 << 63, 0) == -(1 << 63)
+    assert sq.time_diff((1 << 63) - 1, 0) == (1 << 63) - 1
+    assert sq.time_add(WRAP - 4, 4) == 0
+
+
+def test_checks_across_the_wrap():
+    t_out = WRAP - 64
+    assert sq.check_push(sq.MUTE, 64, 0, t_out, None, {}, 0) is None
+    assert sq.check_push(sq.MUTE, 63, 0, t_out, None, {}, 0) == "late"
+    assert sq.check_push(sq.MUTE, WRAP - 1, 0, t_out, None, {}, 0) == "late"
+    same = {sq.MUTE: WRAP - 32}
+    assert sq.check_push(sq.GAIN, 16, 0, WRAP - 512, WRAP - 32, same, 0) is None
+    assert sq.check_push(sq.GAIN, WRAP - 48, 0, WRAP - 512, WRAP - 32, same, 0) == "order"
+    assert sq.check_push(sq.MUTE, 31, 0, WRAP - 512, WRAP - 32, same, 0) == "spacing"
+    assert sq.check_push(sq.MUTE, 32, 0, WRAP - 512, WRAP - 32, same, 0) is None
+    # a time more than 2^63 - 1 after t_out reads as before it
+    assert sq.check_push(sq.MUTE, (1 << 63) + 256, 0, 0, None, {}, 0) == "late"
+
+
+def run_ingress_from(t0, beats, releases, cycles=200):
+    """run_ingress with the timebase starting at t0 and wrapping."""
+    model = ing.Ingress()
+    out = {}
+    late = underflow = drops = 0
+    for cycle in range(cycles):
+        t_out = (t0 + 4 * cycle) % WRAP
+        slot = (t_out + 128) % WRAP
+        if t_out % 16 == 0 and slot in releases:
+            i, q, count, flag = model.release(slot, cycle)
+            out[slot] = i
+            late += count
+            underflow += flag
+        if cycle in beats and model.tready():
+            dropped, _ = model.accept(t_out, *beats[cycle], cycle)
+            drops += dropped
+    return out, late, underflow, drops
+
+
+def test_burst_straddles_the_wrap():
+    t0 = WRAP - 512
+    start = WRAP - 16
+    beats = {0: (beat(1), 0, start), 1: (beat(2), 0, 0), 2: (beat(3), 1, 0)}
+    slots = {start, 0, 16, 32}
+    out, late, underflow, drops = run_ingress_from(t0, beats, slots)
+    assert out == {start: 1, 0: 2, 16: 3, 32: 0}
+    assert (late, underflow, drops) == (0, 0, 0)
+
+
+def test_late_samples_across_the_wrap():
+    # slots from 2^64 - 32 to 64 have passed when the release of slot 80 looks at them
+    t0 = WRAP - 256
+    beats = {40 + n: (beat(n + 1), int(n == 7), WRAP - 32 if n == 0 else 0) for n in range(8)}
+    out, late, underflow, drops = run_ingress_from(t0, beats, {80})
+    assert out == {80: 8}
+    assert (late, underflow, drops) == (7, 0, 0)
+
+
+def test_horizon_across_the_wrap():
+    t0 = WRAP - 1024
+    edge = (t0 + 128 + (1 << 22)) % WRAP
+    out, _, _, drops = run_ingress_from(t0, {0: (beat(1), 1, edge - 16)}, set(), cycles=4)
+    assert drops == 0
+    out, _, _, drops = run_ingress_from(t0, {0: (beat(1), 1, edge)}, set(), cycles=4)
+    assert drops == 1
+
+
+def test_dither_counts_on_across_the_wrap():
+    value = WRAP - 4096
+    model = top.loop.LoopModel(seed=0x1234567)
+    model.load(value)
+    fresh = top.loop.DitherSource(0x1234567, 0)
+    expected = [fresh.value(t) for t in range(4080 + 8)][4080:]
+    source = model.dither_source
+    got = [source.value(t) for t in range(value, WRAP + 8)][-8:]
+    assert got == expected
+
+
+def test_command_after_the_wrap_lands_on_its_sample():
+    load = WRAP - 1024
+    sc = top.Scenario(900)
+    sc.write(rg.SYNC_LOAD_LO, load & 0xFFFFFFFF)
+    sc.write(rg.SYNC_LOAD_HI, load >> 32)
+    sc.write(rg.CTRL, 1)
+    sc.sync(60)
+    sc.wait(60)
+    push = sc.push(sq.MUTE, 256, 0)
+    model = top.Top(sc).run()
+    assert not push.error
+    unmute = model.cycle_of(256)
+    assert model.t_out[unmute - 256 // 4] == 0
+    assert model.muted_cycle[unmute - 1] == 1 and model.muted_cycle[unmute] == 0
+
+
 # front end
 
 def test_interpolator_example():
