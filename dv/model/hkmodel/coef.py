@@ -197,11 +197,22 @@ class Realized:
     thr: int
     prep_error: bool
     state_max: list = field(default_factory=list)
+    prep_cause: int = 0
+
+    @property
+    def fits(self):
+        """Prepared without an error of causes 1 to 5.
+
+        The scale search ignores the support rule (cause 6), so a bank that
+        the rule refuses keeps the scales it had before the rule existed and
+        is refused, instead of moving to other scales.
+        """
+        return self.prep_cause in (0, loop.CAUSE_INPUT_SUM)
 
     @property
     def headroom(self):
         """Threshold over the largest scaled state maximum, in octaves."""
-        if self.prep_error or not self.state_max:
+        if not self.fits or not self.state_max:
             return None
         worst = max(math.log2(value) - s for value, s in zip(self.state_max, self.sigma))
         return math.log2(self.thr / 2.0 ** loop.FRAC) - worst
@@ -379,7 +390,7 @@ def quantize(design, sigma=None, state_max=None):
                     b=[combo[2 * i + 1][0] for i in range(m)],
                     zero_freqs=zero_freqs, design_zero_freqs=design_freqs,
                     ntf_deviation=deviation, thr=cset.thr, prep_error=cset.error,
-                    state_max=list(state_max or []))
+                    state_max=list(state_max or []), prep_cause=cset.cause)
 
 
 def design_scaled(design):
@@ -409,7 +420,7 @@ def design_scaled(design):
             if sigma == wanted:
                 continue
             realized = quantize(design, sigma, peak)
-            if not realized.prep_error:
+            if realized.fits:
                 return realized
     return first
 

@@ -44,6 +44,10 @@ ROUNDING_MARGIN = 1 << 7
 POSITION_MIN = -8
 SCALE_STEP_MAX = 15
 
+# PREP_CAUSE codes, in the order of the error list
+CAUSE_WIDE, CAUSE_POSITION, CAUSE_SCALE_STEP, CAUSE_RANGE, CAUSE_NO_EXPONENT, \
+    CAUSE_INPUT_SUM = range(1, 7)
+
 BANK_FIELDS = (["CFG", "KC0", "KC1"] + [f"D{i}" for i in range(4)]
                + [f"A{i}" for i in range(4)] + [f"B{i}" for i in range(4)])
 BANK_OFFSET = {name: 4 * i for i, name in enumerate(BANK_FIELDS)}
@@ -150,6 +154,7 @@ class ConstSet:
     mask: int = 0
     error: bool = False
     exponent: int = None
+    cause: int = 0
 
 
 def _engine_step(state, bank):
@@ -189,13 +194,34 @@ def _threshold_exponent(sf, sg, sr, sh):
     return None
 
 
-def format_error(bank):
-    """A used digit below position -8, or a scale step the engine cannot shift."""
+def format_cause(bank):
+    """A used digit below position -8 or a scale step the engine cannot shift, as a cause code."""
     for word in bank.used_words():
         if any(position < POSITION_MIN for _, position in decode_word(word)):
-            return True
+            return CAUSE_POSITION
     sigma = bank.sigma
-    return any(sigma[i - 1] - sigma[i] > SCALE_STEP_MAX for i in range(1, bank.resonators))
+    if any(sigma[i - 1] - sigma[i] > SCALE_STEP_MAX for i in range(1, bank.resonators)):
+        return CAUSE_SCALE_STEP
+    return 0
+
+
+def format_error(bank):
+    return format_cause(bank) != 0
+
+
+def prep_cause(wide_ok, format_code, in_range, exponent, sg):
+    """The first condition of the error list that holds, 0 if none."""
+    if not wide_ok:
+        return CAUSE_WIDE
+    if format_code:
+        return format_code
+    if not in_range:
+        return CAUSE_RANGE
+    if exponent is None:
+        return CAUSE_NO_EXPONENT
+    if sg > 1 << (FRAC + exponent):
+        return CAUSE_INPUT_SUM
+    return 0
 
 
 def prepare(image):
@@ -249,7 +275,8 @@ def prepare(image):
     out.exponent = exponent
     if exponent is not None:
         out.thr = 1 << (FRAC + exponent)
-    out.error = not in_range or exponent is None or not wide_ok or format_error(bank)
+    out.cause = prep_cause(wide_ok, format_cause(bank), in_range, exponent, sg)
+    out.error = out.cause != 0
 
     def wrap(table):
         return np.vectorize(lambda v: signed(int(v), K_W), otypes=[np.int64])(table)

@@ -72,6 +72,7 @@ class SlotSet:
     error: bool = False
     wide: bool = True
     exponent: int = None
+    cause: int = 0
 
     def __post_init__(self):
         self.digits()
@@ -242,8 +243,9 @@ def prepare_slot(bank, regs):
     sh = max(int(np.abs(h).sum()) for h in (out.h, out.h_stop)) \
         + int(np.abs(out.r[:, O1:]).sum(axis=1).max())
     out.exponent = loop._threshold_exponent(sf, sg, sr, sh)
-    out.error = not in_range or out.exponent is None
-    if not out.error:
+    out.cause = loop.prep_cause(out.wide, 0, in_range, out.exponent, sg)
+    out.error = out.cause != 0
+    if out.exponent is not None and (not out.error or out.cause == loop.CAUSE_INPUT_SUM):
         out.thr = 1 << (FRAC + out.exponent)
     return out.digits()
 
@@ -253,17 +255,19 @@ def prepare(image, words=None):
 
     If any set is out of range or has no threshold, or the bank is outside the
     format or a run leaves the 48-bit word, every set carries the error flag,
-    as PREP_ERROR covers the whole bank.
+    as PREP_ERROR covers the whole bank. Every set also carries the bank's
+    cause, the first condition of the error list that holds in any set.
     """
     bank = loop.decode_bank(image)
     regs = slot_regs(image) if words is None else list(words)
     regs = [regs[s] if s < len(regs) and regs[s] is not None else SlotRegs()
             for s in range(SLOTS)]
     sets = [prepare_slot(bank, r) for r in regs]
-    outside = loop.format_error(bank) or not all(cset.wide for cset in sets)
-    if outside or any(cset.error for cset in sets):
+    causes = [code for code in [loop.format_cause(bank)] + [cset.cause for cset in sets] if code]
+    if causes:
         for cset in sets:
             cset.error = True
+            cset.cause = min(causes)
     return sets
 
 

@@ -242,7 +242,7 @@ class Control:
         self.t_sync = 0
         self.running = 0
         self.prep_end = None
-        self.prep_error = False
+        self.prep_cause = 0
         self.epoch = Epoch("reset", first_cycle, 0)
         model.epochs.append(self.epoch)
         self.obs = obs.ObsRegisters(lanes=1)
@@ -304,7 +304,7 @@ class Osc1Top(top.TopModel):
 
     def _prepare(self, regs):
         image = regs.image(1 - regs.active)
-        return image, osc.prepare(image)[0].error
+        return image, osc.prepare(image)[0].cause
 
     def _load(self, ctl, c):
         ctl.t_sync = ctl.time.t_out

@@ -10,6 +10,8 @@ TIME_LO, TIME_HI = 0x018, 0x01C
 SYNC_LOAD_LO, SYNC_LOAD_HI, NCO_PHASE0, DITHER_SEED = 0x020, 0x024, 0x028, 0x02C
 MUTE_PATTERN, MARKER = 0x030, 0x034
 CMD_TIME_LO, CMD_TIME_HI, CMD_ARG0, CMD_ARG1, CMD_PUSH = 0x040, 0x044, 0x048, 0x04C, 0x050
+PREP_CAUSE_SHIFT = 16
+PREP_CAUSE_MASK = 0x7 << PREP_CAUSE_SHIFT
 BANK_BASE = (0x100, 0x140)
 BANK_WORDS = 15
 
@@ -63,6 +65,7 @@ class Registers:
         self.prep_busy = False
         self.ready = False
         self.prep_error = False
+        self.prep_cause = 0
 
     def snapshot(self):
         """Copy of everything a read can see."""
@@ -76,6 +79,7 @@ class Registers:
         copy.prep_busy = self.prep_busy
         copy.ready = self.ready
         copy.prep_error = self.prep_error
+        copy.prep_cause = self.prep_cause
         return copy
 
     # views used by the rest of the model
@@ -104,7 +108,8 @@ class Registers:
         if addr == STATUS:
             value = (self.active | (self.prep_busy << 1) | (self.ready << 2)
                      | (self.prep_error << 3) | (view["swap_pending"] << 4)
-                     | (view["muted"] << 5) | (view["level"] << 8))
+                     | (view["muted"] << 5) | (view["level"] << 8)
+                     | (self.prep_cause << PREP_CAUSE_SHIFT))
             return value, False
         if addr == IRQ_STATUS:
             return self.irq_status, False

@@ -138,7 +138,7 @@ class Control:
         self.ingress = ing.Ingress()
         self.regs = rg.Registers()
         self.prep_end = None
-        self.prep_error = False
+        self.prep_cause = 0
         self.load_next = False
         self.epoch = Epoch("reset", first_cycle, 0)
         top.epochs.append(self.epoch)
@@ -289,14 +289,16 @@ class TopModel:
             regs.ready = False
         if prep_done:
             regs.prep_busy = False
-            regs.ready = not ctl.prep_error
-            regs.prep_error = ctl.prep_error
+            regs.ready = not ctl.prep_cause
+            regs.prep_error = bool(ctl.prep_cause)
+            regs.prep_cause = ctl.prep_cause
             count("prep_done")
         if "prepare" in requests:
-            image, ctl.prep_error = self._prepare(regs)
+            image, ctl.prep_cause = self._prepare(regs)
             regs.prep_busy = True
             regs.ready = False
             regs.prep_error = False
+            regs.prep_cause = 0
             ctl.prep_end = c + PREP_CYCLES
             ctl.epoch.prepares.append((c, 1 - regs.active, image))
             self.prep_windows.append((c, c + PREP_CYCLES + 2 * WINDOW))
@@ -393,7 +395,7 @@ class TopModel:
             access.rmask |= self.UNCHECKED.get(addr, 0)
             near_prep = any(a <= begin <= b for a, b in self.prep_windows)
             if near_prep and addr == rg.STATUS:
-                access.rmask &= ~0xE
+                access.rmask &= ~(0xE | rg.PREP_CAUSE_MASK)
             if near_prep and addr == rg.IRQ_STATUS:
                 access.rmask &= ~(1 << 9)
             access.rdata &= access.rmask
@@ -508,7 +510,7 @@ class Top(TopModel):
     def _prepare(self, regs):
         image = {name: regs.banks[1 - regs.active][index]
                  for index, name in enumerate(loop.BANK_FIELDS)}
-        return image, loop.prepare(image).error
+        return image, loop.prepare(image).cause
 
     def _flush(self, ctl, t):
         counted = ctl.seq.flush(t)

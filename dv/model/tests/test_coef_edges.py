@@ -20,6 +20,9 @@ RUN_DBFS = -20
 # unstable, and the specification lets its bank end with PREP_ERROR.
 UNSTABLE_V = 100.0
 
+# Stable in floating point, but SG > THR, so preparation refuses them
+REFUSED = [("cheby2", center, 0.01, order) for center in coef.EDGE_CENTERS for order in (4, 8)]
+
 
 def tone(center, dbfs):
     tone_bin = int(round(center * SAMPLES)) | 1
@@ -47,12 +50,16 @@ def test_edge_bank(point):
     realized = coef.design_scaled(design)
     reference = eng_ref.prepare(engine_bank(realized.image))
     assert reference["error"] == realized.prep_error
-    if not realized.prep_error:
+    assert reference["cause"] == realized.prep_cause
+    if realized.prep_cause in (0, loop.CAUSE_INPUT_SUM):
         assert reference["thr"] == realized.thr
+    if point in REFUSED:
+        assert realized.prep_cause == loop.CAUSE_INPUT_SUM
+        return
     if float_unstable(design):
         return
 
-    # A stable loop must prepare and run without overload restarts
+    # Any other stable loop must prepare and run without overload restarts
     assert not realized.prep_error
     run = floatloop.run_bank(realized.image, tone(design.center, RUN_DBFS))
     assert not run.blown

@@ -132,7 +132,7 @@ def test_format_errors(ellip6):
 
     # a digit below position -8 fails only in a word the bank uses
     low = loop.encode_word([(1, -9)])
-    assert loop.prepare(dict(image, A1=low)).error
+    assert loop.prepare(dict(image, A1=low)).cause == loop.CAUSE_POSITION
     assert not loop.prepare(dict(image, A2=low, D2=low)).error
 
     # the engine shifts p_(i-1) left by 15 places at most
@@ -143,24 +143,59 @@ def test_format_errors(ellip6):
         return dict(image, CFG=cfg)
     assert not loop.format_error(loop.decode_bank(with_scales(31, 16)))
     assert loop.format_error(loop.decode_bank(with_scales(31, 15)))
-    assert loop.prepare(with_scales(31, 15)).error
+    # The shift of 16 already takes the impulse run of p_0 past 48 bits, so the
+    # wide range is the first cause
+    assert loop.prepare(with_scales(31, 15)).cause == loop.CAUSE_WIDE
     assert not loop.format_error(loop.decode_bank(with_scales(0, 31)))
 
 
 def test_wide_range_error(ellip6):
     # K_c of 512 makes the impulse runs grow far past the 48-bit word
     image = dict(order4_image(ellip6), KC0=loop.encode_word([(1, -8)]), KC1=0)
-    assert loop.prepare(image).error
+    assert loop.prepare(image).cause == loop.CAUSE_WIDE
 
 
-def test_error_banks():
-    path = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases" / "loop_banks_error.txt"
+def read_banks(name):
+    path = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases" / name
+    banks = {}
     for line in path.read_text().splitlines():
         if line.startswith("#"):
             continue
         parts = line.split()
-        image = {name: int(v, 16) for name, v in zip(loop.BANK_FIELDS, parts[1:])}
-        assert loop.prepare(image).error, parts[0]
+        banks[parts[0]] = {name: int(v, 16) for name, v in zip(loop.BANK_FIELDS, parts[1:])}
+    return banks
+
+
+def test_error_banks():
+    causes = {"grow": loop.CAUSE_WIDE, "wide": loop.CAUSE_NO_EXPONENT}
+    for name, image in read_banks("loop_banks_error.txt").items():
+        assert loop.prepare(image).cause == causes[name], name
+
+
+def input_sum(cset):
+    return int(np.abs(cset.g).sum(axis=0).max())
+
+
+def test_support_rule():
+    """SG > THR refuses a bank with cause 6, and THR is written as computed."""
+    points = read_banks("loop_banks_points.txt")
+    refused = loop.prepare(points["cheby2_0.4_0.01_6"])
+    assert refused.error and refused.cause == loop.CAUSE_INPUT_SUM
+    assert refused.thr == 1 << (loop.FRAC + refused.exponent)
+    assert input_sum(refused) > refused.thr
+    for name, image in points.items():
+        if name != "cheby2_0.4_0.01_6":
+            cset = loop.prepare(image)
+            assert cset.cause == 0 and input_sum(cset) <= cset.thr, name
+
+    # band edges: four stable banks are refused, the unstable order 6 fails on range first
+    edges = read_banks("loop_banks_edge.txt")
+    for center in ("0.02", "0.48"):
+        for order in (4, 8):
+            assert loop.prepare(edges[f"cheby2_{center}_0.01_{order}"]).cause == loop.CAUSE_INPUT_SUM
+        assert loop.prepare(edges[f"cheby2_{center}_0.01_6"]).cause == loop.CAUSE_RANGE
+        supported = loop.prepare(edges[f"ellip_{center}_0.02_8"])
+        assert supported.cause == 0 and supported.exponent == 2
 
 
 # Block machine

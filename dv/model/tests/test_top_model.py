@@ -317,3 +317,27 @@ def test_read_value_is_taken_where_the_access_phase_begins():
     reads = [sc.read(rg.TIME_LO, cycle=cycle) for cycle in (20, 24, 29)]
     top.Top(sc).run()
     assert [read.rdata for read in reads] == [4 * (cycle + 1 - 6) for cycle in (20, 24, 29)]
+
+
+def test_refused_bank_sets_the_cause_and_rejects_the_swap():
+    path = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases" / "loop_banks_points.txt"
+    line = next(line for line in path.read_text().splitlines() if line.startswith("cheby2_0.4_0.01_6"))
+    words = [int(value, 16) for value in line.split()[1:]]
+    sc = top.Scenario(5400)
+    for index, word in enumerate(words):
+        sc.write(rg.BANK_BASE[1] + 4 * index, word)
+    prepare = sc.write(rg.CTRL, 0x2)
+    sc.next_apb = prepare.cycle + top.PREP_CYCLES + 40
+    status = sc.read(rg.STATUS)
+    irq = sc.read(rg.IRQ_STATUS)
+    time = 4 * (sc.next_apb - 6) + 400
+    push = sc.push(sq.SWAP, time)
+    sc.wait(200)
+    after = sc.read(rg.STATUS)
+    rejected = sc.read(rg.COUNTER_BASE + 4 * rg.COUNTERS.index("swap_reject"))
+    top.Top(sc).run()
+    assert status.rdata & 0x7000F == (6 << 16 | 1 << 3) and status.rmask & 0x7000F == 0x7000F
+    assert irq.rdata >> 9 & 1
+    assert not push.error
+    assert after.rdata & 0x7001F == (6 << 16 | 1 << 3)
+    assert rejected.rdata == 1

@@ -113,10 +113,12 @@ def write(out, cases, seed):
         # The testbench compares the words of an error case only when this
         # field is nonzero, so a specified set without a threshold gets 1.
         thr = 0 if result["unspecified"] else result["thr"] or 1
-        lines.append(f"{target:x} {int(result['error']):x} {thr:x} {result['mask']:x}")
+        lines.append(f"{target:x} {int(result['error']):x} {thr:x} {result['mask']:x} "
+                     f"{result['cause']:x}")
         lines.append(" ".join(f"{value:x}" for value in fields(bank)))
         lines.append(" ".join(f"{value:x}" for value in eng_ref.word_list(result)))
-        print(f"case {number}: {label} error {int(result['error'])} thr {result['thr']}"
+        print(f"case {number}: {label} error {int(result['error'])} cause {result['cause']}"
+              f" thr {result['thr']}"
               f"{' unspecified' if result['unspecified'] else ''}")
     out.write_text("\n".join(lines) + "\n")
 

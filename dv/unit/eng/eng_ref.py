@@ -14,6 +14,10 @@ E_MIN, E_MAX = -8, 5
 POSITION_MIN = -8
 SCALE_STEP_MAX = 15
 
+# PREP_CAUSE codes in the order of the error list
+CAUSE_WIDE, CAUSE_POSITION, CAUSE_STEP, CAUSE_RANGE, CAUSE_NO_EXPONENT, CAUSE_INPUT_SUM = \
+    range(1, 7)
+
 
 def rsh(value, shift):
     if shift > 0:
@@ -51,11 +55,15 @@ class Bank:
     def used_words(self):
         return self.kc + self.d[:self.m] + self.a[:self.m] + self.b[:self.m]
 
+    def low_position(self):
+        return any(pos < POSITION_MIN for word in self.used_words() for _, pos in digits(word))
+
+    def steep_step(self):
+        return any(self.sigma[i - 1] - self.sigma[i] > SCALE_STEP_MAX for i in range(1, self.m))
+
     def format_error(self):
         """Conditions after which the constants are not specified."""
-        low = any(pos < POSITION_MIN for word in self.used_words() for _, pos in digits(word))
-        steep = any(self.sigma[i - 1] - self.sigma[i] > SCALE_STEP_MAX for i in range(1, self.m))
-        return low or steep
+        return self.low_position() or self.steep_step()
 
 
 def step(bank, state):
@@ -102,14 +110,14 @@ def prepare(bank):
     r = [[0] * STATES for _ in range(STATES)]
     g = [[0] * STATES for _ in range(STATES)]
     h = [0] * HTAPS
-    error = False
+    out_of_range = False
     ok_runs = True
 
     def const(value):
-        nonlocal error
+        nonlocal out_of_range
         word = rsh(value, CONST_SHIFT)
         if not fits(word, K_W):
-            error = True
+            out_of_range = True
         return word
 
     for l in range(n):
@@ -141,12 +149,18 @@ def prepare(bank):
         if state_rule(sf, sg, e) and base_rule(sr, sh, e):
             best = e
     unspecified = bank.format_error() or not ok_runs
-    error = error or best is None or unspecified
+
+    # First condition of the error list
+    conditions = [not ok_runs, bank.low_position(), bank.steep_step(), out_of_range,
+                  best is None, best is not None and sg > 1 << (18 + best)]
+    cause = conditions.index(True) + 1 if any(conditions) else 0
     return {
         "f": f, "r": r, "g": g, "h": h,
         "thr": 1 << (18 + best) if best is not None else None,
+        "exponent": best,
         "mask": (1 << n) - 1,
-        "error": error,
+        "error": cause != 0,
+        "cause": cause,
         "unspecified": unspecified,
         "sums": (sf, sg, sr, sh),
     }
@@ -219,10 +233,10 @@ def margin_bank():
 
 
 def pick_bank(rng, code, want):
-    """Draw banks until one gives the wanted outcome: ok, rbind, margin, range or threshold."""
+    """Draw banks until one gives the wanted outcome: ok, rbind, margin, range, threshold or sum."""
     for attempt in range(200000):
         loud = want in ("rbind", "margin")
-        bank = random_bank(rng, code, wild=(want in ("range", "threshold") and attempt % 2 == 1),
+        bank = random_bank(rng, code, wild=(want in ("range", "threshold", "sum") and attempt % 2 == 1),
                            loud=loud)
         res = prepare(bank)
         if res["unspecified"]:
@@ -233,9 +247,11 @@ def pick_bank(rng, code, want):
             return bank, res
         if want == "margin" and not res["error"] and binding(res) == "m":
             return bank, res
-        if want == "range" and res["error"] and res["thr"] is not None:
+        if want == "range" and res["cause"] == CAUSE_RANGE:
             return bank, res
-        if want == "threshold" and res["thr"] is None:
+        if want == "sum" and res["cause"] == CAUSE_INPUT_SUM:
+            return bank, res
+        if want == "threshold" and res["cause"] == CAUSE_NO_EXPONENT:
             constants_in_range = all(
                 fits(v, K_W) for rows in (res["f"], res["r"], res["g"]) for row in rows for v in row
             ) and all(fits(v, K_W) for v in res["h"])
@@ -261,6 +277,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default="vectors.hex")
     parser.add_argument("--per-order", type=int, default=2)
+    parser.add_argument("--refused", type=int, default=0,
+                        help="banks refused by the input sum, each followed by a good one")
     args = parser.parse_args()
     rng = random.Random(args.seed)
 
@@ -273,17 +291,21 @@ def main():
     cases.append(("range",) + pick_bank(rng, rng.randint(1, 3), "range"))
     cases.append(("threshold",) + pick_bank(rng, rng.randint(0, 3), "threshold"))
     cases.append(("ok",) + pick_bank(rng, 3, "ok"))
+    for _ in range(args.refused):
+        cases.append(("sum",) + pick_bank(rng, rng.randint(0, 3), "sum"))
+        cases.append(("ok",) + pick_bank(rng, rng.randint(0, 3), "ok"))
 
     with open(args.out, "w") as out:
         out.write(f"{len(cases)}\n")
         for number, (kind, bank, res) in enumerate(cases):
             target = (number + args.seed) % 2
             fields = [bank.cfg] + bank.kc + bank.d + bank.a + bank.b
-            out.write(f"{target:x} {int(res['error']):x} {(res['thr'] or 0):x} {res['mask']:x}\n")
+            out.write(f"{target:x} {int(res['error']):x} {(res['thr'] or 0):x} {res['mask']:x} "
+                      f"{res['cause']:x}\n")
             out.write(" ".join(f"{v:x}" for v in fields) + "\n")
             out.write(" ".join(f"{v:x}" for v in word_list(res)) + "\n")
             print(f"case {number}: {kind} {binding(res) if res['thr'] else ''} order {2 * bank.m} set {target} "
-                  f"error {int(res['error'])} thr {res['thr']} sums {res['sums']}")
+                  f"error {int(res['error'])} cause {res['cause']} thr {res['thr']} sums {res['sums']}")
 
 
 if __name__ == "__main__":

@@ -6,6 +6,8 @@ module tb_hk_lf_cset;
   localparam integer SET_WORDS = 64;
   localparam integer WORDS = 3 * SET_WORDS + HK_HTAPS;
   localparam integer WATCHDOG = 200000;
+  localparam integer CAUSE_W = 3;
+  localparam integer CAUSE_INPUT_SUM = 6;
 
   wire clk;
   logic rst_n = 1'b0;
@@ -19,6 +21,9 @@ module tb_hk_lf_cset;
   wire lf_prep_busy;
   wire lf_prep_done;
   wire lf_prep_error;
+`ifdef HK_ENG_CAUSE
+  wire [CAUSE_W-1:0] lf_prep_cause;
+`endif
   wire [2*SET_WORDS*HK_K_W-1:0] cset_f;
   wire [2*SET_WORDS*HK_K_W-1:0] cset_r;
   wire [2*SET_WORDS*HK_K_W-1:0] cset_g;
@@ -39,6 +44,9 @@ module tb_hk_lf_cset;
       .lf_prep_busy  (lf_prep_busy),
       .lf_prep_done  (lf_prep_done),
       .lf_prep_error (lf_prep_error),
+`ifdef HK_ENG_CAUSE
+      .lf_prep_cause (lf_prep_cause),
+`endif
       .cset_f        (cset_f),
       .cset_r        (cset_r),
       .cset_g        (cset_g),
@@ -88,6 +96,7 @@ module tb_hk_lf_cset;
   integer expect_error;
   integer expect_thr;
   integer expect_mask;
+  integer expect_cause;
   logic [31:0] fields[15];
   logic [HK_K_W-1:0] expect_words[WORDS];
   logic [HK_K_W-1:0] other_words[WORDS];
@@ -107,7 +116,8 @@ module tb_hk_lf_cset;
     check_reset_set(1);
 
     for (int number = 0; number < count; number++) begin
-      void'($fscanf(file, "%h %h %h %h", target, expect_error, expect_thr, expect_mask));
+      void'($fscanf(file, "%h %h %h %h %h", target, expect_error, expect_thr, expect_mask,
+                    expect_cause));
       for (int index = 0; index < 15; index++) void'($fscanf(file, "%h", fields[index]));
       for (int index = 0; index < WORDS; index++) void'($fscanf(file, "%h", expect_words[index]));
 
@@ -137,13 +147,18 @@ module tb_hk_lf_cset;
                         ));
         end
       end
-      if (!expect_error) begin
+      // THR is written as computed after a refusal by the input sum
+      if (!expect_error || expect_cause == CAUSE_INPUT_SUM) begin
         if (cset_thr[target*HK_S_W+:HK_S_W] !== expect_thr[HK_S_W-1:0])
           u_host.fail(
               $sformatf(
               "case %0d THR %h, expected %h", number, cset_thr[target*HK_S_W+:HK_S_W], expect_thr));
       end
       u_host.check_mask(number, target, expect_mask);
+`ifdef HK_ENG_CAUSE
+      if (lf_prep_cause !== expect_cause[CAUSE_W-1:0])
+        u_host.fail($sformatf("case %0d cause %0d, expected %0d", number, lf_prep_cause, expect_cause));
+`endif
 
       // Other set untouched
       for (int index = 0; index < WORDS; index++) begin
@@ -153,8 +168,8 @@ module tb_hk_lf_cset;
       if (cset_thr[(1-target)*HK_S_W+:HK_S_W] !== other_thr || cset_mask[(1-target)*HK_STATES+:HK_STATES] !== other_mask)
         u_host.fail($sformatf("case %0d changed THR or mask of the other set", number));
 
-      $display("case %0d: set %0d error %0d in %0d cycles", number, target, expect_error,
-               wait_cycles);
+      $display("case %0d: set %0d error %0d cause %0d in %0d cycles", number, target, expect_error,
+               expect_cause, wait_cycles);
       repeat ($urandom_range(0, 5)) u_host.tick();
     end
 

@@ -132,6 +132,7 @@ def test_matches_the_model_engine():
                          [bank.cfg] + bank.kc + bank.d + bank.a + bank.b))
         cset = loop.prepare(image)
         assert cset.error == res["error"], number
+        assert cset.cause == res["cause"], number
         outcomes.add(res["error"])
         if res["unspecified"]:
             continue

@@ -37,7 +37,7 @@ def random_banks(count, seed):
         if center - bandwidth / 2 <= 0.002 or center + bandwidth / 2 >= 0.498:
             continue
         realized = coef.design_bank(family, center, bandwidth, order)
-        if realized.prep_error:
+        if not realized.fits:
             continue
         banks.append((f"{family}_{center}_{bandwidth}_{order}", realized.image))
 
@@ -45,7 +45,7 @@ def random_banks(count, seed):
     for family, center, order in (("ellip", 0.02, 8), ("butter", 0.02, 2),
                                   ("cheby1", 0.48, 6), ("ellip", 0.48, 4)):
         realized = coef.design_bank(family, center, 0.01, order)
-        if not realized.prep_error:
+        if realized.fits:
             banks.append((f"{family}_{center}_0.01_{order}", realized.image))
     return banks
 

@@ -224,18 +224,12 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   run tracks within 1.7 dB.
 * The inverse-Chebyshev test point (0.4, 0.01, 80 dB) is unstable at order 6,
   as *Time-interleaved variable bandpass sigma-delta modulators*, Table 8
-  reports. At order 4 the 29-bit base word gives the bank a threshold of 16,
+  reports, and preparation refuses its bank (cause 6, `SG` = 1.17 `THR`). At
+  order 4 the 29-bit base word gives the bank a threshold of 16,
   and it runs without overload from -40 to -2 dBFS (peak SNR 53.3 dB at
   -10 dBFS in the floating-point model), with the miss above at its peak. At
   order 8 the point is stable at every tone phase up to -14 dBFS, where the
   same table reports instability for two and four paths.
-* `py:dv/model/tests/test_coef_edges.py`: 4 of the 64 band-edge banks with a
-  stable floating-point loop fail. The inverse Chebyshev banks of order 4 and 8
-  at bandwidth 0.01 (centers 0.02 and 0.48) prepare with a threshold of 4.0
-  and overload at every level, because their F rows sum to about 20 and their
-  scaled states reach 7.7 to 54. None of the scale vectors we ranked (up to 24
-  below the wanted scales) holds them in the 26-bit state and 29-bit base
-  words.
 * The loop slice meets 600 MHz at the slow corner only before placement
   (+134.5 ps, `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop`). No
   placement or layout has been run, so the margin with wires, the clock tree
