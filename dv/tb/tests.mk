@@ -50,6 +50,8 @@ $(eval $(call TX4_TEST,tx4_ingress_rules,24,))
 $(eval $(call TX4_TEST,tx4_reset_states,25,))
 $(eval $(call TX4_TEST,tx4_meet_cycle,26,))
 $(eval $(call TX4_TEST,tx4_latency_swap,27,+meas=meas.txt))
+$(eval $(call TX4_TEST,tx4_wrap,28,))
+$(eval $(call TX4_TEST,tx4_bank_refuse,29,))
 
 # APB master of these tests against a slave with wait states
 TESTS += tx4_apb_master

@@ -10,7 +10,7 @@ import sys
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "model"))
 
-from hkmodel import coef, loop, top  # noqa: E402
+from hkmodel import coef, loop, osc, top  # noqa: E402
 from hkmodel import osc1top as ot  # noqa: E402
 from hkmodel import oscfloat as of  # noqa: E402
 from hkmodel import regs as rg  # noqa: E402
@@ -448,6 +448,55 @@ def osc1_swap(rng):
     sc.push(sq.SWAP, swap)
     wait_for(sc, swap)
     sc.read(CNT_SWAP_REJECT)
+    return finish(sc, 300)
+
+
+def case_bank(file_name, name):
+    """A bank image by name from a bank file of dv/tests/cases."""
+    for line in (HERE / file_name).read_text().splitlines():
+        words = line.split()
+        if words and words[0] == name:
+            return {field: int(value, 16) for field, value in zip(loop.BANK_FIELDS, words[1:])}
+    raise ValueError("no bank %s in %s" % (name, file_name))
+
+
+REFUSED_TONES = [(0.465, 0.3, 0.5), (0.4652, 0.3, -1.0), (0.4648, 0.25, 2.0)]
+
+
+def osc1_bank_refuse(rng):
+    """A bank whose slot sets have SG > THR, refused while the tones of bank 1 run.
+
+    The inverse Chebyshev bank at 0.465 (order 8, bandwidth 0.015) with tones
+    near 0.465 has SG at 1.10 THR in its slot sets, so preparation ends with
+    PREP_ERROR and cause 6, and the swap to it is rejected and counted. Then
+    the order-6 bank with other tones prepares and the swap to it applies.
+    """
+    sc, swap = tone_scenario(rng, 3)
+    run_tones(sc, 3, swap + 300, 600)
+    image = case_bank("loop_banks_random.txt", "cheby2_0.465_0.015_8")
+    words = tone_words(REFUSED_TONES)
+    if osc.prepare(image, words)[0].cause != loop.CAUSE_INPUT_SUM:
+        raise ValueError("the bank at 0.465 is not refused by its input sum")
+    program_bank(sc, 0, image, words)
+    prepare(sc)
+    for addr in (rg.STATUS, rg.IRQ_STATUS):
+        sc.read(addr)
+    swap = slot_time(sc, 1, 300)
+    sc.push(sq.SWAP, swap)
+    wait_for(sc, swap)
+    for addr in (rg.STATUS, CNT_SWAP_REJECT):
+        sc.read(addr)
+    sc.wait(500)
+
+    # a supported bank in bank 0, swapped in
+    program_bank(sc, 0, bank_image("o6"), tone_words(OTHER_TONES))
+    prepare(sc)
+    sc.read(rg.STATUS)
+    swap = slot_time(sc, 2, 300)
+    sc.push(sq.SWAP, swap)
+    wait_for(sc, swap)
+    sc.read(rg.STATUS)
+    sc.wait(1500)
     return finish(sc, 300)
 
 

@@ -542,17 +542,23 @@ TEST_POINTS = {"butter": (0.3, 0.02), "cheby1": (0.4, 0.01), "cheby2": (0.4, 0.0
 _designed = {}
 
 
-def designed(family, order, center=None, bandwidth=None):
-    """(center, bank image) of a bank from coef.design_bank, at a test point by default."""
+def designed(family, order, center=None, bandwidth=None, refused=False):
+    """(center, bank image) of a bank from coef.design_bank, at a test point by default.
+
+    With refused set, the bank must be one that preparation refuses by the
+    support rule (cause 6), and any other bank must prepare.
+    """
     center = TEST_POINTS[family][0] if center is None else center
     bandwidth = TEST_POINTS[family][1] if bandwidth is None else bandwidth
     key = (family, center, bandwidth, order)
     if key not in _designed:
         realized = coef.design_bank(family, center, bandwidth, order)
-        if realized.prep_error:
-            raise ValueError("bank %s %s %s order %d fails preparation" % key)
-        _designed[key] = realized.image
-    return center, _designed[key]
+        _designed[key] = (realized.image, realized.prep_cause)
+    image, cause = _designed[key]
+    wanted = loop.CAUSE_INPUT_SUM if refused else 0
+    if cause != wanted:
+        raise ValueError("bank %s %s %s order %d prepares with cause %d, not %d" % (key + (cause, wanted)))
+    return center, image
 
 
 def stream(sc, rng, cycle, slot, end_cycle, amplitude, lead=900):
@@ -669,19 +675,22 @@ def swap_on_overload(rng, lanes, amplitude, gain):
     """Swaps in the block of an overload restart, one per lane in lanes.
 
     Both banks overload at these amplitudes, so restarts come often: the
-    inverse-Chebyshev point is unstable at order 6 at every amplitude and at
-    order 8 above -14 dBFS. Each swap needs a fresh preparation, and its time
-    comes from a model run of the scenario up to that point, because the swap
-    changes every later restart.
+    inverse-Chebyshev point at order 8 above -14 dBFS, and the order-8 bank of
+    bandwidth 0.012 at -9 and -7 dBFS. Each swap needs a fresh
+    preparation, and its time comes from a model run of the scenario up to
+    that point, because the swap changes every later restart. The unstable
+    order-6 point is prepared last and refused (SG > THR), and a swap to it
+    is rejected.
     """
     center, bank_a = designed("cheby2", 8)
-    _, bank_b = designed("cheby2", 6)
+    _, bank_b = designed("cheby2", 8, 0.4, 0.012)
+    _, bank_refused = designed("cheby2", 6, refused=True)
     sc = top.Scenario(20000)
     sc.write(rg.IRQ_ENABLE, 0x1FF)
     start = slot_after(time_of(sc.next_apb), 600)
     push_all(sc, [(start, sq.GAIN, gain, 0), (start, sq.RETUNE, ftw(center), 0),
                   (start + 64, sq.MUTE, 0, 0)])
-    stream(sc, rng, 10, start, sc.cycles, amplitude)
+    slot = stream(sc, rng, 10, start, sc.cycles, amplitude)
     program_bank(sc, 1, bank_a)
     prepare(sc)
     swap = swap_round(sc, rng, 0, center, gain)
@@ -693,7 +702,10 @@ def swap_on_overload(rng, lanes, amplitude, gain):
         prep = prepare(sc)
         sc.next_apb = prep.cycle + top.PREP_CYCLES + 40
         earliest = time_of(sc.next_apb + 40) + 128 + 64
-        restarts = [t for t in overload_restarts(sc, cycle_of(earliest) + 400) if t >= earliest]
+        for window in (400, 3000):
+            restarts = [t for t in overload_restarts(sc, cycle_of(earliest) + window) if t >= earliest]
+            if restarts:
+                break
         if not restarts:
             raise RuntimeError("no overload restart after sample %d" % earliest)
         swap = restarts[0] + lane
@@ -703,7 +715,19 @@ def swap_on_overload(rng, lanes, amplitude, gain):
     after_sample(sc, swap, 100)
     for addr in (rg.STATUS, rg.IRQ_STATUS, 0x090, 0x0A8):
         sc.read(addr)
+
+    # refused bank, and a swap to it that is rejected
+    program_bank(sc, 0, bank_refused)
+    prepare(sc)
+    sc.read(rg.STATUS)
+    sc.read(rg.IRQ_STATUS)
+    swap = slot_after(time_of(sc.next_apb), 400) + lanes[-1]
+    sc.push(sq.SWAP, swap)
+    after_sample(sc, swap, 20)
+    for addr in (rg.STATUS, rg.IRQ_STATUS, 0x090):
+        sc.read(addr)
     sc.cycles = sc.next_apb + 100
+    stream(sc, rng, cycle_of(slot - 900), slot, sc.cycles, amplitude)
     sc.placed = placed
     return sc
 
@@ -720,14 +744,14 @@ def tx4_swap_overload_lanes(rng):
 def tx4_center_edges(rng):
     """Carriers at 0.02 and 0.48 of the output rate, each with its own bank.
 
-    The order-4 banks at both ends are stable at this level. The order-8 bank
-    at 0.48 overloads at every amplitude we tried, so the last part runs
-    through repeated restarts. An order-8 bank at 0.02 is left out because
-    it fails preparation.
+    The order-4 banks at both ends are stable at this level. The inverse
+    Chebyshev bank of order 8 at 0.48 has SG > THR, so preparation refuses it
+    with cause 6 and the last swap is rejected and counted, while the order-4
+    bank at 0.48 runs on.
     """
     low, bank_low = designed("butter", 4, 0.02, 0.01)
     high, bank_high = designed("ellip", 4, 0.48, 0.01)
-    _, bank_wide = designed("cheby2", 8, 0.48, 0.01)
+    _, bank_wide = designed("cheby2", 8, 0.48, 0.01, refused=True)
     sc = top.Scenario(20000)
     sc.write(rg.IRQ_ENABLE, 0x1FF)
     sc.write(rg.DITHER_SEED, 0x5A5A5A)
@@ -744,10 +768,12 @@ def tx4_center_edges(rng):
     prepare_during(sc, lambda: settings_rounds(sc, rng, low, 4))
     swap = swap_round(sc, rng, 3, high, 0x4000)
 
-    # 0.48 at order 8
+    # refused bank at 0.48, order 8
     after_sample(sc, swap)
     program_bank(sc, 1, bank_wide)
     prepare_during(sc, lambda: settings_rounds(sc, rng, high, 4))
+    sc.read(rg.STATUS)
+    sc.read(rg.IRQ_STATUS)
     swap = swap_round(sc, rng, 0, high, 0x4000)
     settings_rounds(sc, rng, high, 3)
     sc.wait(200)
@@ -1341,6 +1367,224 @@ def tx4_meet_cycle(rng):
     for addr in (rg.STATUS, rg.IRQ_STATUS, CNT_CMD_FLUSH, CNT_ING_FLUSH):
         sc.read(addr)
     sc.cycles = sc.next_apb + 100
+    return sc
+
+
+# Banks that preparation refuses
+
+def case_bank(file_name, name):
+    """A bank image by name from a bank file of dv/tests/cases."""
+    for line in (HERE / file_name).read_text().splitlines():
+        words = line.split()
+        if words and words[0] == name:
+            return {field: int(value, 16) for field, value in zip(loop.BANK_FIELDS, words[1:])}
+    raise ValueError("no bank %s in %s" % (name, file_name))
+
+
+def refused_round(sc, rng, bank, image, cause, lane):
+    """Prepare a bank that must be refused with cause, then a swap that is rejected."""
+    program_bank(sc, bank, image)
+    prep = prepare(sc)
+    if loop.prepare(image).cause != cause:
+        raise ValueError("bank at cycle %d does not prepare with cause %d" % (prep.cycle, cause))
+    for addr in (rg.STATUS, rg.IRQ_STATUS, rg.CTRL):
+        sc.read(addr)
+    sc.write(rg.IRQ_STATUS, 1 << rg.IRQ_BITS["prep_done"] | 1 << rg.IRQ_BITS["swap_reject"])
+    swap = slot_after(time_of(sc.next_apb), 300) + lane
+    sc.push(sq.SWAP, swap)
+    sc.read(rg.STATUS)
+    after_sample(sc, swap)
+    for addr in (rg.STATUS, rg.IRQ_STATUS, 0x090):
+        sc.read(addr)
+
+
+def tx4_bank_refuse(rng):
+    """Refused banks at carrier 0.48, each with its cause, and a supported bank after them.
+
+    The inverse Chebyshev banks at bandwidth 0.01 have SG > THR at orders 8 and
+    4 (cause 6). The error banks of the loop tests leave the 48-bit word (cause
+    1) or have no threshold exponent (cause 5), the order-6 edge bank has a
+    constant out of range (cause 4), and a digit at position -9 ends the
+    format (cause 2). Every swap after a refusal is rejected and counted,
+    while the order-4 elliptic bank stays active. The elliptic order-8 bank
+    with bandwidth 0.02 prepares with e = 2 and SG at 0.51 THR, and the swap to
+    it applies.
+    """
+    high, bank_start = designed("ellip", 4, 0.48, 0.01)
+    _, refused_8 = designed("cheby2", 8, 0.48, 0.01, refused=True)
+    _, refused_4 = designed("cheby2", 4, 0.48, 0.01, refused=True)
+    _, supported = designed("ellip", 8, 0.48, 0.02)
+    low_digit = dict(bank_start, A0=loop.encode_word([(1, -9)]))
+    sc = top.Scenario(100)
+    sc.write(rg.IRQ_ENABLE, 0x3FF)
+    sc.write(rg.DITHER_SEED, 0x2B2B2B)
+    start = slot_after(time_of(sc.next_apb), 600)
+    push_all(sc, [(start, sq.GAIN, 0x4000, 0), (start, sq.RETUNE, ftw(high), 1 << 16),
+                  (start + 64, sq.MUTE, 0, 0)])
+    program_bank(sc, 1, bank_start)
+    prepare(sc)
+    swap = swap_round(sc, rng, 1, high, 0x4000)
+    after_sample(sc, swap)
+
+    # refusals in bank 0, the first with its own settings round
+    program_bank(sc, 0, refused_8)
+    prepare_during(sc, lambda: settings_rounds(sc, rng, high, 3))
+    for addr in (rg.STATUS, rg.IRQ_STATUS):
+        sc.read(addr)
+    swap = swap_round(sc, rng, 2, high, 0x4400)
+    after_sample(sc, swap)
+    sc.read(0x090)
+    rounds = [(case_bank("loop_banks_error.txt", "grow"), loop.CAUSE_WIDE),
+              (low_digit, loop.CAUSE_POSITION),
+              (case_bank("loop_banks_edge.txt", "cheby2_0.48_0.01_6"), loop.CAUSE_RANGE),
+              (case_bank("loop_banks_error.txt", "wide"), loop.CAUSE_NO_EXPONENT),
+              (refused_4, loop.CAUSE_INPUT_SUM)]
+    for index, (image, cause) in enumerate(rounds):
+        refused_round(sc, rng, 0, image, cause, index % 4)
+
+    # the supported bank at the same center
+    program_bank(sc, 0, supported)
+    prepare_during(sc, lambda: settings_rounds(sc, rng, high, 3))
+    for addr in (rg.STATUS, rg.IRQ_STATUS):
+        sc.read(addr)
+    swap = swap_round(sc, rng, 3, high, 0x4000)
+    settings_rounds(sc, rng, high, 3)
+    sc.wait(200)
+    for addr in (rg.STATUS, rg.IRQ_STATUS, 0x090, 0x0A8):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 100
+    stream(sc, rng, 10, start, sc.cycles, 0.5)
+    return sc
+
+
+# Timebase wrap
+
+WRAP = 1 << 64
+MASK64 = WRAP - 1
+
+
+def wrap_steady(sc, rng, cycle, slot, until, load, value, lead=600):
+    """steady() with times that may pass 2^64, which the bursts carry wrapped."""
+    while slot < until:
+        length = max(1, min(rng.randint(30, 120), (until - slot) // 16))
+        gaps = random_gaps(rng, length, 0.05, 3)
+        cycle = max(cycle, cycle_of(slot - lead, load, value))
+        sc.burst(cycle, slot & MASK64, tone_samples(rng, length, 0.45), gaps)
+        cycle += length + sum(gaps) + rng.randint(1, 10)
+        slot += 16 * length
+    return cycle
+
+
+def push_at(sc, time_at_push, load, value, kind, time, arg0=0, arg1=0, note=""):
+    """A push whose CMD_PUSH access phase begins where t_out is time_at_push."""
+    begin = cycle_of(time_at_push, load, value)
+    return sc.push(kind, time & MASK64, arg0, arg1, cycle=begin - 1 - 4 * top.APB_GAP, note=note)
+
+
+def tx4_wrap(rng):
+    """Commands, bursts and dither across the wrap of the timebase at 2^64.
+
+    A first load puts t_out 2^23 samples before the wrap, where a burst that
+    starts just after the wrap lies beyond the horizon. The second load puts
+    the wrap about 9000 cycles ahead. Bank A is swapped in before the wrap, and
+    bank B is prepared under traffic and swapped in just after the wrap by a
+    push made before it. Times below are kept unwrapped and carried modulo
+    2^64 into the registers and the bursts.
+    """
+    bank_a = bank_image(WIDE_BANK_FILE)
+    bank_b = bank_image()
+    sc = top.Scenario(100)
+    sc.write(rg.IRQ_ENABLE, 0x3FF)
+    sc.write(rg.DITHER_SEED, 0x2468ACE)
+    program_bank(sc, 1, bank_a)
+    prep = sc.write(rg.CTRL, 0x2)
+
+    # first load, and a burst start past the horizon across the wrap
+    first_value = WRAP - (1 << 23)
+    sc.write(rg.SYNC_LOAD_LO, first_value & top.MASK32)
+    sc.write(rg.SYNC_LOAD_HI, first_value >> 32)
+    sc.write(rg.CTRL, 0x1)
+    pulse = sc.next_apb + 10
+    first_load = pulse + 5
+    sc.sync(pulse)
+    sc.burst(first_load + 20, 4096, tone_samples(rng, 4, 0.45))
+    sc.next_apb = first_load + 40
+    sc.read(CNT_BURST_DROP)
+
+    # second load, with the wrap about 9000 cycles after it
+    value = WRAP - 4 * 9000
+    sc.write(rg.SYNC_LOAD_LO, value & top.MASK32)
+    sc.write(rg.SYNC_LOAD_HI, value >> 32)
+    sc.write(rg.CTRL, 0x1)
+    pulse = sc.next_apb + 10
+    load = pulse + 5
+    sc.sync(pulse)
+    sc.next_apb = load + 10
+    for addr in (CNT_BURST_DROP, CNT_SYNC_LOAD, rg.TIME_LO, rg.TIME_HI):
+        sc.read(addr)
+
+    # carrier, gain, unmute and dither in the new timebase
+    start = slot_after(time_of(sc.next_apb, load, value), 800)
+    push_all(sc, [(start, sq.GAIN, 0x5000, 0), (start, sq.RETUNE, ftw(CARRIER), 1 << 16 | 0x4000),
+                  (start + 64, sq.MUTE, 0, 0), (start + 130, sq.DITHER, 0x41, 0)])
+
+    # bank A before the wrap, then bank B prepared under traffic
+    sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+    swap = slot_after(time_of(sc.next_apb, load, value), 400) + 1
+    push_all(sc, [(swap, sq.SWAP, 0, 0), (swap + 2, sq.GAIN, 0x5400, 0)])
+    sc.next_apb = max(sc.next_apb, cycle_of(swap, load, value) + 20)
+    sc.read(rg.STATUS)
+    program_bank(sc, 0, bank_b)
+    prep = prepare(sc)
+
+    # pushes well before the wrap, for times on both sides of it
+    sc.next_apb = max(sc.next_apb, cycle_of(WRAP - 2600, load, value))
+    for time, kind, arg0, arg1, note in (
+            (WRAP - 1000 + 1, sq.RETUNE, ftw(CARRIER + 0.001), 0, ""),
+            (WRAP - 600 + 2, sq.DITHER, 0x61, 0, ""),
+            (WRAP - 200 + 3, sq.MUTE, 1, 0, ""),
+            (WRAP - 62, sq.GAIN, 0x4800, 0, ""),
+            (WRAP + 1, sq.GAIN, 0x3000, 0, "error spacing"),
+            (WRAP + 2, sq.GAIN, 0x5800, 0, ""),
+            (WRAP + 16 + 1, sq.SWAP, 0, 0, ""),
+            (WRAP + 20 + 3, sq.RETUNE, ftw(CARRIER), 1 << 16 | 0x2000, ""),
+            (WRAP - 300, sq.DITHER, 0x11, 0, "error order")):
+        sc.push(kind, time & MASK64, arg0, arg1, note=note)
+    for addr in (rg.STATUS, 0x080, 0x084, 0x088):
+        sc.read(addr)
+
+    # the lead check across the wrap: exactly 128 ahead, then a time before the wrap
+    push_at(sc, WRAP - 100, load, value, sq.MUTE, WRAP + 28, 0)
+    push_at(sc, WRAP + 60, load, value, sq.DITHER, WRAP - 8, 0x21, note="error late")
+    for addr in (rg.STATUS, rg.TIME_LO, rg.TIME_HI, 0x080, 0x084, 0x088, rg.IRQ_STATUS):
+        sc.read(addr)
+
+    # after the wrap
+    base = slot_after(time_of(sc.next_apb, load, value), 600)
+    push_all(sc, [(base + 1, sq.DITHER, 0x31, 0), (base + 66, sq.GAIN, 0x5000, 0),
+                  (base + 131, sq.RETUNE, ftw(CARRIER - 0.001), 0), (base + 196, sq.MUTE, 1, 0),
+                  (base + 400 + 3, sq.MUTE, 0, 0)])
+    sc.next_apb = max(sc.next_apb, cycle_of(base + 600, load, value))
+    for addr in (rg.STATUS, rg.IRQ_STATUS, 0x080, 0x084, 0x088, 0x090, CNT_BURST_DROP,
+                 CNT_LATE, CNT_UNDERFLOW, 0x0A8, CNT_SYNC_LOAD, rg.TIME_LO, rg.TIME_HI):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 100
+
+    # Traffic up to 1600 samples before the wrap, then a burst across it whose
+    # beats stop at 64 samples before the wrap, so its slots underflow on both
+    # sides. A burst from 32 before the wrap follows it, which loses the slots
+    # it overlaps as late and releases the rest.
+    straddle = WRAP - 1600
+    cycle = wrap_steady(sc, rng, load + 20, start, straddle, load, value)
+    head = max(cycle, cycle_of(straddle - 128, load, value) - 10)
+    gaps = [0] * 200
+    gaps[96] = 340
+    sc.burst(head, straddle & MASK64, tone_samples(rng, 200, 0.45), gaps)
+    overlap = WRAP - 32
+    cycle = head + 200 + 340 + 2
+    sc.burst(cycle, overlap & MASK64, tone_samples(rng, 150, 0.45))
+    wrap_steady(sc, rng, cycle + 160, overlap + 16 * 150, time_of(sc.cycles, load, value),
+                load, value)
     return sc
 
 

@@ -35,6 +35,28 @@ eng_format_SRC  := $(eng_cset_seed3_SRC)
 eng_format_ARGS :=
 eng_format_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/bank_vectors.py --format --random 3 --seed 7 --out vectors.hex
 
+# Refusals and the cause code of each preparation, on the engine's lf_prep_cause
+TESTS += eng_refuse
+eng_refuse_TOP    := tb_hk_lf_cset
+eng_refuse_SRC    := $(eng_cset_seed3_SRC)
+eng_refuse_ARGS   :=
+eng_refuse_VFLAGS := +define+HK_ENG_CAUSE
+eng_refuse_PRE    := $(PYTHON) $(CURDIR)/dv/unit/eng/eng_ref.py --seed 9 --refused 4 --out vectors.hex
+
+TESTS += eng_causes
+eng_causes_TOP    := tb_hk_lf_cset
+eng_causes_SRC    := $(eng_cset_seed3_SRC)
+eng_causes_ARGS   :=
+eng_causes_VFLAGS := +define+HK_ENG_CAUSE
+eng_causes_PRE    := $(PYTHON) $(CURDIR)/dv/unit/eng/bank_vectors.py --banks loop_banks_error.txt --format --random 2 --seed 11 --out vectors.hex
+
+TESTS += eng_edge_causes
+eng_edge_causes_TOP    := tb_hk_lf_cset
+eng_edge_causes_SRC    := $(eng_cset_seed3_SRC)
+eng_edge_causes_ARGS   :=
+eng_edge_causes_VFLAGS := +define+HK_ENG_CAUSE
+eng_edge_causes_PRE    := $(PYTHON) $(CURDIR)/dv/unit/eng/bank_vectors.py --banks loop_banks_edge.txt --seed 6 --out vectors.hex
+
 # Band-edge banks designed by coef.py, prepared by the model and by eng_ref.py
 PY_TESTS += py:dv/model/tests/test_coef_edges.py
 
