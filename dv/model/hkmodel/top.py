@@ -43,6 +43,17 @@ class Beat:
         self.cycle = None
 
 
+class Unwrapped:
+    """A command seen by the data path, with its time unwrapped against an epoch."""
+
+    def __init__(self, command, time):
+        self.kind = command.kind
+        self.time = time
+        self.arg0 = command.arg0
+        self.arg1 = command.arg1
+        self.cycle = command.cycle
+
+
 class Scenario:
     def __init__(self, cycles, reset_cycles=4):
         self.cycles = cycles
@@ -127,7 +138,7 @@ class Control:
         self.ingress = ing.Ingress()
         self.regs = rg.Registers()
         self.prep_end = None
-        self.prep_error = False
+        self.prep_cause = 0
         self.load_next = False
         self.epoch = Epoch("reset", first_cycle, 0)
         top.epochs.append(self.epoch)
@@ -278,14 +289,16 @@ class TopModel:
             regs.ready = False
         if prep_done:
             regs.prep_busy = False
-            regs.ready = not ctl.prep_error
-            regs.prep_error = ctl.prep_error
+            regs.ready = not ctl.prep_cause
+            regs.prep_error = bool(ctl.prep_cause)
+            regs.prep_cause = ctl.prep_cause
             count("prep_done")
         if "prepare" in requests:
-            image, ctl.prep_error = self._prepare(regs)
+            image, ctl.prep_cause = self._prepare(regs)
             regs.prep_busy = True
             regs.ready = False
             regs.prep_error = False
+            regs.prep_cause = 0
             ctl.prep_end = c + PREP_CYCLES
             ctl.epoch.prepares.append((c, 1 - regs.active, image))
             self.prep_windows.append((c, c + PREP_CYCLES + 2 * WINDOW))
@@ -382,7 +395,7 @@ class TopModel:
             access.rmask |= self.UNCHECKED.get(addr, 0)
             near_prep = any(a <= begin <= b for a, b in self.prep_windows)
             if near_prep and addr == rg.STATUS:
-                access.rmask &= ~0xE
+                access.rmask &= ~(0xE | rg.PREP_CAUSE_MASK)
             if near_prep and addr == rg.IRQ_STATUS:
                 access.rmask &= ~(1 << 9)
             access.rdata &= access.rmask
@@ -466,11 +479,12 @@ class Top(TopModel):
 
         # ingress release and the beat of this cycle
         if t % ing.SLOT == 0:
-            i, q, late, underflow = ctl.ingress.release(t + ing.LEAD, c)
+            slot = sq.time_add(t, ing.LEAD)
+            i, q, late, underflow = ctl.ingress.release(slot, c)
             count("late", late)
             count("underflow", int(underflow))
             if i or q:
-                ctl.epoch.releases[t + ing.LEAD] = (i, q)
+                ctl.epoch.releases[slot] = (i, q)
         if beat is not None and tready:
             beat.cycle = c
             dropped, flushed = ctl.ingress.accept(t, beat.data, beat.last, beat.user, c)
@@ -488,7 +502,7 @@ class Top(TopModel):
     def _swaps(self, ctl, c, t):
         for command in ctl.seq.accepted:
             if (command.kind == sq.SWAP and not command.rejected
-                    and t <= command.time <= t + 3):
+                    and 0 <= sq.time_diff(command.time, t) <= 3):
                 command.done_cycle = c
         return sum(1 for command in ctl.seq.history
                    if getattr(command, "done_cycle", None) == c and not command.undone)
@@ -496,7 +510,7 @@ class Top(TopModel):
     def _prepare(self, regs):
         image = {name: regs.banks[1 - regs.active][index]
                  for index, name in enumerate(loop.BANK_FIELDS)}
-        return image, loop.prepare(image).error
+        return image, loop.prepare(image).cause
 
     def _flush(self, ctl, t):
         counted = ctl.seq.flush(t)
@@ -527,14 +541,21 @@ class Top(TopModel):
 
     def _run_epoch(self, epoch, carried):
         cycles = epoch.last_cycle - epoch.first_cycle + 1
-        start = epoch.start
         count = 4 * cycles
-        end = start + count
+
+        # The data path counts samples on from the epoch's start without the
+        # wrap, so every time below is unwrapped against it.
+        start = epoch.start
+
+        def unwrap(time):
+            return start + sq.time_diff(time, start)
 
         # settings timeline
-        commands = sorted([c for c in epoch.commands if not c.undone and c.time < end],
+        commands = sorted([Unwrapped(c, unwrap(c.time)) for c in epoch.commands if not c.undone],
                           key=lambda c: (c.time, c.cycle))
-        int_i, int_q = frontend.interpolate(epoch.releases, start, count)
+        commands = [c for c in commands if c.time < start + count]
+        releases = {unwrap(slot): pair for slot, pair in epoch.releases.items()}
+        int_i, int_q = frontend.interpolate(releases, start, count)
         ftw = carried["ftw"]
         gain = carried["gain"]
         phase = epoch.phase0 if epoch.kind == "load" else 0

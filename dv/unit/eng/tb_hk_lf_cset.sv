@@ -6,6 +6,7 @@ module tb_hk_lf_cset;
   localparam integer SET_WORDS = 64;
   localparam integer WORDS = 3 * SET_WORDS + HK_HTAPS;
   localparam integer WATCHDOG = 200000;
+  localparam integer CAUSE_INPUT_SUM = 6;
 
   wire clk;
   logic rst_n = 1'b0;
@@ -90,6 +91,7 @@ module tb_hk_lf_cset;
   integer expect_error;
   integer expect_thr;
   integer expect_mask;
+  integer expect_cause;
   logic [31:0] fields[15];
   logic [HK_K_W-1:0] expect_words[WORDS];
   logic [HK_K_W-1:0] other_words[WORDS];
@@ -109,7 +111,8 @@ module tb_hk_lf_cset;
     check_reset_set(1);
 
     for (int number = 0; number < count; number++) begin
-      void'($fscanf(file, "%h %h %h %h", target, expect_error, expect_thr, expect_mask));
+      void'($fscanf(file, "%h %h %h %h %h", target, expect_error, expect_thr, expect_mask,
+                    expect_cause));
       for (int index = 0; index < 15; index++) void'($fscanf(file, "%h", fields[index]));
       for (int index = 0; index < WORDS; index++) void'($fscanf(file, "%h", expect_words[index]));
 
@@ -139,13 +142,18 @@ module tb_hk_lf_cset;
                         ));
         end
       end
-      if (!expect_error) begin
+      // THR is written as computed after a refusal by the input sum
+      if (!expect_error || expect_cause == CAUSE_INPUT_SUM) begin
         if (cset_thr[target*HK_S_W+:HK_S_W] !== expect_thr[HK_S_W-1:0])
           u_host.fail(
               $sformatf(
               "case %0d THR %h, expected %h", number, cset_thr[target*HK_S_W+:HK_S_W], expect_thr));
       end
       u_host.check_mask(number, target, expect_mask);
+`ifdef HK_ENG_CAUSE
+      if (lf_prep_cause !== expect_cause[HK_PREP_CAUSE_W-1:0])
+        u_host.fail($sformatf("case %0d cause %0d, expected %0d", number, lf_prep_cause, expect_cause));
+`endif
 
       // Other set untouched
       for (int index = 0; index < WORDS; index++) begin
@@ -155,8 +163,8 @@ module tb_hk_lf_cset;
       if (cset_thr[(1-target)*HK_S_W+:HK_S_W] !== other_thr || cset_mask[(1-target)*HK_STATES+:HK_STATES] !== other_mask)
         u_host.fail($sformatf("case %0d changed THR or mask of the other set", number));
 
-      $display("case %0d: set %0d error %0d in %0d cycles", number, target, expect_error,
-               wait_cycles);
+      $display("case %0d: set %0d error %0d cause %0d in %0d cycles", number, target, expect_error,
+               expect_cause, wait_cycles);
       repeat ($urandom_range(0, 5)) u_host.tick();
     end
 
