@@ -210,11 +210,11 @@ def format_error(bank):
 
 
 def prep_cause(wide_ok, format_code, in_range, exponent, sg):
-    """The first condition of the error list that holds, 0 if none."""
-    if not wide_ok:
-        return CAUSE_WIDE
+    """The format condition of a bank outside the format, else the first run condition that holds."""
     if format_code:
         return format_code
+    if not wide_ok:
+        return CAUSE_WIDE
     if not in_range:
         return CAUSE_RANGE
     if exponent is None:

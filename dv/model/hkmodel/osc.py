@@ -256,18 +256,20 @@ def prepare(image, words=None):
     If any set is out of range or has no threshold, or the bank is outside the
     format or a run leaves the 48-bit word, every set carries the error flag,
     as PREP_ERROR covers the whole bank. Every set also carries the bank's
-    cause, the first condition of the error list that holds in any set.
+    cause: its format condition, else the first run condition that holds in
+    any set.
     """
     bank = loop.decode_bank(image)
     regs = slot_regs(image) if words is None else list(words)
     regs = [regs[s] if s < len(regs) and regs[s] is not None else SlotRegs()
             for s in range(SLOTS)]
     sets = [prepare_slot(bank, r) for r in regs]
-    causes = [code for code in [loop.format_cause(bank)] + [cset.cause for cset in sets] if code]
-    if causes:
+    causes = [cset.cause for cset in sets if cset.cause]
+    cause = loop.format_cause(bank) or min(causes, default=0)
+    if cause:
         for cset in sets:
             cset.error = True
-            cset.cause = min(causes)
+            cset.cause = cause
     return sets
 
 

@@ -150,10 +150,11 @@ def prepare(bank):
             best = e
     unspecified = bank.format_error() or not ok_runs
 
-    # First condition of the error list
-    conditions = [not ok_runs, bank.low_position(), bank.steep_step(), out_of_range,
-                  best is None, best is not None and sg > 1 << (18 + best)]
-    cause = conditions.index(True) + 1 if any(conditions) else 0
+    # A format condition first, else the first run condition of the error list
+    codes = [(bank.low_position(), 2), (bank.steep_step(), 3), (not ok_runs, 1),
+             (out_of_range, 4), (best is None, 5),
+             (best is not None and sg > 1 << (18 + best), 6)]
+    cause = next((code for holds, code in codes if holds), 0)
     return {
         "f": f, "r": r, "g": g, "h": h,
         "thr": 1 << (18 + best) if best is not None else None,
