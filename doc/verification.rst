@@ -60,8 +60,8 @@ How a row is checked
 Note that the model compares the reads of ``CTRL``, ``STATUS``,
 ``IRQ_STATUS`` and the counters only in the bits that are stable for three
 cycles either side of the access, and ``irq`` only where it is stable. Near a
-preparation it leaves out ``STATUS`` bits 1 to 3 and ``IRQ_STATUS`` bit 9,
-because the model takes the full 4096 cycles. So the exact cycle of a status
+preparation it leaves out ``STATUS`` bits 1 to 3, ``PREP_CAUSE`` and
+``IRQ_STATUS`` bit 9, because the model takes the full 4096 cycles. So the exact cycle of a status
 bit or a counter step is checked only by the ``reg_*`` unit tests, and at the
 top only where a test reads well after the event, as ``tx4_meet_cycle`` does.
 
@@ -132,9 +132,9 @@ top.
      - swap and overload restart on one sample, swap at lane 1, 2 and 3 of a restart block
    * - C3
      - carriers at 0.02 and 0.48
-     - ``tx4_center_edges``, ``tx4_center_edges_o8``, ``eng_edge_banks``, ``py:dv/model/tests/test_coef_edges.py`` (known failure)
+     - ``tx4_center_edges``, ``tx4_center_edges_o8``, ``tx4_bank_refuse``, ``eng_edge_banks``, ``eng_edge_causes``, ``py:dv/model/tests/test_coef_edges.py``
      - B
-     - carrier 0.02 at orders 4 and 8, carrier 0.48 at orders 4 and 8
+     - carrier 0.02 at orders 4 and 8, carrier 0.48 at orders 4 and 8, a refused order-8 bank at 0.48
    * - C4
      - full-scale input beyond the stable amplitude
      - ``tx4_overload_fullscale``, ``tx4_swap_overload_lanes``, ``int_fullscale``, ``loop_full_scale``, ``osc1_overload_tone``
@@ -145,6 +145,16 @@ top.
      - ``tx4_sync_pending``, ``tx4_cmd_timing``, ``tx4_two_instance``, ``tx4_push_sync``, ``osc1_sync_pending``
      - B, R
      - load with a command queued, staged and in flight, with a swap pending
+   * - C6
+     - times compare by their difference modulo 2^64 across the wrap of the timebase, in the command checks, the execution rule, the ingress horizon and late rules and the dither origin
+     - ``tx4_wrap``, ``py:dv/model/tests/test_top_model.py``
+     - B, R
+     - a push made before the wrap for a time after it, exactly 128 ahead, a push made after the wrap for a time before it (late), order and spacing refusals across the wrap, a swap, a retune with phase reset, a gain change and an unmute applied after the wrap from pushes made before it, a burst across the wrap whose slots underflow on both sides, late samples on both sides, a start after the wrap beyond the horizon, dither on across the wrap
+   * - C7
+     - preparation refuses a bank with ``SG > THR`` (cause 6), and ``STATUS.PREP_CAUSE`` names the first error condition
+     - ``tx4_bank_refuse``, ``tx4_center_edges``, ``tx4_swap_overload``, ``tx4_swap_overload_lanes``, ``eng_refuse``, ``eng_causes``, ``eng_edge_causes``, ``eng_edge_banks``, ``eng_format``, ``loop_random_2``, ``loop_overload``, ``py:dv/model/tests/test_coef_edges.py``, ``py:dv/model/tests/test_loop.py``
+     - B, R
+     - causes 1, 2, 4, 5 and 6 at the engine and in ``STATUS``, a swap rejected and counted after each refusal, ``THR`` as computed after cause 6, cause 0 and ``READY`` after a good preparation that follows a refusal, the supported bank nearest the rule (``SG`` = 0.51 ``THR`` at e = 2). Cause 3 cannot occur, see Gaps
    * - RS1
      - the block in reset: ``pready`` and ``s_axis_tready`` low, ``out_lane`` 0101, no transfer accepted. There is one clock domain, so ``rst_n`` is the only reset
      - ``tx4_reset``, ``tx4_reset_states``, ``osc1_reset``
@@ -442,9 +452,9 @@ top.
      - as T4 and C2
    * - F8
      - bank swap and preparation
-     - ``eng_cset_seed3``, ``eng_cset_seed8``, ``eng_cset_seed21``, ``eng_edge_banks``, ``eng_format``, ``lf_core_prep``, ``tx4_e2e_*``, ``tx4_cmd_timing``, ``tx4_apb_errors``, ``tx4_reset_states``
+     - ``eng_cset_seed3``, ``eng_cset_seed8``, ``eng_cset_seed21``, ``eng_edge_banks``, ``eng_format``, ``eng_refuse``, ``eng_causes``, ``eng_edge_causes``, ``lf_core_prep``, ``tx4_e2e_*``, ``tx4_cmd_timing``, ``tx4_apb_errors``, ``tx4_reset_states``, ``tx4_bank_refuse``
      - B, R, M
-     - swap at each lane, swap rejected, preparation error, reset during a preparation
+     - swap at each lane, swap rejected, preparation error with each reachable cause, reset during a preparation
    * - F9
      - dither
      - ``loop_basic``, ``qz_random_s1``, ``qz_random_s2``, ``tx4_e2e_*``, ``tx4_sync_pending``, ``tx4_meet_cycle``, ``snr_shape``
@@ -495,14 +505,13 @@ new tests below.
 * Target 3 is measured on ``hk_loop`` with its input from a file. At the top
   the front end is covered by the bit-exact tests and by its own error figure,
   and no SNR is taken from the bitstream of ``hk_tx4``.
-* No TX4 top test runs the timebase across 2^64, and the wrap is run only for
-  the OSC1 slot rule. The specification states that ``t_out`` wraps and that
-  the command checks compare unsigned 64-bit values, but not whether
-  ``t_out + 128`` in the lead check wraps, nor how the dither origin and the
-  late-sample rule of the ingress treat samples after the wrap. For example,
-  after a load at ``2^64 - 4096`` the dither origin is ``2^64 - 4080``, and
-  every sample after the wrap is numerically below it. We cannot write
-  expected values there until the specification says which is meant.
+* Cause 3 (a scale step above 15) is never the first condition of the error
+  list, so no test can see it. The run that starts from ``p_(i-1)`` at 1.0
+  shifts it left by at least 16 places in one step, which takes the state
+  word to 2^48 or beyond and out of the 48-bit range, so cause 1 holds
+  first. ``eng_format`` and ``eng_causes`` prepare steps of 16 and get cause 1.
+* The one-lane slot engine's cause output is compared only at the top
+  (``osc1_bank_refuse``). The ``eng1_*`` vectors carry no cause.
 * ``OBSc_POWER_LO`` read in the cycle that ends a measurement is checked only
   at unit level.
 * That no state register wraps (I2) rests on assertions in simulation. The
@@ -543,3 +552,40 @@ rest of the suite was not run again. The existing scenarios of
    * - ``osc1_start_restart``
      - at N = 3 with every slot past the stable amplitude, a start of a stopped slot and of a running slot on overload restart samples, and a start with a bank swap on a restart sample
      - passed
+
+Time order and band-edge tests
+------------------------------
+
+These tests follow the time order across the 2^64 wrap and the support rule
+of the expansion engine. We ran each through the test runner
+(``dv/scripts/run_tests.py --jobs 2`` with the test names), on the RTL with
+both rules and on the RTL before them. The
+scenarios of ``tx4_center_edges``, ``tx4_swap_overload`` and
+``tx4_swap_overload_lanes`` changed because their order-8 bank at 0.48 and
+the order-6 inverse Chebyshev point are now refused.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - test
+     - what it adds
+     - result
+   * - ``tx4_wrap``
+     - a load at 2^23 before the wrap with a burst start after it beyond the horizon, then a load 9000 cycles before the wrap. Pushes made before the wrap for a swap, a retune with phase reset, a gain change and an unmute after it, a gain 63 samples after the last one across the wrap (spacing), a dither before the last time (order), a mute exactly 128 ahead of ``t_out`` across the wrap, and a dither before the wrap pushed after it (late). A burst across the wrap that stalls at 64 samples before it (16 underflows on both sides), and a burst from 32 before the wrap behind it (102 late samples). Dither on throughout
+     - passed with both rules. Before them the spacing counter reads 0 where 1 is expected, the mute 128 ahead is refused, and the ingress checker fails at the wrap
+   * - ``tx4_bank_refuse``
+     - at carrier 0.48, refusals with causes 6, 1, 2, 4, 5 and 6 in turn, each read in ``STATUS`` and ``IRQ_STATUS`` and followed by a swap that is rejected and counted while the order-4 elliptic bank runs on, then the elliptic order-8 bank with bandwidth 0.02 (``SG`` = 0.51 ``THR`` at e = 2) prepared and swapped in
+     - passed with both rules. Before them the swaps to refused banks apply and the bitstream differs
+   * - ``osc1_bank_refuse``
+     - three running tones, then the inverse Chebyshev order-8 bank at 0.465 with tones near 0.465 (``SG`` = 1.10 ``THR`` in its slot sets) refused with cause 6 and its swap rejected, then the order-6 bank swapped in
+     - passed with both rules. Before them the swap to the refused bank applies and the bitstream differs
+   * - ``eng_refuse``, ``eng_causes``, ``eng_edge_causes``
+     - the engine's ``lf_prep_cause`` against ``eng_ref.py`` for four random refused banks, the format limits and the error banks (causes 1, 2, 4, 5 and 6), and every band-edge bank, with ``THR`` compared after cause 6
+     - passed with both rules. Before them the image does not build, because the engine has no cause output
+   * - ``tx4_center_edges``, ``tx4_swap_overload``, ``tx4_swap_overload_lanes``
+     - the order-8 inverse Chebyshev bank at 0.48 and the order-6 point are prepared, refused with cause 6 and a swap to each is rejected and counted. The swaps on overload restarts now go to the order-8 inverse Chebyshev bank of bandwidth 0.012 at 0.4, which overloads at these levels
+     - passed with both rules. Before them the rejected swaps apply and the bitstream differs after them
+   * - ``loop_random_2``, ``loop_overload``
+     - unchanged plans, which prepare ``cheby2_0.465_0.015_8`` and the order-6 point. ``lf_prep_error`` is now expected high, and the loop core still runs the constants as computed
+     - passed with both rules. Before them ``lf_prep_error`` is low

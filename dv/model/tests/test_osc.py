@@ -625,3 +625,25 @@ def test_sync_load_restarts_running_slots(butter6):
                 assert w.base == ic2_of(words[w.slot])
         runs.append(y[3:])
     assert np.array_equal(runs[0], runs[1])
+
+
+def test_slot_sets_refused_by_their_input_sum():
+    """SG > THR in the slot sets ends preparation with cause 6 in every set."""
+    path = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases" / "loop_banks_random.txt"
+    line = next(line for line in path.read_text().splitlines()
+                if line.startswith("cheby2_0.465_0.015_8 "))
+    image = {name: int(value, 16) for name, value in zip(loop.BANK_FIELDS, line.split()[1:])}
+    words = [of.program_tone(0.465, 0.3, 0.5), of.program_tone(0.4652, 0.3, -1.0),
+             of.program_tone(0.4648, 0.25, 2.0)]
+    sets = osc.prepare(image, words)
+    assert all(cset.error and cset.cause == loop.CAUSE_INPUT_SUM for cset in sets)
+    for cset in sets:
+        sg = max(int((np.abs(g[:, :osc.O1]).sum(axis=0)
+                      + np.abs(cset.f[:osc.O1, osc.O1:]).sum(axis=1)).max())
+                 for g in (cset.g, cset.g_stop))
+        assert cset.thr == 1 << (loop.FRAC + cset.exponent) and sg > cset.thr
+
+    # the butter banks of the OSC1 tests stay far below the rule
+    butter = coef.design_bank("butter", 0.3, 0.02, 6)
+    sets = osc.prepare(butter.image, words)
+    assert not any(cset.error for cset in sets)
