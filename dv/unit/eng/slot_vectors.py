@@ -178,7 +178,22 @@ def error_cases(rng):
     ]
 
 
-GROUPS = {"tones": tone_cases, "extremes": extreme_cases, "errors": error_cases}
+def refused_cases(rng):
+    """Slot sets refused by their input sum, with the error cases and good banks between."""
+    randoms = read_banks("loop_banks_random.txt")
+    refused = randoms["cheby2_0.465_0.015_8"]
+    near = [tone(0.465, 0.3, 0.5), tone(0.4652, 0.3, -1.0), tone(0.4648, 0.25, 2.0)]
+    errors = error_cases(rng)
+    return [
+        ("refused by the input sum", refused, near),
+        errors[1],
+        ("refused with one slot stopped", refused, [STOPPED, near[1], STOPPED]),
+        ("refused with every slot stopped", refused, [STOPPED, STOPPED, STOPPED]),
+    ] + errors
+
+
+GROUPS = {"tones": tone_cases, "extremes": extreme_cases, "errors": error_cases,
+          "refused": refused_cases}
 
 
 def main():
@@ -204,19 +219,26 @@ def main():
             # its constants are not specified
             specified = wide_runs_fit(image, words)
             error = int(sets[0].error or not specified)
+            cause = sets[0].cause
+            if bool(cause) != bool(error):
+                raise ValueError(f"case {number}: cause {cause} with error {error}")
             reset_at = args.reset if args.reset and number % 3 == 1 else 0
             fields = [image.get(name, 0) for name in loop.BANK_FIELDS]
-            out.write(f"{target:x} {error:x} {sets[0].mask:x} {int(specified):x} {reset_at:x}\n")
+            out.write(f"{target:x} {error:x} {sets[0].mask:x} {int(specified):x} {reset_at:x} "
+                      f"{cause:x}\n")
             out.write(" ".join(f"{v:x}" for v in fields) + "\n")
             out.write(" ".join(f"{w.k0:x} {w.k1:x} {w.ic1:x} {w.ic2:x}" for w in words) + "\n")
             for cset, alone in zip(sets, own):
                 narrow, wide = set_words(cset)
-                thr = 0 if alone.error or not specified else alone.thr
+                # THR is written as computed after a refusal by the input sum
+                computed = not alone.error or alone.cause == loop.CAUSE_INPUT_SUM
+                thr = alone.thr if computed and specified else 0
                 ic = [cset.ic1 & IC_MASK, cset.ic2 & IC_MASK]
                 out.write(f"{thr:x}\n")
                 out.write(" ".join(f"{v:x}" for v in narrow) + "\n")
                 out.write(" ".join(f"{v:x}" for v in wide + ic) + "\n")
-            print(f"case {number}: {label}, set {target}, error {error}, specified {int(specified)}, "
+            print(f"case {number}: {label}, set {target}, error {error}, cause {cause}, "
+                  f"specified {int(specified)}, "
                   f"reset at {reset_at}, thr {[c.thr for c in own]}, "
                   f"exponent {[c.exponent for c in own]}")
 

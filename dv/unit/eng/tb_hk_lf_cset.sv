@@ -116,8 +116,9 @@ module tb_hk_lf_cset;
     check_reset_set(1);
 
     for (int number = 0; number < count; number++) begin
-      void'($fscanf(file, "%h %h %h %h %h", target, expect_error, expect_thr, expect_mask,
-                    expect_cause));
+      void'($fscanf(
+          file, "%h %h %h %h %h", target, expect_error, expect_thr, expect_mask, expect_cause
+      ));
       for (int index = 0; index < 15; index++) void'($fscanf(file, "%h", fields[index]));
       for (int index = 0; index < WORDS; index++) void'($fscanf(file, "%h", expect_words[index]));
 
@@ -157,7 +158,8 @@ module tb_hk_lf_cset;
       u_host.check_mask(number, target, expect_mask);
 `ifdef HK_ENG_CAUSE
       if (lf_prep_cause !== expect_cause[CAUSE_W-1:0])
-        u_host.fail($sformatf("case %0d cause %0d, expected %0d", number, lf_prep_cause, expect_cause));
+        u_host.fail($sformatf(
+                    "case %0d cause %0d, expected %0d", number, lf_prep_cause, expect_cause));
 `endif
 
       // Other set untouched

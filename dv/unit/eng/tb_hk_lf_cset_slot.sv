@@ -10,6 +10,7 @@ module tb_hk_lf_cset_slot;
   localparam integer G_WORDS = 32;
   localparam integer H_WORDS = 6;
   localparam integer L_WORDS = 8;
+  localparam integer CAUSE_W = 3;
   localparam integer Z_WORDS = 2;
   localparam integer NARROW = F_WORDS + R_WORDS + G_WORDS + H_WORDS + L_WORDS + Z_WORDS;
   localparam integer WIDE = 4 + 4 + 2;
@@ -31,6 +32,9 @@ module tb_hk_lf_cset_slot;
   wire lf_prep_busy;
   wire lf_prep_done;
   wire lf_prep_error;
+`ifdef HK_ENG_CAUSE
+  wire [CAUSE_W-1:0] lf_prep_cause;
+`endif
   wire [SETS*F_WORDS*HK_K_W-1:0] cset_f;
   wire [SETS*R_WORDS*HK_K_W-1:0] cset_r;
   wire [SETS*G_WORDS*HK_K_W-1:0] cset_g;
@@ -63,6 +67,9 @@ module tb_hk_lf_cset_slot;
       .lf_prep_busy  (lf_prep_busy),
       .lf_prep_done  (lf_prep_done),
       .lf_prep_error (lf_prep_error),
+`ifdef HK_ENG_CAUSE
+      .lf_prep_cause (lf_prep_cause),
+`endif
       .cset_f        (cset_f),
       .cset_r        (cset_r),
       .cset_g        (cset_g),
@@ -146,6 +153,7 @@ module tb_hk_lf_cset_slot;
   integer expect_mask;
   integer specified;
   integer reset_at;
+  integer expect_cause;
   logic [31:0] fields[15];
   logic [31:0] words[4*HK_OSC_SLOTS];
   logic [HK_S_W-1:0] expect_thr[HK_OSC_SLOTS];
@@ -169,8 +177,15 @@ module tb_hk_lf_cset_slot;
 
     for (int number = 0; number < count; number++) begin
       if ($fscanf(
-              file, "%h %h %h %h %h", target, expect_error, expect_mask, specified, reset_at
-          ) != 5)
+              file,
+              "%h %h %h %h %h %h",
+              target,
+              expect_error,
+              expect_mask,
+              specified,
+              reset_at,
+              expect_cause
+          ) != 6)
         u_host.fail("case header");
       for (int index = 0; index < 15; index++) void'($fscanf(file, "%h", fields[index]));
       for (int index = 0; index < 4 * HK_OSC_SLOTS; index++)
@@ -223,6 +238,11 @@ module tb_hk_lf_cset_slot;
 
       // Results of the three slot sets
       u_host.check_error(number, expect_error);
+`ifdef HK_ENG_CAUSE
+      if (lf_prep_cause !== expect_cause[CAUSE_W-1:0])
+        u_host.fail($sformatf(
+                    "case %0d cause %0d, expected %0d", number, lf_prep_cause, expect_cause));
+`endif
       // Constants of a bank outside the format are not specified
       for (int s = 0; s < HK_OSC_SLOTS && specified != 0; s++) begin
         for (int index = 0; index < NARROW; index++) begin

@@ -89,3 +89,11 @@ eng1_slot_errors_TOP  := tb_hk_lf_cset_slot
 eng1_slot_errors_SRC  := $(ENG1_SRC)
 eng1_slot_errors_ARGS :=
 eng1_slot_errors_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/slot_vectors.py --group errors --seed 2 --reset 1500 --out vectors.hex
+
+# Slot sets refused by their input sum and the error cases, on the engine's lf_prep_cause
+TESTS += eng1_slot_causes
+eng1_slot_causes_TOP    := tb_hk_lf_cset_slot
+eng1_slot_causes_SRC    := $(ENG1_SRC)
+eng1_slot_causes_ARGS   :=
+eng1_slot_causes_VFLAGS := +define+HK_ENG_CAUSE
+eng1_slot_causes_PRE    := $(PYTHON) $(CURDIR)/dv/unit/eng/slot_vectors.py --group refused --seed 3 --reset 900 --out vectors.hex
