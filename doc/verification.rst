@@ -152,9 +152,9 @@ top.
      - a push made before the wrap for a time after it, exactly 128 ahead, a push made after the wrap for a time before it (late), order and spacing refusals across the wrap, a swap, a retune with phase reset, a gain change and an unmute applied after the wrap from pushes made before it, a burst across the wrap whose slots underflow on both sides, late samples on both sides, a start after the wrap beyond the horizon, dither on across the wrap
    * - C7
      - preparation refuses a bank with ``SG > THR`` (cause 6), and ``STATUS.PREP_CAUSE`` names the first error condition
-     - ``tx4_bank_refuse``, ``tx4_center_edges``, ``tx4_swap_overload``, ``tx4_swap_overload_lanes``, ``eng_refuse``, ``eng_causes``, ``eng_edge_causes``, ``eng_edge_banks``, ``eng_format``, ``loop_random_2``, ``loop_overload``, ``py:dv/model/tests/test_coef_edges.py``, ``py:dv/model/tests/test_loop.py``
+     - ``tx4_bank_refuse``, ``osc1_bank_refuse``, ``tx4_center_edges``, ``tx4_swap_overload``, ``tx4_swap_overload_lanes``, ``eng_refuse``, ``eng_causes``, ``eng_edge_causes``, ``eng1_slot_causes``, ``eng_edge_banks``, ``eng_format``, ``loop_random_2``, ``loop_overload``, ``py:dv/model/tests/test_coef_edges.py``, ``py:dv/model/tests/test_loop.py``
      - B, R
-     - causes 1, 2, 4, 5 and 6 at the engine and in ``STATUS``, a swap rejected and counted after each refusal, ``THR`` as computed after cause 6, cause 0 and ``READY`` after a good preparation that follows a refusal, the supported bank nearest the rule (``SG`` = 0.51 ``THR`` at e = 2). Cause 3 cannot occur, see Gaps
+     - causes 1, 2, 4, 5 and 6 at the engine and in ``STATUS``, a swap rejected and counted after each refusal, ``THR`` as computed after cause 6, cause 0 and ``READY`` after a good preparation that follows a refusal, the supported bank nearest the rule (``SG`` = 0.51 ``THR`` at e = 2), an OSC1 bank refused with one slot running and accepted with every slot stopped. Cause 3 cannot occur, see Gaps
    * - RS1
      - the block in reset: ``pready`` and ``s_axis_tready`` low, ``out_lane`` 0101, no transfer accepted. There is one clock domain, so ``rst_n`` is the only reset
      - ``tx4_reset``, ``tx4_reset_states``, ``osc1_reset``
@@ -477,7 +477,7 @@ top.
      - each refused write, each interrupt bit, counter saturation (unit level)
    * - F13
      - OSC1 slots, starts, stops and tones
-     - ``osc1_*`` (22 tests), ``osc_*`` (8 tests), ``loop1_*`` (18 tests), ``eng1_slot_sets``, ``eng1_slot_extremes``, ``eng1_slot_errors``, ``reg_osc1_*``
+     - ``osc1_*`` (22 tests), ``osc_*`` (8 tests), ``loop1_*`` (18 tests), ``eng1_slot_sets``, ``eng1_slot_extremes``, ``eng1_slot_errors``, ``eng1_slot_causes``, ``reg_osc1_*``
      - B, R, M
      - start on each slot for N = 1 to 3, off-slot start, stop of a stopped slot, ``OSC_SLOTS`` write rules, tone frequency, amplitude and phase
 
@@ -510,8 +510,6 @@ new tests below.
   shifts it left by at least 16 places in one step, which takes the state
   word to 2^48 or beyond and out of the 48-bit range, so cause 1 holds
   first. ``eng_format`` and ``eng_causes`` prepare steps of 16 and get cause 1.
-* The one-lane slot engine's cause output is compared only at the top
-  (``osc1_bank_refuse``). The ``eng1_*`` vectors carry no cause.
 * ``OBSc_POWER_LO`` read in the cycle that ends a measurement is checked only
   at unit level.
 * That no state register wraps (I2) rests on assertions in simulation. The
@@ -583,6 +581,9 @@ the order-6 inverse Chebyshev point are now refused.
    * - ``eng_refuse``, ``eng_causes``, ``eng_edge_causes``
      - the engine's ``lf_prep_cause`` against ``eng_ref.py`` for four random refused banks, the format limits and the error banks (causes 1, 2, 4, 5 and 6), and every band-edge bank, with ``THR`` compared after cause 6
      - passed with both rules. Before them the image does not build, because the engine has no cause output
+   * - ``eng1_slot_causes``
+     - the slot engine's ``lf_prep_cause`` against the OSC1 model for the bank at 0.465 with three tones and with one (cause 6), with every slot stopped (no error), and the cases of ``eng1_slot_errors`` (causes 1, 2 and 4), with resets in mid-preparation
+     - passed with both rules. Before them the image does not build
    * - ``tx4_center_edges``, ``tx4_swap_overload``, ``tx4_swap_overload_lanes``
      - the order-8 inverse Chebyshev bank at 0.48 and the order-6 point are prepared, refused with cause 6 and a swap to each is rejected and counted. The swaps on overload restarts now go to the order-8 inverse Chebyshev bank of bandwidth 0.012 at 0.4, which overloads at these levels
      - passed with both rules. Before them the rejected swaps apply and the bitstream differs after them
