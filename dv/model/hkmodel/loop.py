@@ -18,7 +18,7 @@ view: block index, base values, candidate offsets, the chain state resolved
 in that block (even blocks), the overload flags and the restarts applied.
 
 ``prepare(image)`` runs the expansion engine alone and returns a ``ConstSet``
-(derived constants, threshold, mask and the error flag).
+(derived constants, threshold, mask, the error flag and its cause code).
 """
 
 from dataclasses import dataclass, field
