@@ -154,7 +154,7 @@ top.
      - preparation refuses a bank with ``SG > THR`` (cause 6), and ``STATUS.PREP_CAUSE`` names the first error condition
      - ``tx4_bank_refuse``, ``osc1_bank_refuse``, ``tx4_center_edges``, ``tx4_swap_overload``, ``tx4_swap_overload_lanes``, ``eng_refuse``, ``eng_causes``, ``eng_edge_causes``, ``eng1_slot_causes``, ``eng_edge_banks``, ``eng_format``, ``loop_random_2``, ``loop_overload``, ``py:dv/model/tests/test_coef_edges.py``, ``py:dv/model/tests/test_loop.py``
      - B, R
-     - causes 1, 2, 4, 5 and 6 at the engine and in ``STATUS``, a swap rejected and counted after each refusal, ``THR`` as computed after cause 6, cause 0 and ``READY`` after a good preparation that follows a refusal, the supported bank nearest the rule (``SG`` = 0.51 ``THR`` at e = 2), an OSC1 bank refused with one slot running and accepted with every slot stopped. Cause 3 cannot occur, see Gaps
+     - causes 1, 2, 4, 5 and 6 at the engine and in ``STATUS``, a swap rejected and counted after each refusal, ``THR`` as computed after cause 6, cause 0 and ``READY`` after a good preparation that follows a refusal, the supported bank nearest the rule (``SG`` = 0.51 ``THR`` at e = 2), an OSC1 bank refused with one slot running and accepted with every slot stopped. Cause 3 is reported ahead of a state range error for a scale step of 16 (``eng_format``, ``eng_causes``)
    * - RS1
      - the block in reset: ``pready`` and ``s_axis_tready`` low, ``out_lane`` 0101, no transfer accepted. There is one clock domain, so ``rst_n`` is the only reset
      - ``tx4_reset``, ``tx4_reset_states``, ``osc1_reset``
@@ -505,11 +505,6 @@ new tests below.
 * Target 3 is measured on ``hk_loop`` with its input from a file. At the top
   the front end is covered by the bit-exact tests and by its own error figure,
   and no SNR is taken from the bitstream of ``hk_tx4``.
-* Cause 3 (a scale step above 15) is never the first condition of the error
-  list, so no test can see it. The run that starts from ``p_(i-1)`` at 1.0
-  shifts it left by at least 16 places in one step, which takes the state
-  word to 2^48 or beyond and out of the 48-bit range, so cause 1 holds
-  first. ``eng_format`` and ``eng_causes`` prepare steps of 16 and get cause 1.
 * ``OBSc_POWER_LO`` read in the cycle that ends a measurement is checked only
   at unit level.
 * That no state register wraps (I2) rests on assertions in simulation. The

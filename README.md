@@ -276,15 +276,4 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
 * Mutant M31 in `hk_obs_power` changes only an internal settled flag that no
   port of `hk_obs` reads. It is killed by the bound checker's assertion that
   the power sum holds while that flag is up, not by a difference at the ports.
-* The tests of the time order across the wrap and of the band-edge refusal
-  (`tx4_wrap`, `tx4_bank_refuse`, `osc1_bank_refuse`, `eng_refuse`,
-  `eng_causes`, `eng_edge_causes`, `eng1_slot_causes`) need the engine's cause
-  output, the refusal by the input sum and the wrapped time compares of
-  `hk_seq` and `hk_ing`, and fail without them. The tests whose expected
-  values changed with the support rule (`tx4_center_edges`,
-  `tx4_swap_overload`, `tx4_swap_overload_lanes`, `eng_format`,
-  `eng_edge_banks`, `loop_random_2`, `loop_overload`) also fail without these
-  RTL changes, and are not waived.
-* PREP_CAUSE 3 (a scale step above 15) is never the first cause, because such
-  a step takes the engine's impulse run past 48 bits first (cause 1).
 * Coverage is not measured, and there is no layout run.
