@@ -9,8 +9,8 @@ module hk_lf (
     time_restart_early,
     seq_swap_valid,
     seq_swap_lane,
-    osc_slot,
-    osc_round_odd,
+    osc_slot_next,
+    osc_round_odd_next,
     osc_running,
     osc_load_valid,
     osc_load_run,
@@ -70,8 +70,8 @@ module hk_lf (
   input wire time_restart_early;
   input wire seq_swap_valid;
   input wire [LANE_W-1:0] seq_swap_lane;
-  input wire [HK_OSC_SLOT_W-1:0] osc_slot;
-  input wire osc_round_odd;
+  input wire [HK_OSC_SLOT_W-1:0] osc_slot_next;
+  input wire osc_round_odd_next;
   input wire [SLOTS-1:0] osc_running;
   input wire osc_load_valid;
   input wire osc_load_run;
@@ -272,7 +272,7 @@ module hk_lf (
       assign lf_osc_sum   = {OBLOCK_W{1'b0}};
       assign lf_osc_carry = {OBLOCK_W{1'b0}};
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused = &{1'b0, osc_slot, osc_round_odd, osc_running, osc_load_valid, osc_load_run,
+      wire unused = &{1'b0, osc_slot_next, osc_round_odd_next, osc_running, osc_load_valid, osc_load_run,
                       osc_clear};
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_one
@@ -329,8 +329,8 @@ module hk_lf (
           .rst_n             (rst_n),
           .time_restart_early(time_restart_early),
           .seq_swap_valid    (seq_swap_valid),
-          .osc_slot          (osc_slot),
-          .osc_round_odd     (osc_round_odd),
+          .osc_slot_next     (osc_slot_next),
+          .osc_round_odd_next(osc_round_odd_next),
           .osc_running       (osc_running),
           .osc_load_valid    (osc_load_valid),
           .osc_clear         (osc_clear),

@@ -9,8 +9,8 @@ module hk_lf_slot (
     rst_n,
     time_restart_early,
     seq_swap_valid,
-    osc_slot,
-    osc_round_odd,
+    osc_slot_next,
+    osc_round_odd_next,
     osc_running,
     osc_load_valid,
     osc_clear,
@@ -76,8 +76,8 @@ module hk_lf_slot (
   input wire rst_n;
   input wire time_restart_early;
   input wire seq_swap_valid;
-  input wire [SLOT_W-1:0] osc_slot;
-  input wire osc_round_odd;
+  input wire [SLOT_W-1:0] osc_slot_next;
+  input wire osc_round_odd_next;
   input wire [SLOTS-1:0] osc_running;
   input wire osc_load_valid;
   input wire osc_clear;
@@ -145,33 +145,33 @@ module hk_lf_slot (
   wire ctl_bank_d3;
 
   hk_lf_slot_ctl u_ctl (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .time_restart  (restart_copy[1]),
-      .seq_swap_valid(seq_swap_valid),
-      .osc_slot      (osc_slot),
-      .osc_round_odd (osc_round_odd),
-      .osc_running   (osc_running),
-      .osc_load_valid(osc_load_valid),
-      .osc_clear     (osc_clear),
-      .stab_restart  (stab_restart),
-      .ctl_set_d4    (ctl_set_d4),
-      .ctl_run_d4    (ctl_run_d4),
-      .ctl_keep_d4   (ctl_keep_d4),
-      .ctl_init_d4   (ctl_init_d4),
-      .ctl_even_d4   (ctl_even_d4),
-      .ctl_copy_d4   (ctl_copy_d4),
-      .ctl_slot_d4   (ctl_slot_d4),
-      .ctl_bypass_d4 (ctl_bypass_d4),
-      .ctl_slot_d3   (ctl_slot_d3),
-      .ctl_even_d3   (ctl_even_d3),
-      .ctl_set_d3    (ctl_set_d3),
-      .ctl_run_d3    (ctl_run_d3),
-      .ctl_restart_d3(ctl_restart_d3),
-      .ctl_same_d3   (ctl_same_d3),
-      .ctl_slot_d2   (ctl_slot_d2),
-      .ctl_valid_d2  (ctl_valid_d2),
-      .ctl_bank_d3   (ctl_bank_d3)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .time_restart      (restart_copy[1]),
+      .seq_swap_valid    (seq_swap_valid),
+      .osc_slot_next     (osc_slot_next),
+      .osc_round_odd_next(osc_round_odd_next),
+      .osc_running       (osc_running),
+      .osc_load_valid    (osc_load_valid),
+      .osc_clear         (osc_clear),
+      .stab_restart      (stab_restart),
+      .ctl_set_d4        (ctl_set_d4),
+      .ctl_run_d4        (ctl_run_d4),
+      .ctl_keep_d4       (ctl_keep_d4),
+      .ctl_init_d4       (ctl_init_d4),
+      .ctl_even_d4       (ctl_even_d4),
+      .ctl_copy_d4       (ctl_copy_d4),
+      .ctl_slot_d4       (ctl_slot_d4),
+      .ctl_bypass_d4     (ctl_bypass_d4),
+      .ctl_slot_d3       (ctl_slot_d3),
+      .ctl_even_d3       (ctl_even_d3),
+      .ctl_set_d3        (ctl_set_d3),
+      .ctl_run_d3        (ctl_run_d3),
+      .ctl_restart_d3    (ctl_restart_d3),
+      .ctl_same_d3       (ctl_same_d3),
+      .ctl_slot_d2       (ctl_slot_d2),
+      .ctl_valid_d2      (ctl_valid_d2),
+      .ctl_bank_d3       (ctl_bank_d3)
   );
 
   // Constant selection

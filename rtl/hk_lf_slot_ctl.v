@@ -8,8 +8,8 @@ module hk_lf_slot_ctl (
     rst_n,
     time_restart,
     seq_swap_valid,
-    osc_slot,
-    osc_round_odd,
+    osc_slot_next,
+    osc_round_odd_next,
     osc_running,
     osc_load_valid,
     osc_clear,
@@ -55,8 +55,8 @@ module hk_lf_slot_ctl (
   input wire rst_n;
   input wire time_restart;
   input wire seq_swap_valid;
-  input wire [SLOT_W-1:0] osc_slot;
-  input wire osc_round_odd;
+  input wire [SLOT_W-1:0] osc_slot_next;
+  input wire osc_round_odd_next;
   input wire [SLOTS-1:0] osc_running;
   input wire osc_load_valid;
   input wire osc_clear;
@@ -107,12 +107,35 @@ module hk_lf_slot_ctl (
   reg [D_IN-1:D_SEL] clear_q;
   reg load_cycle;
 
+  // Slot and parity at the loop input
+  // hk_osc gives them a cycle early, so they and the slot-count decode below
+  // start at flops here. They reset as the slot counter does, to slot 0 of
+  // sample 7 at N = 1.
+  localparam integer ODD_AT_RESET = HK_OSC_D_LOOP % 2;
+
+  reg [SLOT_W-1:0] loop_slot;
+  reg loop_odd;
+  reg slots_two;
+  reg slots_three;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_slot   <= SLOT_0;
+      loop_odd    <= ODD_AT_RESET[0];
+      slots_two   <= 1'b0;
+      slots_three <= 1'b0;
+    end else begin
+      loop_slot   <= osc_slot_next;
+      loop_odd    <= osc_round_odd_next;
+      slots_two   <= (osc_slot_next == SLOT_1) & osc_round_odd_next;
+      slots_three <= (osc_slot_next == SLOT_1) & ~osc_round_odd_next;
+    end
+  end
+
   // Samples 3 to 6 of a load cycle
   // They entered the pipeline before the load, numbered from the old sync.
   // The loop input already holds sample 7 of the new numbering, and its slot
   // and parity tell N apart: (0, odd) for 1, (1, odd) for 2, (1, even) for 3.
-  wire slots_two = (osc_slot == SLOT_1) & osc_round_odd;
-  wire slots_three = (osc_slot == SLOT_1) & ~osc_round_odd;
   wire [SLOT_W-1:0] load_slot_3 = slots_two ? SLOT_1 : SLOT_0;
   wire [SLOT_W-1:0] load_slot_4 = slots_three ? SLOT_1 : SLOT_0;
   wire [SLOT_W-1:0] load_slot_5 = slots_two ? SLOT_1 : (slots_three ? SLOT_2 : SLOT_0);
@@ -136,20 +159,20 @@ module hk_lf_slot_ctl (
       swap_q         <= {(D_IN - D_SEL) {1'b0}};
       clear_q        <= {(D_IN - D_SEL) {1'b0}};
     end else if (load_cycle) begin
-      slot_q[D_IN-1] <= osc_slot;
+      slot_q[D_IN-1] <= loop_slot;
       slot_q[D_IN-2] <= SLOT_0;
       slot_q[D_SEL]  <= load_slot_5;
-      odd_q          <= {osc_round_odd, load_odd_6, load_odd_5};
-      run_q          <= {osc_running[osc_slot], osc_running[SLOT_0], osc_running[load_slot_5]};
+      odd_q          <= {loop_odd, load_odd_6, load_odd_5};
+      run_q          <= {osc_running[loop_slot], osc_running[SLOT_0], osc_running[load_slot_5]};
       own_q          <= {osc_load_valid, 2'b00};
       swap_q         <= {seq_swap_valid, 2'b00};
       clear_q        <= {osc_clear, 2'b00};
     end else begin
-      slot_q[D_IN-1] <= osc_slot;
+      slot_q[D_IN-1] <= loop_slot;
       slot_q[D_IN-2] <= slot_q[D_IN-1];
       slot_q[D_SEL]  <= slot_q[D_IN-2];
-      odd_q          <= {osc_round_odd, odd_q[D_IN-1:D_SEL+1]};
-      run_q          <= {osc_running[osc_slot], run_q[D_IN-1:D_SEL+1]};
+      odd_q          <= {loop_odd, odd_q[D_IN-1:D_SEL+1]};
+      run_q          <= {osc_running[loop_slot], run_q[D_IN-1:D_SEL+1]};
       own_q          <= {osc_load_valid, own_q[D_IN-1:D_SEL+1]};
       swap_q         <= {seq_swap_valid, swap_q[D_IN-1:D_SEL+1]};
       clear_q        <= {osc_clear, clear_q[D_IN-1:D_SEL+1]};

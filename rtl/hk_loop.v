@@ -8,8 +8,8 @@ module hk_loop (
     time_restart_early,
     seq_swap_valid,
     seq_swap_lane,
-    osc_slot,
-    osc_round_odd,
+    osc_slot_next,
+    osc_round_odd_next,
     osc_running,
     osc_load_valid,
     osc_load_run,
@@ -57,8 +57,8 @@ module hk_loop (
   input wire time_restart_early;
   input wire seq_swap_valid;
   input wire [LANE_W-1:0] seq_swap_lane;
-  input wire [HK_OSC_SLOT_W-1:0] osc_slot;
-  input wire osc_round_odd;
+  input wire [HK_OSC_SLOT_W-1:0] osc_slot_next;
+  input wire osc_round_odd_next;
   input wire [SLOTS-1:0] osc_running;
   input wire osc_load_valid;
   input wire osc_load_run;
@@ -113,8 +113,8 @@ module hk_loop (
       .time_restart_early(time_restart_early),
       .seq_swap_valid    (seq_swap_valid),
       .seq_swap_lane     (seq_swap_lane),
-      .osc_slot          (osc_slot),
-      .osc_round_odd     (osc_round_odd),
+      .osc_slot_next     (osc_slot_next),
+      .osc_round_odd_next(osc_round_odd_next),
       .osc_running       (osc_running),
       .osc_load_valid    (osc_load_valid),
       .osc_load_run      (osc_load_run),

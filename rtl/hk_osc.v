@@ -4,7 +4,8 @@
 // itself. hk_seq carries accepted oscillator commands on the command-stage tap,
 // and we delay them to the loop input (D = 7) as slot restarts and on to the
 // lane port for the status. A slot counter, cleared at reset and at every sync
-// load, names the slot and round parity of the sample at the loop input.
+// load, names the slot and round parity of the sample that enters the loop
+// input at the next edge.
 module hk_osc (
     clk,
     rst_n,
@@ -34,8 +35,8 @@ module hk_osc (
     osc_push_done,
     osc_push_error,
     osc_rej_slot,
-    osc_slot,
-    osc_round_odd,
+    osc_slot_next,
+    osc_round_odd_next,
     osc_running,
     osc_load_valid,
     osc_load_run,
@@ -120,8 +121,8 @@ module hk_osc (
   output wire osc_push_done;
   output wire osc_push_error;
   output reg osc_rej_slot;
-  output reg [SLOT_W-1:0] osc_slot;
-  output reg osc_round_odd;
+  output wire [SLOT_W-1:0] osc_slot_next;
+  output wire osc_round_odd_next;
   output reg [SLOTS-1:0] osc_running;
   output wire osc_load_valid;
   output wire osc_load_run;
@@ -477,23 +478,23 @@ module hk_osc (
     end
   end
 
+  // The loop registers the slot and parity of the next cycle itself
+  assign osc_slot_next      = slot_of(phase6_next, phase4_next[0], slots_next);
+  assign osc_round_odd_next = round_odd_of(phase6_next, phase4_next, slots_next);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase6        <= PHASE6_START;
-      phase4        <= PHASE4_START;
-      slots_now     <= SLOTS_ONE;
-      slots_wait    <= {WAIT_W{1'b0}};
-      slots_guard   <= {WAIT_W{1'b0}};
-      osc_slot      <= {SLOT_W{1'b0}};
-      osc_round_odd <= PHASE4_START[0];
-      osc_clear     <= 1'b0;
+      phase6      <= PHASE6_START;
+      phase4      <= PHASE4_START;
+      slots_now   <= SLOTS_ONE;
+      slots_wait  <= {WAIT_W{1'b0}};
+      slots_guard <= {WAIT_W{1'b0}};
+      osc_clear   <= 1'b0;
     end else begin
-      phase6        <= phase6_next;
-      phase4        <= phase4_next;
-      slots_now     <= slots_next;
-      osc_slot      <= slot_of(phase6_next, phase4_next[0], slots_next);
-      osc_round_odd <= round_odd_of(phase6_next, phase4_next, slots_next);
-      osc_clear     <= slots_take & ~time_restart;
+      phase6    <= phase6_next;
+      phase4    <= phase4_next;
+      slots_now <= slots_next;
+      osc_clear <= slots_take & ~time_restart;
       if (time_restart) begin
         slots_wait <= {WAIT_W{1'b0}};
       end else if (slots_write) begin

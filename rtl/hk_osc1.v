@@ -134,8 +134,8 @@ module hk_osc1 (
   wire osc_push_error;
   wire osc_rej_slot;
   wire osc_flush;
-  wire [HK_OSC_SLOT_W-1:0] osc_slot;
-  wire osc_round_odd;
+  wire [HK_OSC_SLOT_W-1:0] osc_slot_next;
+  wire osc_round_odd_next;
   wire [HK_OSC_SLOTS-1:0] osc_running;
   wire osc_load_valid;
   wire osc_load_run;
@@ -293,8 +293,8 @@ module hk_osc1 (
       .osc_push_done     (osc_push_done),
       .osc_push_error    (osc_push_error),
       .osc_rej_slot      (osc_rej_slot),
-      .osc_slot          (osc_slot),
-      .osc_round_odd     (osc_round_odd),
+      .osc_slot_next     (osc_slot_next),
+      .osc_round_odd_next(osc_round_odd_next),
       .osc_running       (osc_running),
       .osc_load_valid    (osc_load_valid),
       .osc_load_run      (osc_load_run),
@@ -382,8 +382,8 @@ module hk_osc1 (
       .reg_prep_d        (reg_prep_d),
       .reg_prep_a        (reg_prep_a),
       .reg_prep_b        (reg_prep_b),
-      .osc_slot          (osc_slot),
-      .osc_round_odd     (osc_round_odd),
+      .osc_slot_next     (osc_slot_next),
+      .osc_round_odd_next(osc_round_odd_next),
       .osc_running       (osc_running),
       .osc_load_valid    (osc_load_valid),
       .osc_load_run      (osc_load_run),

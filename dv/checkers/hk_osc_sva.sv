@@ -23,8 +23,8 @@ module hk_osc_sva (
     input logic osc_push_done,
     input logic osc_push_error,
     input logic osc_rej_slot,
-    input logic [1:0] osc_slot,
-    input logic osc_round_odd,
+    input logic [1:0] osc_slot_next,
+    input logic osc_round_odd_next,
     input logic [2:0] osc_running,
     input logic osc_load_valid,
     input logic osc_clear,
@@ -49,7 +49,20 @@ module hk_osc_sva (
   logic rst_prev;
   logic [1:0] slot_prev;
   logic round_prev;
-  logic [1:0] slots_now_prev;
+
+  // Slot and parity at the loop input, as the slot core registers them
+  logic [1:0] osc_slot;
+  logic osc_round_odd;
+
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      osc_slot <= 2'd0;
+      osc_round_odd <= (LOOP_DEPTH % 2) == 1;
+    end else begin
+      osc_slot <= osc_slot_next;
+      osc_round_odd <= osc_round_odd_next;
+    end
+  logic [ 1:0] slots_now_prev;
   logic [63:0] expect_held;
   logic [63:0] expect_sync;
 

@@ -19,8 +19,8 @@ module hk_stab_fv #(
     input logic time_phase,
     input logic seq_swap_valid,
     input logic [HK_LANE_W-1:0] seq_swap_lane,
-    input logic [HK_OSC_SLOT_W-1:0] osc_slot,
-    input logic osc_round_odd,
+    input logic [HK_OSC_SLOT_W-1:0] osc_slot_next,
+    input logic osc_round_odd_next,
     input logic [HK_OSC_SLOTS-1:0] osc_running,
     input logic osc_load_valid,
     input logic osc_clear
@@ -268,36 +268,36 @@ module hk_stab_fv #(
       logic [HK_OSC_SLOTS-1:0] owed = '0;
 
       always_comb begin
-        assume (osc_slot < HK_OSC_SLOT_W'(HK_OSC_SLOTS));
+        assume (osc_slot_next < HK_OSC_SLOT_W'(HK_OSC_SLOTS));
       end
 
       hk_lf_slot_ctl u_ctl (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .time_restart  (time_restart),
-          .seq_swap_valid(seq_swap_valid),
-          .osc_slot      (osc_slot),
-          .osc_round_odd (osc_round_odd),
-          .osc_running   (osc_running),
-          .osc_load_valid(osc_load_valid),
-          .osc_clear     (osc_clear),
-          .stab_restart  (stab_restart),
-          .ctl_set_d4    (),
-          .ctl_run_d4    (),
-          .ctl_keep_d4   (),
-          .ctl_init_d4   (),
-          .ctl_even_d4   (),
-          .ctl_slot_d4   (),
-          .ctl_bypass_d4 (),
-          .ctl_slot_d3   (ctl_slot_d3),
-          .ctl_even_d3   (),
-          .ctl_set_d3    (),
-          .ctl_run_d3    (),
-          .ctl_restart_d3(ctl_restart_d3),
-          .ctl_same_d3   (),
-          .ctl_slot_d2   (),
-          .ctl_valid_d2  (),
-          .ctl_bank_d3   ()
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .time_restart      (time_restart),
+          .seq_swap_valid    (seq_swap_valid),
+          .osc_slot_next     (osc_slot_next),
+          .osc_round_odd_next(osc_round_odd_next),
+          .osc_running       (osc_running),
+          .osc_load_valid    (osc_load_valid),
+          .osc_clear         (osc_clear),
+          .stab_restart      (stab_restart),
+          .ctl_set_d4        (),
+          .ctl_run_d4        (),
+          .ctl_keep_d4       (),
+          .ctl_init_d4       (),
+          .ctl_even_d4       (),
+          .ctl_slot_d4       (),
+          .ctl_bypass_d4     (),
+          .ctl_slot_d3       (ctl_slot_d3),
+          .ctl_even_d3       (),
+          .ctl_set_d3        (),
+          .ctl_run_d3        (),
+          .ctl_restart_d3    (ctl_restart_d3),
+          .ctl_same_d3       (),
+          .ctl_slot_d2       (),
+          .ctl_valid_d2      (),
+          .ctl_bank_d3       ()
       );
 
       wire [HK_OSC_SLOTS-1:0] slot_d3_onehot = HK_OSC_SLOTS'(1) << ctl_slot_d3;

@@ -17,8 +17,9 @@ module tb_hk_loop1;
   logic seq_dith_enable = 1'b0;
   logic [3:0] seq_dith_level = '0;
   logic [30:0] reg_dither_seed = 31'd1;
-  logic [1:0] osc_slot = '0;
-  logic osc_round_odd = 1'b1;
+  logic [1:0] osc_slot_next = '0;
+  logic stim_odd_next = 1'b1;
+  wire osc_round_odd_next;
   logic [2:0] osc_running = '0;
   logic osc_load_valid = 1'b0;
   logic osc_load_run = 1'b0;
@@ -50,8 +51,8 @@ module tb_hk_loop1;
       .time_restart_early(time_restart_early),
       .seq_swap_valid    (seq_swap_valid),
       .seq_swap_lane     (1'b0),
-      .osc_slot          (osc_slot),
-      .osc_round_odd     (osc_round_odd),
+      .osc_slot_next     (osc_slot_next),
+      .osc_round_odd_next(osc_round_odd_next),
       .osc_running       (osc_running),
       .osc_load_valid    (osc_load_valid),
       .osc_load_run      (osc_load_run),
@@ -159,6 +160,7 @@ module tb_hk_loop1;
 
   // The loop runs idle at N = 1 while the bank is prepared, so the round parity alternates
   logic idle_run = 1'b0;
+  logic osc_round_odd = 1'b1;
   always @(posedge clk) if (idle_run) osc_round_odd <= ~osc_round_odd;
 
   task automatic seed_only(input string path);
@@ -166,6 +168,13 @@ module tb_hk_loop1;
     read_seed(path, fd);
     $fclose(fd);
   endtask
+`endif
+
+  // Parity of the next cycle, toggled while the loop runs idle
+`ifdef LOOP1_REAL_CSET
+  assign osc_round_odd_next = idle_run ? ~osc_round_odd : stim_odd_next;
+`else
+  assign osc_round_odd_next = stim_odd_next;
 `endif
 
   // Cycle loop
@@ -187,9 +196,21 @@ module tb_hk_loop1;
     if (fd == 0) $fatal(1, "cannot open %s", stim_path);
     void'($fscanf(fd, "%d %d", cycles, model_overloads));
 
+    // The stimulus is read ahead, because the loop takes the restart, the slot
+    // and the parity one cycle early
+    rows = new[cycles * 13];
+    for (int c = 0; c < cycles; c++) begin
+      for (int k = 0; k < 13; k++) begin
+        if ($fscanf(fd, "%d", rows[c*13+k]) != 1) $fatal(1, "stimulus ends at cycle %0d", c);
+      end
+    end
+    if (cycles > 0 && rows[0][0]) $fatal(1, "restart in the first cycle");
+
 `ifndef LOOP1_REAL_CSET
     load_sets(sets_path);
     repeat (3) @(negedge clk);
+    // The first cycle after reset holds the slot and parity of reset
+    if (cycles > 0 && (rows[5] != 0 || rows[6] != 1)) $fatal(1, "first cycle is not slot 0, odd");
 `else
     // Prepare after reset, then restart the loop with a load, which from the
     // zero set and stopped slots is the same start as a reset
@@ -200,19 +221,16 @@ module tb_hk_loop1;
     repeat (2) @(negedge clk);
     prepare_bank("prep.txt");
     idle_run = 1'b0;
+    stim_odd_next = osc_round_odd;
     time_restart_early = 1'b1;
     @(negedge clk);
     time_restart_early = 1'b0;
+    if (cycles > 0) begin
+      osc_slot_next = rows[5][1:0];
+      stim_odd_next = rows[6][0];
+    end
     @(negedge clk);
 `endif
-    // The stimulus is read ahead, because the loop takes the restart one cycle early
-    rows = new[cycles * 13];
-    for (int c = 0; c < cycles; c++) begin
-      for (int k = 0; k < 13; k++) begin
-        if ($fscanf(fd, "%d", rows[c*13+k]) != 1) $fatal(1, "stimulus ends at cycle %0d", c);
-      end
-    end
-    if (cycles > 0 && rows[0][0]) $fatal(1, "restart in the first cycle");
     for (int c = 0; c < cycles; c++) begin
       for (int k = 0; k < 13; k++) v[k] = rows[c*13+k];
       rst_n              = 1'b1;
@@ -221,12 +239,14 @@ module tb_hk_loop1;
       seq_dith_valid     = v[2][0];
       seq_dith_enable    = v[3][0];
       seq_dith_level     = v[4][3:0];
-      osc_slot           = v[5][1:0];
-      osc_round_odd      = v[6][0];
-      osc_running        = v[7][2:0];
-      osc_load_valid     = v[8][0];
-      osc_load_run       = v[9][0];
-      osc_clear          = v[10][0];
+      if (c + 1 < cycles) begin
+        osc_slot_next = rows[(c+1)*13+5][1:0];
+        stim_odd_next = rows[(c+1)*13+6][0];
+      end
+      osc_running    = v[7][2:0];
+      osc_load_valid = v[8][0];
+      osc_load_run   = v[9][0];
+      osc_clear      = v[10][0];
       // A restart pulse belongs to the sample now at D = 1, counted only if the model has it
       if (v[11] != 0) begin
         checked++;

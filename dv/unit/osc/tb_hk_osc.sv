@@ -48,12 +48,25 @@ module tb_hk_osc;
   wire [3*K1_W-1:0] osc_prep_k1;
   wire [3*20-1:0] osc_prep_ic1;
   wire [3*20-1:0] osc_prep_ic2;
-  wire [1:0] osc_slot;
-  wire osc_round_odd;
+  wire [1:0] osc_slot_next;
+  wire osc_round_odd_next;
   wire [2:0] osc_running;
   wire osc_load_valid;
   wire osc_load_run;
   wire osc_clear;
+
+  // Slot and parity at the loop input, registered as the slot core does
+  logic [1:0] osc_slot;
+  logic osc_round_odd;
+
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      osc_slot <= 2'd0;
+      osc_round_odd <= 1'b1;
+    end else begin
+      osc_slot <= osc_slot_next;
+      osc_round_odd <= osc_round_odd_next;
+    end
 
   hk_osc dut (
       .clk               (clk),
@@ -88,8 +101,8 @@ module tb_hk_osc;
       .osc_prep_k1       (osc_prep_k1),
       .osc_prep_ic1      (osc_prep_ic1),
       .osc_prep_ic2      (osc_prep_ic2),
-      .osc_slot          (osc_slot),
-      .osc_round_odd     (osc_round_odd),
+      .osc_slot_next     (osc_slot_next),
+      .osc_round_odd_next(osc_round_odd_next),
       .osc_running       (osc_running),
       .osc_load_valid    (osc_load_valid),
       .osc_load_run      (osc_load_run),
