@@ -29,7 +29,7 @@ The inputs are free in every cycle, with two limits:
 
 * while ``lf_state_valid`` is high, ``lf_state_thr`` is ``2^(18+e)`` for e
   from -8 to 5, as the threshold rule derives it,
-* at one lane ``osc_slot`` is below 3.
+* at one lane ``osc_slot_next`` is below 3.
 
 The mask, the valid bit, every sum and carry word, ``time_restart_early``, the
 swap inputs and the slot control inputs take any value. The harness registers

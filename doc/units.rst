@@ -648,9 +648,13 @@ bits (``HK_OSC_W``, ``HK_OSC_FRAC``). The ports that differ from four lanes:
      - dir
      - width
      - meaning
-   * - ``osc_slot``, ``osc_round_odd``, ``osc_running``, ``osc_load_valid``, ``osc_load_run``, ``osc_clear``
+   * - ``osc_slot_next``, ``osc_round_odd_next``
      - in
-     - 2, 1, 3, 1, 1, 1
+     - 2, 1
+     - from ``hk_osc``, slot and parity of the sample that enters the loop input at the next edge
+   * - ``osc_running``, ``osc_load_valid``, ``osc_load_run``, ``osc_clear``
+     - in
+     - 3, 1, 1, 1
      - from ``hk_osc``, the sample at the loop input (D = 7)
    * - ``osc_prep_k0``, ``osc_prep_k1``, ``osc_prep_ic1``, ``osc_prep_ic2``
      - in
@@ -794,7 +798,12 @@ pipeline with the old slot numbers. Their slots and parities follow from N,
 and N follows from the slot and parity of sample 7 at the loop input:
 ``(0, odd)`` for N = 1, ``(1, odd)`` for 2 and ``(1, even)`` for 3. Sample 3
 is an odd round for every N, so its restart needs only ``g IC2``, which the
-core selects in the tree cycle from the derived slot.
+core selects in the tree cycle from the derived slot. ``hk_lf_slot_ctl``
+registers the slot and parity of the loop input from ``osc_slot_next`` and
+``osc_round_odd_next``, and with them the two N flags, so the load-cycle
+decode in front of the select and load-enable registers starts at flops of
+the slot core. The registers reset to slot 0 on an odd round, as the slot
+counter of ``hk_osc`` does.
 
 ``hk_qz`` at one lane takes the sign of the base pair. Its dither sequence
 advances 8 bits a cycle instead of 32, so the sample of the lane port is the
@@ -946,8 +955,11 @@ push falls in a load cycle or the cycle after one.
      - 3 x 20
      - ``IC1`` and ``IC2`` of the inactive bank, slot 0 in the low bits
 
-Toward the loop, every output is registered and describes the sample at the
-loop input, ``t_out + 7``:
+Toward the loop, the outputs describe the sample at the loop input,
+``t_out + 7``. Every one is registered except the slot and parity, which
+``hk_osc`` gives one cycle early from its counter, so that the slot core can
+register them next to its decode. In the table, ``osc_slot`` and
+``osc_round_odd`` name these values one cycle later.
 
 .. list-table::
    :header-rows: 1
@@ -957,14 +969,14 @@ loop input, ``t_out + 7``:
      - dir
      - width
      - meaning
-   * - ``osc_slot``
+   * - ``osc_slot_next``
      - out
      - 2
-     - slot of the sample, ``u mod N`` with ``u = (t - t_sync) mod 2^64``
-   * - ``osc_round_odd``
+     - ``osc_slot`` of the next cycle, the slot of the sample, ``u mod N`` with ``u = (t - t_sync) mod 2^64``
+   * - ``osc_round_odd_next``
      - out
      - 1
-     - the sample's round ``floor(u / N)`` is odd, so its slot keeps no chain state there
+     - ``osc_round_odd`` of the next cycle, high when the sample's round ``floor(u / N)`` is odd, so its slot keeps no chain state there
    * - ``osc_running``
      - out
      - 3
