@@ -17,6 +17,14 @@ VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --build-jobs 4 -O2
 SIM_PLUS   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# Every test image carries line and cover-point coverage, and each run leaves
+# coverage.dat in its test folder for make coverage. COVERAGE=0 builds images
+# without it, as the mutants do.
+COVERAGE   ?= 1
+COV_VLT    := dv/coverage.vlt
+VFLAGS_COV := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user $(COV_VLT))
+VFLAGS_SIM += $(VFLAGS_COV)
+
 TESTS :=
 PY_TESTS := py:dv/unit/eng/test_eng_ref.py py:dv/model/tests/test_coef.py \
             py:dv/model/tests/test_loop.py py:dv/model/tests/test_top_model.py \
@@ -25,7 +33,8 @@ include $(sort $(wildcard dv/unit/*/tests.mk))
 include $(wildcard dv/tb/tests.mk)
 include dv/tb/tests_osc1.mk
 
-.PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 timing-loop
+.PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 timing-loop \
+        coverage
 
 all: lint test elab
 
@@ -38,7 +47,7 @@ all: lint test elab
 # the text differs from the test before. A shell per test made every make call
 # take over a second.
 define TEST_KEY
-$(1)_KEY_TEXT := $$($(1)_SRC) $$($(1)_VFLAGS)
+$(1)_KEY_TEXT := $$($(1)_SRC) $$($(1)_VFLAGS) $$(VFLAGS_COV)
 ifneq ($$($(1)_KEY_TEXT),$$(LAST_KEY_TEXT))
 LAST_KEY_TEXT := $$($(1)_KEY_TEXT)
 LAST_KEY := $$(shell printf '%s' '$$($(1)_KEY_TEXT)' | md5sum | cut -c1-12)
@@ -50,7 +59,8 @@ endef
 $(foreach t,$(TESTS),$(eval $(call TEST_KEY,$(t))))
 
 define IMAGE_RULES
-$(BUILD)/images/$(1)/V$$($$($(1)_TEST)_TOP): $$($$($(1)_TEST)_SRC) $$(wildcard $(RTL_INC)/*.vh)
+$(BUILD)/images/$(1)/V$$($$($(1)_TEST)_TOP): $$($$($(1)_TEST)_SRC) $$(wildcard $(RTL_INC)/*.vh) \
+    $$(if $$(VFLAGS_COV),$$(COV_VLT))
 	@mkdir -p $(BUILD)/images/$(1)
 	@flock $(BUILD)/images/$(1).lock sh -c '\
 	  if [ -x $$@ ] && [ -z "$$$$(find $$^ -newer $$@ | head -1)" ]; then exit 0; fi; \
@@ -70,7 +80,7 @@ build-$(1): $(BUILD)/images/$$($(1)_IMAGE)/V$$($(1)_TOP)
 
 run-$(1): $(BUILD)/images/$$($(1)_IMAGE)/V$$($(1)_TOP)
 	@mkdir -p $(BUILD)/tests/$(1)
-	@cd $(BUILD)/tests/$(1) && $$(if $$($(1)_PRE),$$($(1)_PRE) > pre.log 2>&1 &&) \
+	@cd $(BUILD)/tests/$(1) && rm -f coverage.dat && $$(if $$($(1)_PRE),$$($(1)_PRE) > pre.log 2>&1 &&) \
 	  $(abspath $(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP) $(SIM_PLUS) $$($(1)_ARGS) > run.log 2>&1; rc=$$$$?; \
 	  tail -5 run.log; grep -q "TEST PASSED" run.log && [ $$$$rc -eq 0 ]
 endef
@@ -90,6 +100,18 @@ test:
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --times $(TEST_TIMES) \
 	  $(if $(TEST_TIMES_RECORD),--record $(TEST_TIMES)) $(TESTS) $(PY_TESTS)
 
+# Line, branch and cover-point coverage of the shipped RTL, merged from the
+# data of every Verilator test. Tests without data of their current image are
+# run first, so this also works without an earlier make test.
+COV_MIN := 90
+
+coverage:
+	@test "$(COVERAGE)" = 1 || { echo "make coverage needs COVERAGE=1"; exit 1; }
+	$(PYTHON) dv/scripts/coverage_report.py --build $(BUILD) --jobs $(JOBS) --times $(TEST_TIMES) \
+	  --filelist $(TX4_F) --filelist $(OSC1_F) --exclusions dv/coverage_exclusions.txt \
+	  --known-misses dv/coverage_known_misses.txt --min-line $(COV_MIN) --min-branch $(COV_MIN) \
+	  $(TESTS)
+
 # Both builds are checked whole, and the OSC1 build is checked even when TX4 fails
 lint:
 	@status=0; \
@@ -102,6 +124,9 @@ elab:
 	$(PYTHON) dv/scripts/elab.py --filelist $(TX4_F) --top $(TX4_TOP) --include $(RTL_INC) --build $(BUILD)/elab || status=1; \
 	$(PYTHON) dv/scripts/elab.py --filelist $(OSC1_F) --top $(OSC1_TOP) --include $(RTL_INC) --build $(BUILD)/elab_osc1 || status=1; \
 	exit $$status
+
+# The mutants build their own images and need no coverage
+mutants mutants-ci: export COVERAGE := 0
 
 mutants:
 	$(PYTHON) dv/scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs 4 \

@@ -11,6 +11,7 @@ module hk_ing_sva (
     input logic        time_restart,
     input logic        ing_stb,
     input logic        ing_load,
+    input logic        ing_underflow,
     input logic        ing_head_next,
     input logic [ 7:0] ing_level,
     input logic [ 7:0] ing_rows_s1,
@@ -72,5 +73,11 @@ module hk_ing_sva (
     ing_decide && ing_hit |=> ing_stb && (time_ing[26:4] == $past(
       ing_row_tag
   )));
+
+  // Cover points
+  c_underflow :
+  cover property (@(posedge clk) disable iff (!rst_n) ing_underflow);
+  c_full_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready);
 
 endmodule

@@ -168,4 +168,8 @@ module hk_osc_sva (
       osc_bank_write |-> reg_osc_addr[5] != reg_active && !reg_prep_busy && !seq_swap_pending &&
       !osc_error);
 
+  // Cover points
+  c_rej_off_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) osc_rej_slot);
+
 endmodule

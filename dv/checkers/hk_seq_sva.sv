@@ -241,4 +241,30 @@ module hk_seq_sva #(
       seq_gain_lane_next
   ));
 
+  // Cover points
+  c_rej_late :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_rej_late);
+  c_rej_order :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_rej_order);
+  c_rej_spacing :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_rej_spacing);
+  c_rej_full :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_rej_full);
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_level == 6'(HK_QDEPTH));
+  c_swap_reject :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_swap_reject);
+  c_sync_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) time_restart && seq_level != 6'd0);
+  c_sync_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) time_restart && owed_count > int'(seq_level));
+  c_sync_swap_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) time_restart && seq_swap_pending);
+
+  if (LANES > 1) begin : g_lane_covers
+    c_retune_last_lane :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        seq_rt_valid && seq_rt_lane == LANE_W'(LANES - 1));
+  end
+
 endmodule
