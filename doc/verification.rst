@@ -471,6 +471,131 @@ top.
      - B, R, M
      - start on each slot for N = 1 to 3, off-slot start, stop of a stopped slot, ``OSC_SLOTS`` write rules, tone frequency, amplitude and phase
 
+Coverage
+--------
+
+Every Verilator test image is built with ``--coverage-line`` and
+``--coverage-user``, and each run leaves ``coverage.dat`` in its test folder.
+``make coverage`` merges the files of every Verilator test of both builds with
+``verilator_coverage`` and reports the line, branch and cover-point figures
+(``dv/scripts/coverage_report.py``). A test whose data is missing, older than
+its image or from a run that did not pass is run first. A test that then
+still has no data fails the report, and so do a figure below its limit, a
+missed cover point that is not a known miss, an exclusion that matches
+nothing, and a line of the data that does not parse. A known failure counts
+with the data of its run. The testbenches and checkers are built with line
+coverage off (``dv/coverage.vlt``), so only the RTL carries line points, and
+the cover properties of the checkers stay.
+
+The figures count the files of ``rtl/hk_tx4.f`` and ``rtl/hk_osc1.f`` only.
+Verilator's line coverage writes a point for each block of statements and for
+each arm of a decision. A point has a source line (``l``), a type (``t``,
+``line`` or ``branch``) and a kind (``o``), and we count it as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - figure
+     - points counted
+   * - lines
+     - every point of type ``line`` or ``branch``, of the kinds ``block``, ``if``, ``else``, ``elsif``, ``case``, ``cond_then`` and ``cond_else``
+   * - branches
+     - the points of the kinds ``if``, ``else``, ``elsif``, ``case``, ``cond_then`` and ``cond_else``, that is every arm of an ``if``, a ``case`` and a ``?:``
+   * - cover points
+     - every point of type ``user`` in a checker, named by the checker module and the label of its ``cover property``
+
+A point is reached when its count is above zero. Verilator keeps one point
+for all instances of a module with the same parameters and for every
+iteration of a generate loop, and we add the counts of a point over
+instances, parameter sets and tests by its file, line, column and kind. A
+point of any other kind fails the report, so the rule does not move with the
+tool. Note that a continuous assignment has no point of its own, only the
+arms of its ``?:``. Both limits are 90 %.
+
+An exclusion is a line of ``dv/coverage_exclusions.txt`` with the file, the
+kind (or ``any``), a piece of text of the point's source line and the reason.
+It leaves its points out of both figures and is printed with the number of
+points it matched. An exclusion that matches no point, or a point that a test
+reaches, fails the report. We exclude only code that no run can reach, never
+logic that a test could reach.
+
+Cover points that no test reaches and that we cannot reach yet are listed in
+``dv/coverage_known_misses.txt`` and in the README's known issues, with the
+reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - cover point
+     - event
+   * - ``hk_seq_sva.c_retune_last_lane``
+     - retune at lane 3 (four lanes)
+   * - ``hk_lf_seg_sva.c_swap_restart_lane0`` to ``_lane3``
+     - bank swap at lane 0, 1, 2 or 3 of the block of an overload restart
+   * - ``hk_seq_sva.c_sync_queued``, ``c_sync_in_flight``, ``c_sync_swap_pending``
+     - sync load with a command in the queue, with one past the queue and not yet at its stage, and with a swap pending
+   * - ``hk_seq_sva.c_rej_late``, ``c_rej_order``, ``c_rej_spacing``, ``c_rej_full``
+     - push refused as late, out of order, too close or on a full queue
+   * - ``hk_osc_sva.c_rej_off_slot``
+     - OSC1 start refused off its slot
+   * - ``hk_seq_sva.c_swap_reject``
+     - swap rejected without a prepared set
+   * - ``hk_seq_sva.c_queue_full``
+     - 32 commands in the queue
+   * - ``hk_ing_sva.c_underflow``
+     - underflow of the ingress
+   * - ``hk_ing_sva.c_full_backpressure``
+     - ``s_axis_tvalid`` high while ``s_axis_tready`` is low
+
+Cost of the instrumented images
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We measured one top-level and one loop image with and without
+``--coverage-line --coverage-user`` (both with ``--x-assign unique
+--x-initial unique``, the top at ``-O0`` and the loop at ``-O1`` as in the
+Makefile), one after the other on the shared machine. Its load average was
+between 25 and 37 on 8 cores, so the wall-clock times are mostly waiting, and
+the CPU times are the better guide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - item
+     - without coverage
+     - with coverage
+   * - ``tb_hk_tx4`` build
+     - 263 s, 132 s CPU
+     - 270 s, 215 s CPU
+   * - ``tx4_push_sync`` simulation (67 us)
+     - 18.1 s CPU
+     - 28.9 s CPU
+   * - ``tx4_e2e_order2`` simulation (18 us)
+     - 4.4 s CPU
+     - 9.0 s CPU
+   * - ``tb_hk_loop`` build
+     - 160 s, 111 s CPU
+     - 180 s, 126 s CPU
+   * - ``loop_basic`` simulation
+     - 5.1 s CPU
+     - 7.9 s CPU
+   * - ``loop_basic`` with its model run
+     - 26.5 s CPU
+     - 29.6 s CPU
+
+Coverage adds about 60 % to the CPU time of a top-level build and 60 % to
+100 % to its simulation, the shorter runs paying most for the registration of
+the points at start. It adds 13 % to a loop build and 55 % to the loop
+simulation, and a loop test spends most of its time in the model. A second
+run of the tests on instrumented images would add all of that to a whole
+``make test``, so we build the test images with coverage and run the tests
+once. ``make test`` leaves the data, and ``make coverage`` in CI only merges
+and reports. The mutants build their images without coverage
+(``COVERAGE=0``), and ``make run-<test>`` uses the same instrumented image as
+``make test``.
+
 Gaps
 ----
 

@@ -15,7 +15,7 @@ MAKE = ["make", "-s", "--no-print-directory"]
 # and the arms of a decision are also branch points.
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 BLOCKS = {"block"}
-EXCLUDE_ARMS = ARMS | BLOCKS | {"any"}
+EXCLUDE_ARMS = ARMS | BLOCKS | {"any", "function"}
 
 
 class ReportError(Exception):
@@ -105,10 +105,23 @@ def source_line(cache, file, number):
     return " ".join(lines[number - 1].split()) if 0 < number <= len(lines) else ""
 
 
+def function_span(cache, file, text):
+    """Line ranges of the functions whose first line holds the text."""
+    source_line(cache, file, 1)
+    lines = cache[file]
+    spans = []
+    for index, line in enumerate(lines):
+        if text in " ".join(line.split()) and "function" in line:
+            end = next((k for k in range(index, len(lines)) if "endfunction" in lines[k]), index)
+            spans.append((index + 1, end + 1))
+    return spans
+
+
 def cover_name(fields):
-    """Checker module and label. Verilator keeps one point for all iterations of
-    a generate loop, so a label names one point."""
-    return f"{fields.get('page', '').partition('/')[2]}.{fields['o']}"
+    """Checker and label. The checker is named by its file, because Verilator
+    adds the parameters to the module name, and it keeps one point for all
+    iterations of a generate loop, so a label names one point."""
+    return f"{pathlib.PurePath(fields['f']).stem}.{fields['o']}"
 
 
 def percent(hit, total):
@@ -199,17 +212,26 @@ def main():
         key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["o"])
         code[key] = code.get(key, 0) + count
 
-    # Exclusions, each matched by file, arm and the text of the point's line
+    # Exclusions, each matched by file, arm and the text of the point's line.
+    # A function rule takes every point from the line with its text to the
+    # next endfunction.
+    for rule in rules:
+        if rule["arm"] == "function":
+            rule["span"] = function_span(cache, rule["file"], rule["text"])
     excluded = set()
     for key, count in code.items():
         file, line, _, arm = key
         for rule in rules:
-            if rule["file"] != file or rule["arm"] not in ("any", arm):
+            if rule["file"] != file:
                 continue
-            if rule["text"] in source_line(cache, file, line):
-                excluded.add(key)
-                rule["points"] += 1
-                rule["hit"] += count > 0
+            if rule["arm"] == "function":
+                if not any(start <= line <= end for start, end in rule["span"]):
+                    continue
+            elif rule["arm"] not in ("any", arm) or rule["text"] not in source_line(cache, file, line):
+                continue
+            excluded.add(key)
+            rule["points"] += 1
+            rule["hit"] += count > 0
     print("Exclusions")
     for rule in rules:
         print(f"  {rule['where']} {rule['file']} {rule['arm']} \"{rule['text']}\": "

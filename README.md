@@ -90,6 +90,7 @@ come with the machine image, and the Python packages are listed in
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build, `hk_tx4` from `rtl/hk_tx4.f` and `hk_osc1` from `rtl/hk_osc1.f`, waivers with reasons in `rtl/lint_waivers.vlt` |
 | `make test` | every unit and top-level test and the Python model tests, ending with a line `N passed, N failed` |
+| `make coverage` | line and branch coverage of the RTL of both builds and the cover points of the checkers, merged from the data that every Verilator test leaves (tests without data are run first). Fails below 90 % of lines or of branches and on a missed cover point that is not a known miss (`doc/verification.rst`, section "Coverage") |
 | `make elab` | Yosys reads each build (`hk_tx4` and `hk_osc1`) and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy, against its test |
 | `make formal` | SymbiYosys proofs of the overload detector (unbounded, four lanes and one lane) and the bounded check of the command queue (outside CI, see `doc/formal.rst`) |
@@ -101,13 +102,16 @@ come with the machine image, and the Python packages are listed in
 
 CI runs `bash .ci/run`, which installs the Python packages and starts
 `make lint`, `make elab` and `make mutants-ci` beside `make test`, each in its
-own build folder. Their logs are printed in that order once all four have
-ended, and CI fails when any of them fails. Tests that are known to fail are
+own build folder. `make coverage` follows `make test` and merges the coverage
+data its runs left. The logs are printed in that order, with the tests last,
+once all have ended, and CI fails when any of them fails. Tests that are known to fail are
 listed in `dv/known_failures.txt` and below. They are run and reported, and
 they do not fail CI.
 
 `make test` builds the Verilator images before the tests that use them and
-starts the longest work first. It takes the seconds of an earlier run from
+starts the longest work first. Every image is built with line and cover-point
+coverage, and each run writes `coverage.dat` in its test folder, so the tests
+run once for both (`COVERAGE=0` builds images without it, as the mutants do). It takes the seconds of an earlier run from
 `dv/scripts/test_times.tsv` when that file exists (`make test
 TEST_TIMES_RECORD=1` writes it). Work without an entry is ranked by the number
 of sources of its image, so the top-level and loop images and their tests come
