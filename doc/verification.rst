@@ -634,8 +634,9 @@ new tests below.
   proofs cover the detector (its flag from the whole values and the restart
   that follows), not the loop that feeds it, and the command queue check is
   bounded at depth 4 and 22 cycles.
-* Coverage is not collected, so the cover points above have not been
-  measured.
+* Only the cover points of the table in section "Coverage" are cover
+  properties. The others of the table above are named for the scenario
+  writers and are not measured.
 
 New tests
 ---------

@@ -149,14 +149,19 @@ def main():
     tests = [t for t in args.tests if not t.startswith("py:")]
     xfail = read_id_list(ROOT / "dv" / "known_failures.txt")
     images = test_images(args.build, tests)
-    stale = {t: data_state(build, t, images[t], xfail) for t in tests}
-    stale = {t: why for t, why in stale.items() if why}
-    if stale:
-        print(f"running {len(stale)} tests without usable coverage data")
+    # A rebuilt image makes the data of its other tests stale, so a second
+    # pass runs those
+    tried = set()
+    for _ in range(2):
+        stale = [t for t in tests if t not in tried and data_state(build, t, images[t], xfail)]
+        if not stale:
+            break
+        print(f"running {len(stale)} tests without usable coverage data", flush=True)
         cmd = [sys.executable, str(ROOT / "dv" / "scripts" / "run_tests.py"), "--jobs", str(args.jobs)]
         if args.times:
             cmd += ["--times", str(args.times)]
-        subprocess.run(cmd + sorted(stale), cwd=ROOT, env=None, check=False)
+        subprocess.run(cmd + stale, cwd=ROOT, check=False)
+        tried.update(stale)
     for test in tests:
         why = data_state(build, test, images[test], xfail)
         if why:

@@ -243,8 +243,10 @@ module tb_hk_snr;
     // The figures come from the Python check, which reads the dumped bits
     $fflush();
     status = $system(check_cmd);
-    if (status != 0) fail_now($sformatf("bitstream check failed (status %0d)", status));
-    $display("TEST PASSED");
+    // A failed figure ends with $finish and not $fatal, so the run still writes
+    // its coverage data. Without TEST PASSED the test fails all the same.
+    if (status != 0) $display("TEST FAILED: bitstream check failed (status %0d)", status);
+    else $display("TEST PASSED");
     $finish;
   end
 
