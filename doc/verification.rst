@@ -407,9 +407,9 @@ top.
      - as M17
    * - F1
      - ingress: burst start rules, memory, release, underflow, flush
-     - ``ing_*`` (13 tests), ``tx4_ingress_rules``, ``tx4_e2e_order2``, ``tx4_latency``
+     - ``ing_*`` (14 tests), ``tx4_ingress_rules``, ``tx4_e2e_order2``, ``tx4_latency``
      - B, R
-     - misaligned start, start at the horizon boundary, late head, underflow run, overlapping bursts, memory full, one-beat bursts near full, load with a burst open, load with a dropped burst open
+     - misaligned start, start at the horizon boundary, late head, underflow run, overlapping bursts, memory full, one-beat bursts near full, load with a burst open, load with a dropped burst open, burst head in the load cycle and the cycle after it
    * - F2
      - interpolator
      - ``int_impulse``, ``int_random``, ``int_fullscale``, ``int_restart``, ``fe_chain``, ``py:dv/unit/int/test_int_taps.py``
@@ -549,6 +549,30 @@ reason.
    * - ``hk_ing_sva.c_full_backpressure``
      - ``s_axis_tvalid`` high while ``s_axis_tready`` is low
 
+Results
+~~~~~~~
+
+``make coverage`` over the 183 Verilator tests reached every line and branch
+point of the shipped RTL that is not excluded: 2,338 line points and 2,032
+branch points. Seven exclusions leave out 14 points. Six are the points of
+the two constant functions of ``hk_lf_csa``, which only run at elaboration,
+six are the default arms of the generated NCO and observation tables, whose
+cases list every value of their selectors, and two are the implicit else
+arms of ``if`` chains in the engines that every phase value leaves before.
+Every cover point was hit, so the list of known misses is empty.
+
+The first run missed one arm, a burst head in the load cycle or the cycle
+after it (``hk_ing``, the head of an open burst is flushed). No test placed
+a head there, since ``ing_flush`` loads between bursts or in the middle of
+one, and the random tests did not meet that cycle. The new
+unit test ``ing_flush_heads`` makes eight loads while two-beat bursts arrive
+at full rate and checks the output against the testbench's ingress model,
+and it passes.
+
+A run of all Verilator tests from an empty build folder with ``make coverage
+JOBS=3`` took 45 minutes under the load above, image builds included. With
+the data in place, the merge and the report take about 5 s.
+
 Cost of the instrumented images
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -637,6 +661,10 @@ new tests below.
 * Only the cover points of the table in section "Coverage" are cover
   properties. The others of the table above are named for the scenario
   writers and are not measured.
+* Line coverage sees statement blocks and the arms of ``if``, ``case`` and
+  ``?:``. A continuous assignment without ``?:`` has no point, and neither
+  toggle nor expression coverage is collected, so a line figure near 100 %
+  does not show that every bit of a datapath has moved.
 
 New tests
 ---------

@@ -43,8 +43,21 @@ def test_images(build, tests):
     return images
 
 
-def data_state(build, test, image, xfail):
+def images_to_build(build, images):
+    """Images whose sources are newer than the image, from the recipes make
+    would run, which begin with the image folder's mkdir."""
+    first = {}
+    for test, image in images.items():
+        first.setdefault(image, test)
+    proc = subprocess.run(MAKE + ["-n", f"BUILD={build}"] + [f"build-{t}" for t in first.values()],
+                          cwd=ROOT, capture_output=True, text=True, check=True)
+    return set(re.findall(r"^mkdir -p \S*/images/([^/\s]+)$", proc.stdout, re.MULTILINE))
+
+
+def data_state(build, test, image, xfail, rebuild=frozenset()):
     """None when the test's data is usable, else why not."""
+    if image in rebuild:
+        return "image out of date"
     folder = build / "tests" / test
     data = folder / "coverage.dat"
     binary = build / "images" / image / f"V{image.rsplit('-', 1)[0]}"
@@ -78,7 +91,7 @@ def parse_data(path):
             for key in ("f", "l", "t", "o", "h"):
                 if key not in fields:
                     raise ReportError(f"{path}:{number}: point without field {key!r}")
-            points.append((fields, int(match.group(2))))
+            points.append((fields, int(match.group(2)), match.group(1)))
     return points
 
 
@@ -152,8 +165,10 @@ def main():
     # A rebuilt image makes the data of its other tests stale, so a second
     # pass runs those
     tried = set()
+    rebuild = images_to_build(args.build, images)
     for _ in range(2):
-        stale = [t for t in tests if t not in tried and data_state(build, t, images[t], xfail)]
+        stale = [t for t in tests
+                 if t not in tried and data_state(build, t, images[t], xfail, rebuild)]
         if not stale:
             break
         print(f"running {len(stale)} tests without usable coverage data", flush=True)
@@ -162,6 +177,7 @@ def main():
             cmd += ["--times", str(args.times)]
         subprocess.run(cmd + stale, cwd=ROOT, check=False)
         tried.update(stale)
+        rebuild = frozenset()
     for test in tests:
         why = data_state(build, test, images[test], xfail)
         if why:
@@ -185,9 +201,18 @@ def main():
         print("coverage: FAILED, verilator_coverage could not merge the data")
         return 1
 
+    # Every line of every file must parse, and the merged file must hold the
+    # sum of the inputs, because verilator_coverage passes over lines it
+    # cannot read
     try:
+        inputs = {}
+        for name in files:
+            for _, count, raw in parse_data(pathlib.Path(name)):
+                inputs[raw] = inputs.get(raw, 0) + count
         points = parse_data(merged)
         rules = read_exclusions(args.exclusions)
+        if {raw: count for _, count, raw in points} != inputs:
+            raise ReportError(f"{merged} does not hold the sum of the test data")
     except (ReportError, OSError, UnicodeDecodeError) as error:
         print(f"ERROR {error}")
         print("coverage: FAILED")
@@ -199,7 +224,7 @@ def main():
     code = {}
     covers = {}
     cache = {}
-    for fields, count in points:
+    for fields, count, _ in points:
         kind = fields["t"]
         if kind == "user":
             if fields["f"].startswith("dv/checkers/"):
@@ -264,7 +289,7 @@ def main():
     bare = sorted(shipped - {key[0] for key in code})
 
     print("\nLine and branch coverage of the shipped RTL")
-    print(f"  {'file':28} {'lines':>15} {'branches':>15}")
+    print(f"  {'file':28} {'lines':>16} {'branches':>16}")
     totals = [0, 0, 0, 0]
     for file in sorted(per_file):
         entry = per_file[file]
@@ -273,13 +298,13 @@ def main():
         totals[2] += entry["branches_hit"]
         totals[3] += entry["branches"]
         print(f"  {file:28} {entry['lines_hit']:6}/{entry['lines']:<6} "
-              f"{percent(entry['lines_hit'], entry['lines']):5.1f}% "
+              f"{percent(entry['lines_hit'], entry['lines']):6.2f}% "
               f"{entry['branches_hit']:6}/{entry['branches']:<6} "
-              f"{percent(entry['branches_hit'], entry['branches']):5.1f}%")
+              f"{percent(entry['branches_hit'], entry['branches']):6.2f}%")
     line_pct = percent(totals[0], totals[1])
     branch_pct = percent(totals[2], totals[3])
-    print(f"  {'total':28} {totals[0]:6}/{totals[1]:<6} {line_pct:5.1f}% "
-          f"{totals[2]:6}/{totals[3]:<6} {branch_pct:5.1f}%")
+    print(f"  {'total':28} {totals[0]:6}/{totals[1]:<6} {line_pct:6.2f}% "
+          f"{totals[2]:6}/{totals[3]:<6} {branch_pct:6.2f}%")
     print(f"  files without points: {' '.join(bare) if bare else 'none'}")
 
     print("\nPoints not reached")
@@ -302,13 +327,13 @@ def main():
         errors.append("no cover point in the data")
 
     if line_pct < args.min_line:
-        errors.append(f"line coverage {line_pct:.1f}% is below {args.min_line:.0f}%")
+        errors.append(f"line coverage {line_pct:.2f}% is below {args.min_line:.0f}%")
     if branch_pct < args.min_branch:
-        errors.append(f"branch coverage {branch_pct:.1f}% is below {args.min_branch:.0f}%")
+        errors.append(f"branch coverage {branch_pct:.2f}% is below {args.min_branch:.0f}%")
     print()
     for error in errors:
         print(f"ERROR {error}")
-    print(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, "
+    print(f"coverage: lines {line_pct:.2f}%, branches {branch_pct:.2f}%, "
           f"cover points {sum(1 for c in covers.values() if c)} of {len(covers)} hit, "
           f"{len(tests)} tests, {'FAILED' if errors else 'passed'}")
     return 1 if errors else 0

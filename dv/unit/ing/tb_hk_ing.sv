@@ -634,6 +634,21 @@ module tb_hk_ing;
     require(flush_total > 45 + 300, "long burst flushed");
   endtask
 
+  // Loads while two-beat bursts arrive at full rate, so that the heads of open
+  // bursts meet the load cycle and the cycle after it
+  task automatic test_flush_heads();
+    valid_permille = 1000;
+    for (int round = 0; round < 8; round++) begin
+      longint unsigned base = slot_now() + 16 * 40;
+      for (int n = 0; n < 12; n++) push_burst(base + 32 * longint'(n), 2);
+      tick(4 + round);
+      do_restart(slot_now());
+      wait_empty(4000);
+    end
+    require(flush_total > 0, "heads flushed at a load");
+    require(released > 0, "heads after a load released");
+  endtask
+
   task automatic test_reset();
     longint unsigned base = slot_now() + 16 * 30;
     valid_permille = 1000;
@@ -703,6 +718,7 @@ module tb_hk_ing;
       "underflow": test_underflow();
       "late_last": test_late_last();
       "flush": test_flush();
+      "flush_heads": test_flush_heads();
       "reset": test_reset();
       "random": test_random();
       default: fail({"unknown test ", test_name});
