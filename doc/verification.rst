@@ -569,8 +569,9 @@ unit test ``ing_flush_heads`` makes eight loads while two-beat bursts arrive
 at full rate and checks the output against the testbench's ingress model,
 and it passes.
 
-A run of all Verilator tests from an empty build folder with ``make coverage
-JOBS=3`` took 45 minutes under the load above, image builds included. With
+A run of all Verilator tests with ``make coverage JOBS=3`` took 45 minutes
+under the load above, with every image built but the loop image, which was
+already there. With
 the data in place, the merge and the report take about 5 s.
 
 Cost of the instrumented images
@@ -619,6 +620,13 @@ once. ``make test`` leaves the data, and ``make coverage`` in CI only merges
 and reports. The mutants build their images without coverage
 (``COVERAGE=0``), and ``make run-<test>`` uses the same instrumented image as
 ``make test``.
+
+As an estimate for CI, we applied these factors to the recorded seconds of
+``dv/scripts/test_times.tsv`` (1.63 for the top-level builds, 1.13 for the
+other builds, 1.4 for a top-level test with its scenario, 1.15 for the other
+Verilator tests). The work of ``make test`` grows from about 133 to about
+171 core-minutes, by 28 %, where a second run would more than double it.
+``.ci/run`` itself has not been run with coverage.
 
 Gaps
 ----

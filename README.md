@@ -203,8 +203,8 @@ row. The run has not been timed on a quiet machine.
 
 Those figures are from images without coverage. On the instrumented images,
 `make coverage JOBS=3` ran the 183 Verilator tests, among them the new
-`ing_flush_heads`, from an empty build folder in 45 minutes on the shared
-machine (load average about 30). 181 passed and the known failures
+`ing_flush_heads`, in 45 minutes on the shared machine (load average about
+30), building every image but the loop image, which was already built. 181 passed and the known failures
 `snr_points` and `snr_shape` failed as listed. The Python test files were not
 run again, and `.ci/run` has not been run with coverage.
 
