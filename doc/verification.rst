@@ -481,9 +481,10 @@ Every Verilator test image is built with ``--coverage-line`` and
 (``dv/scripts/coverage_report.py``). A test whose data is missing, older than
 its image or from a run that did not pass is run first. A test that then
 still has no data fails the report, and so do a figure below its limit, a
-missed cover point that is not a known miss, an exclusion that matches
-nothing, and a line of the data that does not parse. A known failure counts
-with the data of its run. The testbenches and checkers are built with line
+missed cover point that is not a known miss, a cover property of the checkers
+that is not in the data, an exclusion that matches nothing, a line of any
+data file that does not parse, and a merged file that does not hold the sum
+of the test files. A known failure counts with the data of its run. The testbenches and checkers are built with line
 coverage off (``dv/coverage.vlt``), so only the RTL carries line points, and
 the cover properties of the checkers stay.
 

@@ -72,7 +72,7 @@ def data_state(build, test, image, xfail, rebuild=frozenset()):
 
 
 def parse_data(path):
-    """Points of a coverage data file as (fields, count)."""
+    """Points of a coverage data file as (fields, count, key text)."""
     points = []
     with path.open(errors="strict") as handle:
         for number, line in enumerate(handle, 1):
@@ -135,6 +135,16 @@ def cover_name(fields):
     adds the parameters to the module name, and it keeps one point for all
     iterations of a generate loop, so a label names one point."""
     return f"{pathlib.PurePath(fields['f']).stem}.{fields['o']}"
+
+
+def checker_covers():
+    """Every cover property of the checkers, by file and label."""
+    names = set()
+    for path in sorted((ROOT / "dv" / "checkers").glob("*.sv")):
+        text = path.read_text()
+        for label in re.findall(r"(\w+)\s*:\s*cover\s+property\b", text):
+            names.add(f"{path.stem}.{label}")
+    return names
 
 
 def percent(hit, total):
@@ -323,9 +333,11 @@ def main():
             errors.append(f"cover point {name} missed")
     for name in sorted(set(known) - set(covers)):
         errors.append(f"known miss {name} is not a cover point in the data")
-    if not covers:
-        errors.append("no cover point in the data")
+    for name in sorted(checker_covers() - set(covers)):
+        errors.append(f"cover point {name} of the checkers is not in the data")
 
+    if not totals[1] or not totals[3]:
+        errors.append("no line or branch point of the shipped RTL in the data")
     if line_pct < args.min_line:
         errors.append(f"line coverage {line_pct:.2f}% is below {args.min_line:.0f}%")
     if branch_pct < args.min_branch:
