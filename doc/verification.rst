@@ -484,9 +484,10 @@ still has no data fails the report, and so do a figure below its limit, a
 missed cover point that is not a known miss, a cover property of the checkers
 that is not in the data, an exclusion that matches nothing, a line of any
 data file that does not parse, and a merged file that does not hold the sum
-of the test files. A known failure counts with the data of its run. The testbenches and checkers are built with line
-coverage off (``dv/coverage.vlt``), so only the RTL carries line points, and
-the cover properties of the checkers stay.
+of the test files. A known failure counts with the data of its run. The
+testbenches and checkers are built with line coverage off
+(``dv/coverage.vlt``), so only the RTL carries line points, and the cover
+properties of the checkers stay.
 
 The figures count the files of ``rtl/hk_tx4.f`` and ``rtl/hk_osc1.f`` only.
 Verilator's line coverage writes a point for each block of statements and for
@@ -516,6 +517,8 @@ arms of its ``?:``. Both limits are 90 %.
 
 An exclusion is a line of ``dv/coverage_exclusions.txt`` with the file, the
 kind (or ``any``), a piece of text of the point's source line and the reason.
+The kind ``function`` takes every point of the function whose first line
+holds the text.
 It leaves its points out of both figures and is printed with the number of
 points it matched. An exclusion that matches no point, or a point that a test
 reaches, fails the report. We exclude only code that no run can reach, never
@@ -565,15 +568,15 @@ Every cover point was hit, so the list of known misses is empty.
 The first run missed one arm, a burst head in the load cycle or the cycle
 after it (``hk_ing``, the head of an open burst is flushed). No test placed
 a head there, since ``ing_flush`` loads between bursts or in the middle of
-one, and the random tests did not meet that cycle. The new
-unit test ``ing_flush_heads`` makes eight loads while two-beat bursts arrive
-at full rate and checks the output against the testbench's ingress model,
-and it passes.
+one, and the random tests did not meet that cycle. The new unit test
+``ing_flush_heads`` makes eight loads while two-beat bursts arrive at full
+rate and checks the output against the testbench's ingress model, and it
+passes.
 
 A run of all Verilator tests with ``make coverage JOBS=3`` took 45 minutes
 under the load above, with every image built but the loop image, which was
-already there. With
-the data in place, the merge and the report take about 5 s.
+already there. With the data in place, the merge and the report take about
+5 s.
 
 Cost of the instrumented images
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -581,7 +584,8 @@ Cost of the instrumented images
 We measured one top-level and one loop image with and without
 ``--coverage-line --coverage-user`` (both with ``--x-assign unique
 --x-initial unique``, the top at ``-O0`` and the loop at ``-O1`` as in the
-Makefile), one after the other on the shared machine. Its load average was
+Makefile), the builds one after the other and the two ``loop_basic`` runs
+side by side, on the shared machine. Its load average was
 between 25 and 37 on 8 cores, so the wall-clock times are mostly waiting, and
 the CPU times are the better guide.
 
@@ -612,8 +616,7 @@ the CPU times are the better guide.
      - 29.6 s CPU
 
 Coverage adds about 60 % to the CPU time of a top-level build and 60 % to
-100 % to its simulation, the shorter runs paying most for the registration of
-the points at start. It adds 13 % to a loop build and 55 % to the loop
+100 % to its simulation. It adds 13 % to a loop build and 55 % to the loop
 simulation, and a loop test spends most of its time in the model. A second
 run of the tests on instrumented images would add all of that to a whole
 ``make test``, so we build the test images with coverage and run the tests
@@ -623,9 +626,9 @@ and reports. The mutants build their images without coverage
 ``make test``.
 
 As an estimate for CI, we applied these factors to the recorded seconds of
-``dv/scripts/test_times.tsv`` (1.63 for the top-level builds, 1.13 for the
-other builds, 1.4 for a top-level test with its scenario, 1.15 for the other
-Verilator tests). The work of ``make test`` grows from about 133 to about
+``dv/scripts/test_times.tsv``: 1.63 for the top-level builds, 1.13 for the
+other builds, 1.4 for a top-level test with its scenario (about half of it is
+simulation) and 1.15 for the other Verilator tests. The work of ``make test`` grows from about 133 to about
 171 core-minutes, by 28 %, where a second run would more than double it.
 ``.ci/run`` itself has not been run with coverage.
 
