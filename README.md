@@ -300,3 +300,7 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   reach. No TX4 test crosses the wrap (`doc/verification.rst`, section
   "Gaps").
 * There is no layout run.
+* `make coverage` counts the statement blocks and the arms of `if`, `case`
+  and `?:` in the RTL. A continuous assignment without `?:` has no point, and
+  no toggle or expression coverage is collected, so its 100 % does not show
+  that every bit of a datapath has moved.
