@@ -331,6 +331,8 @@ def main():
         print(f"  {name:52} {covers[name]:10} {state}")
         if not covers[name] and name not in known:
             errors.append(f"cover point {name} missed")
+        if covers[name] and name in known:
+            errors.append(f"cover point {name} is hit but listed as a known miss")
     for name in sorted(set(known) - set(covers)):
         errors.append(f"known miss {name} is not a cover point in the data")
     for name in sorted(checker_covers() - set(covers)):
