@@ -526,7 +526,8 @@ logic that a test could reach.
 
 Cover points that no test reaches and that we cannot reach yet are listed in
 ``dv/coverage_known_misses.txt`` and in the README's known issues, with the
-reason.
+reason. A known miss that a run hits fails the report, so the list is kept
+current.
 
 .. list-table::
    :header-rows: 1
