@@ -33,8 +33,7 @@ include $(sort $(wildcard dv/unit/*/tests.mk))
 include $(wildcard dv/tb/tests.mk)
 include dv/tb/tests_osc1.mk
 
-.PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 timing-loop \
-        coverage
+.PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 timing-loop
 
 all: lint test elab
 
@@ -105,6 +104,7 @@ test:
 # run first, so this also works without an earlier make test.
 COV_MIN := 90
 
+.PHONY: coverage
 coverage:
 	@test "$(COVERAGE)" = 1 || { echo "make coverage needs COVERAGE=1"; exit 1; }
 	$(PYTHON) dv/scripts/coverage_report.py --build $(BUILD) --jobs $(JOBS) --times $(TEST_TIMES) \
