@@ -265,7 +265,7 @@ module hk_lf_engine (
         issue_shift[HK_ENG_SHIFT_W-1:0] = HK_ENG_CONST_SHIFT;
         issue_en[0] = 1'b1;
         issue_overflow = rec_out && !sum_fits_wide;
-      end else if (phase != PH_END) begin
+      end else begin
         // State entries to constant words
         issue_valid = rec_state && {1'b0, entry_sel} < state_count;
         issue_kind = run_input ? HK_ENG_KIND_CONV_G : HK_ENG_KIND_CONV_F;
