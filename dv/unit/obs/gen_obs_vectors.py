@@ -213,9 +213,14 @@ def run(plan, drivers, cycles, restart_rate=0.0, reset_every=None, modes=None):
     last_restart = -100
     while plan.cycle < cycles:
         c = plan.cycle
+        # hk_time cannot restart in the first cycle after reset, and the unit
+        # registers the restart a cycle early, so no load is placed there. The
+        # check follows the draws to leave the random sequence as it was.
+        after_reset = c - 1 in plan.resets
         if modes and rng.random() < 0.002:
             plan.mode = rng.choice(modes)
-        if restart_rate and c - last_restart > 8 and rng.random() < restart_rate:
+        if restart_rate and c - last_restart > 8 and rng.random() < restart_rate \
+                and not after_reset:
             plan.restarts.add(c)
             last_restart = c
         if reset_every and c > 20 and rng.random() < 1.0 / reset_every \
@@ -239,7 +244,8 @@ def run(plan, drivers, cycles, restart_rate=0.0, reset_every=None, modes=None):
                 window = (1 << ch.run.ratio_log2) // plan.lanes + 1 if ch.busy else 0
                 if ch.busy and 0 <= ch.run.last_cycle - c < window:
                     tail = 0.2 / window
-            if (c in plan.starts or ending) and rng.random() < 0.15 or rng.random() < tail:
+            if ((c in plan.starts or ending) and rng.random() < 0.15 or rng.random() < tail) \
+                    and not after_reset:
                 plan.restarts.add(c)
                 last_restart = c
         plan.step()
