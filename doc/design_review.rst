@@ -12,6 +12,10 @@ A third round reviewed the later specification work in the same way: the
 observation path, the registered read data and the revised bank format and
 threshold rule (rows D1 to D6), and the OSC1 specification (rows S1 to S7).
 
+Rows T1 to T4 are faults in later specification and design changes that were
+found by working concrete cases during verification and synthesis, not by a
+separate review round. They are kept here in the same form.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 34 12 27 22
@@ -171,3 +175,23 @@ threshold rule (rows D1 to D6), and the OSC1 specification (rows S1 to S7).
      - minor
      - The last accepted value takes effect at the load.
      - ``osc_slots_load``
+   * - T1
+     - The specification said the command checks compare unsigned 64-bit values, but not how the lead check, the ingress late and horizon rules and the dither origin behave after the timebase wraps. After a load at 2^64 - 4096 every sample after the wrap is numerically below the dither origin, and a command 64 samples after the wrap fails the lead check against ``t_out + 128`` unless that sum wraps.
+     - breaks exact-sample commands across the wrap
+     - Every time compares by its difference modulo 2^64 read as a signed number (*Hakodate-DSM interface specification*, section "Time order"), the dither index counts on across the wrap, and ``hk_seq`` and ``hk_ing`` compare the sign of a wrapped difference.
+     - ``tx4_wrap`` (load just below 2^64, commands and a burst across the wrap, dither on, every bit against the model), ``ing_*_wrap``, the wrapped sequencer unit tests, the command queue proof at a 10-bit time word (``make formal``)
+   * - T2
+     - A first support rule for the band edges refused every bank whose threshold exponent was below 3. Twenty stable edge banks (for example elliptic, center 0.48, bandwidth 0.02, order 8, at e = 2) run without an overload at e = 2 and would have been refused, while the four banks that cannot run have the same e = 2.
+     - refuses supported banks
+     - Refuse a bank whose input sum ``SG`` exceeds its threshold (cause 6). The four unrunnable banks have ``SG`` of 1.96 to 4.23 ``THR``, every stable edge bank at most 0.52 ``THR``.
+     - ``py:dv/model/tests/test_coef_edges.py``, ``tx4_bank_refuse``, ``osc1_bank_refuse``, ``eng_refuse``, ``eng_edge_causes``, ``tx4_center_edges``
+   * - T3
+     - A bank with a scale step above 15 also takes the engine's impulse run past 48 bits, and a digit at position -32 cannot be shifted exactly, so "the first condition of the list" could not be decided the same way by the engine and by a model. Cause 3 could never be reported.
+     - wrong status code
+     - The format conditions (codes 2 and 3) are reported ahead of the run conditions (1, 4, 5, 6).
+     - ``eng_format`` and ``eng_causes`` (step down 16 reports cause 3)
+   * - T4
+     - The restart of a sync load reached about 130 loads of the loop core from one register through one buffer, and the whole block missed 600 MHz by 109.2 ps before placement on that net. A plain register copy of it is merged back into one flop by synthesis.
+     - misses the clock
+     - Every unit registers its own copies of a restart given one cycle early, through a wrapper that synthesis keeps as its own module.
+     - ``SYNTH_HIERARCHICAL=1 make synth`` and ``make synth-osc1`` (*Synthesis and timing*), the copy assertion in each unit's checker, every top-level bit-exact test
