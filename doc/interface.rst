@@ -186,7 +186,10 @@ For example, with ``t_out = 2^64 - 64`` a command for ``T = 64`` has
 A time more than 2^63 - 1 samples after another one therefore reads as
 before it. At 2.4 GS/s that is over a century, so it matters only for values
 that software writes (a command time or a burst start far from ``t_out``),
-which then fail as late.
+which then fail as late. One band is left open: a command time from 2^63 to
+2^63 + 127 samples after ``t_out`` passes the lead check ``T >= t_out + 128``
+but lies before ``t_out``, and what the queue does with it is not specified.
+Software must not write such a time.
 
 Latency
 ~~~~~~~
