@@ -1,15 +1,17 @@
 // Command sequencer checker
 module hk_seq_sva #(
     parameter int LANES  = 4,
-    parameter int LANE_W = 2
+    parameter int LANE_W = 2,
+    parameter int QDEPTH = 32,
+    parameter int TIME_W = 64
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [63:0] time_out,
+    input logic [TIME_W-1:0] time_out,
     input logic time_restart,
     input logic reg_cmd_push,
     input logic [2:0] reg_cmd_type,
-    input logic [63:0] reg_cmd_time,
+    input logic [TIME_W-1:0] reg_cmd_time,
     input logic [31:0] reg_cmd_arg0,
     input logic [31:0] reg_cmd_arg1,
     input logic reg_ready,
@@ -41,7 +43,8 @@ module hk_seq_sva #(
     input logic push_accept,
     input logic push_slow_q,
     input logic swap_check_q,
-    input logic [63:0] queue_time[0:31]
+    input logic seq_wr_valid_s1,
+    input logic [TIME_W-1:0] queue_time[0:QDEPTH-1]
 );
 
   `include "hk_defs.vh"
@@ -61,30 +64,30 @@ module hk_seq_sva #(
     endcase
   endfunction
 
-  function automatic logic in_window(logic [63:0] cmd_time, int depth);
-    logic [63:0] offset = cmd_time - time_out - 64'(LANES * depth);
-    return offset < 64'(LANES);
+  function automatic logic in_window(logic [TIME_W-1:0] cmd_time, int depth);
+    logic [TIME_W-1:0] offset = cmd_time - time_out - TIME_W'(LANES * depth);
+    return offset < TIME_W'(LANES);
   endfunction
 
   // Time order, a is before b
-  function automatic logic time_before(logic [63:0] time_a, logic [63:0] time_b);
+  function automatic logic time_before(logic [TIME_W-1:0] time_a, logic [TIME_W-1:0] time_b);
     return $signed(time_a - time_b) < 0;
   endfunction
 
-  function automatic logic overdue(logic [63:0] cmd_time, int depth);
-    return time_before(cmd_time, time_out + 64'(LANES * depth));
+  function automatic logic overdue(logic [TIME_W-1:0] cmd_time, int depth);
+    return time_before(cmd_time, time_out + TIME_W'(LANES * depth));
   endfunction
 
-  function automatic logic [LANE_W-1:0] lane_of(logic [63:0] cmd_time);
-    return LANE_W'(cmd_time % 64'(LANES));
+  function automatic logic [LANE_W-1:0] lane_of(logic [TIME_W-1:0] cmd_time);
+    return LANE_W'(cmd_time % TIME_W'(LANES));
   endfunction
 
   // Accepted commands still owed a tap, per type, in acceptance order.
   // The fronts are copied into registers so assertions see values from
   // before the edge.
-  logic [63:0] owed[TYPES+1][$];
+  logic [TIME_W-1:0] owed[TYPES+1][$];
   logic [TYPES:0] front_valid;
-  logic [63:0] front_time[TYPES+1];
+  logic [TIME_W-1:0] front_time[TYPES+1];
   int owed_count;
   int push_age;
 
@@ -97,7 +100,7 @@ module hk_seq_sva #(
     if (!rst_n) begin
       for (int list = 0; list <= TYPES; list++) owed[list].delete();
       front_valid <= '0;
-      for (int list = 0; list <= TYPES; list++) front_time[list] <= 64'd0;
+      for (int list = 0; list <= TYPES; list++) front_time[list] <= '0;
       owed_count <= 0;
       push_age   <= 0;
     end else begin
@@ -115,7 +118,7 @@ module hk_seq_sva #(
       end
       for (int list = 0; list <= TYPES; list++) begin
         front_valid[list] <= owed[list].size() != 0;
-        front_time[list]  <= owed[list].size() != 0 ? owed[list][0] : 64'd0;
+        front_time[list]  <= owed[list].size() != 0 ? owed[list][0] : '0;
       end
       owed_count <= owed[0].size() + owed[1].size() + owed[2].size() + owed[3].size() + owed[4].size();
       if (reg_cmd_push) push_age <= 1;
@@ -124,6 +127,86 @@ module hk_seq_sva #(
     end
   end
 
+  // Write-time checks on the reference's own last accepted times and queue.
+  // A push in the two cycles after a load is decided one cycle later, on the
+  // outcome of its own cycle. The outcome is {full, spacing, order, late, error}.
+  localparam int POP_LIMIT = LANES * (HK_D_CMD + HK_PREWIN_CYC);
+
+  logic ref_last_valid;
+  logic [TIME_W-1:0] ref_last_time;
+  logic [TYPES-1:0] ref_kind_valid;
+  logic [TIME_W-1:0] ref_kind_time[TYPES];
+  logic [TIME_W-1:0] ref_queue[$];
+  int ref_level;
+  logic [1:0] recent_load;
+  logic slow_q;
+  logic [4:0] slow_expect;
+  logic decided_q;
+  logic [4:0] decided_expect;
+
+  function automatic logic [4:0] outcome_now();
+    if (reg_cmd_type > 3'(HK_CMD_DITHER) ||
+        (reg_cmd_type == 3'(HK_CMD_DITHER) && reg_cmd_arg0[7:4] > 4'd11))
+      return 5'b00001;
+    if (time_before(reg_cmd_time, time_out + TIME_W'(HK_MIN_LEAD))) return 5'b00011;
+    if (ref_last_valid && time_before(reg_cmd_time, ref_last_time)) return 5'b00101;
+    if (ref_kind_valid[reg_cmd_type] && time_before(
+            reg_cmd_time, ref_kind_time[reg_cmd_type] + TIME_W'(HK_SPACING)
+        ))
+      return 5'b01001;
+    if (ref_queue.size() >= QDEPTH) return 5'b10001;
+    return 5'b00000;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_last_valid <= 1'b0;
+      ref_kind_valid <= '0;
+      ref_queue.delete();
+      ref_level      <= 0;
+      recent_load    <= 2'b11;
+      slow_q         <= 1'b0;
+      slow_expect    <= 5'b00000;
+      decided_q      <= 1'b0;
+      decided_expect <= 5'b00000;
+    end else begin
+      logic [4:0] expect_now;
+      logic decide;
+      logic [4:0] decide_expect;
+      expect_now    = outcome_now();
+      decide        = (reg_cmd_push && recent_load == 2'b00) || slow_q;
+      decide_expect = slow_q ? slow_expect : expect_now;
+      if (time_restart) begin
+        ref_last_valid <= 1'b0;
+        ref_kind_valid <= '0;
+        ref_queue.delete();
+      end else begin
+        if (ref_queue.size() != 0 && time_before(ref_queue[0], time_out + TIME_W'(POP_LIMIT)))
+          void'(ref_queue.pop_front());
+        if (decide && decide_expect == 5'b00000) begin
+          ref_last_valid <= 1'b1;
+          ref_last_time <= reg_cmd_time;
+          ref_kind_valid[reg_cmd_type] <= 1'b1;
+          ref_kind_time[reg_cmd_type] <= reg_cmd_time;
+          ref_queue.push_back(reg_cmd_time);
+        end
+      end
+      ref_level      <= ref_queue.size();
+      recent_load    <= {recent_load[0], time_restart};
+      slow_q         <= reg_cmd_push && recent_load != 2'b00;
+      slow_expect    <= expect_now;
+      decided_q      <= decide;
+      decided_expect <= decide_expect;
+    end
+  end
+
+  a_push_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_push_done == decided_q &&
+      (!decided_q || {seq_rej_full, seq_rej_spacing, seq_rej_order, seq_rej_late, seq_push_error} ==
+      decided_expect));
+  a_level_ref :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(seq_level) + int'(seq_wr_valid_s1) == ref_level);
 
   // Push handshake
   a_push_idle :
@@ -160,11 +243,11 @@ module hk_seq_sva #(
 
   // Queue
   a_level_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_level <= 6'(HK_QDEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) seq_level <= 6'(QDEPTH));
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      for (int entry = 0; entry + 1 < HK_QDEPTH; entry++) begin
+      for (int entry = 0; entry + 1 < QDEPTH; entry++) begin
         if (entry + 1 < int'(seq_level))
           a_queue_order :
           assert (!time_before(queue_time[entry+1], queue_time[entry]))
