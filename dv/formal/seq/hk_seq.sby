@@ -1,19 +1,26 @@
-# Bounded check that hk_seq neither loses nor duplicates a command, with a
-# queue of 4 entries and 22 cycles from reset
+# Command sequencer against a reference queue, with a queue of 4 and a 10-bit time word
+[tasks]
+prove_lanes4 prove lanes4
+prove_lanes1 prove lanes1
+cover_lanes4 cover lanes4
+
 [options]
-mode bmc
-depth 22
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 40
 
 [engines]
-abc bmc3
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
-read_slang -I. hk_time.v hk_seq.v hk_seq_fv.sv --top hk_seq_fv
+lanes4: read_slang -I. -G LANES=4 hk_seq.v hk_seq_fv.sv --top hk_seq_fv
+lanes1: read_slang -I. -G LANES=1 hk_seq.v hk_seq_fv.sv --top hk_seq_fv
 prep -top hk_seq_fv
 
 [files]
 ../../../rtl/include/hk_defs.vh
 ../../../rtl/include/hk_seq_defs.vh
-../../../rtl/hk_time.v
 ../../../rtl/hk_seq.v
 hk_seq_fv.sv
