@@ -112,11 +112,10 @@ mutants-ci:
 	$(PYTHON) dv/scripts/mutants.py run --table dv/mutants.tsv --build $(BUILD)/mutants --jobs 4 \
 	  --times $(TEST_TIMES) --units $(shell grep -v '^#' dv/mutants_ci.txt)
 
-# SymbiYosys proofs (outside CI): the overload detector without bound, the
-# command queue bounded at depth 22
+# SymbiYosys proofs of the overload detector and the command queue, with their
+# work folders in $(BUILD)/formal
 formal:
-	cd dv/formal/stab && sby -f hk_stab.sby prove_lanes4 prove_lanes1 cover_lanes4 cover_lanes1
-	cd dv/formal/seq && sby -f hk_seq.sby
+	$(PYTHON) dv/scripts/formal.py --build $(BUILD)
 
 clean:
 	rm -rf $(BUILD)
