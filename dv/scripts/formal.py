@@ -7,6 +7,7 @@ import pathlib
 import re
 import resource
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -36,15 +37,17 @@ def limit_memory():
 def run_task(folder, sby_file, task, work, time_limit):
     log = work.with_suffix(".log")
     start = time.monotonic()
+    # sby runs in its own process group, so a time-out also ends its solvers
     with open(log, "w") as out:
+        proc = subprocess.Popen(["sby", "-f", "-d", str(work), sby_file, task],
+                                cwd=ROOT / "dv" / "formal" / folder, stdout=out,
+                                stderr=subprocess.STDOUT, preexec_fn=limit_memory,
+                                start_new_session=True, env={**os.environ, "TMPDIR": "/tmp"})
         try:
-            proc = subprocess.run(["sby", "-f", "-d", str(work), sby_file, task],
-                                  cwd=ROOT / "dv" / "formal" / folder, stdout=out,
-                                  stderr=subprocess.STDOUT, timeout=time_limit,
-                                  preexec_fn=limit_memory,
-                                  env={**os.environ, "TMPDIR": "/tmp"})
-            code = proc.returncode
+            code = proc.wait(timeout=time_limit)
         except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
             code = None
     seconds = time.monotonic() - start
     text = log.read_text(errors="replace")
