@@ -75,7 +75,7 @@ threshold rule (rows D1 to D6), and the OSC1 specification (rows S1 to S7).
      - Spacing was per unit, so a retune and a gain change on one sample were refused. Order and spacing looked only at queued entries.
      - wrong result in a common case
      - Spacing per command type against the last accepted command of that type. Order against the last accepted time.
-     - ``seq_pairs`` (same-sample commands of every pair of types), ``seq_limits`` (spacing 63, 64 and 65 samples)
+     - ``seq_pairs`` (same-sample commands of every pair of types), ``seq_limits`` (spacing 63, 64 and 65 samples), ``seq_wrap`` (the same limits across the wrap of the timebase), and the SymbiYosys proof of the command queue (``make formal``, see *Formal proofs*)
    * - R12
      - Floor truncation repeated every block leaves a bias in the block domain, which becomes tones at multiples of a quarter of the output rate, in band for a center of 0.25.
      - costs SNR at one center

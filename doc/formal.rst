@@ -1,13 +1,14 @@
 Formal proofs
 =============
 
-Two units have SymbiYosys proofs: the overload detector ``hk_stab`` and the
-command queue of ``hk_seq``. Each harness sits in its own folder under
-``dv/formal`` and drives the unit from free inputs, held only to the ranges
-the specification allows. Yosys reads the sources with ``read_slang``, and
-the properties are immediate assertions, because the proof flow does not take
-concurrent sequences. The richer concurrent forms of the same properties are
-in the bound checkers and run in every Verilator test of the loop.
+Two units have SymbiYosys proofs without bound: the overload detector
+``hk_stab`` and the command queue of ``hk_seq``. Each harness sits in its own
+folder under ``dv/formal`` and drives the unit from free inputs, held only
+to the ranges the specification allows. Yosys reads the sources with
+``read_slang``, and the properties are immediate assertions, because the
+proof flow does not take concurrent sequences. The richer concurrent forms
+of the same properties are in the bound checkers and run in every Verilator
+test of the loop and of the sequencer.
 
 Overload detector
 -----------------
@@ -106,16 +107,103 @@ and at one lane a restart owed to slot 2 that lands.
 Command queue
 -------------
 
-The harness ``hk_seq_fv`` places ``hk_time`` and ``hk_seq`` with a queue of 4
-and writes commands the way the register block does. It asserts that the
-commands held by the sequencer equal the commands accepted minus those fired,
-rejected and flushed, and that the level never exceeds the queue depth.
+The harness ``hk_seq_fv`` places ``hk_seq`` with a queue of 4 entries and a
+10-bit time word (parameters ``SEQ_QDEPTH`` and ``SEQ_TIME_W``, whose defaults
+are 32 and 64), at four lanes as in TX4 and at one lane as in OSC1. With 10
+bits the time word wraps every 256 cycles at four lanes and every 1,024 at
+one lane, so the proof meets states on both sides of the wrap, and the time
+order (*Hakodate-DSM interface specification*, section "Time order") is what
+keeps the checks right there. A small timebase in the harness stands in for
+``hk_time``. ``t_out`` advances by ``LANES`` per cycle, ``time_cmd`` is
+``t_out + 56``, and a load sets ``t_out`` to any multiple of ``LANES``, at
+least four cycles after the previous load, as the sync countdown of
+``hk_time`` spaces them. The command fields are written the way the register
+block writes them, so they are stable in the cycle before a push and no push
+is made while one is open. Every other input is free, ``reg_ready`` included.
+
+The harness keeps a reference written from the specification (sections
+"Write-time checks" and "Execution"): the last accepted time of any type and
+of each type, a queue of the accepted times whose head leaves when
+``T < t_out + 88`` (``T < t_out + 22`` at one lane), one per cycle, and per
+type the number of accepted commands still owed their tap. It decides every push in the order of the
+write-time checks against ``t_out`` of the push cycle. A push in the two
+cycles after a load is decided one cycle later, as ``hk_seq`` does it, but
+still on the state of its own cycle. A free input picks one accepted command
+to watch, with its time, type and arguments.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - assertion
+     - statement
+   * - ``a_push_done``, ``a_push_outcome``
+     - ``seq_push_done`` follows the decision by one cycle, and
+       ``seq_push_error`` and the reason flags are those of the reference, so
+       the lead, order, spacing and full rules hold for every push.
+   * - ``a_level_ref``, ``a_level_bound``
+     - The level plus the write stage equals the length of the reference
+       queue, and the level never exceeds the depth.
+   * - ``a_rt_owed`` to ``a_done_owed``, ``a_swap_once``
+     - Every tap, swap rejection and swap completion belongs to a command of
+       its type that is still owed one.
+   * - ``a_watch_rt`` to ``a_watch_dith``, ``a_watch_rt_args``
+     - In the cycle in which ``T - t_out`` lies in ``[4D, 4D + 3]``, with D
+       the stage of the watched command's type, its tap is valid on lane
+       ``T mod 4`` with its arguments, unless that cycle is a load cycle
+       (at one lane, in the cycle with ``T - t_out = D``).
+   * - ``a_watch_check``, ``a_watch_done``
+     - A watched swap is checked at the command stage and rejected exactly
+       when ``reg_ready`` is low. An accepted one is tapped at the x-term
+       stage and reported done when sample T is on the lane port.
+   * - ``a_flush_count``, ``a_taps_quiet_in_restart``
+     - In a load cycle ``seq_flush_inc`` counts the owed commands, plus a
+       push accepted in that cycle, minus a swap rejected in it, and no tap
+       is valid. The load clears the reference, so a flushed command that
+       still fired later would fail the owed assertions.
+   * - ``a_pending``
+     - ``seq_swap_pending`` is high exactly while a swap is owed its tap or
+       its completion.
+
+Because the watched command is any accepted one, every command that is not
+flushed or rejected at the command stage is applied on its own sample with
+its own arguments. Together with the owed assertions no tap appears without
+its command, so no command is lost, duplicated or applied off its sample.
+The queue of ``hk_seq`` equals the reference queue entry by entry, which is
+in time order, so the order is kept.
+
+The induction needs helper invariants on the state of ``hk_seq``. They say
+that the queue entries and the write stage equal the reference, with entry
+i at least 18 + i blocks after ``t_out`` (a block is ``LANES`` samples), that
+the last accepted times are the reference's and the newest entry is the last
+accepted, and that commands of one type in the queue, in staging or past the
+command stage are at least 64 samples apart. A staged command lies 15 blocks
+to 21 blocks less one sample ahead (60 to 83 samples at four lanes). At most
+one command of each type is past the command stage, and its time follows
+from its countdown and lane. The watched command sits
+in exactly one place before its command stage and in the countdown of its
+type after it, and the owed counts equal the commands of each type that
+``hk_seq`` holds. Every helper is proved like the properties.
+
+One band of command times is left out by an assumption. A time between 2^9
+and 2^9 + 127 samples after ``t_out`` (2^63 to 2^63 + 127 at 64 bits)
+passes the lead check in the time order and still reads as before ``t_out``.
+From 2^9 + 88 on (2^9 + 22 at one lane) the head check also finds it due at
+once, so ``hk_seq`` moves it to staging right away, where it waits half a
+wrap until its sample comes round and is applied there. That follows the
+rules of the specification, but the invariants above do not hold for such a
+command. At 64 bits these times are more than a century ahead.
 
 Results
 -------
 
 Run times are wall-clock on the shared build machine under heavy load, and
-an earlier run of the same detector tasks took up to 64 s.
+an earlier run of the same detector tasks took up to 64 s. The queue tasks
+come from one ``make formal`` in a fresh clone, two tasks at a time, with a
+load average of about 20 on 8 cores, so the CPU time that sby reports is
+given as well. That run took 12 minutes in all. The queue covers run at four
+lanes only, because at one lane the lead of 128 samples alone takes 128
+cycles.
 
 .. list-table::
    :header-rows: 1
@@ -125,36 +213,51 @@ an earlier run of the same detector tasks took up to 64 s.
      - engine
      - result
      - run time
-   * - ``prove_lanes4``
+   * - ``prove_lanes4`` (detector)
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 6 steps)
      - 20 s
-   * - ``prove_lanes1``
+   * - ``prove_lanes1`` (detector)
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 6 steps)
      - 26 s
-   * - ``cover_lanes4``
+   * - ``cover_lanes4`` (detector)
      - smtbmc yices
      - 10 of 10 covers reached by step 5
      - 10 s
-   * - ``cover_lanes1``
+   * - ``cover_lanes1`` (detector)
      - smtbmc yices
      - 10 of 10 covers reached by step 5
      - 11 s
-   * - ``hk_seq``
-     - abc bmc3
-     - bounded, 22 cycles from reset, no failure
-     - 971 s
+   * - ``prove_lanes4`` (queue)
+     - smtbmc bitwuzla
+     - proved unbounded (k-induction, 4 steps)
+     - 617 s (286 s CPU)
+   * - ``prove_lanes1`` (queue)
+     - smtbmc bitwuzla
+     - proved unbounded (k-induction, 4 steps)
+     - 725 s (362 s CPU)
+   * - ``cover_lanes4`` (queue)
+     - smtbmc yices
+     - 10 of 10 covers reached by step 35
+     - 35 s (24 s CPU)
 
 ABC PDR did not decide the detector proofs. We ran it on an earlier form of
 the four-lane task with the same eight assertions and stopped it after eight
 minutes, when five assertions were proved and three had timed out in every
 pass. The detector tasks therefore use word-level k-induction with Bitwuzla.
 
-The queue check is bounded only. ABC PDR in prove mode on the same harness
-and assertions ran for 40 minutes without a result (it was still refining
-frame 8 when the time limit stopped it), so ``hk_seq.sby`` keeps the bounded
-check at depth 22.
+The queue had only a bounded check before, because ABC PDR on a harness
+without helper invariants ran for 40 minutes without a result. With the
+invariants above, k-induction closes at 4 steps. At 2 steps it fails on the
+push outcome, because the registered pre-compares of the push are then not
+tied to the fields of the cycle before. 3 steps ran over five minutes without
+a result, and Yices and Boolector took over five minutes at 4 steps, where
+Bitwuzla finishes. The covers show that the proof is not empty. Among them
+are a command accepted with a time numerically below ``t_out`` (its time
+wrapped), a watched command applied after the wrap of ``t_out``, a full
+queue, a swap rejected at the command stage and one reported done, and a
+load that flushes two or more commands.
 
 We checked that the detector proofs can fail. A copy of ``hk_stab`` whose
 oscillator compare was changed from ``>`` to ``>=`` fails
@@ -164,21 +267,33 @@ exactly 2^57 split as ``(0x3200000000000000, 0x1000000000000000)``. A copy
 whose upper state compare tests ``S >= THR`` instead of ``S > THR`` fails the
 same three at four lanes.
 
+The queue proof fails on a copy of ``hk_seq`` whose head check compares
+``queue_time[0] < seq_pop_limit`` unsigned, as before the time order. A
+bounded run of the same harness finds a trace of nine cycles from reset. A
+load sets ``t_out`` to 528, a command for ``T = 0`` (492 samples ahead after
+the wrap) is accepted, and the copy moves it out of the queue at once, so
+``a_level_ref`` fails. The same copy fails the induction, so ``make formal``
+fails on it.
+
 Running the proofs
 ------------------
 
-SymbiYosys writes its work folders next to the ``.sby`` file, and git ignores
-them. Yosys must run under the memory limit of the shared machine. From the
-top of the repository:
+``make formal`` runs every task above through ``dv/scripts/formal.py``, two at
+a time and the longest first. Each task gets its own work folder under
+``$(BUILD)/formal`` (``build/formal/seq_prove`` and so on), so two runs with
+different build folders never share one. The script sets a memory limit of
+9 GB for Yosys and the solvers, and it fails when a tool is missing, when a
+task does not end with ``DONE (PASS, rc=0)`` (a failed, undecided or broken
+proof), or when a task runs past its time limit of 30 minutes, whose solvers
+it then ends as well. It prints one line per task with its result, its
+wall-clock time and the CPU time that sby reports. Single tasks can be named, for
+example:
 
 ::
 
-    ulimit -v 9000000
-    (cd dv/formal/stab && sby -f hk_stab.sby prove_lanes4 prove_lanes1 cover_lanes4 cover_lanes1)
-    (cd dv/formal/seq && sby -f hk_seq.sby)
+    python3 dv/scripts/formal.py --build build seq:prove stab:cover_lanes1
 
-The ``-f`` option replaces the work folders of an earlier run. A task passes
-only when sby ends with ``DONE (PASS, rc=0)``.
+CI runs ``make formal`` beside the other phases.
 
 Simulation counterparts
 -----------------------
@@ -197,6 +312,18 @@ only in the formal harness. To see that Verilator really evaluates the
 checker, we built ``lf_core_o8`` with a copy of ``hk_stab`` whose upper state
 compare uses ``THR / 2``, and the run stopped on ``a_masked_ignored``.
 
+The checker ``hk_seq_sva`` runs in the sequencer unit tests and in every
+TX4 and OSC1 top-level test, at the full queue depth and time width. It
+keeps its own reference of the last accepted times and of the queue, and
+carries ``a_push_outcome``, ``a_level_ref``, ``a_level_bound``,
+``a_flush_count``, ``a_pending`` and ``a_taps_quiet_in_restart`` as concurrent
+properties of the same names. Instead of one watched command it keeps a list
+of owed commands per type, and ``a_rt_tap`` to ``a_swap_done`` with
+``a_not_overdue`` state that every tap belongs to the first owed command of
+its type and lands on its sample, and that no owed command passes its
+sample. The arguments are compared in the unit tests' scoreboard, not in the
+checker. The helper invariants exist only in the formal harness.
+
 What is not covered
 -------------------
 
@@ -209,3 +336,15 @@ raise ``IRQ.OVERLOAD``. Those are covered by simulation (``lf_core_r1``,
 top-level tests). The claim that the thresholds keep every state and base
 value from wrapping is a property of the threshold rule and the block
 machine, not of the detector, and no proof covers it.
+
+The queue proof runs with a depth of 4 and a 10-bit time word, not at the
+sizes of the builds (32 entries and 64 bits). The time width enters the
+invariants only through the range of the time order. The depth enters
+through the bound on entry i, which lets each entry wait one cycle for every
+entry ahead of it. At a depth of 32 that bound would allow a head past its
+command stage, and a proof there would need the sharper argument that at
+most five commands fall in any 64 samples, so the full depth rests on the
+simulation tests. The proof does not place ``hk_time``, whose timebase the
+harness replaces, nor the screen of ``hk_osc`` in front of the OSC1
+sequencer. It leaves out command times 2^(w-1) to 2^(w-1) + 127 samples
+after ``t_out`` for a w-bit time word, as described above.

@@ -117,7 +117,7 @@ top.
      - state entry above half its range, base value beyond the overload limit. The detector's flag and restart are proved (``make formal``), the absence of a wrap is not, see Gaps
    * - I3
      - no command lost, duplicated or executed off its sample
-     - ``seq_*`` (with a reference queue), ``tx4_cmd_timing``, ``tx4_push_sync``, ``tx4_meet_cycle``, ``make formal`` (queue check bounded at depth 22, outside CI)
+     - ``seq_*`` (with a reference queue), ``tx4_cmd_timing``, ``tx4_push_sync``, ``tx4_meet_cycle``, ``make formal`` (queue proof without bound at depth 4 and a 10-bit time word, across its wrap)
      - B, R, A
      - queue full, push as the head leaves, flush of queued, staged and in-flight commands
    * - C1
@@ -307,9 +307,9 @@ top.
      - \-
    * - R11
      - spacing per type against the last accepted command
-     - ``seq_pairs``, ``seq_limits``
+     - ``seq_pairs``, ``seq_limits``, ``seq_wrap``
      - R
-     - spacing of 63, 64 and 65 samples
+     - spacing of 63, 64 and 65 samples, and across the wrap of the time word
    * - R12
      - rounding bias and fs/4 tones
      - ``snr_quarter``
@@ -507,8 +507,9 @@ new tests below.
   at unit level.
 * That no state register wraps (I2) rests on assertions in simulation. The
   proofs cover the detector (its flag from the whole values and the restart
-  that follows), not the loop that feeds it, and the command queue check is
-  bounded at depth 4 and 22 cycles.
+  that follows), not the loop that feeds it. The command queue is proved
+  without bound at a depth of 4 and a 10-bit time word, not at the build
+  sizes.
 * Coverage is not collected, so the cover points above have not been
   measured.
 

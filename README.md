@@ -92,7 +92,7 @@ come with the machine image, and the Python packages are listed in
 | `make test` | every unit and top-level test and the Python model tests, ending with a line `N passed, N failed` |
 | `make elab` | Yosys reads each build (`hk_tx4` and `hk_osc1`) and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy, against its test |
-| `make formal` | SymbiYosys proofs of the overload detector (unbounded, four lanes and one lane) and the bounded check of the command queue (outside CI, see `doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs without bound of the overload detector (four lanes and one lane) and of the command queue, with their covers, work folders in `build/formal` (see `doc/formal.rst`) |
 | `make loop-snr` | the twelve SNR test points on the floating-point model |
 | `make loop-edges` | the band-edge banks at centers 0.02 and 0.48, with their thresholds |
 | `make snr-points-long` | the SNR test points over eight tone phases of 262,144 samples (about 30 minutes, outside CI) |
@@ -100,9 +100,9 @@ come with the machine image, and the Python packages are listed in
 | `make timing-loop`, `make synth`, `make synth-osc1` | OpenROAD flow synthesis and slow-corner timing of the loop slice, `hk_tx4` and `hk_osc1` (outside CI, see `doc/timing.rst`) |
 
 CI runs `bash .ci/run`, which installs the Python packages and starts
-`make lint`, `make elab` and `make mutants-ci` beside `make test`, each in its
-own build folder. Their logs are printed in that order once all four have
-ended, and CI fails when any of them fails. Tests that are known to fail are
+`make lint`, `make elab`, `make mutants-ci` and `make formal` beside `make
+test`, each in its own build folder. Their logs are printed in that order once
+all five have ended, and CI fails when any of them fails. Tests that are known to fail are
 listed in `dv/known_failures.txt` and below. They are run and reported, and
 they do not fail CI.
 
@@ -179,7 +179,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
 | OSC1 bank preparation time, three slot sets | 2,969 cycles at order 8 | at most 4,096 cycles | `run-eng1_slot_sets`, `run-eng1_slot_extremes`, `run-eng1_slot_errors` |
 | mutants | 42 rows, all run in CI. 35 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43 and the `hk_lf_eng_slot` rows M44 to M46 and M48, 5 proved equivalent with eqy, 2 waived with reasons (M16, M19). Rows that left the table: three that slang refuses, and M01, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
-| overload detector proofs (SymbiYosys) | flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane: proved without bound (k-induction) in about 20 s each, every cover reached. Command queue: bounded check at depth 22 passed | proofs at small sizes | `make formal` |
+| formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction) in about 20 s each, every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes and one lane: push outcomes, level, every command on its sample with its arguments or rejected, flush, proved without bound (k-induction, 4 steps) in 286 s and 362 s of CPU time, 10 of 10 covers reached | proofs at small sizes | `make formal` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
@@ -265,10 +265,13 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   input budget by 178.5 ps into the mixer. In `hk_tx4` that input comes from
   a register of `hk_int`, and the unit meets (+247.7 ps).
 * SymbiYosys proves the overload detector without bound at four lanes and
-  at one lane (`make formal`). The command queue has only a bounded check, at
-  depth 4 and 22 cycles from reset, because `abc pdr` did not settle it in
-  40 minutes. That no state register wraps is checked by assertions in
-  simulation, not by a proof, and the formal proofs run outside CI.
+  at one lane, and the command queue without bound at four lanes and at one
+  lane with a queue of 4 and a 10-bit time word (`make formal`, in CI, about
+  12 minutes on the loaded shared machine). The queue proof does not run at
+  the build sizes, and it leaves out command times 2^(w-1) to 2^(w-1) + 127
+  samples after `t_out` for a w-bit word, which pass the lead check and can
+  wait in staging for half a wrap (see `doc/formal.rst`). That no state
+  register wraps is checked by assertions in simulation, not by a proof.
 * At one lane, `hk_lf` does not reuse the four-lane block core and engine.
   Its branch for `LANES = 1` holds a slot core (`hk_lf_slot` with its stages)
   and a slot engine (`hk_lf_eng_slot`), because the one-lane loop keeps a
