@@ -199,9 +199,12 @@ Results
 
 Run times are wall-clock on the shared build machine under heavy load, and
 an earlier run of the same detector tasks took up to 64 s. The queue tasks
-come from one ``make formal`` in a fresh clone, two tasks at a time, with a
-load average of about 20 on 8 cores, so the CPU time that sby reports is
-given as well. That run took 12 minutes in all. The queue covers run at four
+come from the last ``make formal``, two tasks at a time with a load average
+of about 12 on 8 cores, which took 4 minutes 9 seconds in all. The CPU time
+that sby reports is given as well, because the wall-clock time grows with
+the load. An earlier run of all seven tasks in a fresh clone without
+``HOME``, at a load average of about 20 and before the last change to the
+assumption on command times, took 12 minutes. The queue covers run at four
 lanes only, because at one lane the lead of 128 samples alone takes 128
 cycles.
 
@@ -232,15 +235,15 @@ cycles.
    * - ``prove_lanes4`` (queue)
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 4 steps)
-     - 617 s (286 s CPU)
+     - 206 s (201 s CPU)
    * - ``prove_lanes1`` (queue)
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 4 steps)
-     - 725 s (362 s CPU)
+     - 240 s (235 s CPU)
    * - ``cover_lanes4`` (queue)
      - smtbmc yices
      - 10 of 10 covers reached by step 35
-     - 35 s (24 s CPU)
+     - 21 s (19 s CPU)
 
 ABC PDR did not decide the detector proofs. We ran it on an earlier form of
 the four-lane task with the same eight assertions and stopped it after eight

@@ -204,13 +204,16 @@ module hk_seq_fv #(
       .seq_mute_on(seq_mute_on)
   );
 
-  // Command times at most 2^(TIME_W-1) - 1 samples after t_out
+  // No command time in the wrapped lead band
   // A time between 2^(TIME_W-1) and 2^(TIME_W-1) + 127 samples after t_out
   // passes the lead check and still reads as before t_out. The head check
-  // then moves it to staging at once, where it waits half a wrap for its
+  // can then move it to staging at once, where it waits half a wrap for its
   // sample, so the invariants below do not hold for it and we leave it out.
+  wire time_past = ahead(reg_cmd_time) < ahead_t'(0);
+  wire time_lead_met = !time_before(reg_cmd_time, time_out + TIME_W'(HK_MIN_LEAD));
+
   always_comb begin
-    if (reg_cmd_push) assume (ahead(reg_cmd_time) >= ahead_t'(0));
+    if (reg_cmd_push) assume (!(time_past && time_lead_met));
   end
 
   // Write-time checks as the specification orders them

@@ -179,7 +179,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
 | OSC1 bank preparation time, three slot sets | 2,969 cycles at order 8 | at most 4,096 cycles | `run-eng1_slot_sets`, `run-eng1_slot_extremes`, `run-eng1_slot_errors` |
 | mutants | 42 rows, all run in CI. 35 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43 and the `hk_lf_eng_slot` rows M44 to M46 and M48, 5 proved equivalent with eqy, 2 waived with reasons (M16, M19). Rows that left the table: three that slang refuses, and M01, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
-| formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction) in about 20 s each, every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes and one lane: push outcomes, level, every command on its sample with its arguments or rejected, flush, proved without bound (k-induction, 4 steps) in 286 s and 362 s of CPU time, 10 of 10 covers reached | proofs at small sizes | `make formal` |
+| formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction) in about 20 s each, every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes and one lane: push outcomes, level, every command on its sample with its arguments or rejected, flush, proved without bound (k-induction, 4 steps) in 201 s and 235 s of CPU time, 10 of 10 covers reached. All seven tasks in 4 min 9 s | proofs at small sizes | `make formal` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
@@ -266,7 +266,7 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   a register of `hk_int`, and the unit meets (+247.7 ps).
 * SymbiYosys proves the overload detector without bound at four lanes and
   at one lane, and the command queue without bound at four lanes and at one
-  lane with a queue of 4 and a 10-bit time word (`make formal`, in CI, about
+  lane with a queue of 4 and a 10-bit time word (`make formal`, in CI, 4 to
   12 minutes on the loaded shared machine). The queue proof does not run at
   the build sizes, and it leaves out command times 2^(w-1) to 2^(w-1) + 127
   samples after `t_out` for a w-bit word, which pass the lead check and can
