@@ -273,9 +273,9 @@ same three at four lanes.
 The queue proof fails on a copy of ``hk_seq`` whose head check compares
 ``queue_time[0] < seq_pop_limit`` unsigned, as before the time order. A
 bounded run of the same harness finds a trace of nine cycles from reset. A
-load sets ``t_out`` to 528, a command for ``T = 0`` (492 samples ahead after
-the wrap) is accepted, and the copy moves it out of the queue at once, so
-``a_level_ref`` fails. The same copy fails the induction, so ``make formal``
+load sets ``t_out`` to 660, a command for ``T = 55`` (415 samples ahead
+after the wrap) is accepted, and the copy moves it out of the queue at once,
+so ``a_level_ref`` fails. The same copy fails the induction, so ``make formal``
 fails on it.
 
 Running the proofs
