@@ -541,8 +541,10 @@ module hk_seq_fv #(
         for (int list = 0; list <= TYPES; list++) assert (owed[list] == '0);
       end
       if (recent_load == 2'b11) assert (!slow_q);
-      if (recent_load[0]) assert (load_gap == 2'd0);
-      if (recent_load[1]) assert (load_gap <= 2'd1);
+      assert (dut.time_restart == time_restart);
+      if (time_restart) assert (load_gap == 2'd0);
+      if (recent_load[0]) assert (load_gap <= 2'd1);
+      if (recent_load[1]) assert (load_gap <= 2'd2);
       assert (fifo_count <= LEVEL_W'(QDEPTH));
       for (int list = 0; list <= TYPES; list++) assert (owed[list] == held[list]);
       assert (dut.swap_live == HK_SEQ_SWAP_W'(owed[HK_CMD_SWAP]) + HK_SEQ_SWAP_W'(owed[SWAP_LIST]));
