@@ -143,9 +143,9 @@ def test_format_errors(ellip6):
         return dict(image, CFG=cfg)
     assert not loop.format_error(loop.decode_bank(with_scales(31, 16)))
     assert loop.format_error(loop.decode_bank(with_scales(31, 15)))
-    # The shift of 16 already takes the impulse run of p_0 past 48 bits, so the
-    # wide range is the first cause
-    assert loop.prepare(with_scales(31, 15)).cause == loop.CAUSE_WIDE
+    # The shift of 16 also takes the impulse run of p_0 past 48 bits, and the
+    # format condition is reported ahead of that run condition
+    assert loop.prepare(with_scales(31, 15)).cause == loop.CAUSE_SCALE_STEP
     assert not loop.format_error(loop.decode_bank(with_scales(0, 31)))
 
 
