@@ -216,18 +216,20 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
 
 * `snr_points`: the inverse-Chebyshev bank of order 4 at -10 dBFS, its
   peak-SNR level, differs from the floating-point model by -4.77 dB on the mean
-  of four tone phases. The RTL equals the bit-exact model in every sample of
-  these runs, so the loss belongs to the fixed-point loop. In one phase its
-  scaled state reaches 17.8 against the threshold of 16 and the loop restarts
-  once, while the floating-point loop peaks at 10.2. The other three phases
-  have 1.7 to 3.3 dB more in-band noise. The cause is the rounding of the
-  derived constants to 18 fraction bits, to which this bank is very
-  sensitive: the block machine in floating point equals the floating-point
-  loop with exact constants and moves by 2.6 to 5.7 dB per run with the
-  rounded ones (`make snr-const-rounding`, outside CI). Over eight phases of
-  262,144 samples (`make snr-points-long`, outside CI) the same level misses
-  the other way, with the RTL 1.14 dB above the floating-point model. The same
-  bank is within 0.21 dB at -20 dBFS, and every other level is within 0.78 dB.
+  of the test's four tone phases. The RTL equals the bit-exact model in every
+  sample of these runs. A second study of the cause (`make snr-const-width`,
+  outside CI, and *Loop coefficient design*, section "Wider words and other
+  roundings") ran the fixed-point loop over 64 tone phases: on average it is
+  +0.25 dB from the floating-point loop at this level (standard error 0.33 dB)
+  and -0.17 dB at -20 dBFS, so the loop loses nothing on average. The
+  floating-point loop's own SNR scatters by 1.93 dB between phases at this
+  level, the test's four phases sit 2.5 dB above the 64-phase mean, and one of
+  its runs has a rare overload restart. Only 30 fraction bits in both the
+  constants and the states make every run follow the floating-point loop's
+  decisions, at about twice the bits of the loop trees, and other roundings of
+  the constants do not help. The word formats stay as they are, and the miss
+  stands. The same bank is within 0.21 dB at -20 dBFS, and every other level
+  is within 0.78 dB.
 * `snr_shape`: without dither, the Chebyshev and elliptic banks of order 4
   have up to 3.1 dB less in-band noise than the linear prediction, and the
   floating-point model shows the same. Their quantization error is not white
