@@ -351,9 +351,9 @@ change to the bank format, the pass terms or the pass datapath is made once:
    * - ``hk_lf_eng_terms``
      - both
      - terms of the c' s pass over one resonator pair (``out_high``) and of the state pass of resonator ``res_sel``
-   * - ``hk_lf_eng_pass``
+   * - ``hk_lf_eng_sum``
      - both
-     - issue registers and ``hk_lf_eng_sum``, from ``issue_*`` to ``sum_*``
+     - pass datapath from the issue registers (``issue_*``) to the checked sum (``sum_*``)
    * - ``hk_lf_eng_thr``
      - both
      - row sums and the threshold search, with ``thr_sg_over`` when SG exceeds the THR found

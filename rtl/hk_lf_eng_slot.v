@@ -501,7 +501,7 @@ module hk_lf_eng_slot (
     end
   end
 
-  hk_lf_eng_pass #(
+  hk_lf_eng_sum #(
       .TAG_W(TAG_W)
   ) u_pass (
       .clk           (clk),

@@ -1,18 +1,19 @@
-// Pass datapath of the expansion engine.
+// Pass datapath of the expansion engine, shared by both engines.
 // A pass sums up to twelve terms +/- rsh(src, k) or +/- 2 rsh(src, k) plus one wide
-// extra word, exactly. Each term is split into a shifted word and a rounding bit,
-// the words go through a carry-save tree and the final 64-bit add is done in two halves.
+// extra word, exactly. The issue is registered first, then each term is split into a
+// shifted word and a rounding bit, the words go through a carry-save tree and the
+// final 64-bit add is done in two halves.
 module hk_lf_eng_sum (
     clk,
     rst_n,
-    pass_valid_s0,
-    pass_tag_s0,
-    pass_src_s0,
-    pass_shift_s0,
-    pass_neg_s0,
-    pass_en_s0,
-    pass_dbl_s0,
-    pass_extra_s0,
+    issue_valid,
+    issue_tag,
+    issue_src,
+    issue_shift,
+    issue_neg,
+    issue_en,
+    issue_dbl,
+    issue_extra,
     sum_valid,
     sum_tag,
     sum_value,
@@ -34,19 +35,51 @@ module hk_lf_eng_sum (
 
   input wire clk;
   input wire rst_n;
-  input wire pass_valid_s0;
-  input wire [TAG_W-1:0] pass_tag_s0;
-  input wire [HK_ENG_SLOTS*HK_ENG_W-1:0] pass_src_s0;
-  input wire [HK_ENG_SLOTS*HK_ENG_SHIFT_W-1:0] pass_shift_s0;
-  input wire [HK_ENG_SLOTS-1:0] pass_neg_s0;
-  input wire [HK_ENG_SLOTS-1:0] pass_en_s0;
-  input wire [HK_ENG_SLOTS-1:0] pass_dbl_s0;
-  input wire [HK_ENG_ACC_W-1:0] pass_extra_s0;
+  input wire issue_valid;
+  input wire [TAG_W-1:0] issue_tag;
+  input wire [HK_ENG_SLOTS*HK_ENG_W-1:0] issue_src;
+  input wire [HK_ENG_SLOTS*HK_ENG_SHIFT_W-1:0] issue_shift;
+  input wire [HK_ENG_SLOTS-1:0] issue_neg;
+  input wire [HK_ENG_SLOTS-1:0] issue_en;
+  input wire [HK_ENG_SLOTS-1:0] issue_dbl;
+  input wire [HK_ENG_ACC_W-1:0] issue_extra;
   output reg sum_valid;
   output reg [TAG_W-1:0] sum_tag;
   output reg [HK_ENG_ACC_W-1:0] sum_value;
   output reg sum_fits_wide;
   output reg sum_fits_const;
+
+  // Stage 0: issue registers
+  reg pass_valid_s0;
+  reg [TAG_W-1:0] pass_tag_s0;
+  reg [HK_ENG_SLOTS*HK_ENG_W-1:0] pass_src_s0;
+  reg [HK_ENG_SLOTS*HK_ENG_SHIFT_W-1:0] pass_shift_s0;
+  reg [HK_ENG_SLOTS-1:0] pass_neg_s0;
+  reg [HK_ENG_SLOTS-1:0] pass_en_s0;
+  reg [HK_ENG_SLOTS-1:0] pass_dbl_s0;
+  reg [HK_ENG_ACC_W-1:0] pass_extra_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_valid_s0 <= 1'b0;
+      pass_tag_s0 <= {TAG_W{1'b0}};
+      pass_src_s0 <= {(HK_ENG_SLOTS * HK_ENG_W) {1'b0}};
+      pass_shift_s0 <= {(HK_ENG_SLOTS * HK_ENG_SHIFT_W) {1'b0}};
+      pass_neg_s0 <= {HK_ENG_SLOTS{1'b0}};
+      pass_en_s0 <= {HK_ENG_SLOTS{1'b0}};
+      pass_dbl_s0 <= {HK_ENG_SLOTS{1'b0}};
+      pass_extra_s0 <= {HK_ENG_ACC_W{1'b0}};
+    end else begin
+      pass_valid_s0 <= issue_valid;
+      pass_tag_s0 <= issue_tag;
+      pass_src_s0 <= issue_src;
+      pass_shift_s0 <= issue_shift;
+      pass_neg_s0 <= issue_neg;
+      pass_en_s0 <= issue_en & {HK_ENG_SLOTS{issue_valid}};
+      pass_dbl_s0 <= issue_dbl;
+      pass_extra_s0 <= issue_valid ? issue_extra : {HK_ENG_ACC_W{1'b0}};
+    end
+  end
 
   // Shifted word of one term; k <= 0 shifts left, k > 0 keeps bit k-1 for rounding
   function [HK_ENG_ACC_W:0] shift_term;

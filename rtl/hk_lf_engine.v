@@ -277,7 +277,7 @@ module hk_lf_engine (
     end
   end
 
-  hk_lf_eng_pass u_pass (
+  hk_lf_eng_sum u_pass (
       .clk           (clk),
       .rst_n         (rst_n),
       .issue_valid   (issue_valid),
