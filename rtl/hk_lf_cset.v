@@ -100,6 +100,7 @@ module hk_lf_cset (
   end
 
   genvar set;
+  genvar family;
 
   generate
     if (LANES == 1) begin : g_slot
@@ -394,77 +395,42 @@ module hk_lf_cset (
           .eng_mask      (eng_mask)
       );
 
-      // Constant words
+      // Constant words of the families F, R, G and H, packed in that order
       for (set = 0; set < 2; set = set + 1) begin : g_set
         wire set_clear;
         wire set_write;
+        wire [(3*SET_WORDS+HK_HTAPS)*HK_K_W-1:0] set_words;
 
         assign set_clear = eng_clear && prep_set_q == set;
         assign set_write = eng_wr_en && prep_set_q == set;
 
-        hk_lf_eng_words #(
-            .WORDS(SET_WORDS),
-            .FIELD_W(HK_ENG_INDEX_W),
-            .COL_MAJOR(1),
-            .ROW_MATCH(0)
-        ) u_f (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && eng_wr_family == HK_ENG_FAM_F),
-            .words_row({HK_ENG_INDEX_W{1'b0}}),
-            .words_col(eng_wr_index),
-            .words_data(eng_wr_data),
-            .words_q(cset_f[set*SET_WORDS*HK_K_W+:SET_WORDS*HK_K_W])
-        );
+        for (family = 0; family < 4; family = family + 1) begin : g_family
+          localparam [HK_ENG_FAM_W-1:0] FAMILY = family;
+          localparam integer WORDS = FAMILY == HK_ENG_FAM_H ? HK_HTAPS : SET_WORDS;
 
-        hk_lf_eng_words #(
-            .WORDS(SET_WORDS),
-            .FIELD_W(HK_ENG_INDEX_W),
-            .COL_MAJOR(1),
-            .ROW_MATCH(0)
-        ) u_r (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && eng_wr_family == HK_ENG_FAM_R),
-            .words_row({HK_ENG_INDEX_W{1'b0}}),
-            .words_col(eng_wr_index),
-            .words_data(eng_wr_data),
-            .words_q(cset_r[set*SET_WORDS*HK_K_W+:SET_WORDS*HK_K_W])
-        );
+          hk_lf_eng_words #(
+              .WORDS(WORDS),
+              .FIELD_W(HK_ENG_INDEX_W),
+              .COL_MAJOR(1),
+              .ROW_MATCH(0)
+          ) u_words (
+              .clk(clk),
+              .rst_n(rst_n),
+              .words_clear(set_clear),
+              .words_write(set_write && eng_wr_family == FAMILY),
+              .words_row({HK_ENG_INDEX_W{1'b0}}),
+              .words_col(eng_wr_index),
+              .words_data(eng_wr_data),
+              .words_q(set_words[family*SET_WORDS*HK_K_W+:WORDS*HK_K_W])
+          );
+        end
 
-        hk_lf_eng_words #(
-            .WORDS(SET_WORDS),
-            .FIELD_W(HK_ENG_INDEX_W),
-            .COL_MAJOR(1),
-            .ROW_MATCH(0)
-        ) u_g (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && eng_wr_family == HK_ENG_FAM_G),
-            .words_row({HK_ENG_INDEX_W{1'b0}}),
-            .words_col(eng_wr_index),
-            .words_data(eng_wr_data),
-            .words_q(cset_g[set*SET_WORDS*HK_K_W+:SET_WORDS*HK_K_W])
-        );
-
-        hk_lf_eng_words #(
-            .WORDS(HK_HTAPS),
-            .FIELD_W(HK_ENG_INDEX_W),
-            .COL_MAJOR(1),
-            .ROW_MATCH(0)
-        ) u_h (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && eng_wr_family == HK_ENG_FAM_H),
-            .words_row({HK_ENG_INDEX_W{1'b0}}),
-            .words_col(eng_wr_index),
-            .words_data(eng_wr_data),
-            .words_q(cset_h[set*HK_HTAPS*HK_K_W+:HK_HTAPS*HK_K_W])
-        );
+        assign {
+          cset_h[set*HK_HTAPS*HK_K_W+:HK_HTAPS*HK_K_W],
+          cset_g[set*SET_WORDS*HK_K_W+:SET_WORDS*HK_K_W],
+          cset_r[set*SET_WORDS*HK_K_W+:SET_WORDS*HK_K_W],
+          cset_f[set*SET_WORDS*HK_K_W+:SET_WORDS*HK_K_W]
+        } = set_words;
 
         // Threshold and state mask
         reg [HK_S_W-1:0] thr_q;
