@@ -1,4 +1,4 @@
-// Cycle vector replay and output check shared by the unit testbenches
+// Clock, cycle vector replay and output check shared by the unit testbenches
 
 module hk_tb_vectors #(
     parameter int    VectorW   = 328,
@@ -7,9 +7,10 @@ module hk_tb_vectors #(
     parameter int    MaxCycles = 20000,
     parameter string CheckName = "nco_x"
 ) (
-    input  logic               clk,
+    output logic               clk,
     output logic               rst_n,
     output logic [VectorW-1:0] vector,
+    output logic [VectorW-1:0] vector_next,
     input  logic [ CheckW-1:0] observed
 );
 
@@ -20,11 +21,20 @@ module hk_tb_vectors #(
   int count;
   int errors = 0;
   int nonzero = 0;
+  int clock_count = 0;
 
   initial begin
+    clk    = 1'b0;
     rst_n  = 1'b0;
     vector = '0;
   end
+
+  always #5 clk = ~clk;
+
+  // Vector of the next cycle, for the taps that arrive one cycle early
+  always @(posedge clk) if (rst_n) clock_count <= clock_count + 1;
+
+  assign vector_next = vectors[clock_count+2];
 
   // Watchdog
   initial begin
