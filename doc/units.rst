@@ -490,6 +490,30 @@ pipeline. The pipeline holds the final sum 33 cycles after the last sample is
 at D = 1 at P = 4 (23 at P = 1), so ``LAT`` leaves 15 cycles of margin, and
 the bound checker asserts that the sum is complete in cycle e.
 
+hk_core
+-------
+
+``hk_tx4`` and ``hk_osc1`` hold only their pins and one ``hk_core``, which
+instantiates the units and wires them, so the wiring between the units exists
+once. Its parameter ``BUILD_TYPE`` (``HK_BUILD_TX4`` or ``HK_BUILD_OSC1``, as
+for ``hk_reg``) sets the lane count to 4 or 1 and chooses what feeds the loop.
+TX4 has ``hk_ing``, ``hk_int`` and ``hk_nco`` in the generate block ``g_tx4``,
+and OSC1 has ``hk_osc`` in ``g_osc1``. The shared units sit directly below
+``u_core`` (``u_core.u_reg``, ``u_core.u_loop`` and so on), and ``hk_osc`` is
+``u_core.g_osc1.u_osc``.
+
+The ports of ``hk_core`` are the pins of ``hk_tx4``, with ``out_lane``
+``LANES`` bits wide. ``hk_osc1`` ties the stream inputs low and does not read
+``s_axis_tready``, which is low in OSC1. In TX4 the ``osc_*`` signals are tied
+low inside ``g_tx4``, and the push and its answer pass between ``hk_reg`` and
+``hk_seq`` unchanged, so both units have the same connections in both builds.
+
+Because ``hk_core`` names the units of both builds, ``rtl/hk_tx4.f`` and
+``rtl/hk_osc1.f`` list the same unit files and differ only in the top. A
+testbench that reads every bound checker needs the modules of the other build
+too. Verilator otherwise applies the bind of an absent module to the name left
+in the unused generate block and fails on its signals.
+
 Wrappers
 --------
 
@@ -595,15 +619,14 @@ OSC1
 
 ``hk_osc1`` is built from ``hk_rst_sync``, ``hk_reg``, ``hk_time``, ``hk_seq``,
 ``hk_osc``, ``hk_loop`` (``hk_lf``, ``hk_qz``, ``hk_stab``), ``hk_out`` and
-``hk_obs``, every lane-counted unit with ``LANES = 1``. The file list
-``rtl/hk_osc1.f`` holds every file of the build. ``time_ing`` of ``hk_time``,
+``hk_obs``, every lane-counted unit with ``LANES = 1``. ``time_ing`` of ``hk_time``,
 ``reg_nco_phase0`` of ``hk_reg`` and the gain tap and the lane and phase fields
 of the retune tap of ``hk_seq`` have no reader, the ingress inputs of
 ``hk_reg`` are tied low, and ``hk_loop`` gets zero for ``nco_x`` and
 ``time_phase``. The connections that differ from ``hk_tx4`` are these:
 
 * ``hk_reg`` has the parameter ``BUILD_TYPE`` (0 TX4, the default, and 1
-  OSC1, as in ``BUILD[15:8]``), and ``hk_osc1`` sets it to 1. In OSC1 it hands
+  OSC1, as in ``BUILD[15:8]``), and ``hk_core`` passes its own on. In OSC1 it hands
   accesses to 0x300 to 0x3FC to ``hk_osc`` (``reg_osc_*`` below) and returns
   ``osc_rdata`` and ``osc_error`` in the same access cycle. A write with partial
   strobes does not reach ``hk_osc``, and a read raises ``reg_osc_sel`` in its
@@ -693,7 +716,7 @@ the ``osc_*`` inputs and ``lf_osc_*`` through, and ``hk_stab`` takes
 ``lf_osc_sum`` and ``lf_osc_carry`` for the compare with 2.0. The ``osc_*``
 ports of ``hk_loop`` and ``hk_lf`` and the ``lf_osc_*`` ports of ``hk_stab``
 exist at four lanes too, where they are unused and the outputs are zero.
-``hk_tx4`` must tie the ``osc_*`` inputs of ``hk_loop`` to zero.
+``hk_core`` ties the ``osc_*`` inputs of ``hk_loop`` to zero in TX4.
 
 At one lane ``hk_lf_cset`` takes ``osc_prep_*`` with ``reg_prep_*`` and holds
 two bank sets, each of three slot sets. Set ``q = 3b + s`` is slot s of bank

@@ -1,4 +1,10 @@
 rtl/hk_copy_reg.v
+rtl/hk_core.v
+rtl/hk_ing.v
+rtl/hk_int.v
+rtl/hk_int_hb1.v
+rtl/hk_int_hb2.v
+rtl/hk_int_poly.v
 rtl/hk_lf.v
 rtl/hk_lf_core.v
 rtl/hk_lf_csa.v
@@ -26,6 +32,10 @@ rtl/hk_lf_slot_tree.v
 rtl/hk_lf_tree.v
 rtl/hk_lf_xterm.v
 rtl/hk_loop.v
+rtl/hk_nco.v
+rtl/hk_nco_mix.v
+rtl/hk_nco_phase.v
+rtl/hk_nco_table.v
 rtl/hk_obs.v
 rtl/hk_obs_chan.v
 rtl/hk_obs_cic.v
@@ -39,6 +49,7 @@ rtl/hk_out.v
 rtl/hk_qz.v
 rtl/hk_qz_dither.v
 rtl/hk_qz_sign.v
+rtl/hk_ram_1r1w.v
 rtl/hk_reg.v
 rtl/hk_reg_bank.v
 rtl/hk_reg_cnt.v

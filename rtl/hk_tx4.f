@@ -1,4 +1,5 @@
 rtl/hk_copy_reg.v
+rtl/hk_core.v
 rtl/hk_ing.v
 rtl/hk_int.v
 rtl/hk_int_hb1.v
@@ -42,6 +43,8 @@ rtl/hk_obs_mix.v
 rtl/hk_obs_power.v
 rtl/hk_obs_presum.v
 rtl/hk_obs_table.v
+rtl/hk_osc.v
+rtl/hk_osc_mod3.v
 rtl/hk_out.v
 rtl/hk_qz.v
 rtl/hk_qz_dither.v

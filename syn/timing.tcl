@@ -48,9 +48,10 @@ foreach group $path_groups {
 # Worst setup path into each unit
 set unit_pins [dict create]
 foreach pin $register_data {
-  # The loop wrapper is looked through, and hk_lf is split into its sections
+  # hk_core, its build block and the loop wrapper are looked through, and hk_lf
+  # is split into its sections
   set levels [split [get_full_name $pin] ./]
-  if {[lindex $levels 0] eq "u_loop"} {
+  while {[lindex $levels 0] in {u_core g_tx4 g_osc1 u_loop}} {
     set levels [lrange $levels 1 end]
   }
   set unit [lindex $levels 0]
@@ -97,16 +98,17 @@ puts "top-level cells: [llength [get_cells *]]"
 # The synchronized reset of a whole build leaves one cell and reaches every
 # register before the reset tree is built, so its paths hide the logic. A
 # second summary leaves the cell that drives it out of timing.
-if {[llength [get_nets -quiet core_rst_n]] > 0} {
+set reset_nets [get_nets -quiet {core_rst_n u_core.core_rst_n u_core/core_rst_n}]
+if {[llength $reset_nets] > 0} {
   set reset_cells {}
-  foreach pin [get_pins -quiet -of_objects [get_nets core_rst_n]] {
+  foreach pin [get_pins -quiet -of_objects $reset_nets] {
     if {[get_property $pin direction] eq "output" && [get_property $pin is_hierarchical] == 0} {
       lappend reset_cells [get_cells -of_objects $pin]
     }
   }
   if {[llength $reset_cells] == 0} {
     # A hierarchical netlist keeps the driver inside the synchronizer
-    set reset_cells [get_cells -quiet {u_rst_sync/* u_rst_sync.*}]
+    set reset_cells [get_cells -quiet {u_rst_sync/* u_rst_sync.* u_core/u_rst_sync/* u_core.u_rst_sync.*}]
   }
   if {[llength $reset_cells] == 0} {
     puts "error: no driver of core_rst_n in the netlist"

@@ -14,7 +14,7 @@ TX4_VFLAGS  := -Wno-TIMESCALEMOD --build-jobs 2 --output-groups 0 --output-split
 # Every top-level image must hold the state and base range assertions of hk_lf
 # for each instance, or the test fails before it runs. We look for their names
 # in the binary because Verilator drops assertions silently without --assert.
-TX4_SVA := u_loop.u_lf.u_sva.a_state_range u_loop.u_lf.u_sva.a_base_range
+TX4_SVA := u_core.u_loop.u_lf.u_sva.a_state_range u_core.u_loop.u_lf.u_sva.a_base_range
 tx4_sva_check = for name in $(TX4_SVA); do \
   test "$$(grep -ao "g_dut\[[0-9]\]\.u_dut\.$$name" $(1) | sort -u | wc -l)" -eq $(2) \
   || { echo "$$name missing from $(1)"; exit 1; }; done
