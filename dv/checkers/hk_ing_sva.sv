@@ -12,6 +12,7 @@ module hk_ing_sva (
     input logic        time_restart_early,
     input logic        ing_stb,
     input logic        ing_load,
+    input logic        ing_underflow,
     input logic        ing_head_next,
     input logic [ 7:0] ing_level,
     input logic [ 7:0] ing_rows_s1,
@@ -76,5 +77,11 @@ module hk_ing_sva (
 
   // Restart copy
   assert property (@(posedge clk) disable iff (!rst_n) time_restart == $past(time_restart_early));
+
+  // Cover points
+  c_underflow :
+  cover property (@(posedge clk) disable iff (!rst_n) ing_underflow);
+  c_full_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready);
 
 endmodule

@@ -185,4 +185,8 @@ module hk_osc_sva (
   // Restart copy
   assert property (@(posedge clk) disable iff (!rst_n) time_restart == $past(time_restart_early));
 
+  // Cover points
+  c_rej_off_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) osc_rej_slot);
+
 endmodule
