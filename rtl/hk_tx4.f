@@ -1,4 +1,5 @@
 rtl/hk_copy_reg.v
+rtl/hk_core.v
 rtl/hk_ing.v
 rtl/hk_int.v
 rtl/hk_int_hb1.v
@@ -11,7 +12,6 @@ rtl/hk_lf_cset.v
 rtl/hk_lf_eng_bank.v
 rtl/hk_lf_eng_cause.v
 rtl/hk_lf_eng_csa.v
-rtl/hk_lf_eng_pass.v
 rtl/hk_lf_eng_rows.v
 rtl/hk_lf_eng_slot.v
 rtl/hk_lf_eng_slot_ctl.v
@@ -43,6 +43,8 @@ rtl/hk_obs_mix.v
 rtl/hk_obs_power.v
 rtl/hk_obs_presum.v
 rtl/hk_obs_table.v
+rtl/hk_osc.v
+rtl/hk_osc_mod3.v
 rtl/hk_out.v
 rtl/hk_qz.v
 rtl/hk_qz_dither.v
