@@ -25,7 +25,8 @@ include $(sort $(wildcard dv/unit/*/tests.mk))
 include $(wildcard dv/tb/tests.mk)
 include dv/tb/tests_osc1.mk
 
-.PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 timing-loop
+.PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 timing-loop \
+        pnr pnr-report
 
 all: lint test elab
 
@@ -132,3 +133,30 @@ synth-osc1:
 
 timing-loop:
 	syn/run_flow.sh hk_loop_slice synth $(abspath $(LOOP_SRC))
+
+# Unit layouts on ASAP7 (outside CI). Each unit is read with the file list of
+# the build that holds it, two layouts at a time by default.
+PNR_TX4_UNITS  := hk_reg hk_time hk_seq hk_out hk_int hk_nco hk_ing
+PNR_OSC1_UNITS := hk_osc
+PNR_UNITS      := $(PNR_TX4_UNITS) $(PNR_OSC1_UNITS)
+PNR_JOBS       ?= 2
+
+pnr_filelist = $(if $(filter $(1),$(PNR_OSC1_UNITS)),$(OSC1_F),$(TX4_F))
+
+.PHONY: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-layout-,$(PNR_UNITS))
+
+$(addprefix pnr-layout-,$(PNR_UNITS)): pnr-layout-%:
+	syn/run_layout.sh $* $(call pnr_filelist,$*)
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-layout-%
+	$(PYTHON) syn/layout_report.py $*
+
+# The table is printed even when a layout stops, and then lists it as an error
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-layout-,$(PNR_UNITS)) || status=1; \
+	$(PYTHON) syn/layout_report.py $(PNR_UNITS) || status=1; \
+	exit $$status
+
+pnr-report:
+	$(PYTHON) syn/layout_report.py $(PNR_UNITS)

@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# usage: syn/run_layout.sh DESIGN FILELIST
+set -euo pipefail
+
+design=$1
+filelist=$2
+root=$(cd "$(dirname "$0")/.." && pwd)
+work="$root/build/pnr/$design"
+mkdir -p "$work/tmp"
+
+# Sources
+# Slang elaborates only the hierarchy under DESIGN_NAME, so a unit is read
+# with the whole file list of its build and picks up every wrapper it uses.
+sources=()
+while read -r line; do
+  case $line in
+    '' | '#'*) ;;
+    *) sources+=("$root/$line") ;;
+  esac
+done <"$root/$filelist"
+
+export TMPDIR="$work/tmp"
+export HK_ROOT="$root"
+export DESIGN_NAME="$design"
+export HK_SRC_FILES="${sources[*]}"
+export WORK_HOME="$work"
+export NUM_CORES="${NUM_CORES:-2}"
+flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk")
+
+# Layout, metrics and corner checks
+git -C "$root" rev-parse --short HEAD >"$work/commit.txt"
+git -C "$root" status --porcelain -- rtl syn >>"$work/commit.txt"
+rm -f "$work/reports/asap7/$design/base/hk_layout_checks.txt"
+echo "$design: layout from $filelist, log in build/pnr/$design/flow.log"
+{
+  "${flow[@]}" finish &&
+    "${flow[@]}" metadata-generate &&
+    "${flow[@]}" run RUN_SCRIPT="$root/syn/layout_checks.tcl" RUN_LOG_NAME_STEM=7_hk_checks
+} >"$work/flow.log" 2>&1 ||
+  {
+    tail -30 "$work/flow.log"
+    exit 1
+  }
+echo "$design: done"
