@@ -174,7 +174,7 @@ def row(work, design):
     drc_report = reports / "5_route_drc.rpt"
     if not drc_report.is_file():
         raise Miss(f"no {drc_report.name}")
-    listed = sum(line.startswith("violation type") for line in drc_report.read_text().splitlines())
+    listed = sum(line.strip().startswith("violation type") for line in drc_report.read_text().splitlines())
     if listed != metrics["drc"]:
         raise Miss(f"{drc_report.name} lists {listed} violations, the metrics {metrics['drc']}")
     unrouted = timing["unrouted"]
@@ -191,7 +191,15 @@ def row(work, design):
         "unrouted": unrouted,
     }
     misses = []
-    for check, corner in [("setup", "WC"), ("hold", "BC"), ("recovery", "WC"), ("removal", "BC")]:
+    # Hold can be tighter at WC than at BC, so every check counts at both corners
+    for check, corner in [
+        ("setup", "WC"),
+        ("hold", "BC"),
+        ("setup", "BC"),
+        ("hold", "WC"),
+        ("recovery", "WC"),
+        ("removal", "BC"),
+    ]:
         worst = timing.get((check, corner), (None,))[0]
         if worst is not None and worst < 0:
             misses.append(f"{check} at {corner} {worst:.1f} ps")
