@@ -16,6 +16,8 @@ METRICS = {
     "area": "finish__design__instance__area",
     "util": "finish__design__instance__utilization",
     "drc": "detailedroute__route__drc_errors",
+    "setup_ws": "finish__timing__setup__ws",
+    "hold_ws": "finish__timing__hold__ws",
 }
 
 # Last line of the global router's congestion table
@@ -170,6 +172,14 @@ def row(work, design):
     metrics = read_metrics(reports)
     timing, clocks, ports = read_timing(reports)
     check_constraints(results, clocks, ports)
+    # Our corner figures must agree with the flow's own worst slack over both corners
+    for check in ("setup", "hold"):
+        slacks = [timing[(check, corner)][0] for corner in ("WC", "BC")]
+        if None in slacks:
+            raise Miss(f"no {check} path at one corner")
+        ours = min(slacks)
+        if abs(ours - metrics[f"{check}_ws"]) > 0.05:
+            raise Miss(f"worst {check} slack {ours} differs from the flow's {metrics[check + '_ws']}")
     overflow = global_overflow(logs)
     drc_report = reports / "5_route_drc.rpt"
     if not drc_report.is_file():
@@ -203,8 +213,6 @@ def row(work, design):
         worst = timing.get((check, corner), (None,))[0]
         if worst is not None and worst < 0:
             misses.append(f"{check} at {corner} {worst:.1f} ps")
-    if timing[("setup", "WC")][0] is None or timing[("hold", "BC")][0] is None:
-        misses.append("no timed path")
     if metrics["drc"]:
         misses.append(f"{metrics['drc']} DRC violations")
     if overflow:
