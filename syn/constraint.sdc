@@ -12,3 +12,6 @@ set_input_delay -max [expr {0.30 * $clk_period}] -clock clk $inputs
 set_input_delay -min [expr {0.05 * $clk_period}] -clock clk $inputs
 set_output_delay -max [expr {0.30 * $clk_period}] -clock clk [all_outputs]
 set_output_delay -min [expr {0.05 * $clk_period}] -clock clk [all_outputs]
+
+# No latency is set on clk. The flow propagates the clock from CTS on, so the
+# port budgets stay measured from the clock edge at the clk pin.
