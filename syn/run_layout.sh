@@ -6,6 +6,10 @@ design=$1
 filelist=$2
 root=$(cd "$(dirname "$0")/.." && pwd)
 work="$root/build/pnr/$design"
+
+# Every layout starts from an empty work folder, because the flow's make
+# rules do not see a change of the constraints or of config.mk.
+rm -rf "$work"
 mkdir -p "$work/tmp"
 
 # Sources
@@ -30,7 +34,6 @@ flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.
 # Layout, metrics and corner checks
 git -C "$root" rev-parse --short HEAD >"$work/commit.txt"
 git -C "$root" status --porcelain -- rtl syn >>"$work/commit.txt"
-rm -f "$work/reports/asap7/$design/base/hk_layout_checks.txt"
 echo "$design: layout from $filelist, log in build/pnr/$design/flow.log"
 {
   "${flow[@]}" finish &&
