@@ -135,8 +135,9 @@ timing-loop:
 	syn/run_flow.sh hk_loop_slice synth $(abspath $(LOOP_SRC))
 
 # Unit layouts on ASAP7 (outside CI). Each unit is read with the file list of
-# the build that holds it, two layouts at a time by default.
-PNR_TX4_UNITS  := hk_reg hk_time hk_seq hk_out hk_int hk_nco hk_ing
+# the build that holds it, two layouts at a time by default, largest first.
+# hk_nco, hk_obs and the loop are too large to lay out whole.
+PNR_TX4_UNITS  := hk_seq hk_int hk_reg hk_ing hk_time hk_out
 PNR_OSC1_UNITS := hk_osc
 PNR_UNITS      := $(PNR_TX4_UNITS) $(PNR_OSC1_UNITS)
 PNR_JOBS       ?= 2

@@ -1073,3 +1073,115 @@ build, -219.0 ps against the unit's input budget). After that comes the
 floorplan with the macro, then placement with the reset tree and the
 resizer's buffering, after which the recovery and removal checks are switched
 back on and the margin is taken again with wires. The x-term section is where area has to come from first.
+
+Layout
+------
+
+The units are laid out with the stock OpenROAD flow on ASAP7 at 600 MHz,
+from the same ``syn/config.mk`` and ``syn/constraint.sdc`` as the synthesis
+runs. ``syn/run_layout.sh`` takes one design through the whole flow
+(synthesis, floorplan, placement, clock tree, global and detailed routing,
+fill and the final report with OpenRCX parasitics) in its own work folder
+``build/pnr/<design>``, which it empties first. It then writes the flow's
+metadata and runs ``syn/layout_checks.tcl`` on the final database, and
+``syn/layout_report.py`` prints one row per design.
+
+A unit is read with the whole file list of its build (``rtl/hk_tx4.f``, or
+``rtl/hk_osc1.f`` for ``hk_osc``). Slang elaborates only the hierarchy under
+the unit, so the layout uses exactly the shipped files that the unit
+instantiates, wrappers included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - what it does
+   * - ``make pnr``
+     - lays out every unit of the table below, two at a time
+       (``PNR_JOBS``), then prints the table and fails on any miss
+   * - ``make pnr-hk_reg``
+     - lays out one unit and prints its row (one target per unit)
+   * - ``make pnr-report``
+     - prints the table again from the finished work folders
+
+The layout settings that differ from the platform defaults are few:
+
+* ``CORE_UTILIZATION = 40`` sets the core from the synthesized area, and
+  ``PLACE_DENSITY = 0.55`` is below the platform's 0.60.
+* ``CORNERS = WC BC`` makes every step time both corners, so the resizer
+  repairs setup and hold against both.
+* ``MACRO_PLACE_HALO = 2 2`` (platform 10 10) keeps the sample memory
+  macro of ``hk_ing`` in a small core.
+* ``NUM_CORES`` defaults to 2 in ``syn/run_layout.sh``.
+
+Constraints after placement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The SDC is the one of the synthesis runs, with no timing exception. The flow
+propagates the clock from the clock tree on, and no latency is set on
+``clk``, so the port budgets are measured from the clock edge at the pin.
+In a unit layout ``rst_n`` drives the reset pins of the flops directly, and
+its input budget is the start of the recovery and removal checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - clock ``clk``
+     - 1667 ps, propagated after the clock tree
+   * - input delay, every input but ``clk``
+     - 500 ps max (30 %), 83 ps min (5 %)
+   * - output delay, every output
+     - 500 ps max (30 %), 83 ps min (5 %)
+   * - recovery and removal
+     - checked at both corners
+   * - setup and hold
+     - checked at both corners
+
+OpenSTA checks recovery and removal unless told otherwise, and no step of
+the flow turns them off. ``syn/layout_checks.tcl`` sets
+``sta_recovery_removal_checks_enabled`` again anyway and reports the reset
+pins on their own. Before it writes anything it reads the final database,
+the SDC that the flow carried to the end and the SPEF of the final report,
+and propagates the clock.
+
+How the figures are taken
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The report takes each figure from one place and fails when a file, a key or
+a line is missing or cannot be parsed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - source
+   * - cells, area, utilization
+     - ``finish__design__instance_*`` keys of the flow's ``metadata.json``.
+       Cells and area count every placed standard cell including the tap
+       cells, without fill. Utilization is that area over the core area.
+   * - setup and hold, WNS and TNS at WC and BC
+     - ``syn/layout_checks.tcl``, from the worst path to every endpoint at
+       one corner. The worse corner of each must equal the flow's own
+       ``finish__timing__setup__ws`` and ``finish__timing__hold__ws``
+       within 0.05 ps.
+   * - recovery at WC, removal at BC
+     - the same, for the asynchronous pins of the flops only
+   * - DRC violations
+     - ``detailedroute__route__drc_errors``, which must equal the number of
+       entries in ``5_route_drc.rpt``
+   * - global route overflow
+     - the total of the congestion table at the end of ``5_1_grt.log``
+   * - unrouted nets
+     - signal nets with two or more pins and no wire in the final
+       database, counted by ``syn/layout_checks.tcl``
+   * - port budgets
+     - every input but the clock and every output must carry both a min and
+       a max delay in the final SDC (``6_final.sdc``), and the clock must be
+       propagated
+
+A design misses on negative setup or hold slack at either corner, negative
+recovery or removal slack, any DRC violation, any global route overflow or
+any unrouted net. Hold is checked at WC too, because in these runs the worst
+hold path often sits at WC, where the clock tree is slower.
