@@ -6,11 +6,11 @@ module hk_lf (
     rst_n,
     nco_x,
     time_phase,
-    time_restart,
+    time_restart_early,
     seq_swap_valid,
     seq_swap_lane,
-    osc_slot,
-    osc_round_odd,
+    osc_slot_next,
+    osc_round_odd_next,
     osc_running,
     osc_load_valid,
     osc_load_run,
@@ -42,7 +42,8 @@ module hk_lf (
     lf_osc_carry,
     lf_prep_busy,
     lf_prep_done,
-    lf_prep_error
+    lf_prep_error,
+    lf_prep_cause
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -67,11 +68,11 @@ module hk_lf (
   input wire rst_n;
   input wire [XBLOCK_W-1:0] nco_x;
   input wire time_phase;
-  input wire time_restart;
+  input wire time_restart_early;
   input wire seq_swap_valid;
   input wire [LANE_W-1:0] seq_swap_lane;
-  input wire [HK_OSC_SLOT_W-1:0] osc_slot;
-  input wire osc_round_odd;
+  input wire [HK_OSC_SLOT_W-1:0] osc_slot_next;
+  input wire osc_round_odd_next;
   input wire [SLOTS-1:0] osc_running;
   input wire osc_load_valid;
   input wire osc_load_run;
@@ -104,6 +105,7 @@ module hk_lf (
   output wire lf_prep_busy;
   output wire lf_prep_done;
   output wire lf_prep_error;
+  output wire [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
 
   // Four-lane tree taps, also read by the bound checker. They are zero and
   // have no other reader at one lane.
@@ -153,6 +155,7 @@ module hk_lf (
           .lf_prep_busy  (lf_prep_busy),
           .lf_prep_done  (lf_prep_done),
           .lf_prep_error (lf_prep_error),
+          .lf_prep_cause (lf_prep_cause),
           .cset_f        (cset_f),
           .cset_r        (cset_r),
           .cset_g        (cset_g),
@@ -179,24 +182,24 @@ module hk_lf (
       wire seg_set_d2;
 
       hk_lf_seg u_seg (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .time_phase    (time_phase),
-          .time_restart  (time_restart),
-          .seq_swap_valid(seq_swap_valid),
-          .seq_swap_lane (seq_swap_lane),
-          .stab_restart  (stab_restart),
-          .seg_set_d7    (seg_set_d7),
-          .seg_sel_set   (seg_sel_set),
-          .seg_sel_swap  (seg_sel_swap),
-          .seg_sel_lane  (seg_sel_lane),
-          .seg_sel_odd   (seg_sel_odd),
-          .seg_swap_d3   (seg_swap_d3),
-          .seg_lane_d3   (seg_lane_d3),
-          .seg_rv_d3     (seg_rv_d3),
-          .seg_rv_d2     (seg_rv_d2),
-          .seg_rv_d1     (seg_rv_d1),
-          .seg_set_d2    (seg_set_d2)
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .time_phase        (time_phase),
+          .time_restart_early(time_restart_early),
+          .seq_swap_valid    (seq_swap_valid),
+          .seq_swap_lane     (seq_swap_lane),
+          .stab_restart      (stab_restart),
+          .seg_set_d7        (seg_set_d7),
+          .seg_sel_set       (seg_sel_set),
+          .seg_sel_swap      (seg_sel_swap),
+          .seg_sel_lane      (seg_sel_lane),
+          .seg_sel_odd       (seg_sel_odd),
+          .seg_swap_d3       (seg_swap_d3),
+          .seg_lane_d3       (seg_lane_d3),
+          .seg_rv_d3         (seg_rv_d3),
+          .seg_rv_d2         (seg_rv_d2),
+          .seg_rv_d1         (seg_rv_d1),
+          .seg_set_d2        (seg_set_d2)
       );
 
       // x-term section
@@ -207,72 +210,72 @@ module hk_lf (
       wire [SBLOCK_W-1:0] xt_st_d1;
 
       hk_lf_xterm u_xterm (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .time_phase    (time_phase),
-          .time_restart  (time_restart),
-          .nco_x         (nco_x),
-          .seq_swap_valid(seq_swap_valid),
-          .seq_swap_lane (seq_swap_lane),
-          .seg_set_d7    (seg_set_d7),
-          .cset_h        (cset_h),
-          .cset_g        (cset_g),
-          .xt_x_d3       (xt_x_d3),
-          .xt_own_d3     (xt_own_d3),
-          .xt_t1_d2      (xt_t1_d2),
-          .xt_t2_d1      (xt_t2_d1),
-          .xt_t3_d0      (xt_t3_d0),
-          .xt_st_d2      (xt_st_d2),
-          .xt_st_d1      (xt_st_d1)
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .time_phase        (time_phase),
+          .time_restart_early(time_restart_early),
+          .nco_x             (nco_x),
+          .seq_swap_valid    (seq_swap_valid),
+          .seq_swap_lane     (seq_swap_lane),
+          .seg_set_d7        (seg_set_d7),
+          .cset_h            (cset_h),
+          .cset_g            (cset_g),
+          .xt_x_d3           (xt_x_d3),
+          .xt_own_d3         (xt_own_d3),
+          .xt_t1_d2          (xt_t1_d2),
+          .xt_t2_d1          (xt_t2_d1),
+          .xt_t3_d0          (xt_t3_d0),
+          .xt_st_d2          (xt_st_d2),
+          .xt_st_d1          (xt_st_d1)
       );
 
       // Trees, offsets and stage A
       hk_lf_core u_core (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .time_restart  (time_restart),
-          .stab_restart  (stab_restart),
-          .qz_y          (qz_y),
-          .qz_dither     (qz_dither),
-          .cset_f        (cset_f),
-          .cset_r        (cset_r),
-          .cset_g        (cset_g),
-          .cset_h        (cset_h),
-          .cset_thr      (cset_thr),
-          .cset_mask     (cset_mask),
-          .seg_sel_set   (seg_sel_set),
-          .seg_sel_swap  (seg_sel_swap),
-          .seg_sel_lane  (seg_sel_lane),
-          .seg_sel_odd   (seg_sel_odd),
-          .seg_swap_d3   (seg_swap_d3),
-          .seg_lane_d3   (seg_lane_d3),
-          .seg_rv_d3     (seg_rv_d3),
-          .seg_rv_d2     (seg_rv_d2),
-          .seg_rv_d1     (seg_rv_d1),
-          .seg_set_d2    (seg_set_d2),
-          .xt_x_d3       (xt_x_d3),
-          .xt_own_d3     (xt_own_d3),
-          .xt_t1_d2      (xt_t1_d2),
-          .xt_t2_d1      (xt_t2_d1),
-          .xt_t3_d0      (xt_t3_d0),
-          .xt_st_d2      (xt_st_d2),
-          .xt_st_d1      (xt_st_d1),
-          .lf_base_sum   (lf_base_sum),
-          .lf_base_carry (lf_base_carry),
-          .lf_offset     (lf_offset),
-          .lf_state      (lf_state),
-          .lf_state_sum  (lf_state_sum),
-          .lf_state_carry(lf_state_carry),
-          .lf_state_valid(lf_state_valid),
-          .lf_state_thr  (lf_state_thr),
-          .lf_state_mask (lf_state_mask)
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .time_restart_early(time_restart_early),
+          .stab_restart      (stab_restart),
+          .qz_y              (qz_y),
+          .qz_dither         (qz_dither),
+          .cset_f            (cset_f),
+          .cset_r            (cset_r),
+          .cset_g            (cset_g),
+          .cset_h            (cset_h),
+          .cset_thr          (cset_thr),
+          .cset_mask         (cset_mask),
+          .seg_sel_set       (seg_sel_set),
+          .seg_sel_swap      (seg_sel_swap),
+          .seg_sel_lane      (seg_sel_lane),
+          .seg_sel_odd       (seg_sel_odd),
+          .seg_swap_d3       (seg_swap_d3),
+          .seg_lane_d3       (seg_lane_d3),
+          .seg_rv_d3         (seg_rv_d3),
+          .seg_rv_d2         (seg_rv_d2),
+          .seg_rv_d1         (seg_rv_d1),
+          .seg_set_d2        (seg_set_d2),
+          .xt_x_d3           (xt_x_d3),
+          .xt_own_d3         (xt_own_d3),
+          .xt_t1_d2          (xt_t1_d2),
+          .xt_t2_d1          (xt_t2_d1),
+          .xt_t3_d0          (xt_t3_d0),
+          .xt_st_d2          (xt_st_d2),
+          .xt_st_d1          (xt_st_d1),
+          .lf_base_sum       (lf_base_sum),
+          .lf_base_carry     (lf_base_carry),
+          .lf_offset         (lf_offset),
+          .lf_state          (lf_state),
+          .lf_state_sum      (lf_state_sum),
+          .lf_state_carry    (lf_state_carry),
+          .lf_state_valid    (lf_state_valid),
+          .lf_state_thr      (lf_state_thr),
+          .lf_state_mask     (lf_state_mask)
       );
 
       // The oscillator ports belong to the one-lane build
       assign lf_osc_sum   = {OBLOCK_W{1'b0}};
       assign lf_osc_carry = {OBLOCK_W{1'b0}};
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused = &{1'b0, osc_slot, osc_round_odd, osc_running, osc_load_valid, osc_load_run,
+      wire unused = &{1'b0, osc_slot_next, osc_round_odd_next, osc_running, osc_load_valid, osc_load_run,
                       osc_clear};
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_one
@@ -309,6 +312,7 @@ module hk_lf (
           .lf_prep_busy  (lf_prep_busy),
           .lf_prep_done  (lf_prep_done),
           .lf_prep_error (lf_prep_error),
+          .lf_prep_cause (lf_prep_cause),
           .cset_f        (cset_f),
           .cset_fo       (cset_fo),
           .cset_r        (cset_r),
@@ -325,40 +329,40 @@ module hk_lf (
 
       // Slot core
       hk_lf_slot u_slot (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .time_restart  (time_restart),
-          .seq_swap_valid(seq_swap_valid),
-          .osc_slot      (osc_slot),
-          .osc_round_odd (osc_round_odd),
-          .osc_running   (osc_running),
-          .osc_load_valid(osc_load_valid),
-          .osc_clear     (osc_clear),
-          .qz_y          (qz_y[0]),
-          .qz_dither     (qz_dither),
-          .stab_restart  (stab_restart),
-          .cset_f        (cset_f),
-          .cset_fo       (cset_fo),
-          .cset_r        (cset_r),
-          .cset_g        (cset_g),
-          .cset_go       (cset_go),
-          .cset_h        (cset_h),
-          .cset_l        (cset_l),
-          .cset_lo       (cset_lo),
-          .cset_z        (cset_z),
-          .cset_ic       (cset_ic),
-          .cset_thr      (cset_thr),
-          .cset_mask     (cset_mask),
-          .lf_base_sum   (lf_base_sum),
-          .lf_base_carry (lf_base_carry),
-          .lf_state      (lf_state),
-          .lf_state_sum  (lf_state_sum),
-          .lf_state_carry(lf_state_carry),
-          .lf_state_valid(lf_state_valid),
-          .lf_state_thr  (lf_state_thr),
-          .lf_state_mask (lf_state_mask),
-          .lf_osc_sum    (lf_osc_sum),
-          .lf_osc_carry  (lf_osc_carry)
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .time_restart_early(time_restart_early),
+          .seq_swap_valid    (seq_swap_valid),
+          .osc_slot_next     (osc_slot_next),
+          .osc_round_odd_next(osc_round_odd_next),
+          .osc_running       (osc_running),
+          .osc_load_valid    (osc_load_valid),
+          .osc_clear         (osc_clear),
+          .qz_y              (qz_y[0]),
+          .qz_dither         (qz_dither),
+          .stab_restart      (stab_restart),
+          .cset_f            (cset_f),
+          .cset_fo           (cset_fo),
+          .cset_r            (cset_r),
+          .cset_g            (cset_g),
+          .cset_go           (cset_go),
+          .cset_h            (cset_h),
+          .cset_l            (cset_l),
+          .cset_lo           (cset_lo),
+          .cset_z            (cset_z),
+          .cset_ic           (cset_ic),
+          .cset_thr          (cset_thr),
+          .cset_mask         (cset_mask),
+          .lf_base_sum       (lf_base_sum),
+          .lf_base_carry     (lf_base_carry),
+          .lf_state          (lf_state),
+          .lf_state_sum      (lf_state_sum),
+          .lf_state_carry    (lf_state_carry),
+          .lf_state_valid    (lf_state_valid),
+          .lf_state_thr      (lf_state_thr),
+          .lf_state_mask     (lf_state_mask),
+          .lf_osc_sum        (lf_osc_sum),
+          .lf_osc_carry      (lf_osc_carry)
       );
 
       // No candidates and no x-term section at one lane

@@ -5,11 +5,11 @@ module hk_loop (
     rst_n,
     nco_x,
     time_phase,
-    time_restart,
+    time_restart_early,
     seq_swap_valid,
     seq_swap_lane,
-    osc_slot,
-    osc_round_odd,
+    osc_slot_next,
+    osc_round_odd_next,
     osc_running,
     osc_load_valid,
     osc_load_run,
@@ -34,7 +34,8 @@ module hk_loop (
     stab_overload,
     lf_prep_busy,
     lf_prep_done,
-    lf_prep_error
+    lf_prep_error,
+    lf_prep_cause
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -54,11 +55,11 @@ module hk_loop (
   input wire rst_n;
   input wire [LANES*HK_X_W-1:0] nco_x;
   input wire time_phase;
-  input wire time_restart;
+  input wire time_restart_early;
   input wire seq_swap_valid;
   input wire [LANE_W-1:0] seq_swap_lane;
-  input wire [HK_OSC_SLOT_W-1:0] osc_slot;
-  input wire osc_round_odd;
+  input wire [HK_OSC_SLOT_W-1:0] osc_slot_next;
+  input wire osc_round_odd_next;
   input wire [SLOTS-1:0] osc_running;
   input wire osc_load_valid;
   input wire osc_load_run;
@@ -84,6 +85,7 @@ module hk_loop (
   output wire lf_prep_busy;
   output wire lf_prep_done;
   output wire lf_prep_error;
+  output wire [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
 
   wire [LANES*HK_B_W-1:0] lf_base_sum;
   wire [LANES*HK_B_W-1:0] lf_base_carry;
@@ -106,85 +108,86 @@ module hk_loop (
   hk_lf #(
       .LANES(LANES)
   ) u_lf (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .nco_x         (nco_x),
-      .time_phase    (time_phase),
-      .time_restart  (time_restart),
-      .seq_swap_valid(seq_swap_valid),
-      .seq_swap_lane (seq_swap_lane),
-      .osc_slot      (osc_slot),
-      .osc_round_odd (osc_round_odd),
-      .osc_running   (osc_running),
-      .osc_load_valid(osc_load_valid),
-      .osc_load_run  (osc_load_run),
-      .osc_clear     (osc_clear),
-      .osc_prep_k0   (osc_prep_k0),
-      .osc_prep_k1   (osc_prep_k1),
-      .osc_prep_ic1  (osc_prep_ic1),
-      .osc_prep_ic2  (osc_prep_ic2),
-      .reg_prep_start(reg_prep_start),
-      .reg_prep_set  (reg_prep_set),
-      .reg_prep_cfg  (reg_prep_cfg),
-      .reg_prep_kc   (reg_prep_kc),
-      .reg_prep_d    (reg_prep_d),
-      .reg_prep_a    (reg_prep_a),
-      .reg_prep_b    (reg_prep_b),
-      .qz_y          (qz_y),
-      .qz_dither     (qz_dither),
-      .stab_restart  (stab_restart),
-      .lf_base_sum   (lf_base_sum),
-      .lf_base_carry (lf_base_carry),
-      .lf_offset     (lf_offset),
-      .lf_state      (lf_state),
-      .lf_state_sum  (lf_state_sum),
-      .lf_state_carry(lf_state_carry),
-      .lf_state_valid(lf_state_valid),
-      .lf_state_thr  (lf_state_thr),
-      .lf_state_mask (lf_state_mask),
-      .lf_osc_sum    (lf_osc_sum),
-      .lf_osc_carry  (lf_osc_carry),
-      .lf_prep_busy  (lf_prep_busy),
-      .lf_prep_done  (lf_prep_done),
-      .lf_prep_error (lf_prep_error)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .nco_x             (nco_x),
+      .time_phase        (time_phase),
+      .time_restart_early(time_restart_early),
+      .seq_swap_valid    (seq_swap_valid),
+      .seq_swap_lane     (seq_swap_lane),
+      .osc_slot_next     (osc_slot_next),
+      .osc_round_odd_next(osc_round_odd_next),
+      .osc_running       (osc_running),
+      .osc_load_valid    (osc_load_valid),
+      .osc_load_run      (osc_load_run),
+      .osc_clear         (osc_clear),
+      .osc_prep_k0       (osc_prep_k0),
+      .osc_prep_k1       (osc_prep_k1),
+      .osc_prep_ic1      (osc_prep_ic1),
+      .osc_prep_ic2      (osc_prep_ic2),
+      .reg_prep_start    (reg_prep_start),
+      .reg_prep_set      (reg_prep_set),
+      .reg_prep_cfg      (reg_prep_cfg),
+      .reg_prep_kc       (reg_prep_kc),
+      .reg_prep_d        (reg_prep_d),
+      .reg_prep_a        (reg_prep_a),
+      .reg_prep_b        (reg_prep_b),
+      .qz_y              (qz_y),
+      .qz_dither         (qz_dither),
+      .stab_restart      (stab_restart),
+      .lf_base_sum       (lf_base_sum),
+      .lf_base_carry     (lf_base_carry),
+      .lf_offset         (lf_offset),
+      .lf_state          (lf_state),
+      .lf_state_sum      (lf_state_sum),
+      .lf_state_carry    (lf_state_carry),
+      .lf_state_valid    (lf_state_valid),
+      .lf_state_thr      (lf_state_thr),
+      .lf_state_mask     (lf_state_mask),
+      .lf_osc_sum        (lf_osc_sum),
+      .lf_osc_carry      (lf_osc_carry),
+      .lf_prep_busy      (lf_prep_busy),
+      .lf_prep_done      (lf_prep_done),
+      .lf_prep_error     (lf_prep_error),
+      .lf_prep_cause     (lf_prep_cause)
   );
 
   hk_qz #(
       .LANES(LANES)
   ) u_qz (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .lf_base_sum    (lf_base_sum),
-      .lf_base_carry  (lf_base_carry),
-      .lf_offset      (lf_offset),
-      .seq_dith_valid (seq_dith_valid),
-      .seq_dith_lane  (seq_dith_lane),
-      .seq_dith_enable(seq_dith_enable),
-      .seq_dith_level (seq_dith_level),
-      .reg_dither_seed(reg_dither_seed),
-      .time_restart   (time_restart),
-      .qz_y           (qz_y),
-      .qz_dec         (qz_dec),
-      .qz_dither      (qz_dither)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lf_base_sum       (lf_base_sum),
+      .lf_base_carry     (lf_base_carry),
+      .lf_offset         (lf_offset),
+      .seq_dith_valid    (seq_dith_valid),
+      .seq_dith_lane     (seq_dith_lane),
+      .seq_dith_enable   (seq_dith_enable),
+      .seq_dith_level    (seq_dith_level),
+      .reg_dither_seed   (reg_dither_seed),
+      .time_restart_early(time_restart_early),
+      .qz_y              (qz_y),
+      .qz_dec            (qz_dec),
+      .qz_dither         (qz_dither)
   );
 
   hk_stab #(
       .LANES(LANES)
   ) u_stab (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .lf_state_sum  (lf_state_sum),
-      .lf_state_carry(lf_state_carry),
-      .lf_state_valid(lf_state_valid),
-      .lf_state_thr  (lf_state_thr),
-      .lf_state_mask (lf_state_mask),
-      .lf_osc_sum    (lf_osc_sum),
-      .lf_osc_carry  (lf_osc_carry),
-      .lf_base_sum   (lf_base_sum),
-      .lf_base_carry (lf_base_carry),
-      .time_restart  (time_restart),
-      .stab_restart  (stab_restart),
-      .stab_overload (stab_overload)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lf_state_sum      (lf_state_sum),
+      .lf_state_carry    (lf_state_carry),
+      .lf_state_valid    (lf_state_valid),
+      .lf_state_thr      (lf_state_thr),
+      .lf_state_mask     (lf_state_mask),
+      .lf_osc_sum        (lf_osc_sum),
+      .lf_osc_carry      (lf_osc_carry),
+      .lf_base_sum       (lf_base_sum),
+      .lf_base_carry     (lf_base_carry),
+      .time_restart_early(time_restart_early),
+      .stab_restart      (stab_restart),
+      .stab_overload     (stab_overload)
   );
 
 endmodule

@@ -1,8 +1,10 @@
+rtl/hk_copy_reg.v
 rtl/hk_lf.v
 rtl/hk_lf_core.v
 rtl/hk_lf_csa.v
 rtl/hk_lf_cset.v
 rtl/hk_lf_eng_bank.v
+rtl/hk_lf_eng_cause.v
 rtl/hk_lf_eng_csa.v
 rtl/hk_lf_eng_pass.v
 rtl/hk_lf_eng_rows.v

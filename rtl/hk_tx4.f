@@ -1,3 +1,4 @@
+rtl/hk_copy_reg.v
 rtl/hk_ing.v
 rtl/hk_int.v
 rtl/hk_int_hb1.v
@@ -8,6 +9,7 @@ rtl/hk_lf_core.v
 rtl/hk_lf_csa.v
 rtl/hk_lf_cset.v
 rtl/hk_lf_eng_bank.v
+rtl/hk_lf_eng_cause.v
 rtl/hk_lf_eng_csa.v
 rtl/hk_lf_eng_pass.v
 rtl/hk_lf_eng_rows.v

@@ -3,6 +3,7 @@ module hk_osc_sva (
     input logic clk,
     input logic rst_n,
     input logic time_restart,
+    input logic time_restart_early,
     input logic time_arm_clear,
     input logic [63:0] reg_sync_load,
     input logic reg_osc_sel,
@@ -22,8 +23,8 @@ module hk_osc_sva (
     input logic osc_push_done,
     input logic osc_push_error,
     input logic osc_rej_slot,
-    input logic [1:0] osc_slot,
-    input logic osc_round_odd,
+    input logic [1:0] osc_slot_next,
+    input logic osc_round_odd_next,
     input logic [2:0] osc_running,
     input logic osc_load_valid,
     input logic osc_clear,
@@ -48,7 +49,20 @@ module hk_osc_sva (
   logic rst_prev;
   logic [1:0] slot_prev;
   logic round_prev;
-  logic [1:0] slots_now_prev;
+
+  // Slot and parity at the loop input, as the slot core registers them
+  logic [1:0] osc_slot;
+  logic osc_round_odd;
+
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      osc_slot <= 2'd0;
+      osc_round_odd <= (LOOP_DEPTH % 2) == 1;
+    end else begin
+      osc_slot <= osc_slot_next;
+      osc_round_odd <= osc_round_odd_next;
+    end
+  logic [ 1:0] slots_now_prev;
   logic [63:0] expect_held;
   logic [63:0] expect_sync;
 
@@ -167,5 +181,8 @@ module hk_osc_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       osc_bank_write |-> reg_osc_addr[5] != reg_active && !reg_prep_busy && !seq_swap_pending &&
       !osc_error);
+
+  // Restart copy
+  assert property (@(posedge clk) disable iff (!rst_n) time_restart == $past(time_restart_early));
 
 endmodule

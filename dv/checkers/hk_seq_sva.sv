@@ -7,6 +7,7 @@ module hk_seq_sva #(
     input logic rst_n,
     input logic [63:0] time_out,
     input logic time_restart,
+    input logic time_restart_early,
     input logic reg_cmd_push,
     input logic [2:0] reg_cmd_type,
     input logic [63:0] reg_cmd_time,
@@ -66,8 +67,13 @@ module hk_seq_sva #(
     return offset < 64'(LANES);
   endfunction
 
+  // Time order, a is before b
+  function automatic logic time_before(logic [63:0] time_a, logic [63:0] time_b);
+    return $signed(time_a - time_b) < 0;
+  endfunction
+
   function automatic logic overdue(logic [63:0] cmd_time, int depth);
-    return 65'(cmd_time) < 65'(time_out) + 65'(LANES * depth);
+    return time_before(cmd_time, time_out + 64'(LANES * depth));
   endfunction
 
   function automatic logic [LANE_W-1:0] lane_of(logic [63:0] cmd_time);
@@ -162,7 +168,7 @@ module hk_seq_sva #(
       for (int entry = 0; entry + 1 < HK_QDEPTH; entry++) begin
         if (entry + 1 < int'(seq_level))
           a_queue_order :
-          assert (queue_time[entry] <= queue_time[entry+1])
+          assert (!time_before(queue_time[entry+1], queue_time[entry]))
           else $error("queue out of time order at entry %0d", entry);
       end
     end
@@ -240,5 +246,8 @@ module hk_seq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) seq_gain_valid |-> seq_gain_lane == $past(
       seq_gain_lane_next
   ));
+
+  // Restart copy
+  assert property (@(posedge clk) disable iff (!rst_n) time_restart == $past(time_restart_early));
 
 endmodule

@@ -31,6 +31,7 @@ module tb_hk_lf_cset_slot;
   wire lf_prep_busy;
   wire lf_prep_done;
   wire lf_prep_error;
+  wire [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
   wire [SETS*F_WORDS*HK_K_W-1:0] cset_f;
   wire [SETS*R_WORDS*HK_K_W-1:0] cset_r;
   wire [SETS*G_WORDS*HK_K_W-1:0] cset_g;
@@ -63,6 +64,7 @@ module tb_hk_lf_cset_slot;
       .lf_prep_busy  (lf_prep_busy),
       .lf_prep_done  (lf_prep_done),
       .lf_prep_error (lf_prep_error),
+      .lf_prep_cause (lf_prep_cause),
       .cset_f        (cset_f),
       .cset_r        (cset_r),
       .cset_g        (cset_g),
@@ -146,6 +148,7 @@ module tb_hk_lf_cset_slot;
   integer expect_mask;
   integer specified;
   integer reset_at;
+  integer expect_cause;
   logic [31:0] fields[15];
   logic [31:0] words[4*HK_OSC_SLOTS];
   logic [HK_S_W-1:0] expect_thr[HK_OSC_SLOTS];
@@ -169,8 +172,15 @@ module tb_hk_lf_cset_slot;
 
     for (int number = 0; number < count; number++) begin
       if ($fscanf(
-              file, "%h %h %h %h %h", target, expect_error, expect_mask, specified, reset_at
-          ) != 5)
+              file,
+              "%h %h %h %h %h %h",
+              target,
+              expect_error,
+              expect_mask,
+              specified,
+              reset_at,
+              expect_cause
+          ) != 6)
         u_host.fail("case header");
       for (int index = 0; index < 15; index++) void'($fscanf(file, "%h", fields[index]));
       for (int index = 0; index < 4 * HK_OSC_SLOTS; index++)
@@ -223,6 +233,9 @@ module tb_hk_lf_cset_slot;
 
       // Results of the three slot sets
       u_host.check_error(number, expect_error);
+      if (lf_prep_cause !== expect_cause[HK_PREP_CAUSE_W-1:0])
+        u_host.fail($sformatf(
+                    "case %0d cause %0d, expected %0d", number, lf_prep_cause, expect_cause));
       // Constants of a bank outside the format are not specified
       for (int s = 0; s < HK_OSC_SLOTS && specified != 0; s++) begin
         for (int index = 0; index < NARROW; index++) begin

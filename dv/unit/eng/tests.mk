@@ -1,7 +1,8 @@
 ENG_RTL := rtl/hk_lf_cset.v rtl/hk_lf_engine.v rtl/hk_lf_eng_slot.v rtl/hk_lf_eng_rows.v \
            rtl/hk_lf_eng_bank.v rtl/hk_lf_eng_pass.v rtl/hk_lf_eng_terms.v rtl/hk_lf_eng_words.v \
            rtl/hk_lf_eng_slot_ctl.v rtl/hk_lf_eng_slot_next.v rtl/hk_lf_eng_slot_osc.v \
-           rtl/hk_lf_eng_sum.v rtl/hk_lf_eng_csa.v rtl/hk_lf_eng_thr.v
+           rtl/hk_lf_eng_sum.v rtl/hk_lf_eng_csa.v rtl/hk_lf_eng_thr.v \
+           rtl/hk_lf_eng_cause.v
 
 TESTS += eng_cset_seed3
 eng_cset_seed3_TOP  := tb_hk_lf_cset
@@ -35,6 +36,25 @@ eng_format_SRC  := $(eng_cset_seed3_SRC)
 eng_format_ARGS :=
 eng_format_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/bank_vectors.py --format --random 3 --seed 7 --out vectors.hex
 
+# Refusals and the cause code of each preparation, on the engine's lf_prep_cause
+TESTS += eng_refuse
+eng_refuse_TOP    := tb_hk_lf_cset
+eng_refuse_SRC    := $(eng_cset_seed3_SRC)
+eng_refuse_ARGS   :=
+eng_refuse_PRE    := $(PYTHON) $(CURDIR)/dv/unit/eng/eng_ref.py --seed 9 --refused 4 --out vectors.hex
+
+TESTS += eng_causes
+eng_causes_TOP    := tb_hk_lf_cset
+eng_causes_SRC    := $(eng_cset_seed3_SRC)
+eng_causes_ARGS   :=
+eng_causes_PRE    := $(PYTHON) $(CURDIR)/dv/unit/eng/bank_vectors.py --banks loop_banks_error.txt --format --random 2 --seed 11 --out vectors.hex
+
+TESTS += eng_edge_causes
+eng_edge_causes_TOP    := tb_hk_lf_cset
+eng_edge_causes_SRC    := $(eng_cset_seed3_SRC)
+eng_edge_causes_ARGS   :=
+eng_edge_causes_PRE    := $(PYTHON) $(CURDIR)/dv/unit/eng/bank_vectors.py --banks loop_banks_edge.txt --seed 6 --out vectors.hex
+
 # Band-edge banks designed by coef.py, prepared by the model and by eng_ref.py
 PY_TESTS += py:dv/model/tests/test_coef_edges.py
 
@@ -67,3 +87,10 @@ eng1_slot_errors_TOP  := tb_hk_lf_cset_slot
 eng1_slot_errors_SRC  := $(ENG1_SRC)
 eng1_slot_errors_ARGS :=
 eng1_slot_errors_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/slot_vectors.py --group errors --seed 2 --reset 1500 --out vectors.hex
+
+# Slot sets refused by their input sum and the error cases, on the engine's lf_prep_cause
+TESTS += eng1_slot_causes
+eng1_slot_causes_TOP    := tb_hk_lf_cset_slot
+eng1_slot_causes_SRC    := $(ENG1_SRC)
+eng1_slot_causes_ARGS   :=
+eng1_slot_causes_PRE    := $(PYTHON) $(CURDIR)/dv/unit/eng/slot_vectors.py --group refused --seed 3 --reset 900 --out vectors.hex

@@ -22,7 +22,7 @@ module tb_hk_ing;
   logic                   s_axis_tlast;
   logic [  HK_TIME_W-1:0] s_axis_tuser;
   logic [  HK_TIME_W-1:0] time_ing;
-  logic                   time_restart;
+  logic                   time_restart_early;
   logic                   ing_stb;
   logic [    HK_IQ_W-1:0] ing_i;
   logic [    HK_IQ_W-1:0] ing_q;
@@ -32,22 +32,22 @@ module tb_hk_ing;
   logic                   ing_drop;
 
   hk_ing dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tlast (s_axis_tlast),
-      .s_axis_tuser (s_axis_tuser),
-      .time_ing     (time_ing),
-      .time_restart (time_restart),
-      .ing_stb      (ing_stb),
-      .ing_i        (ing_i),
-      .ing_q        (ing_q),
-      .ing_late_inc (ing_late_inc),
-      .ing_flush_inc(ing_flush_inc),
-      .ing_underflow(ing_underflow),
-      .ing_drop     (ing_drop)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axis_tvalid     (s_axis_tvalid),
+      .s_axis_tready     (s_axis_tready),
+      .s_axis_tdata      (s_axis_tdata),
+      .s_axis_tlast      (s_axis_tlast),
+      .s_axis_tuser      (s_axis_tuser),
+      .time_ing          (time_ing),
+      .time_restart_early(time_restart_early),
+      .ing_stb           (ing_stb),
+      .ing_i             (ing_i),
+      .ing_q             (ing_q),
+      .ing_late_inc      (ing_late_inc),
+      .ing_flush_inc     (ing_flush_inc),
+      .ing_underflow     (ing_underflow),
+      .ing_drop          (ing_drop)
   );
 
   always #5 clk = ~clk;
@@ -67,6 +67,7 @@ module tb_hk_ing;
   bit              reset_request = 1;
   bit              restart_request = 0;
   longint unsigned restart_value;
+  longint unsigned origin;
   longint          max_cycles = 200000;
   string           test_name;
   int unsigned     seed = 1;
@@ -77,6 +78,7 @@ module tb_hk_ing;
   longint unsigned load_value;
   bit              restart_now = 0;
   bit              restart_prev = 0;
+  bit              restart_early = 0;
   bit              reset_prev = 1;
 
   // Scoreboard state
@@ -194,7 +196,9 @@ module tb_hk_ing;
     int late = 0;
     int freed = 0;
     int samples = 0;
-    while (memory.size() > 0 && memory[0].accepted <= cutoff && memory[0].slot < slot) begin
+    while (memory.size() > 0 && memory[0].accepted <= cutoff && earlier(
+        memory[0].slot, slot
+    )) begin
       late++;
       freed += memory[0].entries;
       void'(memory.pop_front());
@@ -242,7 +246,7 @@ module tb_hk_ing;
       burst_t fresh;
       fresh.id = burst_count++;
       fresh.start = beat.user;
-      fresh.dropped = (beat.user[3:0] != 0) || ({1'b0, beat.user} >= {1'b0, now} + {1'b0, HORIZON});
+      fresh.dropped = (beat.user[3:0] != 0) || !earlier(beat.user, now + HORIZON);
       fresh.flushed = restart_now && !fresh.dropped;
       fresh.closed = 0;
       fresh.head_cycle = cycle;
@@ -352,13 +356,15 @@ module tb_hk_ing;
     else if (reset_prev) now = 128;
     else if (restart_prev) now = load_value + 128;
     else now = now + 4;
-    restart_now = rst_n && restart_request && !restart_prev;
+    // The unit registers the early restart, so a restart is decided one cycle ahead
+    restart_now = rst_n && restart_early;
     if (restart_now) begin
       load_value = restart_value;
       restart_request = 0;
     end
+    restart_early = rst_n && restart_request && !restart_now;
     time_ing = now;
-    time_restart = restart_now;
+    time_restart_early = restart_early;
 
     if (!rst_n) drive_valid = 0;
     else if (!drive_valid && beats.size() > 0 && $urandom_range(999) < valid_permille) begin
@@ -385,6 +391,11 @@ module tb_hk_ing;
 
   function automatic longint unsigned slot_now();
     return {now[63:4], 4'd0};
+  endfunction
+
+  // Time order: a is before b when their difference modulo 2^64 is negative
+  function automatic bit earlier(longint unsigned a, longint unsigned b);
+    return longint'(a - b) < 0;
   endfunction
 
   function automatic void push_burst(longint unsigned start, int length, bit relative = 0);
@@ -516,7 +527,7 @@ module tb_hk_ing;
       int length = $urandom_range(20, 1);
       push_burst(base, length);
       base = base + 16 * longint'(length) - 16 * longint'($urandom_range(length + 8, 0));
-      if (base < slot_now() + 16 * 4) base = slot_now() + 16 * 40;
+      if (earlier(base, slot_now() + 16 * 4)) base = slot_now() + 16 * 40;
       if (beats.size() > 64) wait_sent();
     end
     wait_empty(20000);
@@ -557,7 +568,7 @@ module tb_hk_ing;
       beat_t held[$] = beats;
       beats.delete();
       wait_sent();
-      while (now < base + 16 * 9) tick(1);
+      while (earlier(now, base + 16 * 9)) tick(1);
       beats = held;
     end
     wait_empty(2000);
@@ -585,7 +596,7 @@ module tb_hk_ing;
         beat_t held[$] = beats;
         beats.delete();
         wait_sent();
-        while (now < base + 16 * (4 + round % 5) + 4 * (round % 4)) tick(1);
+        while (earlier(now, base + 16 * (4 + round % 5) + 4 * (round % 4))) tick(1);
         beats = held;
       end
       wait_empty(2000);
@@ -675,12 +686,12 @@ module tb_hk_ing;
         end
         5: push_burst(cursor - 16 * $urandom_range(40), $urandom_range(80, 1));
         default: begin
-          if (cursor < slot_now()) cursor = slot_now() + 16 * $urandom_range(20);
+          if (earlier(cursor, slot_now())) cursor = slot_now() + 16 * $urandom_range(20);
           stream(cursor, $urandom_range(200, 10), 30, 200);
         end
       endcase
       tick($urandom_range(400));
-      if (cursor < slot_now()) cursor = slot_now() + 16 * $urandom_range(20, 2);
+      if (earlier(cursor, slot_now())) cursor = slot_now() + 16 * $urandom_range(20, 2);
     end
     wait_empty(40000);
   endtask
@@ -690,8 +701,9 @@ module tb_hk_ing;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     do_reset(4);
     tick(3);
-    // Move the timebase well away from zero, so late starts do not wrap
-    if (test_name != "reset") do_restart(64'h1_2345_6780);
+    // Move the timebase away from zero, or with +origin close to the wrap
+    if (!$value$plusargs("origin=%h", origin)) origin = 64'h1_2345_6780;
+    if (test_name != "reset") do_restart(origin);
     case (test_name)
       "rate": test_rate(0);
       "full_rate": test_rate(1);

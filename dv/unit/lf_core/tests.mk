@@ -1,8 +1,8 @@
 # Loop core unit tests: hk_lf and hk_stab against the loop model
-LF_CORE_RTL := rtl/hk_lf.v rtl/hk_lf_seg.v rtl/hk_lf_xterm.v rtl/hk_lf_core.v rtl/hk_lf_tree.v \
+LF_CORE_RTL := rtl/hk_copy_reg.v rtl/hk_lf.v rtl/hk_lf_seg.v rtl/hk_lf_xterm.v rtl/hk_lf_core.v rtl/hk_lf_tree.v \
                rtl/hk_lf_prod.v rtl/hk_lf_csa.v rtl/hk_stab.v rtl/hk_qz_sign.v \
                dv/unit/lf_core/hk_lf_cset_stub.sv
-LF_CORE_SVA := dv/checkers/hk_lf_sva.sv dv/checkers/hk_lf_bind.sv \
+LF_CORE_SVA := dv/checkers/hk_lf_sva.sv dv/checkers/hk_lf_bind.sv dv/checkers/hk_restart_sva.sv \
                dv/checkers/hk_stab_sva.sv dv/checkers/hk_stab_bind.sv
 LF_CORE_SRC := $(LF_CORE_RTL) $(LF_CORE_SVA) dv/unit/lf_core/tb_hk_lf.sv
 LF_CORE_GEN := python3 $(CURDIR)/dv/unit/lf_core/make_vectors.py --out vectors.txt
@@ -53,7 +53,7 @@ TESTS += lf_core_prep
 lf_core_prep_TOP    := tb_hk_lf
 lf_core_prep_SRC    := $(filter-out dv/unit/lf_core/hk_lf_cset_stub.sv,$(LF_CORE_SRC)) \
                        rtl/hk_lf_cset.v rtl/hk_lf_engine.v rtl/hk_lf_eng_slot.v rtl/hk_lf_eng_rows.v \
-                       rtl/hk_lf_eng_csa.v rtl/hk_lf_eng_sum.v rtl/hk_lf_eng_thr.v \
+                       rtl/hk_lf_eng_csa.v rtl/hk_lf_eng_sum.v rtl/hk_lf_eng_thr.v rtl/hk_lf_eng_cause.v \
                        rtl/hk_lf_eng_bank.v rtl/hk_lf_eng_pass.v rtl/hk_lf_eng_terms.v rtl/hk_lf_eng_words.v \
                        rtl/hk_lf_eng_slot_ctl.v rtl/hk_lf_eng_slot_next.v rtl/hk_lf_eng_slot_osc.v
 lf_core_prep_ARGS   := +vectors=vectors.txt

@@ -41,6 +41,7 @@ module tb_hk_reg;
   wire pslverr;
 
   logic time_restart;
+  logic time_restart_early = 1'b0;
   logic time_arm_clear;
   logic time_sync_unarmed;
   logic seq_push_done;
@@ -61,6 +62,7 @@ module tb_hk_reg;
   logic lf_prep_busy;
   logic lf_prep_done;
   logic lf_prep_error;
+  logic [2:0] lf_prep_cause;
   logic stab_overload;
   logic out_muted;
   logic [1:0] obs_busy = '0;
@@ -121,7 +123,7 @@ module tb_hk_reg;
       .pready            (pready),
       .pslverr           (pslverr),
       .time_out          (time_out),
-      .time_restart      (time_restart),
+      .time_restart_early(time_restart_early),
       .time_arm_clear    (time_arm_clear),
       .time_sync_unarmed (time_sync_unarmed),
       .seq_push_done     (seq_push_done),
@@ -147,6 +149,7 @@ module tb_hk_reg;
       .lf_prep_busy      (lf_prep_busy),
       .lf_prep_done      (lf_prep_done),
       .lf_prep_error     (lf_prep_error),
+      .lf_prep_cause     (lf_prep_cause),
       .stab_overload     (stab_overload),
       .out_muted         (out_muted),
       .obs_busy          (obs_busy),
@@ -245,6 +248,7 @@ module tb_hk_reg;
   bit [15:0] m_obs_length[2];
   bit m_irq;
   bit m_active, m_ready, m_prep_error, m_prep_flag;
+  bit [2:0] m_prep_cause;
   bit [31:0] m_cnt[NCNT];
   bit [31:0] m_bank[2][15];
 
@@ -271,6 +275,7 @@ module tb_hk_reg;
     m_active = 0;
     m_ready = 0;
     m_prep_error = 0;
+    m_prep_cause = 0;
     m_prep_flag = 0;
     foreach (m_cnt[i]) m_cnt[i] = 0;
     foreach (m_obs_ftw[c]) begin
@@ -325,7 +330,9 @@ module tb_hk_reg;
       12'h008: return {31'd0, m_sync_arm};
       12'h00C:
       return {
-        18'd0,
+        13'd0,
+        m_prep_cause,
+        2'd0,
         seq_level,
         2'd0,
         out_muted,
@@ -619,6 +626,8 @@ module tb_hk_reg;
       else if (lf_prep_done && !lf_prep_error) m_ready = 1;
       if (prep_go) m_prep_error = 0;
       else if (lf_prep_done) m_prep_error = lf_prep_error;
+      if (prep_go) m_prep_cause = 0;
+      else if (lf_prep_done) m_prep_cause = lf_prep_cause;
       if (prep_go) m_prep_flag = 1;
       else if (lf_prep_busy || lf_prep_done) m_prep_flag = 0;
       if (seq_swap_done) m_active = !m_active;
@@ -632,7 +641,9 @@ module tb_hk_reg;
 
   always @(posedge clk) begin
     #1;
-    time_restart = 0;
+    // The unit registers the early restart, so a restart follows it by one cycle
+    time_restart = rst_n && time_restart_early;
+    time_restart_early = 0;
     time_arm_clear = 0;
     time_sync_unarmed = 0;
     seq_push_done = 0;
@@ -660,6 +671,7 @@ module tb_hk_reg;
       lf_left = 0;
       lf_prep_busy = 0;
       lf_prep_error = 0;
+      lf_prep_cause = 0;
       push_delay = 0;
       swap_left = 0;
       if (swap_auto) seq_swap_pending = 0;
@@ -692,6 +704,7 @@ module tb_hk_reg;
             lf_prep_busy  = 0;
             lf_prep_done  = 1;
             lf_prep_error = ($urandom_range(0, 99) < lf_error_rate);
+            lf_prep_cause = lf_prep_error ? 3'($urandom_range(1, 6)) : 3'd0;
           end
         end else if (lf_wait == 0) begin
           lf_prep_busy = 1;
@@ -719,7 +732,7 @@ module tb_hk_reg;
 
       // Random events
       if (ev_rate > 0) begin
-        if ($urandom_range(0, 999) < ev_rate) time_restart = 1;
+        if ($urandom_range(0, 999) < ev_rate) time_restart_early = 1;
         if ($urandom_range(0, 999) < ev_rate) time_arm_clear = 1;
         if ($urandom_range(0, 999) < ev_rate) time_sync_unarmed = 1;
         if (!swap_auto && $urandom_range(0, 999) < ev_rate) seq_swap_reject = 1;
@@ -971,7 +984,7 @@ module tb_hk_reg;
     fork
       pulse(seq_rej_order);
       pulse(seq_swap_reject);
-      pulse(time_restart);
+      pulse(time_restart_early);
       pulse(time_sync_unarmed);
       pulse(ing_drop);
       pulse(ing_underflow);
@@ -1406,6 +1419,7 @@ module tb_hk_reg;
     lf_prep_busy = 0;
     lf_prep_done = 0;
     lf_prep_error = 0;
+    lf_prep_cause = 0;
     // Start high so the first assertion is a real falling edge
     #1 do_reset();
     case (test_name)

@@ -97,6 +97,7 @@ come with the machine image, and the Python packages are listed in
 | `make loop-edges` | the band-edge banks at centers 0.02 and 0.48, with their thresholds |
 | `make snr-points-long` | the SNR test points over eight tone phases of 262,144 samples (about 30 minutes, outside CI) |
 | `make snr-const-rounding` | the loop's block machine in floating point with exact and with rounded constants at the inverse-Chebyshev order-4 point (about 3 minutes, outside CI) |
+| `make snr-const-width` | the block machine with wider constant and state words and with other constant roundings, against the floating-point loop (about 9 minutes, outside CI) |
 | `make timing-loop`, `make synth`, `make synth-osc1` | OpenROAD flow synthesis and slow-corner timing of the loop slice, `hk_tx4` and `hk_osc1` (outside CI, see `doc/timing.rst`) |
 | `make pnr`, `make pnr-hk_reg` (one target per unit) | OpenROAD flow layouts of the units on ASAP7 at 600 MHz, then a table of their cells, area, slack at both corners, DRC violations and unrouted nets, failing on any miss (outside CI, see `doc/timing.rst`) |
 
@@ -225,18 +226,12 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   run tracks within 1.7 dB.
 * The inverse-Chebyshev test point (0.4, 0.01, 80 dB) is unstable at order 6,
   as *Time-interleaved variable bandpass sigma-delta modulators*, Table 8
-  reports. At order 4 the 29-bit base word gives the bank a threshold of 16,
+  reports, and preparation refuses its bank (cause 6, `SG` = 1.17 `THR`). At
+  order 4 the 29-bit base word gives the bank a threshold of 16,
   and it runs without overload from -40 to -2 dBFS (peak SNR 53.3 dB at
   -10 dBFS in the floating-point model), with the miss above at its peak. At
   order 8 the point is stable at every tone phase up to -14 dBFS, where the
   same table reports instability for two and four paths.
-* `py:dv/model/tests/test_coef_edges.py`: 4 of the 64 band-edge banks with a
-  stable floating-point loop fail. The inverse Chebyshev banks of order 4 and 8
-  at bandwidth 0.01 (centers 0.02 and 0.48) prepare with a threshold of 4.0
-  and overload at every level, because their F rows sum to about 20 and their
-  scaled states reach 7.7 to 54. None of the scale vectors we ranked (up to 24
-  below the wanted scales) holds them in the 26-bit state and 29-bit base
-  words.
 * The loop slice meets 600 MHz at the slow corner only before placement
   (+134.5 ps, `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop`). No
   placement or layout has been run, so the margin with wires, the clock tree
@@ -282,10 +277,4 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
 * Mutant M31 in `hk_obs_power` changes only an internal settled flag that no
   port of `hk_obs` reads. It is killed by the bound checker's assertion that
   the power sum holds while that flag is up, not by a difference at the ports.
-* The specification defines the wrap of the 64-bit timebase for the counter
-  and the OSC1 slot rule only. It does not say whether the lead check
-  `T >= t_out + 128` wraps, nor how the dither origin and the late-sample rule
-  of the ingress treat samples after the wrap, which a sync load near 2^64 can
-  reach. No TX4 test crosses the wrap (`doc/verification.rst`, section
-  "Gaps").
 * Coverage is not measured, and there is no layout run.
