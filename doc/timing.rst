@@ -1140,11 +1140,11 @@ its input budget is the start of the recovery and removal checks.
      - checked at both corners
 
 OpenSTA checks recovery and removal unless told otherwise, and no step of
-the flow turns them off. ``syn/layout_checks.tcl`` sets
-``sta_recovery_removal_checks_enabled`` again anyway and reports the reset
-pins on their own. Before it writes anything it reads the final database,
-the SDC that the flow carried to the end and the SPEF of the final report,
-and propagates the clock.
+the flow turns them off, so the resizer sees them from placement on.
+``syn/layout_checks.tcl`` reads the final database, the SDC that the flow
+carried to the end and the SPEF of the final report, propagates the clock,
+sets ``sta_recovery_removal_checks_enabled`` once more and reports the reset
+pins on their own as well as within setup and hold.
 
 How the figures are taken
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1183,5 +1183,57 @@ a line is missing or cannot be parsed.
 
 A design misses on negative setup or hold slack at either corner, negative
 recovery or removal slack, any DRC violation, any global route overflow or
-any unrouted net. Hold is checked at WC too, because in these runs the worst
-hold path often sits at WC, where the clock tree is slower.
+any unrouted net. Hold counts at WC too, because the worst hold path of
+every unit laid out so far sits at WC and not at BC.
+
+Results
+~~~~~~~
+
+Every row was made by the make target named in it on the RTL of commit
+``b7f53a1`` (the restart copies and ``hk_copy_reg`` merged), with
+``NUM_CORES=2`` and at most two layouts at a time. Slack is the worst slack
+in ps. The total negative slack is zero wherever the worst slack is
+positive, and no run needed a second attempt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - cells
+     - area, um2
+     - util., %
+     - setup WC
+     - hold BC
+     - setup BC
+     - hold WC
+     - recovery WC
+     - removal BC
+     - DRC
+     - unrouted
+     - make target
+   * - ``hk_time``
+     - 3,431
+     - 429.1
+     - 48.3
+     - 325.4
+     - 26.1
+     - 540.9
+     - 8.2
+     - 956.2
+     - 48.9
+     - 0
+     - 0
+     - ``make pnr-hk_time``
+   * - ``hk_out``
+     - 238
+     - 21.1
+     - 57.2
+     - 545.1
+     - 39.3
+     - 611.0
+     - 23.2
+     - 1172.8
+     - 53.7
+     - 0
+     - 0
+     - ``make pnr-hk_out``
