@@ -138,3 +138,6 @@ synth-osc1:
 
 timing-loop:
 	syn/run_flow.sh hk_loop_slice synth $(abspath $(LOOP_SRC))
+
+# Netlist simulation (outside CI)
+include dv/netlist/netlist.mk

@@ -1,0 +1,68 @@
+# Netlist simulation of hk_tx4 with the ASAP7 cells (outside CI)
+NETLIST          ?= $(BUILD)/syn/hk_tx4/results/asap7/hk_tx4/base/1_2_yosys.v
+NETLIST_DIR      := $(BUILD)/netlist
+NETLIST_TEST     := tx4_e2e_order2
+ASAP7_DIR         = $(FLOW_HOME)/platforms/asap7
+ASAP7_LIBS        = $(wildcard $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
+ASAP7_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+
+# Verilator runs the netlist with every cell written out from its Liberty
+# function (netlist_cells.py). Icarus takes the library's own cell models.
+NETLIST_CELLS    := $(NETLIST_DIR)/hk_tx4_cells.v
+NETLIST_SIM_SRC   = dv/tb/hk_tb_if.sv dv/tb/hk_tb_pkg.sv $(NETLIST_CELLS) dv/netlist/fakeregfile_128x64.v \
+                    dv/tb/tb_hk_tx4.sv
+NETLIST_IMAGE    := $(NETLIST_DIR)/image/Vtb_hk_tx4
+
+# Icarus needs about 14 KB per cell to compile the library's models, so the
+# whole netlist would take about 14 GB. The X check runs with hk_lf taken
+# from the RTL instead.
+NETLIST_RTL_PATH ?= hk_tx4.u_loop.u_lf
+NETLIST_RTL_SRC  ?= $(sort $(wildcard rtl/hk_lf*.v))
+NETLIST_PIECE    := $(NETLIST_DIR)/xreset/piece.v
+
+.PHONY: netlist-sim netlist-xreset netlist-platform
+
+netlist-platform:
+	@test -d "$(ASAP7_DIR)/verilog/stdcell" || { echo "no ASAP7 platform under FLOW_HOME=$(FLOW_HOME)"; exit 1; }
+
+$(NETLIST):
+	@echo "no netlist $(NETLIST), run make synth first"
+	@exit 1
+
+$(NETLIST_CELLS): $(NETLIST) dv/netlist/netlist_cells.py | netlist-platform
+	@mkdir -p $(NETLIST_DIR)
+	$(PYTHON) dv/netlist/netlist_cells.py --netlist $(NETLIST) --out $@.part $(ASAP7_LIBS)
+	mv -f $@.part $@
+
+# The build is timed, because the netlist comes close to the memory of the machine
+$(NETLIST_IMAGE): $(NETLIST_SIM_SRC)
+	@mkdir -p $(NETLIST_DIR)/image
+	/usr/bin/time -v -o $(NETLIST_DIR)/image/time.txt \
+	  $(VERILATOR) $(VFLAGS_SIM) $(TX4_VFLAGS) --top-module tb_hk_tx4 \
+	  --Mdir $(NETLIST_DIR)/image/obj -o ../Vtb_hk_tx4.part $(NETLIST_SIM_SRC) \
+	  > $(NETLIST_DIR)/image/build.log 2>&1 || { tail -40 $(NETLIST_DIR)/image/build.log; exit 1; }
+	mv -f $@.part $@
+	@grep -E "Elapsed|Maximum resident" $(NETLIST_DIR)/image/time.txt
+
+# The scenario, seed and arguments are those of the RTL test
+netlist-sim: $(NETLIST_IMAGE)
+	@mkdir -p $(NETLIST_DIR)/$(NETLIST_TEST)
+	@cd $(NETLIST_DIR)/$(NETLIST_TEST) && \
+	  $(PYTHON) $(TX4_CASES) $(NETLIST_TEST) --seed $(lastword $($(NETLIST_TEST)_PRE)) > pre.log 2>&1 && \
+	  /usr/bin/time -v -o time.txt $(abspath $(NETLIST_IMAGE)) $(SIM_PLUS) $($(NETLIST_TEST)_ARGS) > run.log 2>&1; \
+	  rc=$$?; tail -5 run.log; grep -E "Elapsed|Maximum resident" time.txt; \
+	  grep -q "TEST PASSED" run.log && [ $$rc -eq 0 ]
+
+$(NETLIST_PIECE): $(NETLIST) dv/netlist/netlist_piece.py
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/netlist/netlist_piece.py --netlist $(NETLIST) --path $(NETLIST_RTL_PATH) --out $@
+
+netlist-xreset: $(NETLIST_PIECE) | netlist-platform
+	@cd $(NETLIST_DIR)/xreset && \
+	  /usr/bin/time -v -o compile_time.txt iverilog -g2012 -I$(CURDIR)/$(RTL_INC) -s tb_hk_tx4_xreset -o xreset.vvp \
+	    $(CURDIR)/dv/netlist/tb_hk_tx4_xreset.v piece.v $(CURDIR)/dv/netlist/fakeregfile_128x64.v \
+	    $(addprefix $(CURDIR)/,$(NETLIST_RTL_SRC)) $(ASAP7_CELL_MODELS) > compile.log 2>&1 || { tail -20 compile.log; exit 1; }
+	@cd $(NETLIST_DIR)/xreset && \
+	  /usr/bin/time -v -o run_time.txt vvp -n xreset.vvp > run.log 2>&1; rc=$$?; \
+	  tail -5 run.log; grep -E "Elapsed|Maximum resident" compile_time.txt run_time.txt; \
+	  grep -q "TEST PASSED" run.log && [ $$rc -eq 0 ]

@@ -1,0 +1,71 @@
+#!/usr/bin/env python3
+"""Swap one instance of a hierarchical Yosys netlist for its RTL module."""
+import argparse
+import re
+import sys
+
+MODULE = re.compile(r"^module\s+\\?(\S+?)\s*\(")
+CELL = re.compile(r"^\s+\S+_ASAP7_75t_R\s")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--path", required=True, help="instance path, for example hk_tx4.u_loop.u_lf")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    # Yosys names a kept module <RTL name>$<instance path>
+    def in_subtree(name):
+        if "$" not in name:
+            return False
+        path = name.split("$", 1)[1]
+        return path == args.path or path.startswith(args.path + ".")
+
+    instance = re.compile(r"^(\s+)\\(\w+)\$" + re.escape(args.path) + r"(\s)")
+
+    kept_cells = 0
+    dropped_cells = 0
+    dropped_modules = 0
+    swapped = 0
+    pending = []
+    dropping = False
+    with open(args.netlist) as source, open(args.out, "w") as out:
+        for line in source:
+            if dropping:
+                if CELL.match(line):
+                    dropped_cells += 1
+                if line.startswith("endmodule"):
+                    dropping = False
+                continue
+
+            # Attributes wait for the line they belong to
+            if line.startswith("(*"):
+                pending.append(line)
+                continue
+            match = MODULE.match(line)
+            if match and in_subtree(match.group(1)):
+                dropping = True
+                dropped_modules += 1
+                pending = []
+                continue
+            out.writelines(pending)
+            pending = []
+
+            rtl = instance.match(line)
+            if rtl:
+                line = rtl.group(1) + rtl.group(2) + rtl.group(3) + line[rtl.end():]
+                swapped += 1
+            elif CELL.match(line):
+                kept_cells += 1
+            out.write(line)
+
+    if swapped != 1 or dropped_modules == 0:
+        sys.exit(f"{args.path}: {swapped} instances and {dropped_modules} modules found, "
+                 "expected one instance and its modules")
+    print(f"{args.path} taken from the RTL: {dropped_modules} netlist modules with "
+          f"{dropped_cells} cells left out, {kept_cells} cells kept")
+
+
+if __name__ == "__main__":
+    main()
