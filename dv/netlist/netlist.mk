@@ -13,9 +13,14 @@ NETLIST_SIM_SRC   = dv/tb/hk_tb_if.sv dv/tb/hk_tb_pkg.sv $(NETLIST_CELLS) dv/net
                     dv/tb/tb_hk_tx4.sv
 NETLIST_IMAGE    := $(NETLIST_DIR)/image/Vtb_hk_tx4
 
+# Larger files than the RTL image, because each one loads the precompiled
+# header of all the netlist's nets, and fewer files build about twice as fast
+NETLIST_VFLAGS   := $(TX4_VFLAGS) --output-split 50000 --output-split-cfuncs 2000
+
 # Icarus needs about 14 KB per cell to compile the library's models, so the
 # whole netlist would take about 14 GB. The X check runs with hk_lf taken
-# from the RTL instead.
+# from the RTL instead. An instance listed here must have the default
+# parameters of its RTL module, because the netlist has no parameters left.
 NETLIST_RTL_PATH ?= hk_tx4.u_loop.u_lf
 NETLIST_RTL_SRC  ?= $(sort $(wildcard rtl/hk_lf*.v))
 NETLIST_PIECE    := $(NETLIST_DIR)/xreset/piece.v
@@ -38,7 +43,7 @@ $(NETLIST_CELLS): $(NETLIST) dv/netlist/netlist_cells.py | netlist-platform
 $(NETLIST_IMAGE): $(NETLIST_SIM_SRC)
 	@mkdir -p $(NETLIST_DIR)/image
 	/usr/bin/time -v -o $(NETLIST_DIR)/image/time.txt \
-	  $(VERILATOR) $(VFLAGS_SIM) $(TX4_VFLAGS) --top-module tb_hk_tx4 \
+	  $(VERILATOR) $(VFLAGS_SIM) $(NETLIST_VFLAGS) --top-module tb_hk_tx4 \
 	  --Mdir $(NETLIST_DIR)/image/obj -o ../Vtb_hk_tx4.part $(NETLIST_SIM_SRC) \
 	  > $(NETLIST_DIR)/image/build.log 2>&1 || { tail -40 $(NETLIST_DIR)/image/build.log; exit 1; }
 	mv -f $@.part $@
@@ -55,7 +60,7 @@ netlist-sim: $(NETLIST_IMAGE)
 
 $(NETLIST_PIECE): $(NETLIST) dv/netlist/netlist_piece.py
 	@mkdir -p $(dir $@)
-	$(PYTHON) dv/netlist/netlist_piece.py --netlist $(NETLIST) --path $(NETLIST_RTL_PATH) --out $@
+	$(PYTHON) dv/netlist/netlist_piece.py --netlist $(NETLIST) $(addprefix --path ,$(NETLIST_RTL_PATH)) --out $@
 
 netlist-xreset: $(NETLIST_PIECE) | netlist-platform
 	@cd $(NETLIST_DIR)/xreset && \

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Swap one instance of a hierarchical Yosys netlist for its RTL module."""
+"""Swap instances of a hierarchical Yosys netlist for their RTL modules."""
 import argparse
 import re
 import sys
@@ -11,7 +11,8 @@ CELL = re.compile(r"^\s+\S+_ASAP7_75t_R\s")
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True)
-    parser.add_argument("--path", required=True, help="instance path, for example hk_tx4.u_loop.u_lf")
+    parser.add_argument("--path", required=True, action="append",
+                        help="instance path, for example hk_tx4.u_loop.u_lf, once per instance")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -20,9 +21,10 @@ def main():
         if "$" not in name:
             return False
         path = name.split("$", 1)[1]
-        return path == args.path or path.startswith(args.path + ".")
+        return any(path == top or path.startswith(top + ".") for top in args.path)
 
-    instance = re.compile(r"^(\s+)\\(\w+)\$" + re.escape(args.path) + r"(\s)")
+    paths = "|".join(re.escape(path) for path in args.path)
+    instance = re.compile(r"^(\s+)\\(\w+)\$(" + paths + r")(\s)")
 
     kept_cells = 0
     dropped_cells = 0
@@ -54,16 +56,16 @@ def main():
 
             rtl = instance.match(line)
             if rtl:
-                line = rtl.group(1) + rtl.group(2) + rtl.group(3) + line[rtl.end():]
+                line = rtl.group(1) + rtl.group(2) + rtl.group(4) + line[rtl.end():]
                 swapped += 1
             elif CELL.match(line):
                 kept_cells += 1
             out.write(line)
 
-    if swapped != 1 or dropped_modules == 0:
-        sys.exit(f"{args.path}: {swapped} instances and {dropped_modules} modules found, "
-                 "expected one instance and its modules")
-    print(f"{args.path} taken from the RTL: {dropped_modules} netlist modules with "
+    if swapped != len(args.path) or dropped_modules < len(args.path):
+        sys.exit(f"{' '.join(args.path)}: {swapped} instances and {dropped_modules} modules "
+                 "found, expected each instance and its modules")
+    print(f"{' '.join(args.path)} taken from the RTL: {dropped_modules} netlist modules with "
           f"{dropped_cells} cells left out, {kept_cells} cells kept")
 
 
