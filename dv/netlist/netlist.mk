@@ -22,7 +22,7 @@ NETLIST_VFLAGS   := $(TX4_VFLAGS) --output-split 50000 --output-split-cfuncs 200
 # from the RTL instead. An instance listed here must have the default
 # parameters of its RTL module, because the netlist has no parameters left.
 NETLIST_RTL_PATH ?= hk_tx4.u_loop.u_lf
-NETLIST_RTL_SRC  ?= $(sort $(wildcard rtl/hk_lf*.v))
+NETLIST_RTL_SRC  ?= $(sort $(wildcard rtl/hk_lf*.v)) rtl/hk_copy_reg.v
 NETLIST_PIECE    := $(NETLIST_DIR)/xreset/piece.v
 
 .PHONY: netlist-sim netlist-xreset netlist-platform
