@@ -60,7 +60,8 @@ netlist-sim: $(NETLIST_IMAGE)
 
 $(NETLIST_PIECE): $(NETLIST) dv/netlist/netlist_piece.py
 	@mkdir -p $(dir $@)
-	$(PYTHON) dv/netlist/netlist_piece.py --netlist $(NETLIST) $(addprefix --path ,$(NETLIST_RTL_PATH)) --out $@
+	$(PYTHON) dv/netlist/netlist_piece.py --netlist $(NETLIST) $(addprefix --path ,$(NETLIST_RTL_PATH)) --out $@.part
+	mv -f $@.part $@
 
 netlist-xreset: $(NETLIST_PIECE) | netlist-platform
 	@cd $(NETLIST_DIR)/xreset && \
