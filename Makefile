@@ -191,3 +191,6 @@ pnr:
 
 pnr-report:
 	$(PYTHON) syn/layout_report.py $(PNR_UNITS)
+
+# Netlist simulation (outside CI)
+include dv/netlist/netlist.mk
