@@ -68,7 +68,18 @@ top level, the loop testbenches and the timing slice all use it.
   C header (`sw/hk_regs.h`).
 * Bank format with signed digit positions (-8 to 31) and 5-bit state scales,
   and a threshold rule that bounds every state and base value for every legal
-  input.
+  input. Preparation refuses a bank whose input sum exceeds its threshold,
+  which is the support rule at the band edges, and `STATUS.PREP_CAUSE` names
+  the reason of every refused preparation.
+* One time order for every time in the block: times compare by their
+  difference modulo 2^64, so commands, bursts and dither run on across the
+  wrap of the timebase.
+* The restart of a sync load is given one cycle early, and every unit
+  registers its own copies through `hk_copy_reg`, which synthesis keeps, so
+  no restart path starts at a shared net.
+* Both builds are `hk_core` behind their own pins: `hk_time`, `hk_reg`,
+  `hk_seq`, the loop, `hk_out` and `hk_obs` are wired once, and the build
+  parameter picks the stream front end or the oscillators.
 * OSC1 build (`hk_osc1`, file list `rtl/hk_osc1.f`), specified in
   `doc/interface.rst`, section "OSC1 build": up to three oscillator slots in
   `hk_osc` whose integrators are states of the one-lane loop, timed slot
