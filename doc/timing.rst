@@ -1062,6 +1062,61 @@ another run and probably ``osc_slot`` one cycle earlier from ``hk_osc``.
 ``u_seq`` +328.6, ``u_osc`` +503.5, ``u_obs`` +507.7 and ``u_lf.u_cset``
 +539.0 ps meet.
 
+Runs with the restart copies and the earlier slot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit now registers its own copies of a restart that ``hk_time`` gives
+one cycle early (``time_restart_early``), through ``hk_copy_reg``. Yosys merges
+flops with equal inputs, and identical instances too, so
+``syn/keep_copies.tcl`` marks every ``hk_copy_reg`` module keep_hierarchy
+through ``SYNTH_CANONICALIZE_TCL``. The slow front end reads each instance as
+its own module, so every copy stays a flop of its own. In OSC1, ``hk_osc``
+gives the slot and round parity of the next cycle, and the slot core decodes
+its selects and load enables from its own registers of them.
+
+``SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1`` was run on the RTL of
+commit ``3e210d1``. The netlist has 657,595 cells and 88,491 um2 before
+placement. With the driver of the synchronized reset left out of timing,
+OSC1 meets 600 MHz at the slow corner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - setup slack, WC
+     - hold slack, BC
+     - worst setup endpoint
+   * - ``reg2reg``
+     - 77.1
+     - 30.8
+     - ``part_sum[19]`` of the slot core, from a state copy of ``base_col[5]``
+   * - ``in2reg``
+     - 198.9
+     - 73.4
+     - ``irq_status_q[4]`` of ``hk_reg``, from ``paddr[3]``
+   * - ``reg2out``
+     - 659.6
+     - 121.8
+     - ``pslverr``
+   * - ``in2out``
+     - 169.6
+     - 206.4
+     - ``pslverr``
+
+The worst path into each unit: ``u_lf.u_slot`` +77.1 (its tree cycle; the
+slot input ``psel`` to the load decode now has +549.4), ``u_reg`` +198.9,
+``u_seq`` +355.7, ``u_lf.u_cset`` +444.3, ``u_obs`` +507.7, ``u_osc``
++596.2, ``u_stab`` +661.2, ``u_out`` +925.3, ``u_qz`` +992.8 and ``u_time``
++1,059.7 ps. The miss of -152.7 ps from ``osc_slot`` into the slot core's
+select registers is gone. With the reset net the figures are still those of
+one unbuffered net (-295,947.1 ps), as before.
+
+The unit run of the slot core on the same RTL
+(``SYNTH_HIERARCHICAL=1 syn/run_flow.sh hk_lf_slot synth``) has reg2reg
++86.2 ps and in2reg -18.6 ps, from the ``stab_restart`` input against the
+unit's 500 ps input budget. In the build that input starts at a flop of
+``hk_stab``, and the path meets.
+
 Next steps
 ----------
 
