@@ -1069,7 +1069,7 @@ Every unit now registers its own copies of a restart that ``hk_time`` gives
 one cycle early (``time_restart_early``), through ``hk_copy_reg``. Yosys merges
 flops with equal inputs, and identical instances too, so
 ``syn/keep_copies.tcl`` marks every ``hk_copy_reg`` module keep_hierarchy
-through ``SYNTH_CANONICALIZE_TCL``. The slow front end reads each instance as
+through ``SYNTH_CANONICALIZE_TCL``. The slang front end reads each instance as
 its own module, so every copy stays a flop of its own. In OSC1, ``hk_osc``
 gives the slot and round parity of the next cycle, and the slot core decodes
 its selects and load enables from its own registers of them.
