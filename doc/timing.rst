@@ -1074,9 +1074,55 @@ its own module, so every copy stays a flop of its own. In OSC1, ``hk_osc``
 gives the slot and round parity of the next cycle, and the slot core decodes
 its selects and load enables from its own registers of them.
 
+``SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth`` was run on the RTL of commit
+``47de401``. The netlist has 996,047 cells and 131,731 um2 before placement.
+With the driver of the synchronized reset left out of timing, TX4 meets
+600 MHz at the slow corner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - setup slack, WC
+     - hold slack, BC
+     - worst setup endpoint
+   * - ``reg2reg``
+     - 199.5
+     - 2.4
+     - ``ph_d5[227]`` of the x-term section
+   * - ``in2reg``
+     - 112.6
+     - 73.4
+     - ``irq_status_q[4]`` of ``hk_reg``, from ``paddr[9]``
+   * - ``reg2out``
+     - 406.5
+     - 121.8
+     - ``s_axis_tready``
+   * - ``in2out``
+     - 263.9
+     - 188.0
+     - ``pslverr``
+
+The worst path into each unit: ``u_reg`` +112.6, ``u_lf.u_xterm`` +199.5,
+``u_lf.u_core`` +213.1 (stage B into the base pair register, where the
+restart was -109.2 ps), ``u_nco`` +247.7, ``u_seq`` +366.2, ``u_int``
++426.2, ``u_obs`` +507.7, ``u_lf.u_cset`` +643.9, ``u_ing`` +672.4,
+``u_stab`` +697.9, ``u_out`` +857.8, ``u_qz`` +900.4, ``u_time`` +1,040.1
+and ``u_lf.u_seg`` +1,292.9 ps. With the reset net the figures are those of
+one unbuffered net (-332,379.0 ps). The synthesis took 1 h 55 min on three
+cores of a shared machine and 4.3 GB.
+
+Later commits changed the TX4 RTL only where the logic stays the same: two
+tied-off OSC1 ports were renamed, the preparation cause reports the format
+conditions first (a priority change in ``hk_lf_eng_cause``), an engine arm
+whose condition was always true became a plain ``else``, the engine's issue
+registers moved into ``hk_lf_eng_sum``, the constant-set words became one
+generate loop, and both builds became ``hk_core`` behind their pins. None of
+these was synthesized again.
+
 ``SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1`` was run on the RTL of
 commit ``3e210d1``. The netlist has 657,595 cells and 88,491 um2 before
-placement. With the driver of the synchronized reset left out of timing,
+placement, and the run took 1 h 22 min on two cores and 3.1 GB. With the driver of the synchronized reset left out of timing,
 OSC1 meets 600 MHz at the slow corner:
 
 .. list-table::
