@@ -1166,14 +1166,14 @@ unit's 500 ps input budget. In the build that input starts at a flop of
 Next steps
 ----------
 
-The loop slice meets the clock before placement, by 134.5 ps in the x-term
-section and by 182.6 ps or more on every loop path. In the whole block the
-loop core needs its own registered copy of ``time_restart`` (-109.2 ps), and
-in OSC1 the slot core's ``osc_slot`` input needs a cycle more (-152.7 ps in the
-build, -219.0 ps against the unit's input budget). After that comes the
-floorplan with the macro, then placement with the reset tree and the
-resizer's buffering, after which the recovery and removal checks are switched
-back on and the margin is taken again with wires. The x-term section is where area has to come from first.
+Both builds and the loop slice meet the clock before placement, TX4 by
+112.6 ps and OSC1 by 77.1 ps with the reset net left out. Several restart
+copies still drive large fanouts (one stage copy of the x-term section
+reaches 8,784 loads, ``doc/units.rst``, section "Restart copies"), and the
+resizer's buffering after placement decides what those nets cost. The whole
+builds have not been placed, so the margin with wires, the clock tree and the
+reset tree is known only for the units of the layout section below. The
+x-term section is where area has to come from first.
 
 Layout
 ------
