@@ -203,25 +203,36 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
-| whole block (`hk_tx4`), before placement | 988,270 cells, 130,915 um2 (RTL of commit `9a9cac8`). With the unbuffered synchronized reset left out of timing, worst setup slack at WC -109.2 ps (`time_restart` into the base pair register of the loop core), in2reg +258.2 ps; with the reset net, -330,954.4 ps. Worst hold slack at BC +2.4 ps. The run before the restart and counter changes had -621.6 ps (`time_restart` through `hk_seq` into the NCO mixer) and -92.6 ps in2reg | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` |
-| OSC1 build (`hk_osc1`), before placement | 656,686 cells, 88,200 um2, with the counter and NCO changes and the first slot core change (RTL of commit `e7e6e2c`). With the unbuffered synchronized reset left out of timing, worst setup slack at WC -152.7 ps (`osc_slot` of `hk_osc` through the slot decode into a select register of the slot core) and +78.2 ps in2reg (was -242.4 ps). Worst hold slack at BC +30.8 ps. The second slot core change was timed in its unit only (reg2reg +47.7 ps, `osc_slot` input -219.0 ps against the 500 ps unit input budget) | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1`; unit: `syn/run_flow.sh hk_lf_slot synth` |
+| whole block (`hk_tx4`), before placement | 996,047 cells, 131,731 um2 (RTL of commit `47de401`, with the restart copies). With the unbuffered synchronized reset left out of timing, worst setup slack at WC +199.5 ps reg2reg (x-term section) and +112.6 ps in2reg (`paddr` into an interrupt status flop), the loop core's base pair register +213.1 ps (was -109.2 ps on the shared restart net). Worst hold slack at BC +2.4 ps. With the reset net, -332,379.0 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` |
+| OSC1 build (`hk_osc1`), before placement | 657,595 cells, 88,491 um2 (RTL of commit `3e210d1`, with the restart copies and the earlier slot of the slot core). With the reset net left out, worst setup slack at WC +77.1 ps reg2reg (the slot core's tree cycle) and +198.9 ps in2reg (was -152.7 ps from `osc_slot` into the slot core). Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1` |
 
-`make test` ran 200 entries (Verilator tests and Python test files). 197
-passed, and the 3 known failures below failed as listed. A fresh clone with an
-empty HOME ran all of `.ci/run` in 23 minutes on 8 cores, with lint, elab and
-the mutants beside the tests and with two synthesis runs taking five of the
-cores, well over the ten minutes we aim at. In that run `make test` alone took
-about 20 minutes, and an earlier `make test` from scratch under similar load
-took 16 minutes. The Verilator builds of the top-level and loop images take up
-to six minutes each, and the mutants build an image of their own for every
-row. The run has not been timed on a quiet machine.
+A fresh clone with an empty HOME ran all of `.ci/run` on commit `e5d8f20`
+in 36 minutes 28 seconds on 8 cores, with 6,445 s of CPU time, while two
+syntheses, unit layouts and a second CI run shared the machine (load average
+20 to 30). Lint, elab and the formal proofs passed (7 of 7 tasks, the queue
+proofs about 6 minutes each), `make test` ran 215 entries, 213 passed and
+the 2 known failures below failed as listed, `make coverage` passed (lines
+and branches 100 %, 17 of 17 cover points, 197 tests), and the mutants gave
+35 killed, 5 proved equivalent and 2 waived. The half hour we aim at on
+8 cores is missed on that machine, and the run has not been timed on a quiet
+one.
 
-Those figures are from images without coverage. On the instrumented images,
-`make coverage JOBS=3` ran the 183 Verilator tests, among them the new
-`ing_flush_heads`, in 45 minutes on the shared machine (load average about
-30), building every image but the loop image, which was already built. 181 passed and the known failures
-`snr_points` and `snr_shape` failed as listed. The Python test files were not
-run again, and `.ci/run` has not been run with coverage.
+Under `taskset -c 6,7`, so on two cores of the same shared machine, the whole
+of `.ci/run` on commit `a89d256` (before coverage, the formal proofs and the
+compiler cache joined CI) took 56 minutes 20 seconds with 5,693 s of CPU
+time. A two-core run of a commit with coverage and formal was started but
+had not ended when these figures were taken. From the CPU time of the 8-core
+run, a two-core run of `e5d8f20` needs at least 54 minutes, well inside the
+120-minute limit of CI.
+
+Three changes cut work that was done twice. Every image compiles through
+ccache, and the mutant copies share the cache of the tree, so a mutant
+recompiles only the C++ files its changed line touches (the 12 `hk_seq`
+mutants ran in 199 s with two jobs on the loaded machine, where one uncached
+build of their image took 102 s). The image
+key is taken from trimmed text, so the observation tests no longer build a
+copy of the top-level image. The tests run once, on images with coverage, and
+`make coverage` only merges their data.
 
 ## Known issues
 
@@ -260,30 +271,29 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   order 8 the point is stable at every tone phase up to -14 dBFS, where the
   same table reports instability for two and four paths.
 * The loop slice meets 600 MHz at the slow corner only before placement
-  (+134.5 ps, `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop`). No
-  placement or layout has been run, so the margin with wires, the clock tree
-  and the reset tree is not known. The slice has 714,961 cells, about three
-  times the estimate of 250,000 cells, and its x-term section is 44 % of the
-  area.
-* The whole block misses 600 MHz before placement (`SYNTH_HIERARCHICAL=1
-  NUM_CORES=3 make synth`, `doc/timing.rst`, section "Whole-block runs after
-  these changes"). The synchronized reset is one unbuffered net of about
-  59,000 loads until placement, so the figures are taken with its driver left
-  out of timing. Then `time_restart` reaches about 130 loads through one
-  buffer and misses by 109.2 ps into the base pair register of the loop core.
-  `hk_nco` and the counters of `hk_reg` now meet. This was the second run of
-  the whole block with RTL changes for its clock, and the miss stands. The
-  loop core needs its own registered copy of the restart, which has not been
-  done.
-* OSC1 misses 600 MHz before placement (`SYNTH_HIERARCHICAL=1 NUM_CORES=2
-  make synth-osc1` on the RTL with the first slot core change). With the
-  reset net left out of timing, the path from `osc_slot` of `hk_osc` through
-  the slot decode and the unbuffered parity net of the slot core into its
-  select registers misses by 152.7 ps. The second change (a registered load
-  enable for the 80 state copies) brings the slot core's own cycle to +47.7 ps
-  in a unit run, but its `osc_slot` input still misses the unit's 500 ps
-  input budget by 219.0 ps, and the whole build has not been run on it. These
-  are the two attempts at the slot core, and the miss stands.
+  (+134.5 ps, `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop`). The loop
+  has not been laid out. A reduced layout that keeps the four-lane closure
+  path at full word widths needs the resonator count as a parameter of the
+  loop units, which has not been built, so the margin of the loop with wires,
+  the clock tree and the reset tree is not known. The slice has 714,961
+  cells, about three times the estimate of 250,000 cells, and its x-term
+  section is 44 % of the area.
+* Both builds meet 600 MHz at the slow corner only before placement and with
+  the synchronized reset left out of timing (`doc/timing.rst`, section "Runs
+  with the restart copies and the earlier slot"): `hk_tx4` +112.6 ps and
+  `hk_osc1` +77.1 ps. Neither build has been placed. The synthesized RTL is
+  that of commits `47de401` and `3e210d1`. Later commits changed the RTL only
+  where the logic stays the same (`hk_core`, the engine's pass registers, the
+  cause priority), and were not synthesized again.
+* The restart copies bound the fanout per unit section, lane or channel, but
+  not to a small number: the largest copy drives 8,784 loads in the x-term
+  section, and copies in `hk_seq`, `hk_nco` and the loop core drive 567 to
+  1,015 (`doc/units.rst`, section "Restart copies"). Before placement the
+  builds meet with them, and what their buffer trees cost after placement is
+  not known.
+* In a unit run of the slot core (`syn/run_flow.sh hk_lf_slot synth`) the
+  `stab_restart` input misses the unit's 500 ps input budget by 18.6 ps. In
+  the build it starts at a flop of `hk_stab`, and the path meets.
 * In a unit run of `hk_nco` the stream input `int_q` misses the 500 ps unit
   input budget by 178.5 ps into the mixer. In `hk_tx4` that input comes from
   a register of `hk_int`, and the unit meets (+247.7 ps).
