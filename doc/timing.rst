@@ -1073,3 +1073,105 @@ build, -219.0 ps against the unit's input budget). After that comes the
 floorplan with the macro, then placement with the reset tree and the
 resizer's buffering, after which the recovery and removal checks are switched
 back on and the margin is taken again with wires. The x-term section is where area has to come from first.
+
+Netlist simulation
+------------------
+
+The netlist of ``make synth`` is simulated in two ways, both outside CI. The
+first run checks that the synthesized logic computes what the RTL computes,
+and the second that it comes out of reset with known outputs from a power-up
+state in which every flip-flop is unknown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - simulator
+     - what it checks
+   * - ``make netlist-sim``
+     - Verilator
+     - ``tx4_e2e_order2`` on the netlist, the top-level testbench without the
+       bound checkers, every output bit against the model
+   * - ``make netlist-xreset``
+     - Icarus
+     - ``s_axis_tready``, ``pready``, ``pslverr``, ``out_lane``,
+       ``out_marker`` and ``irq`` from unknown flip-flops through reset
+
+Both read ``build/syn/hk_tx4/results/asap7/hk_tx4/base/1_2_yosys.v`` unless
+``NETLIST`` names another file, and they take the cells from ``$FLOW_HOME``.
+The sample memory is a black box in the netlist. Its model in
+``dv/netlist/fakeregfile_128x64.v`` follows the pin list of the macro's Liberty
+and LEF files. It has one write port with a bit mask and one read port, and
+it returns the row one clock edge after the address when ``ren_in`` is high,
+as ``hk_ram_1r1w`` expects. A row written on the same edge reads its old
+contents, and an unknown enable or address spoils every row it could reach.
+
+Cell models
+~~~~~~~~~~~
+
+Verilator does not read the cells of the library. Instead
+``dv/netlist/netlist_cells.py`` writes every cell instance as the Verilog of
+its Liberty function, taken from the RVT libraries of the slow corner that
+synthesis maps to. A flip-flop becomes an ``always`` block with its
+asynchronous reset and set in the sensitivity list. The reason is the time
+Verilator takes to inline cell instances, which grows with the square of the
+cells in a module. A test netlist of 35,000 cells in one module spent 8.9 s in
+that pass and one of 70,000 cells 89 s, and one of 245,000 cells had not
+finished after 8 minutes. With the cells written out, the 108,610 cells of
+``hk_obs`` build in 4 minutes and 0.9 GB. Verilator does accept the library's
+own models, and four of the ``hk_ing`` unit tests passed with them as well,
+but they ran about 16 times slower than models written from the Liberty functions.
+
+Icarus takes the library's own models (``*RVT*.v`` and ``empty.v``), so
+unknown values propagate as the library defines. It needs about 14 KB of
+memory per cell to compile them (3.4 GB for 245,000 cells), about 14 GB for the
+whole netlist, which this machine cannot give while it is shared. The X check
+therefore runs on the netlist with ``hk_lf`` taken from the RTL
+(``dv/netlist/netlist_piece.py``, ``NETLIST_RTL_PATH``). Every other unit,
+``hk_qz`` and ``hk_stab`` among them, is simulated at the gate level. The
+check drives ``rst_n`` unknown for 8 cycles, low for 16 and high for 300,
+with the other inputs idle, and then reads ``ID`` and writes to it. At every
+cycle from the fall of ``rst_n`` the six outputs must have no X or Z bit, and
+while the block is in reset they must hold the values of the specification
+(section "Clock and reset"). The read must return ``ID`` and the write must
+complete with PSLVERR.
+
+Before the netlist of the whole block existed, the flow was tried on unit
+netlists made with ``syn/run_flow.sh``. The ``hk_ing`` netlist (6,975 cells
+and the macro) passed all 13 ingress unit tests with the converted cells, and
+the hierarchical ``hk_obs`` netlist (108,610 cells) passed ``obs_ratios``.
+
+Results
+~~~~~~~
+
+The targets have not yet run on the netlist of the whole block (RTL of
+commit ``47de401``), because its synthesis had not finished when this was
+written. The runs so far are on unit netlists and on the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - design
+     - result
+     - time and memory
+   * - ``hk_ing`` unit tests, Verilator, converted cells
+     - ``syn/run_flow.sh hk_ing synth``, 6,975 cells and the macro (RTL of ``a89d256``)
+     - 13 of 13 pass
+     - build 56 s, 0.3 GB
+   * - ``obs_ratios``, Verilator, converted cells
+     - ``SYNTH_HIERARCHICAL=1 syn/run_flow.sh hk_obs synth``, 108,610 cells (RTL of ``a89d256``)
+     - pass, 40,000 cycles, 240,000 values
+     - build 4.0 min, 0.9 GB; run 17 s
+   * - ``hk_obs`` from unknown flip-flops through reset, Icarus, library models
+     - the same netlist with the first channel's CIC from the RTL, 82,472 cells
+     - ``obs_busy`` and the low power byte unknown before reset, and busy, done, aborted, end and the low power byte known after it
+     - compile 12 s, 1.1 GB; run 18 s, 0.4 GB
+   * - ``tb_hk_tx4_xreset`` on the RTL, Verilator
+     - RTL of ``47de401``
+     - pass, 339 cycles, reset values, ``ID`` read and refused write
+     - (two-state, so the X checks cannot fail here)
+
+Scaled by cell count from these runs, the Verilator image of the whole
+netlist needs about 7.5 GB and 35 to 40 minutes on the shared machine, and the
+X check about 5.5 GB to compile with ``hk_lf`` from the RTL.
