@@ -18,10 +18,12 @@ NETLIST_IMAGE    := $(NETLIST_DIR)/image/Vtb_hk_tx4
 NETLIST_VFLAGS   := $(TX4_VFLAGS) --output-split 50000 --output-split-cfuncs 2000
 
 # Icarus needs about 14 KB per cell to compile the library's models, so the
-# whole netlist would take about 14 GB. The X check runs with hk_lf taken
-# from the RTL instead. An instance listed here must have the default
-# parameters of its RTL module, because the netlist has no parameters left.
-NETLIST_RTL_PATH ?= hk_tx4.u_loop.u_lf
+# whole netlist would take about 14 GB. The X check runs with the loop core
+# and the x-term section taken from the RTL instead, the two sections of
+# hk_lf that synthesis keeps as modules (hk_lf itself is flattened). An
+# instance listed here must have the default parameters of its RTL module,
+# because the netlist has no parameters left.
+NETLIST_RTL_PATH ?= hk_tx4.u_loop.u_lf.g_four.u_core hk_tx4.u_loop.u_lf.g_four.u_xterm
 NETLIST_RTL_SRC  ?= $(sort $(wildcard rtl/hk_lf*.v)) rtl/hk_copy_reg.v
 NETLIST_PIECE    := $(NETLIST_DIR)/xreset/piece.v
 
