@@ -1126,8 +1126,11 @@ Icarus takes the library's own models (``*RVT*.v`` and ``empty.v``), so
 unknown values propagate as the library defines. It needs about 14 KB of
 memory per cell to compile them (3.4 GB for 245,000 cells), about 14 GB for the
 whole netlist, which this machine cannot give while it is shared. The X check
-therefore runs on the netlist with ``hk_lf`` taken from the RTL
-(``dv/netlist/netlist_piece.py``, ``NETLIST_RTL_PATH``). Every other unit,
+therefore runs on the netlist with the loop core (``u_core``) and the x-term
+section (``u_xterm``) of ``hk_lf`` taken from the RTL
+(``dv/netlist/netlist_piece.py``, ``NETLIST_RTL_PATH``). These are the two
+sections of ``hk_lf`` that synthesis keeps as modules, with 636,710 of the
+996,046 cells. Every other unit and the rest of ``hk_lf``,
 ``hk_qz`` and ``hk_stab`` among them, is simulated at the gate level. The
 check drives ``rst_n`` unknown for 8 cycles, low for 16 and high for 300,
 with the other inputs idle, and then reads ``ID`` and writes to it. At every
@@ -1144,9 +1147,11 @@ the hierarchical ``hk_obs`` netlist (108,610 cells) passed ``obs_ratios``.
 Results
 ~~~~~~~
 
-The targets have not yet run on the netlist of the whole block (RTL of
-commit ``47de401``), because its synthesis had not finished when this was
-written. The runs so far are on unit netlists and on the RTL.
+The netlist of the whole block (RTL of commit ``47de401``, 996,046 cells and
+the macro) was converted for Verilator without error. Its Verilator build
+was stopped after about 4 minutes, when it held 7.3 GB and the shared machine
+had 4 GB left, so ``make netlist-sim`` has not run on it. The X check
+passed. The other runs are on unit netlists and on the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1155,6 +1160,10 @@ written. The runs so far are on unit netlists and on the RTL.
      - design
      - result
      - time and memory
+   * - ``make netlist-xreset``, Icarus, library models
+     - ``hk_tx4`` netlist of ``47de401``, 359,336 cells at the gate level, ``u_core`` and ``u_xterm`` from the RTL
+     - pass, 339 cycles checked, no unknown bit, reset values, ``ID`` read and refused write
+     - compile 63 s, 4.9 GB; run 3.5 min, 1.8 GB
    * - ``hk_ing`` unit tests, Verilator, converted cells
      - ``syn/run_flow.sh hk_ing synth``, 6,975 cells and the macro (RTL of ``a89d256``)
      - 13 of 13 pass
@@ -1172,6 +1181,6 @@ written. The runs so far are on unit netlists and on the RTL.
      - pass, 339 cycles, reset values, ``ID`` read and refused write
      - (two-state, so the X checks cannot fail here)
 
-Scaled by cell count from these runs, the Verilator image of the whole
-netlist needs about 7.5 GB and 35 to 40 minutes on the shared machine, and the
-X check about 5.5 GB to compile with ``hk_lf`` from the RTL.
+Scaled by cell count from the ``hk_obs`` run, the Verilator image of the
+whole netlist needs 35 to 40 minutes on the shared machine, and its memory
+had already reached 7.3 GB before the build was stopped.
