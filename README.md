@@ -317,7 +317,15 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
 * Mutant M31 in `hk_obs_power` changes only an internal settled flag that no
   port of `hk_obs` reads. It is killed by the bound checker's assertion that
   the power sum holds while that flag is up, not by a difference at the ports.
-* There is no layout run.
+* The netlist simulation is done only in part (`doc/timing.rst`, section
+  "Netlist simulation"). `make netlist-xreset` passed in Icarus on the
+  `hk_tx4` netlist of commit `47de401` with 359,336 cells at gate level and
+  the loop core and x-term section as RTL, because Icarus would need about
+  14 GB for the whole netlist. The short top-level test on the whole netlist
+  (`make netlist-sim`) has not run: its Verilator build held 7.3 GB after four
+  minutes on the shared machine and was stopped. The cell models of that
+  target are written from the Liberty functions by `dv/netlist/netlist_cells.py`,
+  because the ASAP7 UDP models made Verilator's inlining take hours at this size.
 * `make coverage` counts the statement blocks and the arms of `if`, `case`
   and `?:` in the RTL. A continuous assignment without `?:` has no point, and
   no toggle or expression coverage is collected, so its 100 % does not show
