@@ -32,3 +32,10 @@ export GDS_ALLOW_EMPTY      = fake.*
 # Floorplan
 export CORE_UTILIZATION     = 40
 export PLACE_DENSITY        = 0.55
+
+# Per-design layout settings
+# The macro's write data met hold before detailed routing and missed by
+# 0.5 ps at BC with the extracted wires, so hk_ing repairs hold to a margin.
+ifeq ($(DESIGN_NAME),hk_ing)
+export HOLD_SLACK_MARGIN    = 20
+endif
