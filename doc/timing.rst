@@ -1192,8 +1192,7 @@ Results
 Every row was made by the make target named in it on the RTL of commit
 ``b7f53a1`` (the restart copies and ``hk_copy_reg`` merged), with
 ``NUM_CORES=2`` and at most two layouts at a time. Slack is the worst slack
-in ps. The total negative slack is zero wherever the worst slack is
-positive, and no run needed a second attempt.
+in ps, and the total negative slack is zero wherever it is positive.
 
 .. list-table::
    :header-rows: 1
@@ -1211,6 +1210,32 @@ positive, and no run needed a second attempt.
      - DRC
      - unrouted
      - make target
+   * - ``hk_reg``
+     - 14,700
+     - 1731.6
+     - 46.7
+     - 66.9
+     - 34.1
+     - 396.0
+     - 23.8
+     - 629.9
+     - 51.7
+     - 0
+     - 0
+     - ``make pnr-hk_reg``
+   * - ``hk_ing``, first attempt
+     - 8,893
+     - 1350.0
+     - 43.9
+     - 89.7
+     - -0.5
+     - 404.8
+     - 10.3
+     - 629.3
+     - 38.5
+     - 0
+     - 0
+     - ``make pnr-hk_ing``
    * - ``hk_time``
      - 3,431
      - 429.1
@@ -1237,3 +1262,54 @@ positive, and no run needed a second attempt.
      - 0
      - 0
      - ``make pnr-hk_out``
+
+The worst setup path of ``hk_reg`` is still the one of the synthesis run,
+from ``pwdata`` through the address decode to ``reg_obs_start[0]``. It is an
+in2out path that the unit's two port budgets leave 667 ps for, and it kept
+66.9 ps of its 149.5 ps with wires and the clock tree. In ``hk_time`` the
+worst setup path is the increment of ``time_out`` to ``time_out_next``, and in
+``hk_out`` the reset input to ``out_marker``.
+
+The first layout of ``hk_ing`` missed hold at BC by 0.5 ps (-1.4 ps in all),
+from the write data register to ``wdata_in`` of the sample memory macro,
+whose Liberty gives a hold time of 50 ps at both corners. The path met hold
+after the global route and lost it with the extracted wires of the detailed
+route, so it is a flow setting and not an RTL path. The second attempt
+repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``, a block for
+``hk_ing`` in ``syn/config.mk``). Its worst setup path is the in2out path
+from ``time_ing`` to ``s_axis_tready``, which met by 89.7 ps. In ``hk_tx4``
+``time_ing`` comes from a register of ``hk_time``, so the block gives that
+path more than the unit's input budget.
+
+What was not laid out
+~~~~~~~~~~~~~~~~~~~~~
+
+A unit is laid out whole only if it has no more than about 40,000 cells, so
+that a layout takes about an hour on two cores. The cell counts below are
+from synthesis runs (``NUM_CORES=1 syn/run_flow.sh <unit> synth`` on the
+RTL of commit ``a89d256``, before the restart copies, unless noted).
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - cells after synthesis
+     - why it was not laid out
+   * - ``hk_nco``
+     - 84,619
+     - too large to lay out whole
+   * - ``hk_obs``
+     - 96,979 (earlier run, see above)
+     - too large to lay out whole
+   * - loop slice (``hk_loop`` with ``hk_lf``, ``hk_qz`` and ``hk_stab``)
+     - 714,961 (earlier run)
+     - too large, and the slice is not a unit of the block
+   * - ``hk_tx4`` and ``hk_osc1``
+     - 988,270 and 656,686 (earlier runs)
+     - whole builds, far too large for this flow on two cores
+   * - ``hk_seq``
+     - 24,126
+     - fits, but was not run in the time we had, after ``hk_reg``
+   * - ``hk_int``
+     - 20,338
+     - fits, but was not run in the time we had
