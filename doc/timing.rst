@@ -1140,7 +1140,8 @@ its input budget is the start of the recovery and removal checks.
      - checked at both corners
 
 OpenSTA checks recovery and removal unless told otherwise, and no step of
-the flow turns them off, so the resizer sees them from placement on.
+the flow turns them off, so they are part of every timing figure of the
+flow.
 ``syn/layout_checks.tcl`` reads the final database, the SDC that the flow
 carried to the end and the SPEF of the final report, propagates the clock,
 sets ``sta_recovery_removal_checks_enabled`` once more and reports the reset
@@ -1184,7 +1185,7 @@ a line is missing or cannot be parsed.
 A design misses on negative setup or hold slack at either corner, negative
 recovery or removal slack, any DRC violation, any global route overflow or
 any unrouted net. Hold counts at WC too, because the worst hold path of
-every unit laid out so far sits at WC and not at BC.
+``hk_reg``, ``hk_time`` and ``hk_out`` sits at WC and not at BC.
 
 Results
 ~~~~~~~
