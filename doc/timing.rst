@@ -1191,7 +1191,8 @@ Results
 ~~~~~~~
 
 Every row was made by the make target named in it on the RTL of commit
-``b7f53a1`` (the restart copies and ``hk_copy_reg`` merged), with
+``b7f53a1`` (the restart copies and ``hk_copy_reg`` merged; ``hk_osc`` ran at
+``87255b5``, which differs only in this document), with
 ``NUM_CORES=2`` and at most two layouts at a time. Slack is the worst slack
 in ps, and the total negative slack is zero wherever it is positive.
 
@@ -1237,6 +1238,19 @@ in ps, and the total negative slack is zero wherever it is positive.
      - 0
      - 0
      - ``make pnr-hk_ing``
+   * - ``hk_osc``
+     - 7,927
+     - 920.6
+     - 45.7
+     - 19.9
+     - 31.7
+     - 359.8
+     - 13.7
+     - 877.9
+     - 39.0
+     - 0
+     - 0
+     - ``make pnr-hk_osc``
    * - ``hk_time``
      - 3,431
      - 429.1
@@ -1269,16 +1283,22 @@ from ``pwdata`` through the address decode to ``reg_obs_start[0]``. It is an
 in2out path that the unit's two port budgets leave 667 ps for, and it kept
 66.9 ps of its 149.5 ps with wires and the clock tree. In ``hk_time`` the
 worst setup path is the increment of ``time_out`` to ``time_out_next``, and in
-``hk_out`` the reset input to ``out_marker``.
+``hk_out`` the reset input to ``out_marker``. ``hk_osc`` has the least margin,
+19.9 ps on the in2out path from ``reg_osc_addr[2]`` to ``osc_round_odd_next``,
+which also holds the two unit budgets.
 
 The first layout of ``hk_ing`` missed hold at BC by 0.5 ps (-1.4 ps in all),
 from the write data register to ``wdata_in`` of the sample memory macro,
-whose Liberty gives a hold time of 50 ps at both corners. The path met hold
-after the global route and lost it with the extracted wires of the detailed
-route, so it is a flow setting and not an RTL path. The second attempt
-repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``, a block for
-``hk_ing`` in ``syn/config.mk``). Its worst setup path is the in2out path
-from ``time_ing`` to ``s_axis_tready``, which met by 89.7 ps. In ``hk_tx4``
+whose Liberty gives a hold time of 50 ps at both corners. The design had
++6.8 ps of hold slack after the global route and lost it with the extracted
+wires of the detailed route, so it is a flow setting and not an RTL path.
+The second attempt repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``,
+a block for ``hk_ing`` in ``syn/config.mk``). It was resumed from the
+placement of the first attempt, because the margin acts only from the clock
+tree on. It had not finished its detailed route when these results were
+written, so the setting is not yet shown to work. The worst setup path of
+the first attempt is the in2out path from ``time_ing`` to
+``s_axis_tready``, which met by 89.7 ps. In ``hk_tx4``
 ``time_ing`` comes from a register of ``hk_time``, so the block gives that
 path more than the unit's input budget.
 
