@@ -1238,6 +1238,19 @@ in ps, and the total negative slack is zero wherever it is positive.
      - 0
      - 0
      - ``make pnr-hk_ing``
+   * - ``hk_ing``, second attempt (commit ``61a9485``)
+     - 9,068
+     - 1362.8
+     - 44.3
+     - 89.4
+     - 10.4
+     - 404.5
+     - 36.9
+     - 629.2
+     - 45.6
+     - 0
+     - 0
+     - placement of the first attempt, then CTS to the end
    * - ``hk_osc``
      - 7,927
      - 920.6
@@ -1295,8 +1308,8 @@ wires of the detailed route, so it is a flow setting and not an RTL path.
 The second attempt repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``,
 a block for ``hk_ing`` in ``syn/config.mk``). It was resumed from the
 placement of the first attempt, because the margin acts only from the clock
-tree on. It had not finished its detailed route when these results were
-written, so the setting is not yet shown to work. The worst setup path of
+tree on, and it meets with +10.4 ps of hold at BC. A fresh
+``make pnr-hk_ing`` with the margin has not been run. The worst setup path of
 the first attempt is the in2out path from ``time_ing`` to
 ``s_axis_tready``, which met by 89.7 ps. In ``hk_tx4``
 ``time_ing`` comes from a register of ``hk_time``, so the block gives that
