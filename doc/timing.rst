@@ -8,9 +8,11 @@ libraries), both with the RVT cells. The target is no negative slack at
 either corner. The sample memory is the ``fakeregfile_128x64`` macro, which
 ``hk_ram_1r1w`` places when ``HK_ASAP7`` is defined.
 
-So far we stop after synthesis. The netlist has the buffers that ABC inserts
-for fanout, but no placement, wires or clock tree, so the figures below are
-an early view of the logic depth and not a signoff.
+The whole builds and the loop slice are taken through synthesis only. Their
+netlists have the buffers that ABC inserts for fanout, but no placement,
+wires or clock tree, so those figures are an early view of the logic depth
+and not a signoff. The small units are also laid out (section "Layout"), and
+the netlist of ``hk_tx4`` is simulated (section "Netlist simulation").
 
 Flow
 ----
@@ -1241,7 +1243,8 @@ its input budget is the start of the recovery and removal checks.
      - checked at both corners
 
 OpenSTA checks recovery and removal unless told otherwise, and no step of
-the flow turns them off, so the resizer sees them from placement on.
+the flow turns them off, so they are part of every timing figure of the
+flow.
 ``syn/layout_checks.tcl`` reads the final database, the SDC that the flow
 carried to the end and the SPEF of the final report, propagates the clock,
 sets ``sta_recovery_removal_checks_enabled`` once more and reports the reset
@@ -1285,16 +1288,16 @@ a line is missing or cannot be parsed.
 A design misses on negative setup or hold slack at either corner, negative
 recovery or removal slack, any DRC violation, any global route overflow or
 any unrouted net. Hold counts at WC too, because the worst hold path of
-every unit laid out so far sits at WC and not at BC.
+``hk_reg``, ``hk_time`` and ``hk_out`` sits at WC and not at BC.
 
 Results
 ~~~~~~~
 
 Every row was made by the make target named in it on the RTL of commit
-``b7f53a1`` (the restart copies and ``hk_copy_reg`` merged), with
+``b7f53a1`` (the restart copies and ``hk_copy_reg`` merged; ``hk_osc`` ran at
+``87255b5``, which differs only in this document), with
 ``NUM_CORES=2`` and at most two layouts at a time. Slack is the worst slack
-in ps. The total negative slack is zero wherever the worst slack is
-positive, and no run needed a second attempt.
+in ps, and the total negative slack is zero wherever it is positive.
 
 .. list-table::
    :header-rows: 1
@@ -1312,6 +1315,58 @@ positive, and no run needed a second attempt.
      - DRC
      - unrouted
      - make target
+   * - ``hk_reg``
+     - 14,700
+     - 1731.6
+     - 46.7
+     - 66.9
+     - 34.1
+     - 396.0
+     - 23.8
+     - 629.9
+     - 51.7
+     - 0
+     - 0
+     - ``make pnr-hk_reg``
+   * - ``hk_ing``, first attempt
+     - 8,893
+     - 1350.0
+     - 43.9
+     - 89.7
+     - -0.5
+     - 404.8
+     - 10.3
+     - 629.3
+     - 38.5
+     - 0
+     - 0
+     - ``make pnr-hk_ing``
+   * - ``hk_ing``, second attempt (commit ``61a9485``)
+     - 9,068
+     - 1362.8
+     - 44.3
+     - 89.4
+     - 10.4
+     - 404.5
+     - 36.9
+     - 629.2
+     - 45.6
+     - 0
+     - 0
+     - placement of the first attempt, then CTS to the end
+   * - ``hk_osc``
+     - 7,927
+     - 920.6
+     - 45.7
+     - 19.9
+     - 31.7
+     - 359.8
+     - 13.7
+     - 877.9
+     - 39.0
+     - 0
+     - 0
+     - ``make pnr-hk_osc``
    * - ``hk_time``
      - 3,431
      - 429.1
@@ -1338,6 +1393,63 @@ positive, and no run needed a second attempt.
      - 0
      - 0
      - ``make pnr-hk_out``
+
+The worst setup path of ``hk_reg`` is still the one of the synthesis run,
+from ``pwdata`` through the address decode to ``reg_obs_start[0]``. It is an
+in2out path that the unit's two port budgets leave 667 ps for, and it kept
+66.9 ps of its 149.5 ps with wires and the clock tree. In ``hk_time`` the
+worst setup path is the increment of ``time_out`` to ``time_out_next``, and in
+``hk_out`` the reset input to ``out_marker``. ``hk_osc`` has the least margin,
+19.9 ps on the in2out path from ``reg_osc_addr[2]`` to ``osc_round_odd_next``,
+which also holds the two unit budgets.
+
+The first layout of ``hk_ing`` missed hold at BC by 0.5 ps (-1.4 ps in all),
+from the write data register to ``wdata_in`` of the sample memory macro,
+whose Liberty gives a hold time of 50 ps at both corners. The design had
++6.8 ps of hold slack after the global route and lost it with the extracted
+wires of the detailed route, so it is a flow setting and not an RTL path.
+The second attempt repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``,
+a block for ``hk_ing`` in ``syn/config.mk``). It was resumed from the
+placement of the first attempt, because the margin acts only from the clock
+tree on, and it meets with +10.4 ps of hold at BC. A fresh
+``make pnr-hk_ing`` with the margin has not been run. The worst setup path of
+the first attempt is the in2out path from ``time_ing`` to
+``s_axis_tready``, which met by 89.7 ps. In ``hk_tx4``
+``time_ing`` comes from a register of ``hk_time``, so the block gives that
+path more than the unit's input budget.
+
+What was not laid out
+~~~~~~~~~~~~~~~~~~~~~
+
+A unit is laid out whole only if it has no more than about 40,000 cells, so
+that a layout takes about an hour on two cores. The cell counts below are
+from synthesis runs (``NUM_CORES=1 syn/run_flow.sh <unit> synth`` on the
+RTL of commit ``a89d256``, before the restart copies, unless noted).
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - cells after synthesis
+     - why it was not laid out
+   * - ``hk_nco``
+     - 84,619
+     - too large to lay out whole
+   * - ``hk_obs``
+     - 96,979 (earlier run, see above)
+     - too large to lay out whole
+   * - loop slice (``hk_loop`` with ``hk_lf``, ``hk_qz`` and ``hk_stab``)
+     - 714,961 (earlier run)
+     - too large, and the slice is not a unit of the block
+   * - ``hk_tx4`` and ``hk_osc1``
+     - 988,270 and 656,686 (earlier runs)
+     - whole builds, far too large for this flow on two cores
+   * - ``hk_seq``
+     - 24,126
+     - fits, but was not run in the time we had, after ``hk_reg``
+   * - ``hk_int``
+     - 20,338
+     - fits, but was not run in the time we had
 
 Netlist simulation
 ------------------
