@@ -567,13 +567,15 @@ current.
 Results
 ~~~~~~~
 
-``make coverage`` over the 183 Verilator tests reached every line and branch
-point of the shipped RTL that is not excluded: 2,338 line points and 2,032
-branch points. Seven exclusions leave out 14 points. Six are the points of
-the two constant functions of ``hk_lf_csa``, which only run at elaboration,
-six are the default arms of the generated NCO and observation tables, whose
-cases list every value of their selectors, and two are the implicit else
-arms of ``if`` chains in the engines that every phase value leaves before.
+``make coverage`` in the CI run of commit ``e5d8f20`` (197 Verilator tests)
+reached every line and branch point of the shipped RTL that is not excluded:
+2,357 line points and 2,046 branch points. Six exclusions leave out their
+points. Six points are those of the two constant functions of ``hk_lf_csa``,
+which only run at elaboration, six are the default arms of the generated NCO
+and observation tables, whose cases list every value of their selectors, and
+one is the implicit else arm of an ``if`` chain in the slot engine that every
+phase value leaves before. An arm of the four-lane engine whose condition was
+always true was an eighth point, and it became a plain ``else``.
 Every cover point was hit, so the list of known misses is empty.
 
 The first run missed one arm, a burst head in the load cycle or the cycle

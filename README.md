@@ -197,7 +197,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | front-end arithmetic error | -120.4 dBFS in 20 MHz, largest spur -116.0 dBc. In the 24 MHz band of the tightest test point (inverse Chebyshev order 8) the error is 17.9 dB below the modulator's in-band noise, taken from its peak SNR in `run-snr_points` | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
 | OSC1 bank preparation time, three slot sets | 2,969 cycles at order 8 | at most 4,096 cycles | `run-eng1_slot_sets`, `run-eng1_slot_extremes`, `run-eng1_slot_errors` |
-| line and branch coverage of the RTL of both builds, cover points of the checkers | over the 183 Verilator tests on instrumented images: 2,338 of 2,338 line points and 2,032 of 2,032 branch points, with 14 points left out by 7 exclusions with reasons, and 17 of 17 cover points hit. The instrumented images take about 60 % more CPU time to build at the top and 60 to 100 % more to simulate | 90 % of lines and of branches, every cover point | `make coverage` |
+| line and branch coverage of the RTL of both builds, cover points of the checkers | over the 197 Verilator tests of the CI run of commit `e5d8f20`, on instrumented images: 2,357 of 2,357 line points and 2,046 of 2,046 branch points, with the points of 6 exclusions with reasons left out, and 17 of 17 cover points hit. The instrumented images take about 60 % more CPU time to build at the top and 60 to 100 % more to simulate | 90 % of lines and of branches, every cover point | `make coverage` |
 | mutants | 42 rows, all run in CI. 35 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43 and the `hk_lf_eng_slot` rows M44 to M46 and M48, 5 proved equivalent with eqy, 2 waived with reasons (M16, M19). Rows that left the table: three that slang refuses, and M01, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
 | formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction) in about 20 s each, every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes and one lane: push outcomes, level, every command on its sample with its arguments or rejected, flush, proved without bound (k-induction, 4 steps) in 201 s and 235 s of CPU time, 10 of 10 covers reached. All seven tasks in 4 min 9 s | proofs at small sizes | `make formal` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
