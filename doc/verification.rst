@@ -643,7 +643,9 @@ As an estimate for CI, we applied these factors to the recorded seconds of
 other builds, 1.4 for a top-level test with its scenario (about half of it is
 simulation) and 1.15 for the other Verilator tests. The work of ``make test`` grows from about 133 to about
 171 core-minutes, by 28 %, where a second run would more than double it.
-``.ci/run`` itself has not been run with coverage.
+The whole of ``.ci/run`` with coverage, on commit ``e5d8f20`` from a fresh
+clone, took 36 minutes on 8 cores of a shared machine, with 6,445 s of CPU
+time in all (README, "Measured results").
 
 Gaps
 ----
