@@ -218,13 +218,14 @@ and branches 100 %, 17 of 17 cover points, 197 tests), and the mutants gave
 8 cores is missed on that machine, and the run has not been timed on a quiet
 one.
 
-Under `taskset -c 6,7`, so on two cores of the same shared machine, the whole
-of `.ci/run` on commit `a89d256` (before coverage, the formal proofs and the
-compiler cache joined CI) took 56 minutes 20 seconds with 5,693 s of CPU
-time. A two-core run of a commit with coverage and formal was started but
-had not ended when these figures were taken. From the CPU time of the 8-core
-run, a two-core run of `e5d8f20` needs at least 54 minutes, well inside the
-120-minute limit of CI.
+On two cores of the same shared machine (`taskset -c 4,5`, so `make test`
+runs two jobs), a fresh clone with an empty HOME ran all of `.ci/run` on
+commit `bc8b04e`, with coverage and the formal proofs in CI, in 62 minutes
+7 seconds with 6,431 s of CPU time, and passed with the same results. The
+machine was loaded for the first 40 minutes of that run and quiet after. An
+earlier two-core run of commit `a89d256`, before coverage, the formal proofs
+and the compiler cache joined CI, took 56 minutes 20 seconds. Both are well
+inside the 120-minute limit of CI.
 
 Three changes cut work that was done twice. Every image compiles through
 ccache, and the mutant copies share the cache of the tree, so a mutant
