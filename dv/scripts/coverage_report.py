@@ -7,9 +7,7 @@ import subprocess
 import sys
 
 from id_list import read_id_list
-
-ROOT = pathlib.Path(__file__).resolve().parents[2]
-MAKE = ["make", "-s", "--no-print-directory"]
+from run_tests import MAKE, ROOT, image_map
 
 # Comments of the points --coverage-line writes. Every point is a line point,
 # and the arms of a decision are also branch points.
@@ -30,17 +28,6 @@ def shipped_files(filelists):
             if line and not line.startswith(("-", "+")):
                 files.add(line)
     return files
-
-
-def test_images(build, tests):
-    proc = subprocess.run(MAKE + ["test-images", f"BUILD={build}", f"TESTS={' '.join(tests)}"],
-                          cwd=ROOT, capture_output=True, text=True, check=True)
-    images = {}
-    for line in proc.stdout.splitlines():
-        fields = line.split()
-        if len(fields) == 3:
-            images[fields[0]] = fields[1]
-    return images
 
 
 def images_to_build(build, images):
@@ -171,7 +158,7 @@ def main():
     # Data of every Verilator test, running the tests whose data is missing or stale
     tests = [t for t in args.tests if not t.startswith("py:")]
     xfail = read_id_list(ROOT / "dv" / "known_failures.txt")
-    images = test_images(args.build, tests)
+    images = {test: image for test, (image, _) in image_map(tests).items()}
     # A rebuilt image makes the data of its other tests stale, so a second
     # pass runs those
     tried = set()
