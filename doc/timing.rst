@@ -1505,7 +1505,9 @@ memory per cell to compile them (3.4 GB for 245,000 cells), about 14 GB for the
 whole netlist, which this machine cannot give while it is shared. The X check
 therefore runs on the netlist with the loop core (``u_core``) and the x-term
 section (``u_xterm``) of ``hk_lf`` taken from the RTL
-(``dv/netlist/netlist_piece.py``, ``NETLIST_RTL_PATH``). These are the two
+(``dv/netlist/netlist_piece.py``, ``NETLIST_RTL_PATH``, whose default names
+the paths under ``u_core`` of the current RTL; the run below on the netlist of
+commit ``47de401`` gave the older paths without ``u_core``). These are the two
 sections of ``hk_lf`` that synthesis keeps as modules, with 636,710 of the
 996,046 cells. Every other unit and the rest of ``hk_lf``,
 ``hk_qz`` and ``hk_stab`` among them, is simulated at the gate level. The

@@ -22,8 +22,9 @@ NETLIST_VFLAGS   := $(TX4_VFLAGS) --output-split 50000 --output-split-cfuncs 200
 # and the x-term section taken from the RTL instead, the two sections of
 # hk_lf that synthesis keeps as modules (hk_lf itself is flattened). An
 # instance listed here must have the default parameters of its RTL module,
-# because the netlist has no parameters left.
-NETLIST_RTL_PATH ?= hk_tx4.u_loop.u_lf.g_four.u_core hk_tx4.u_loop.u_lf.g_four.u_xterm
+# because the netlist has no parameters left. The paths are those of the
+# current RTL, where both builds sit in u_core.
+NETLIST_RTL_PATH ?= hk_tx4.u_core.u_loop.u_lf.g_four.u_core hk_tx4.u_core.u_loop.u_lf.g_four.u_xterm
 NETLIST_RTL_SRC  ?= $(sort $(wildcard rtl/hk_lf*.v)) rtl/hk_copy_reg.v
 NETLIST_PIECE    := $(NETLIST_DIR)/xreset/piece.v
 
@@ -41,11 +42,12 @@ $(NETLIST_CELLS): $(NETLIST) dv/netlist/netlist_cells.py | netlist-platform
 	$(PYTHON) dv/netlist/netlist_cells.py --netlist $(NETLIST) --out $@.part $(ASAP7_LIBS)
 	mv -f $@.part $@
 
-# The build is timed, because the netlist comes close to the memory of the machine
+# The build is timed, because the netlist comes close to the memory of the machine.
+# It leaves out the coverage of the test images, which only costs time here.
 $(NETLIST_IMAGE): $(NETLIST_SIM_SRC)
 	@mkdir -p $(NETLIST_DIR)/image
 	/usr/bin/time -v -o $(NETLIST_DIR)/image/time.txt \
-	  $(VERILATOR) $(VFLAGS_SIM) $(NETLIST_VFLAGS) --top-module tb_hk_tx4 \
+	  $(VERILATOR) $(filter-out $(VFLAGS_COV),$(VFLAGS_SIM)) $(NETLIST_VFLAGS) --top-module tb_hk_tx4 \
 	  --Mdir $(NETLIST_DIR)/image/obj -o ../Vtb_hk_tx4.part $(NETLIST_SIM_SRC) \
 	  > $(NETLIST_DIR)/image/build.log 2>&1 || { tail -40 $(NETLIST_DIR)/image/build.log; exit 1; }
 	mv -f $@.part $@
