@@ -566,10 +566,10 @@ bound. Most copies drive a few hundred loads, and the largest drives 8,784
      - 446
    * - ``hk_int``
      - 7
-     - 14 (schedule), 217, 328 and 192 (half-band 1, half-band 2 and polyphase stage, for I and for Q)
+     - 14 (schedule), 6, 3 and 2 (half-band 1, half-band 2 and polyphase stage, for I and for Q)
    * - ``hk_nco``
      - 6
-     - 155 (ports), 356 (phase), 567 per lane mixer
+     - 155 (ports), 65 (phase), 2 per lane mixer
    * - ``hk_reg``
      - 1
      - 2

@@ -47,16 +47,20 @@ module hk_int_hb1 (
 
   reg signed [HK_IQ_W-1:0] hold;
   reg signed [HK_IQ_W-1:0] slot_d[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_valid;
   reg signed [HK_INT_PRE1_W-1:0] pre_s1;
   reg signed [PART_W-1:0] part_hi_s2;
   reg signed [PART_W-1:0] part_lo_s2;
   reg signed [HK_INT_ACC1_W-1:0] acc_s3;
+  reg signed [HK_IQ_W-1:0] pair_new;
+  reg signed [HK_IQ_W-1:0] pair_old;
   reg signed [HK_INT_PRE1_W-1:0] pair;
   reg signed [TAP_W-1:0] tap_hi;
   reg signed [TAP_W-1:0] tap_lo;
   wire signed [HK_INT_ACC1_W-1:0] part_hi_wide;
   wire signed [HK_INT_ACC1_W-1:0] part_lo_wide;
   wire signed [HK_INT_ACC1_W-1:0] product;
+  wire signed [HK_IQ_W-1:0] center;
   integer index;
 
   // Slot history
@@ -64,9 +68,6 @@ module hk_int_hb1 (
   // without a wide delay line.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold <= 0;
-      for (index = 0; index < SLOTS; index = index + 1) slot_d[index] <= 0;
-    end else if (time_restart) begin
       hold <= 0;
       for (index = 0; index < SLOTS; index = index + 1) slot_d[index] <= 0;
     end else begin
@@ -78,17 +79,36 @@ module hk_int_hb1 (
     end
   end
 
+  // Slots released since the last load
+  // The history is not cleared at a load. A slot that came before it stays in
+  // the delay line and is selected away below until it has shifted out.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_valid <= 0;
+    else if (time_restart) slot_valid <= 0;
+    else if (strobe_d[HK_INT_T_SHIFT]) slot_valid <= {slot_valid[SLOTS-2:0], 1'b1};
+  end
+
   function signed [HK_INT_PRE1_W-1:0] widen;
     input signed [HK_IQ_W-1:0] value;
     widen = {value[HK_IQ_W-1], value};
   endfunction
 
   // Symmetric pairs
+  // slot_d[0] was shifted in by the slot of the pairs, so it is always valid.
   always @(*) begin
-    if (strobe_d[HK_INT_T_PAIR0]) pair = widen(slot_d[0]) + widen(slot_d[5]);
-    else if (strobe_d[HK_INT_T_PAIR0+1]) pair = widen(slot_d[1]) + widen(slot_d[4]);
-    else if (strobe_d[HK_INT_T_PAIR0+2]) pair = widen(slot_d[2]) + widen(slot_d[3]);
-    else pair = 0;
+    pair_new = 0;
+    pair_old = 0;
+    if (strobe_d[HK_INT_T_PAIR0]) begin
+      pair_new = slot_d[0];
+      if (slot_valid[5]) pair_old = slot_d[5];
+    end else if (strobe_d[HK_INT_T_PAIR0+1]) begin
+      if (slot_valid[1]) pair_new = slot_d[1];
+      if (slot_valid[4]) pair_old = slot_d[4];
+    end else if (strobe_d[HK_INT_T_PAIR0+2]) begin
+      if (slot_valid[2]) pair_new = slot_d[2];
+      if (slot_valid[3]) pair_old = slot_d[3];
+    end
+    pair = widen(pair_new) + widen(pair_old);
   end
 
   // Tap of the pair in pre_s1
@@ -113,13 +133,10 @@ module hk_int_hb1 (
   assign product = (part_hi_wide <<< HK_INT_TAP_SPLIT) + part_lo_wide;
 
   // Shared multiplier, one pair per cycle
+  // A load empties the schedule, so the next accumulation starts from a pair
+  // formed after the load and nothing here needs a clear.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pre_s1 <= 0;
-      part_hi_s2 <= 0;
-      part_lo_s2 <= 0;
-      acc_s3 <= 0;
-    end else if (time_restart) begin
       pre_s1 <= 0;
       part_hi_s2 <= 0;
       part_lo_s2 <= 0;
@@ -135,9 +152,10 @@ module hk_int_hb1 (
 
   // Both outputs are read at HK_INT_T_CAPTURE
   assign hb1_sum = acc_s3[HK_INT_HB1_SHIFT+HK_INT_A_W-1:HK_INT_HB1_SHIFT];
+  assign center = slot_valid[3] ? slot_d[3] : 0;
   assign hb1_center = {
-    {(HK_INT_A_W - HK_IQ_W - HK_INT_CENTER_SHIFT) {slot_d[3][HK_IQ_W-1]}},
-    slot_d[3],
+    {(HK_INT_A_W - HK_IQ_W - HK_INT_CENTER_SHIFT) {center[HK_IQ_W-1]}},
+    center,
     {HK_INT_CENTER_SHIFT{1'b0}}
   };
 

@@ -36,9 +36,17 @@ module hk_int_hb2 (
   localparam signed [TAP_W-1:0] TAP1_HI = C1_HI[TAP_W-1:0];
   localparam signed [TAP_W-1:0] TAP1_LO = C1_LO[TAP_W-1:0];
   localparam signed [HK_INT_SUM2_W-1:0] ROUND = 1 <<< (HK_INT_HB2_SHIFT - 1);
+  localparam integer CAPTURES = (TAPS + 1) / 2;
 
   // ak[0] is a(T + 8), ak[1] is a(T) and so on back to a(T - 24)
   reg signed [HK_INT_A_W-1:0] ak[0:TAPS-1];
+  // ak_valid[k] covers ak[2k] and ak[2k + 1]
+  reg [CAPTURES-1:0] ak_valid;
+  reg signed [HK_INT_A_W-1:0] outer_new;
+  reg signed [HK_INT_A_W-1:0] outer_old;
+  reg signed [HK_INT_A_W-1:0] inner_new;
+  reg signed [HK_INT_A_W-1:0] inner_old;
+  reg signed [HK_INT_A_W-1:0] copy;
   reg signed [HK_INT_PRE2_W-1:0] outer_s1;
   reg signed [HK_INT_PRE2_W-1:0] inner_s1;
   reg signed [HK_INT_A_W-1:0] copy_s1;
@@ -69,8 +77,6 @@ module hk_int_hb2 (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (index = 0; index < TAPS; index = index + 1) ak[index] <= 0;
-    end else if (time_restart) begin
-      for (index = 0; index < TAPS; index = index + 1) ak[index] <= 0;
     end else if (strobe_d[HK_INT_T_CAPTURE]) begin
       ak[0] <= hb1_center;
       ak[1] <= hb1_sum;
@@ -78,48 +84,59 @@ module hk_int_hb2 (
     end
   end
 
+  // Captures since the last load
+  // The history is not cleared at a load. Words captured before it are
+  // selected away below until they have shifted out.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ak_valid <= 0;
+    else if (time_restart) ak_valid <= 0;
+    else if (strobe_d[HK_INT_T_CAPTURE]) ak_valid <= {ak_valid[CAPTURES-2:0], 1'b1};
+  end
+
   // Four outputs per slot: b(T), b(T + 4), b(T + 8), b(T + 12)
+  // ak[0] and ak[1] were captured by the slot of the outputs, so they are
+  // always valid.
+  always @(*) begin
+    outer_new = 0;
+    outer_old = 0;
+    inner_new = 0;
+    inner_old = 0;
+    copy = 0;
+    if (strobe_d[HK_INT_T_HB2]) begin
+      outer_new = ak[1];
+      if (ak_valid[2]) outer_old = ak[4];
+      if (ak_valid[1]) begin
+        inner_new = ak[2];
+        inner_old = ak[3];
+      end
+    end
+    if (strobe_d[HK_INT_T_HB2+1] && ak_valid[1]) copy = ak[2];
+    if (strobe_d[HK_INT_T_HB2+2]) begin
+      outer_new = ak[0];
+      if (ak_valid[1]) outer_old = ak[3];
+      inner_new = ak[1];
+      if (ak_valid[1]) inner_old = ak[2];
+    end
+    if (strobe_d[HK_INT_T_HB2+3]) copy = ak[1];
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outer_s1  <= 0;
       inner_s1  <= 0;
       copy_s1   <= 0;
       filter_s1 <= 1'b0;
-    end else if (time_restart) begin
-      outer_s1  <= 0;
-      inner_s1  <= 0;
-      copy_s1   <= 0;
-      filter_s1 <= 1'b0;
     end else begin
-      outer_s1  <= 0;
-      inner_s1  <= 0;
-      copy_s1   <= 0;
-      filter_s1 <= 1'b0;
-      if (strobe_d[HK_INT_T_HB2]) begin
-        outer_s1  <= widen(ak[1]) + widen(ak[4]);
-        inner_s1  <= widen(ak[2]) + widen(ak[3]);
-        filter_s1 <= 1'b1;
-      end
-      if (strobe_d[HK_INT_T_HB2+1]) copy_s1 <= ak[2];
-      if (strobe_d[HK_INT_T_HB2+2]) begin
-        outer_s1  <= widen(ak[0]) + widen(ak[3]);
-        inner_s1  <= widen(ak[1]) + widen(ak[2]);
-        filter_s1 <= 1'b1;
-      end
-      if (strobe_d[HK_INT_T_HB2+3]) copy_s1 <= ak[1];
+      outer_s1  <= widen(outer_new) + widen(outer_old);
+      inner_s1  <= widen(inner_new) + widen(inner_old);
+      copy_s1   <= copy;
+      filter_s1 <= strobe_d[HK_INT_T_HB2] | strobe_d[HK_INT_T_HB2+2];
     end
   end
 
   // Split products
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outer_hi_s2 <= 0;
-      outer_lo_s2 <= 0;
-      inner_hi_s2 <= 0;
-      inner_lo_s2 <= 0;
-      copy_s2 <= 0;
-      filter_s2 <= 1'b0;
-    end else if (time_restart) begin
       outer_hi_s2 <= 0;
       outer_lo_s2 <= 0;
       inner_hi_s2 <= 0;
@@ -148,7 +165,6 @@ module hk_int_hb2 (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) hb2_out <= 0;
-    else if (time_restart) hb2_out <= 0;
     else if (filter_s2) hb2_out <= total[HK_INT_HB2_SHIFT+HK_INT_B_W-1:HK_INT_HB2_SHIFT];
     else hb2_out <= copy_s2;
   end

@@ -26,6 +26,7 @@ module hk_int_poly (
   localparam signed [HK_INT_SUM3_W-1:0] G31 = 31;
   localparam signed [HK_INT_SUM3_W-1:0] G40 = 40;
   localparam signed [HK_INT_SUM3_W-1:0] G44 = 44;
+  localparam integer FLUSH = 10;
 
   // bl[0] and bl[1] only pad the latency, bl[2] is the newest b of the block
   reg signed [HK_INT_B_W-1:0] bl[0:DEPTH-1];
@@ -40,12 +41,12 @@ module hk_int_poly (
   wire signed [HK_INT_SUM3_W-1:0] b1;
   wire signed [HK_INT_SUM3_W-1:0] b2;
   wire signed [HK_INT_SUM3_W-1:0] b3;
+  reg [FLUSH-1:1] restart_d;
+  wire flush;
   integer index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (index = 0; index < DEPTH; index = index + 1) bl[index] <= 0;
-    end else if (time_restart) begin
       for (index = 0; index < DEPTH; index = index + 1) bl[index] <= 0;
     end else begin
       bl[0] <= hb2_out;
@@ -63,9 +64,20 @@ module hk_int_poly (
   assign sum2 = G10 * b0 + G44 * b1 + G10 * b2 + ROUND;
   assign sum3 = G20 * b0 + G40 * b1 + G4 * b2 + ROUND;
 
+  // Restart flush
+  // Halfband 2 and bl are not cleared at a load. Words from before it take ten
+  // cycles to drain through the three halfband 2 stages and bl, and int_lanes
+  // is held at zero until they are gone.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) restart_d <= 0;
+    else restart_d <= {restart_d[FLUSH-2:1], time_restart};
+  end
+
+  assign flush = time_restart | (|restart_d);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) int_lanes <= 0;
-    else if (time_restart) int_lanes <= 0;
+    else if (flush) int_lanes <= 0;
     else
       int_lanes <= {
         sum3[HK_INT_POLY_SHIFT+HK_INT_W-1:HK_INT_POLY_SHIFT],

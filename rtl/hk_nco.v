@@ -97,8 +97,9 @@ module hk_nco (
   integer lane;
 
   // Taps of this cycle
-  // The restart of this cycle is not applied to them, because every register
-  // they reach is loaded or cleared by time_restart first.
+  // The restart of this cycle is not applied to them. The settings they reach
+  // are loaded by time_restart first, and the phase stages they reach only
+  // meet samples that the mixers drop after a load.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rt_valid_q   <= 1'b0;

@@ -53,6 +53,7 @@ module hk_nco_mix (
   localparam [1:0] QUADRANT0 = 0;
   localparam [1:0] QUADRANT1 = 1;
   localparam [1:0] QUADRANT2 = 2;
+  localparam integer STAGES = 7;
 
   reg signed [GAIN_PART_W-1:0] i_hi_s1;
   reg signed [GAIN_PART_W-1:0] i_lo_s1;
@@ -80,6 +81,8 @@ module hk_nco_mix (
   reg signed [HK_NCO_XFULL_W-1:0] x_full_s6;
   reg signed [HK_NCO_ROT_W-1:0] i_turn;
   reg signed [HK_NCO_ROT_W-1:0] q_turn;
+  reg [STAGES-1:1] restart_d;
+  wire flush;
 
   wire signed [HK_GAIN_W:0] gain_signed;
   wire signed [HK_NCO_SPLIT:0] i_hi_part;
@@ -122,11 +125,6 @@ module hk_nco_mix (
       i_lo_s1 <= 0;
       q_hi_s1 <= 0;
       q_lo_s1 <= 0;
-    end else if (time_restart) begin
-      i_hi_s1 <= 0;
-      i_lo_s1 <= 0;
-      q_hi_s1 <= 0;
-      q_lo_s1 <= 0;
     end else begin
       i_hi_s1 <= gain_signed * i_hi_part;
       i_lo_s1 <= gain_signed * i_lo_part;
@@ -143,9 +141,6 @@ module hk_nco_mix (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      i_gain_s2 <= 0;
-      q_gain_s2 <= 0;
-    end else if (time_restart) begin
       i_gain_s2 <= 0;
       q_gain_s2 <= 0;
     end else begin
@@ -204,12 +199,6 @@ module hk_nco_mix (
       cosine_s3 <= 0;
       sine_s3   <= 0;
       delta_s3  <= 0;
-    end else if (time_restart) begin
-      i_rot_s3  <= 0;
-      q_rot_s3  <= 0;
-      cosine_s3 <= 0;
-      sine_s3   <= 0;
-      delta_s3  <= 0;
     end else begin
       i_rot_s3  <= i_turn;
       q_rot_s3  <= q_turn;
@@ -227,13 +216,6 @@ module hk_nco_mix (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      i_rot_s4  <= 0;
-      q_rot_s4  <= 0;
-      cosine_s4 <= 0;
-      sine_s4   <= 0;
-      i_err_s4  <= 0;
-      q_err_s4  <= 0;
-    end else if (time_restart) begin
       i_rot_s4  <= 0;
       q_rot_s4  <= 0;
       cosine_s4 <= 0;
@@ -260,13 +242,6 @@ module hk_nco_mix (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ic_hi_s5  <= 0;
-      ic_lo_s5  <= 0;
-      qs_hi_s5  <= 0;
-      qs_lo_s5  <= 0;
-      qc_err_s5 <= 0;
-      is_err_s5 <= 0;
-    end else if (time_restart) begin
       ic_hi_s5  <= 0;
       ic_lo_s5  <= 0;
       qs_hi_s5  <= 0;
@@ -310,14 +285,23 @@ module hk_nco_mix (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) x_full_s6 <= 0;
-    else if (time_restart) x_full_s6 <= 0;
     else x_full_s6 <= acc[HK_NCO_ACC_W-1:HK_NCO_X_SHIFT];
   end
+
+  // Restart flush
+  // The stages are not cleared at a load. Instead lane_x is held at zero for
+  // the seven cycles in which data from before the load drains out.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) restart_d <= 0;
+    else restart_d <= {restart_d[STAGES-2:1], time_restart};
+  end
+
+  assign flush = time_restart | (|restart_d);
 
   // Saturation
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) lane_x <= 0;
-    else if (time_restart) lane_x <= 0;
+    else if (flush) lane_x <= 0;
     else if (x_full_s6 > X_MAX) lane_x <= X_MAX[HK_X_W-1:0];
     else if (x_full_s6 < X_MIN) lane_x <= X_MIN[HK_X_W-1:0];
     else lane_x <= x_full_s6[HK_X_W-1:0];

@@ -70,11 +70,6 @@ module hk_nco_phase (
       preset_s1 <= 1'b0;
       lane_s1   <= 0;
       start_s1  <= 0;
-    end else if (time_restart) begin
-      for (clear = 0; clear < HK_LANES; clear = clear + 1) pair_s1[clear] <= 0;
-      preset_s1 <= 1'b0;
-      lane_s1   <= 0;
-      start_s1  <= 0;
     end else begin
       pair_s1[0] <= word[0];
       pair_s1[1] <= (preset_valid && preset_lane == LANE1) ? word[1] : word[0] + word[1];
@@ -103,13 +98,14 @@ module hk_nco_phase (
   assign phase3 = origin[3] + link3 + pair_s1[3];
 
   // Lane phases and the running phase
+  // The lane phases are not cleared at a load. Those of the load cycle and the
+  // cycle after it meet only samples from before the load, which the mixers drop.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nco_phase <= 0;
       base <= 0;
     end else begin
-      if (time_restart) nco_phase <= 0;
-      else nco_phase <= {phase3, phase2, phase1, phase0};
+      nco_phase <= {phase3, phase2, phase1, phase0};
       if (restart_d1) base <= phase0_r + advance_r;
       else base <= phase3;
     end
