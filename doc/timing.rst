@@ -1315,6 +1315,19 @@ in ps, and the total negative slack is zero wherever it is positive.
      - DRC
      - unrouted
      - make target
+   * - ``hk_int`` (commit ``4adac45``)
+     - 21,113
+     - 2559.7
+     - 42.2
+     - 136.8
+     - 24.1
+     - 966.5
+     - 38.7
+     - 753.3
+     - 48.0
+     - 0
+     - 0
+     - ``make pnr-hk_int``
    * - ``hk_reg``
      - 14,700
      - 1731.6
@@ -1403,6 +1416,12 @@ worst setup path is the increment of ``time_out`` to ``time_out_next``, and in
 19.9 ps on the in2out path from ``reg_osc_addr[2]`` to ``osc_round_odd_next``,
 which also holds the two unit budgets.
 
+``hk_int`` was laid out on the RTL in which a sync load clears only the
+schedule and the valid flags of the delay lines, and the output is held at
+zero while older words drain. Its worst setup path runs from the four-phase delay line through the sum of lane 0 to
+``int_lanes[17]`` and met by 136.8 ps. The worst hold path at BC is the copy
+word of half-band 2 from ``copy_s1`` to ``copy_s2``, with 24.1 ps.
+
 The first layout of ``hk_ing`` missed hold at BC by 0.5 ps (-1.4 ps in all),
 from the write data register to ``wdata_in`` of the sample memory macro,
 whose Liberty gives a hold time of 50 ps at both corners. The design had
@@ -1447,9 +1466,6 @@ RTL of commit ``a89d256``, before the restart copies, unless noted).
    * - ``hk_seq``
      - 24,126
      - fits, but was not run in the time we had, after ``hk_reg``
-   * - ``hk_int``
-     - 20,338
-     - fits, but was not run in the time we had
 
 Netlist simulation
 ------------------

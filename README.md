@@ -201,7 +201,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | mutants | 42 rows, all run in CI. 35 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43 and the `hk_lf_eng_slot` rows M44 to M46 and M48, 5 proved equivalent with eqy, 2 waived with reasons (M16, M19). Rows that left the table: three that slang refuses, and M01, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
 | formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction) in about 20 s each, every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes and one lane: push outcomes, level, every command on its sample with its arguments or rejected, flush, proved without bound (k-induction, 4 steps) in 201 s and 235 s of CPU time, 10 of 10 covers reached. All seven tasks in 4 min 9 s | proofs at small sizes | `make formal` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
-| unit layouts on ASAP7 at 600 MHz, RTL of commit `b7f53a1` | worst setup slack at WC and worst hold slack at either corner: `hk_reg` (14,700 cells) +66.9 and +23.8 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +19.9 and +13.7 ps. `hk_ing` missed hold into the sample memory macro by 0.5 ps at BC in its first attempt, and the second attempt (a 20 ps hold margin, resumed from the first one's placement) meets with +89.4 ps setup and +10.4 ps hold. No DRC violation, global route overflow or unrouted net in any of them | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_reg`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_ing` |
+| unit layouts on ASAP7 at 600 MHz, RTL of commit `b7f53a1` (`hk_int` at `4adac45`) | worst setup slack at WC and worst hold slack at either corner: `hk_int` (21,113 cells) +136.8 and +24.1 ps, `hk_reg` (14,700 cells) +66.9 and +23.8 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +19.9 and +13.7 ps. `hk_ing` missed hold into the sample memory macro by 0.5 ps at BC in its first attempt, and the second attempt (a 20 ps hold margin, resumed from the first one's placement) meets with +89.4 ps setup and +10.4 ps hold. No DRC violation, global route overflow or unrouted net in any of them | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_int`, `make pnr-hk_reg`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_ing` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
 | whole block (`hk_tx4`), before placement | 996,047 cells, 131,731 um2 (RTL of commit `47de401`, with the restart copies). With the unbuffered synchronized reset left out of timing, worst setup slack at WC +199.5 ps reg2reg (x-term section) and +112.6 ps in2reg (`paddr` into an interrupt status flop), the loop core's base pair register +213.1 ps (was -109.2 ps on the shared restart net). Worst hold slack at BC +2.4 ps. With the reset net, -332,379.0 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` |
@@ -334,8 +334,8 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   that every bit of a datapath has moved.
 * Only the small units are laid out (`make pnr`, `doc/timing.rst`, section
   "Layout"). `hk_nco` (84,619 cells), `hk_obs`, the loop and the whole builds
-  are too large to lay out whole here, and `hk_seq` and `hk_int` fit but have
-  not been run. Every layout uses the unit's own 500 ps port budgets, so the
+  are too large to lay out whole here, and `hk_seq` fits but has not been
+  run. Every layout uses the unit's own 500 ps port budgets, so the
   in2out paths of `hk_reg`, `hk_ing` and `hk_osc` are tighter than in the
   block. The `hk_ing` layout that meets was resumed from the placement of a
   first attempt, and a fresh `make pnr-hk_ing` has not been run.
