@@ -39,7 +39,7 @@ include $(sort $(wildcard dv/unit/*/tests.mk))
 include $(wildcard dv/tb/tests.mk)
 include dv/tb/tests_osc1.mk
 
-.PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 timing-loop \
+.PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 timing-loop restart-loads \
         pnr pnr-report
 
 all: lint test elab
@@ -163,6 +163,10 @@ synth-osc1:
 
 timing-loop:
 	syn/run_flow.sh hk_loop_slice synth $(abspath $(LOOP_SRC))
+
+# Restart copy loads and synchronous clears of every unit, generic netlist
+restart-loads:
+	$(PYTHON) syn/restart_loads.py --build $(BUILD)/restart
 
 # Unit layouts on ASAP7 (outside CI). Each unit is read with the file list of
 # the build that holds it, two layouts at a time by default, largest first.

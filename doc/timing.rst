@@ -54,6 +54,27 @@ A few settings differ from the platform defaults:
 * ``NUM_CORES`` defaults to 4. ``TMPDIR`` points into the work folder,
   because Yosys and ABC write their temporary netlists there.
 
+Restart loads
+~~~~~~~~~~~~~
+
+``make restart-loads`` counts the loads of the restart copies and the
+synchronous clears of every unit in the generic Yosys netlist, without the
+flow. ``syn/restart_loads.py`` reads one unit at a time with the file list of
+the build that holds it (``hk_osc`` and ``hk_lf_slot`` from OSC1, the others
+from ``hk_tx4``) at its default parameters, and keeps every ``hk_copy_reg``
+instance as its own module, as the flow does. The loads of a copy are the cell
+inputs its output drives after the first ``opt`` of the coarse script, with a
+multiplexer select counted once per data bit. These are the figures of the
+"Restart copies" table in the Unit ports document.
+
+Every flop has an asynchronous reset, and a Yosys flop cell cannot have both
+kinds of reset. After the coarse script we therefore tie ``rst_n`` high and let
+``opt_dff`` turn the synchronous clears into ``$sdff`` cells. The script counts
+those flop bits and the ones whose reset comes from a restart copy, directly or
+through one gate. It prints a table per unit and a summary with the generic
+cell count, and it fails when a unit cannot be read. The work files are in
+``build/restart/<unit>``.
+
 Constraints
 -----------
 
