@@ -4,9 +4,9 @@
 import argparse
 import json
 import os
+import re
 import subprocess
 import sys
-from collections import defaultdict
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
@@ -19,8 +19,7 @@ SYNC_FLOPS = ("$sdff", "$sdffe", "$sdffce")
 
 
 def width(cell):
-    params = cell["parameters"]
-    return int(params.get("WIDTH", "1"), 2)
+    return int(cell["parameters"].get("WIDTH", "1"), 2)
 
 
 def input_bits(cell):
@@ -112,9 +111,11 @@ def measure(unit, filelist, build):
             os.remove(os.path.join(out, name))
     log = os.path.join(out, "yosys.log")
     command = ["yosys", "-m", "slang", "-q", "-l", log, "-c", os.path.join(ROOT, "syn/restart_loads.tcl")]
-    result = subprocess.run(command, env=env, cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True)
+    result = subprocess.run(command, env=env, cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     if result.returncode != 0:
-        raise RuntimeError(f"yosys failed, see {os.path.relpath(log, ROOT)}")
+        with open(log) as handle:
+            first = next((line.strip() for line in handle if "error:" in line.lower()), "no message")
+        raise RuntimeError(f"yosys failed, {first}, see {log}")
 
     cells = load_module(os.path.join(out, "loads.json"), unit)
     copies = copy_outputs(cells)
@@ -131,10 +132,14 @@ def measure(unit, filelist, build):
     return {"loads": loads, "cleared": cleared, "clears": clears, "cells": cell_count}
 
 
+def natural_key(name):
+    return [int(part) if part.isdigit() else part for part in re.split(r"(\d+)", name)]
+
+
 def print_unit(unit, filelist, row):
     print(f"\n{unit} ({filelist})")
     print(f"  {'copy':<32} {'loads':>8} {'cleared bits':>13}")
-    for copy in sorted(row["loads"]):
+    for copy in sorted(row["loads"], key=natural_key):
         print(f"  {copy:<32} {row['loads'][copy]:>8,} {row['cleared'][copy]:>13,}")
     if not row["loads"]:
         print("  no restart copy")
