@@ -44,7 +44,7 @@ separate review round. They are kept here in the same form.
      - An armed sync left old-timebase commands and samples in place. A backward jump made a stale entry block new writes, stale samples held tready low, in-flight commands landed off their sample, and two chips diverged.
      - breaks latency and alignment, hangs the port
      - The load flushes and counts the queue, staging, commands in flight and the sample memory to the end of the open burst, and cancels a pending swap. Settings persist.
-     - ``seq_flush`` (a load at every cycle from queued to past the last tap), ``ing_flush``, ``tx4_cmd_timing``, ``tx4_two_instance`` (different histories, then 15 loads swept from the command stage to the output sample)
+     - ``seq_flush`` (a load at every cycle from queued to past the last tap), ``ing_flush``, ``ing_flush_heads``, ``tx4_cmd_timing``, ``tx4_ingress_rules`` (loads with an open and with a dropped burst open), ``tx4_two_instance`` (different histories, then 15 loads swept from the command stage to the output sample)
    * - R5
      - A load value with nonzero low bits (1002) leaves lane 0 off a multiple of 4, moves data against L_TX and stops the marker.
      - breaks the latency target
@@ -54,7 +54,7 @@ separate review round. They are kept here in the same form.
      - Short bursts overflow a separate start-time FIFO while tready stays high. A start 2^63 ahead blocks the memory. Late samples discarded one per cycle make on-time samples late.
      - data corruption, port hang
      - Start times are header entries in the sample memory (one full flag). Starts beyond the horizon of 2^22 samples are dropped and counted. Late samples are skipped in one step within a burst.
-     - ``ing_fill`` (one-beat bursts at full rate), ``ing_horizon`` (far-future and boundary starts), ``ing_overlap`` and ``ing_late`` (long late runs ahead of an on-time burst)
+     - ``ing_fill`` (one-beat bursts at full rate), ``ing_horizon`` (starts on the horizon, one slot beyond it and one slot inside it), ``ing_overlap`` and ``ing_late`` (long late runs ahead of an on-time burst), the same rules across the 2^64 wrap in ``ing_*_wrap``, and at the top ``tx4_ingress_rules`` (overlapping bursts, one-beat bursts near a full memory, a start dropped at the horizon)
    * - R7
      - An OSC1 start off its oscillator's slot had no defined outcome, and the slot phase after a sync depended on history.
      - breaks exact-sample commands in OSC1
@@ -74,7 +74,7 @@ separate review round. They are kept here in the same form.
      - hk_lf is about 2.5 times the first estimate, and a reduced-order layout would not contain the real critical loop.
      - misses the layout budget
      - Re-estimated at about 250,000 cells. Layout unit by unit, with a timing slice of hk_lf, hk_qz and hk_stab at full order 8.
-     - ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``: 714,961 cells and +134.5 ps of setup slack at the slow corner before placement, with every loop path at +182.6 ps or more (747,115 cells and -1054.4 ps before the loop timing changes), so the clock is met before placement and the cell budget is missed (see *Synthesis and timing*). No layout yet
+     - ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``: 714,961 cells and +134.5 ps of setup slack at the slow corner before placement, with every loop path at +182.6 ps or more (747,115 cells and -1054.4 ps before the loop timing changes), so the clock is met before placement and the cell budget is missed (see *Synthesis and timing*). Missing: the loop has not been laid out, so its margin after placement is not known. Only ``hk_reg``, ``hk_time``, ``hk_out``, ``hk_osc`` and ``hk_ing`` have layouts (``make pnr``)
    * - R11
      - Spacing was per unit, so a retune and a gain change on one sample were refused. Order and spacing looked only at queued entries.
      - wrong result in a common case
@@ -94,7 +94,7 @@ separate review round. They are kept here in the same form.
      - After a sync to an earlier time the last accepted times stay, so every new command is refused as out of order, and two chips with different histories diverge.
      - breaks target 1
      - The load forgets the last accepted times of the order and spacing checks.
-     - ``seq_flush`` ends with the first push after a load to an earlier time, ``seq_random_1`` and ``seq_random_2`` include loads between random pushes
+     - ``seq_flush`` ends with the first push after a load to an earlier time, ``seq_random_1`` and ``seq_random_2`` include loads between random pushes, ``tx4_push_sync`` pushes small times after each load from 2^32 to 0
    * - C3
      - In OSC1 an overload or bank-swap restart zeroes the oscillator integrators, so the programmed tone is lost until software starts it again.
      - breaks OSC1
@@ -154,7 +154,7 @@ separate review round. They are kept here in the same form.
      - The slot rule took ``(t - t_sync) mod N`` on the integer difference, but the timebase wraps. After a load at 2^64 - 2^20 with N = 3, sample 0 is slot 0 by the rule and slot 1 by the counter.
      - breaks exact-sample starts
      - Slot, round and check 2 use ``((t - t_sync) mod 2^64) mod N``.
-     - ``osc_wrap``, ``py:dv/model/tests/test_osc.py``
+     - ``osc_wrap``, ``osc1_start_slots`` (starts on every slot after a load 240 samples before the wrap at N = 3), ``py:dv/model/tests/test_osc.py``
    * - S4
      - A push in progress at a sync load had no defined slot check in OSC1 (see D2).
      - breaks exact-sample starts
@@ -169,12 +169,12 @@ separate review round. They are kept here in the same form.
      - A stopped slot still saw k0 through h and G, so with K0 = 0.25 in the bank it was not the idle modulator the text described.
      - minor
      - Each slot set also holds G and h derived with k0 = 0, used while the slot is stopped.
-     - ``py:dv/unit/osc/test_osc_stopped_slot.py``
+     - ``py:dv/unit/osc/test_osc_stopped_slot.py``, ``osc1_stop_idle`` (every output bit after each slot stops)
    * - S7
      - Two ``OSC_SLOTS`` writes pending at one load did not say which takes effect.
      - minor
      - The last accepted value takes effect at the load.
-     - ``osc_slots_load``
+     - ``osc_slots_load``, ``osc1_slots_write`` (two writes pending at one load at the top)
    * - T1
      - The specification said the command checks compare unsigned 64-bit values, but not how the lead check, the ingress late and horizon rules and the dither origin behave after the timebase wraps. After a load at 2^64 - 4096 every sample after the wrap is numerically below the dither origin, and a command 64 samples after the wrap fails the lead check against ``t_out + 128`` unless that sum wraps.
      - breaks exact-sample commands across the wrap
@@ -194,4 +194,26 @@ separate review round. They are kept here in the same form.
      - The restart of a sync load reached about 130 loads of the loop core from one register through one buffer, and the whole block missed 600 MHz by 109.2 ps before placement on that net. A plain register copy of it is merged back into one flop by synthesis.
      - misses the clock
      - Every unit registers its own copies of a restart given one cycle early, through a wrapper that synthesis keeps as its own module.
-     - ``SYNTH_HIERARCHICAL=1 make synth`` and ``make synth-osc1`` (*Synthesis and timing*), the copy assertion in each unit's checker, every top-level bit-exact test
+     - ``SYNTH_HIERARCHICAL=1 make synth`` and ``make synth-osc1`` (*Synthesis and timing*), ``make restart-loads`` (loads of every copy), the copy assertion in each unit's checker, every top-level bit-exact test
+
+Smaller points were folded into the plan without a row of their own. Each is
+covered as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - point
+     - test or run
+   * - a bank swap wins over an overload restart at the same lane
+     - ``tx4_swap_overload``, ``tx4_swap_overload_lanes``, ``lf_core_overload_swap``, ``osc1_overload_swap``
+   * - ``PREPARE`` is refused while a swap is pending
+     - ``tx4_apb_errors``, ``reg_refused``, ``osc1_apb_regs``
+   * - after reset the first beat is a burst head
+     - ``ing_reset``, ``tx4_reset``, ``tx4_reset_states``
+   * - an underflowed sample is counted once
+     - ``ing_underflow``, ``ing_late_last`` (one discarded latecomer per burst)
+   * - the loop budget includes the fan-out of the last decision
+     - ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop`` (before placement only, see R10)
+   * - the NCO accumulator and the timebase compare are separated by a register
+     - ``SYNTH_HIERARCHICAL=1 make synth`` (before placement only)

@@ -70,11 +70,13 @@ Requirements and tests
 
 The cover points name what a coverage run must see at least once. Ids
 starting with T, I, C and RS are the customer's targets, invariants, corner
-cases and reset rules. M rows are the "Requests that meet" tables of
+cases and reset rules. C6 and C7 are corner cases that the specification adds
+to the customer's five. V rows are the other rules of the customer's
+verification and sign-off text, M rows are the "Requests that meet" tables of
 *Hakodate-DSM interface specification* (sections "Registers" and "OSC1
-build") and its table of events during a measurement. The rows from R1 to S7
-are those of *Design review*, and F rows are the features as seen at the
-top.
+build") and its table of events during a measurement, and F rows are the
+features of each unit as the requirements list them. The tests and runs of
+each design review finding are named in the last column of *Design review*.
 
 .. list-table::
    :header-rows: 1
@@ -87,14 +89,14 @@ top.
      - cover points
    * - T1
      - latency of L_TX = 58 samples after reset, retune, underflow, sync, overload and bank swap, zero skew between two instances
-     - ``tx4_latency``, ``tx4_latency_order8``, ``tx4_overload_fullscale``, ``tx4_latency_swap``, ``tx4_two_instance``
+     - ``tx4_latency``, ``tx4_latency_order8``, ``tx4_overload_fullscale``, ``tx4_latency_swap``, ``tx4_two_instance``, ``tx4_reset``
      - M, B
-     - latency after reset, after a retune, after an underflow, after a sync load, after an overload episode, after a swap to another order. Two instances with different histories, one load at each of 15 offsets from a command's stage to its sample
+     - latency after the reset at the start of a run, after a retune, after an underflow, after a sync load, after an overload episode, after a swap to another order. Two instances with different histories, one load at each of 15 offsets from a command's stage to its sample. After a reset in mid-traffic (``tx4_reset``) the bitstream equals the model's, but the latency is not measured there
    * - T2
      - every timed command on its exact sample
-     - ``tx4_cmd_timing``, ``tx4_e2e_order2`` to ``tx4_e2e_order8``, ``tx4_sync_pending``, ``seq_pairs``, ``seq_limits``, ``seq_random_1``, ``seq_random_2``, ``nco_retune``, ``nco_gain``, ``out_mute``
+     - ``tx4_cmd_timing``, ``tx4_e2e_order2`` to ``tx4_e2e_order8``, ``tx4_sync_pending``, ``seq_pairs``, ``seq_limits``, ``seq_random_1``, ``seq_random_2``, ``nco_retune``, ``nco_gain``, ``out_mute``, ``osc1_start_slots``, ``osc1_sync_pending``
      - B
-     - each of retune, gain, swap, mute and dither on each lane (20 points). Retune with phase reset. Two types on one sample
+     - each of retune, gain, swap, mute and dither on each lane (20 points). Retune with phase reset. Two types on one sample. An OSC1 start on each slot, with ``OSC_STATUS`` read in the cycle of its sample
    * - T3
      - Hann-windowed in-band SNR within 1 dB of the floating-point model at the test points, orders 4 to 8
      - ``snr_points`` (known failure at inverse Chebyshev order 4, -10 dBFS), ``make loop-snr``
@@ -102,22 +104,22 @@ top.
      - each family at each order of the test points, the peak-SNR level of each. Measured on ``hk_loop`` only, see Gaps
    * - T4
      - output equal to the model again within 64 samples of an overload
-     - ``snr_recovery``, ``tx4_overload_fullscale``, ``loop_overload``
+     - ``snr_recovery``, ``tx4_overload_fullscale``, ``loop_overload``, ``osc1_overload_tone``
      - M, B
      - overload flagged by a state entry, by a base value, by both in one cycle
    * - I1
      - every output bit equals the model's
-     - every ``tx4_*``, ``osc1_*``, ``loop_*``, ``loop1_*`` and ``lf_core_*`` test
+     - every ``tx4_*`` test but ``tx4_apb_master``, every ``osc1_*``, ``loop_*``, ``loop1_*`` and ``lf_core_*`` test
      - B
      - none beyond the rows below
    * - I2
      - no state or base register wraps, the overload detector fires first
-     - state and base range assertions of the ``hk_lf`` checker in every top and loop image. ``lf_core_r1``, ``loop_overload``, ``loop_full_scale``, ``tx4_swap_overload_lanes``
+     - state and base range assertions of the ``hk_lf`` checker in every top-level, ``loop_*``, ``loop1_*`` and ``lf_core_*`` image. ``lf_core_r1``, ``loop_overload``, ``loop_full_scale``, ``tx4_swap_overload_lanes``, ``osc1_overload``
      - A
-     - state entry above half its range, base value beyond the overload limit. The detector's flag and restart are proved (``make formal``), the absence of a wrap is not, see Gaps
+     - state entry above half its range, base value beyond the overload limit. The ``snr_*`` images are built without the checkers, so the overload bursts of ``snr_recovery`` run without these assertions. The detector's flag and restart are proved (``make formal``), the absence of a wrap is not, see Gaps
    * - I3
      - no command lost, duplicated or executed off its sample
-     - ``seq_*`` (with a reference queue), ``tx4_cmd_timing``, ``tx4_push_sync``, ``tx4_meet_cycle``, ``make formal`` (queue proof without bound at depth 4 and a 10-bit time word, across its wrap)
+     - ``seq_*`` (with a reference queue), ``tx4_cmd_timing``, ``tx4_push_sync``, ``tx4_meet_cycle``, ``osc1_sync_pending``, ``make formal`` (queue proof without bound at depth 4 and a 10-bit time word, across its wrap)
      - B, R, A
      - queue full, push as the head leaves, flush of queued, staged and in-flight commands
    * - C1
@@ -127,17 +129,17 @@ top.
      - retune on lane 3, retune with phase reset on lane 3
    * - C2
      - bank swap in the cycle of an overload restart
-     - ``tx4_swap_overload`` (lanes 0 and 1), ``tx4_swap_overload_lanes`` (lanes 2 and 3), ``lf_core_overload_swap``
+     - ``tx4_swap_overload`` (lanes 0 and 1), ``tx4_swap_overload_lanes`` (lanes 2 and 3), ``lf_core_overload_swap``, ``osc1_overload_swap``, ``osc1_start_restart``
      - B
-     - swap and overload restart on one sample, swap at lane 1, 2 and 3 of a restart block
+     - swap and overload restart on one sample, swap at lane 1, 2 and 3 of a restart block, OSC1 swap on a restart sample with and without a start
    * - C3
      - carriers at 0.02 and 0.48
-     - ``tx4_center_edges``, ``tx4_center_edges_o8``, ``tx4_bank_refuse``, ``eng_edge_banks``, ``eng_edge_causes``, ``py:dv/model/tests/test_coef_edges.py``
+     - ``tx4_center_edges`` (0.02 and 0.48 at order 4), ``tx4_center_edges_o8`` (0.02 at order 8), ``tx4_bank_refuse`` (0.48 at order 8), ``eng_edge_banks``, ``eng_edge_causes``, ``loop_random_2``, ``py:dv/model/tests/test_coef_edges.py``
      - B
      - carrier 0.02 at orders 4 and 8, carrier 0.48 at orders 4 and 8, a refused order-8 bank at 0.48
    * - C4
      - full-scale input beyond the stable amplitude
-     - ``tx4_overload_fullscale``, ``tx4_swap_overload_lanes``, ``int_fullscale``, ``loop_full_scale``, ``osc1_overload_tone``
+     - ``tx4_overload_fullscale``, ``tx4_swap_overload_lanes``, ``int_fullscale``, ``loop_full_scale``, ``osc1_overload``, ``osc1_overload_tone``
      - B, M
      - input of 0.999 at gain 1.0, three episodes in one run
    * - C5
@@ -147,7 +149,7 @@ top.
      - load with a command queued, staged and in flight, with a swap pending
    * - C6
      - times compare by their difference modulo 2^64 across the wrap of the timebase, in the command checks, the execution rule, the ingress horizon and late rules and the dither origin
-     - ``tx4_wrap``, ``py:dv/model/tests/test_top_model.py``
+     - ``tx4_wrap``, ``seq_wrap``, ``ing_*_wrap``, ``osc_wrap``, ``py:dv/model/tests/test_top_model.py``
      - B, R
      - a push made before the wrap for a time after it, exactly 128 ahead, a push made after the wrap for a time before it (late), order and spacing refusals across the wrap, a swap, a retune with phase reset, a gain change and an unmute applied after the wrap from pushes made before it, a burst across the wrap whose slots underflow on both sides, late samples on both sides, a start after the wrap beyond the horizon, dither on across the wrap
    * - C7
@@ -156,25 +158,50 @@ top.
      - B, R
      - causes 1, 2, 4, 5 and 6 at the engine and in ``STATUS``, a swap rejected and counted after each refusal, ``THR`` as computed after cause 6, cause 0 and ``READY`` after a good preparation that follows a refusal, the supported bank nearest the rule (``SG`` = 0.51 ``THR`` at e = 2), an OSC1 bank refused with one slot running and accepted with every slot stopped. Cause 3 is reported ahead of a state range error for a scale step of 16 (``eng_format``, ``eng_causes``)
    * - RS1
-     - the block in reset: ``pready`` and ``s_axis_tready`` low, ``out_lane`` 0101, no transfer accepted. There is one clock domain, so ``rst_n`` is the only reset
-     - ``tx4_reset``, ``tx4_reset_states``, ``osc1_reset``
+     - the block in reset: ``pready`` and ``s_axis_tready`` low, ``out_lane`` 0101 (OSC1 1), no transfer accepted. There is one clock domain, so ``rst_n`` is the only reset
+     - ``tx4_reset``, ``tx4_reset_states``, ``osc1_reset``, ``reg_reset``
      - B, R
-     - beat held valid through a reset, APB access cut by a reset
+     - APB access in its access phase when ``rst_n`` falls, a beat presented in the two cycles after ``rst_n`` rises while the block is still in reset. See Gaps for what is not presented
    * - RS2
      - reset in mid-traffic
-     - ``tx4_reset``, ``tx4_reset_states``, ``osc1_reset``, ``ing_reset``, ``seq_reset``, ``out_reset``, ``obs_reset``, ``osc_reset``, ``reg_reset``
+     - ``tx4_reset``, ``tx4_reset_states``, ``tx4_obs_events``, ``osc1_reset``, ``ing_reset``, ``seq_reset``, ``out_reset``, ``obs_reset``, ``osc_reset``, ``reg_reset``, ``time_directed``, ``eng1_slot_extremes``, ``eng1_slot_errors``
      - B, R
-     - reset during a preparation, with the sample memory full, with a swap pending, between an armed pulse and its load cycle, with ``sync_in`` high across its end
+     - reset during a preparation, with the sample memory full, with a swap pending, between an armed pulse and its load cycle, with ``sync_in`` high across its end, during two measurements
    * - RS3
      - an access in the first cycle after reset
-     - ``tx4_reset``, ``tx4_reset_states``, ``osc1_reset``, ``tx4_obs_events``
+     - ``tx4_reset``, ``tx4_reset_states``, ``osc1_reset``, ``tx4_obs_events``, ``reg_reset``, ``seq_reset``, ``ing_reset``
      - B, R
-     - APB read, stream beat and ``OBS0_CTRL.START`` in the first cycle
+     - APB read, stream beat, sync pulse, ``OSC_SLOTS`` write and ``OBS0_CTRL.START`` in the first cycle
+   * - V1
+     - shaped noise within 2 dB of the linear-model prediction
+     - ``snr_shape`` (known failure at order 4, see the README), ``osc1_multitone``
+     - M
+     - each stable test point with and without dither, each OSC1 slot of the multitone run
+   * - V2
+     - SymbiYosys proofs of the sequencer and overload properties at small sizes, each also an assertion in simulation
+     - ``make formal`` (see *Formal proofs*), the ``hk_seq`` and ``hk_stab`` checkers in every top-level and unit image that holds them
+     - A
+     - the cover statements of the proofs
+   * - V3
+     - backpressure
+     - ``tx4_e2e_order2``, ``tx4_ingress_rules``, ``tx4_reset_states``, ``ing_fill``, ``ing_full_rate``, ``ing_horizon``, ``ing_late``, ``tx4_apb_master``, every top-level test (APB wait states)
+     - B, R
+     - ``s_axis_tvalid`` high while ``s_axis_tready`` is low, memory full behind a waiting burst, one-beat bursts at full rate, APB accesses with wait states (the master allows two). The lane port has no ready, so the output takes no backpressure
+   * - V4
+     - errors: refused APB accesses, refused commands, refused banks, dropped, late and underflowing bursts, overloads, each with its counter and interrupt
+     - ``tx4_apb_errors``, ``tx4_ingress_rules``, ``tx4_bank_refuse``, ``tx4_wrap``, ``reg_refused``, ``reg_irq``, ``reg_counters``, ``seq_limits``, ``seq_full``, ``ing_misaligned``, ``ing_horizon``, ``ing_late``, ``ing_underflow``, ``osc1_apb_regs``, ``osc1_cmd_checks``, ``osc1_slots_write``, ``reg_osc1_refused``
+     - B, R
+     - each refused write and push, each preparation cause (C7), each ingress counter, the overload counter
+   * - V5
+     - random initial state
+     - every Verilator image (``--x-initial unique``, ``--x-assign unique``, run with ``+verilator+rand+reset+2``), ``make netlist-xreset`` (in part, see *Synthesis and timing*)
+     - B
+     - \-
    * - M1
      - push and the head leaving the queue in one cycle
      - ``seq_full``, ``tx4_meet_cycle``
      - R
-     - push to a full queue as the head leaves (refused), push to a queue of 17 as the head leaves
+     - push to a full queue as the head leaves (refused), push to a queue that is not full as the head leaves
    * - M2
      - ``PREPARE`` and a swap at the command stage cannot meet
      - ``tx4_apb_errors``, ``reg_bank``
@@ -265,221 +292,66 @@ top.
      - ``osc1_sync_pending``
      - B, R
      - start and stop flushed at 0 to 40 cycles ahead of their sample
-   * - R1
-     - rounding on resolved words only
-     - ``lf_core_r1``, ``loop_random_1``, ``loop_random_2``, ``tx4_e2e_order2``
-     - B
-     - carry-save halves of opposite sign
-   * - R2
-     - three-digit K places the resonator zeros
-     - ``py:dv/model/tests/test_coef.py``, ``snr_points``
-     - M
-     - \-
-   * - R3
-     - unstable test points recorded
-     - ``make loop-snr``, ``snr_points``
-     - M
-     - \-
-   * - R4
-     - a load flushes queue, staging, commands in flight and the memory
-     - ``seq_flush``, ``ing_flush``, ``tx4_cmd_timing``, ``tx4_two_instance``, ``tx4_ingress_rules``
-     - B, R
-     - flush with a burst open
-   * - R5
-     - load value with its low bits zero
-     - ``reg_refused``, ``tx4_apb_errors``, ``tx4_latency``
-     - R, M
-     - \-
-   * - R6
-     - start times as header entries, horizon, late runs
-     - ``ing_fill``, ``ing_horizon``, ``ing_overlap``, ``ing_late``, ``ing_*_wrap``, ``tx4_ingress_rules``
-     - B
-     - one-beat bursts at full rate, start at the horizon boundary, horizon and late rule across the 2^64 wrap
-   * - R7
-     - OSC1 start off its slot refused
-     - ``osc1_start_slots``, ``osc1_cmd_checks``, ``osc1_sync_pending``
-     - B, R
-     - off-slot start on each slot
-   * - R8
-     - oscillator integrators as loop states
-     - ``osc1_tones_n1`` to ``osc1_tones_n3``, ``loop1_*``, ``osc1_tone_measure_n1`` to ``_n3``
-     - B, M
-     - \-
-   * - R9
-     - registered overload flag, restart two blocks later
-     - ``loop_overload``, ``snr_recovery``, range assertions
-     - B, M, A
-     - \-
-   * - R10
-     - loop size and layout
-     - ``make timing-loop`` (no layout yet)
-     - M
-     - \-
-   * - R11
-     - spacing per type against the last accepted command
-     - ``seq_pairs``, ``seq_limits``, ``seq_wrap``
-     - R
-     - spacing of 63, 64 and 65 samples, and across the wrap of the time word
-   * - R12
-     - rounding bias and fs/4 tones
-     - ``snr_quarter``
-     - M
-     - \-
-   * - C1
-     - one state chain only
-     - ``loop_random_1``, ``loop_random_2``, ``lf_core_o8``, ``snr_points``
-     - B, M
-     - \-
-   * - C2
-     - a load forgets the last accepted times
-     - ``seq_flush``, ``seq_random_1``, ``seq_random_2``, ``tx4_push_sync``
-     - R
-     - first push after a load to an earlier time
-   * - C3
-     - OSC1 restarts reload the initial conditions
-     - ``py:dv/model/tests/test_osc.py``, ``osc1_overload``, ``osc1_overload_swap``, ``osc1_overload_tone``, ``loop1_overload``
-     - B, M
-     - \-
-   * - C4
-     - settings return to their lane-port values at a load
-     - ``nco_undo``, ``out_restart``, ``lf_core_o8``, ``seq_flush``, ``tx4_two_instance``
-     - B
-     - \-
-   * - C5
-     - base value added in full before the compare
-     - ``lf_core_r1``
-     - B
-     - \-
-   * - D1
-     - observation ratio against an FFT
-     - ``tx4_obs_tone``, ``py:dv/unit/obs/test_obs_fft.py``
-     - M
-     - \-
-   * - D2
-     - push in progress at a load
-     - ``tx4_push_sync``
-     - B, R
-     - as M6
-   * - D3
-     - 29-bit base word
-     - ``make loop-snr``, ``snr_points``, ``py:dv/model/tests/test_loop.py``
-     - M
-     - \-
-   * - D4
-     - ``START`` and a load on a busy channel
-     - ``obs_load_start``, ``tx4_obs_setup``
-     - B, R
-     - \-
-   * - D5
-     - setup writes while busy
-     - ``obs_setup``, ``tx4_obs_setup``, ``reg_refused``
-     - B, R
-     - \-
-   * - D6
-     - power guide near 0 and fs/2
-     - ``py:dv/model/tests/test_obs.py``
-     - M
-     - \-
-   * - S1
-     - k1 with 28 fraction bits
-     - ``py:dv/unit/osc/test_osc_tone_sweep.py``
-     - M
-     - \-
-   * - S2
-     - exact oscillator rows
-     - ``py:dv/unit/osc/test_osc_lossless.py``
-     - M
-     - \-
-   * - S3
-     - slot rule across the 2^64 wrap
-     - ``osc_wrap``, ``py:dv/model/tests/test_osc.py``, ``osc1_start_slots``
-     - B
-     - load just before the wrap at N = 3
-   * - S4
-     - oscillator push in progress at a load
-     - ``osc_push_load``, ``osc1_sync_pending``
-     - B, R
-     - as M18
-   * - S5
-     - stable amplitude per order
-     - ``py:dv/unit/osc/test_osc_amplitude_rule.py``
-     - M
-     - \-
-   * - S6
-     - stopped slot runs the idle loop
-     - ``py:dv/unit/osc/test_osc_stopped_slot.py``, ``osc1_stop_idle``
-     - M, B
-     - \-
-   * - S7
-     - two ``OSC_SLOTS`` writes at one load
-     - ``osc_slots_load``, ``osc1_slots_write``
-     - B
-     - as M17
    * - F1
-     - ingress: burst start rules, memory, release, underflow, flush
-     - ``ing_*`` (14 tests), ``tx4_ingress_rules``, ``tx4_e2e_order2``, ``tx4_latency``
+     - ``hk_reg``: APB4 register map, refused writes, double-buffered banks (inactive bank written, active bank locked, ``PREPARE``, ``READY``), interrupts and counters
+     - the eight TX4 ``reg_*`` tests, ``reg_osc1_*`` (10 tests), ``tx4_apb_errors``, ``tx4_apb_master``, ``tx4_reset``, ``tx4_meet_cycle``, ``osc1_apb_regs``. ``irq`` is compared in every top-level test
+     - R, B
+     - each refused write, each interrupt bit, W1C in the cycle of its event, counter saturation (unit level)
+   * - F2
+     - ``hk_time``: 64-bit sample counter, sync capture and load, stage times of the lanes
+     - ``time_directed``, ``time_random``, ``time_directed_p1``, ``time_random_p1``, ``tx4_two_instance``, ``tx4_push_sync``, ``tx4_meet_cycle``, ``tx4_reset_states``, ``tx4_wrap``, ``osc1_start_slots``
+     - B, R
+     - armed load, unarmed pulse, pulse in the four cycles before a load, level across the end of reset, load value with a nonzero high word, load just before the wrap
+   * - F3
+     - ``hk_seq``: 32-entry queue of retune, gain, swap, mute and dither commands, write-time checks, late commands refused and counted, swap rejection, flush at a load
+     - ``seq_*`` (18 tests), ``reg_push``, ``tx4_apb_errors``, ``tx4_cmd_timing``, ``tx4_meet_cycle``, ``tx4_wrap``, ``osc1_cmd_checks``
+     - R, B
+     - refusal for type, level, lead, order, spacing and full, swap rejected without a prepared set
+   * - F4
+     - ``hk_ing``: timestamped bursts, start rules, sample memory, release, underflow filled with zeros and counted, flush at a load
+     - ``ing_*`` (19 tests), ``tx4_ingress_rules``, ``tx4_e2e_order2``, ``tx4_latency``, ``py:dv/model/tests/test_top_model.py``
      - B, R
      - misaligned start, start at the horizon boundary, late head, underflow run, overlapping bursts, memory full, one-beat bursts near full, load with a burst open, load with a dropped burst open, burst head in the load cycle and the cycle after it
-   * - F2
-     - interpolator
+   * - F5
+     - ``hk_int``: two halfband stages and a polyphase stage, 16 times, four samples per cycle
      - ``int_impulse``, ``int_random``, ``int_fullscale``, ``int_restart``, ``fe_chain``, ``py:dv/unit/int/test_int_taps.py``
      - B, M
      - \-
-   * - F3
-     - NCO, retune and hops
-     - ``nco_retune``, ``nco_gain``, ``nco_undo``, ``nco_random``, ``py:dv/unit/nco/test_nco_table.py``, ``tx4_e2e_*``
+   * - F6
+     - ``hk_nco``: four-phase NCO with a 32-bit word, upconverter, gain, phase-continuous and phase-reset hops
+     - ``nco_retune``, ``nco_gain``, ``nco_undo``, ``nco_random``, ``fe_chain``, ``py:dv/unit/nco/test_nco_table.py``, ``tx4_e2e_*``
      - B, M
      - phase-continuous hop, phase-reset hop, gain change, retune undone by a load
-   * - F4
-     - sequencer: command types, write-time checks, swap rejection
-     - ``seq_*``, ``reg_push``, ``tx4_apb_errors``, ``tx4_cmd_timing``, ``tx4_meet_cycle``
-     - R, B
-     - refusal for type, level, lead, order, spacing and full, swap rejected without a prepared set
-   * - F5
-     - timebase and sync
-     - ``time_directed``, ``time_random``, ``tx4_two_instance``, ``tx4_push_sync``, ``tx4_meet_cycle``, ``tx4_reset_states``
-     - B, R
-     - armed load, unarmed pulse, pulse in the four cycles before a load, level across the end of reset, load value with a nonzero high word
-   * - F6
-     - loop orders and families
-     - ``loop_basic``, ``loop_swap_lanes``, ``loop_random_1``, ``loop_random_2``, ``lf_core_*``, ``qz_random_s1``, ``qz_random_s2``, ``tx4_e2e_order2`` to ``tx4_e2e_order8``, ``snr_points``, ``snr_shape``, ``snr_quarter``
-     - B, M
-     - orders 2, 4, 6 and 8, each family, swap to another order and family
    * - F7
-     - overload and restart
-     - ``loop_overload``, ``snr_recovery``, ``tx4_overload_fullscale``, ``tx4_swap_overload``, ``tx4_swap_overload_lanes``
-     - B, M, A
-     - as T4 and C2
+     - ``hk_lf``: loop state of orders 2, 4, 6 and 8 in each family, three-digit words, carry-save state, scale per resonator, preparation of the constant sets
+     - ``loop_basic``, ``loop_swap_lanes``, ``loop_random_1``, ``loop_random_2``, ``lf_core_*``, ``eng_*``, ``tx4_e2e_order2`` to ``tx4_e2e_order8``, ``snr_points``, ``snr_quarter``
+     - B, M
+     - orders 2, 4, 6 and 8, each family, swap to another order and family, carry-save halves of opposite sign, each reachable preparation cause
    * - F8
-     - bank swap and preparation
-     - ``eng_cset_seed3``, ``eng_cset_seed8``, ``eng_cset_seed21``, ``eng_edge_banks``, ``eng_format``, ``eng_refuse``, ``eng_causes``, ``eng_edge_causes``, ``lf_core_prep``, ``tx4_e2e_*``, ``tx4_cmd_timing``, ``tx4_apb_errors``, ``tx4_reset_states``, ``tx4_bank_refuse``
-     - B, R, M
-     - swap at each lane, swap rejected, preparation error with each reachable cause, reset during a preparation
-   * - F9
-     - dither
-     - ``loop_basic``, ``qz_random_s1``, ``qz_random_s2``, ``tx4_e2e_*``, ``tx4_sync_pending``, ``tx4_meet_cycle``, ``snr_shape``
+     - ``hk_qz``: look-ahead decisions of the four lanes in one cycle, LFSR dither
+     - ``qz_random_s1``, ``qz_random_s2``, ``loop_basic``, ``tx4_e2e_*``, ``tx4_sync_pending``, ``tx4_meet_cycle``, ``snr_shape``
      - B, M
      - dither change on each lane, each level from 0 to 11, reseed at a load
+   * - F9
+     - ``hk_stab``: overload detection on every state and base value, restart and re-entry as the model
+     - ``loop_overload``, ``loop_full_scale``, ``lf_core_restart_lanes``, ``lf_core_overload_swap``, ``snr_recovery``, ``tx4_overload_fullscale``, ``tx4_swap_overload``, ``tx4_swap_overload_lanes``, ``osc1_overload``, ``make formal``
+     - B, M, A
+     - as T4 and C2
    * - F10
-     - output lanes, mute and marker
+     - ``hk_obs``: downconversion, decimation, in-band and out-of-band power
+     - ``obs_*`` (11 tests), ``py:dv/model/tests/test_obs.py``, ``py:dv/unit/obs/test_obs_fft.py``, ``tx4_obs_tone``, ``tx4_obs_events``, ``tx4_obs_setup``, ``osc1_obs_tone``
+     - B, R, M
+     - every ratio from 4 to 10, 1, 2 and 4 lanes, abort by a load
+   * - F11
+     - ``hk_out``: lane formatting, mute and marker
      - ``out_*`` (12 tests), ``tx4_e2e_*``, ``tx4_reset``, ``tx4_cmd_timing``
      - B
      - mute and unmute on each lane, pattern change while muted, the 12 samples after a load, marker period change
-   * - F11
-     - observation path
-     - ``obs_*`` (11 tests), ``py:dv/model/tests/test_obs.py``, ``tx4_obs_tone``, ``tx4_obs_events``, ``tx4_obs_setup``, ``osc1_obs_tone``
-     - B, R, M
-     - every ratio from 4 to 10, 1, 2 and 4 lanes, abort by a load
    * - F12
-     - registers, interrupts and counters
-     - ``reg_*`` (8 tests), ``tx4_apb_errors``, ``tx4_apb_master``, ``tx4_reset``, ``tx4_meet_cycle``
-     - R
-     - each refused write, each interrupt bit, counter saturation (unit level)
-   * - F13
-     - OSC1 slots, starts, stops and tones
-     - ``osc1_*`` (22 tests), ``osc_*`` (8 tests), ``loop1_*`` (18 tests), ``eng1_slot_sets``, ``eng1_slot_extremes``, ``eng1_slot_errors``, ``eng1_slot_causes``, ``reg_osc1_*``
+     - ``hk_osc`` (OSC1): slots, starts and stops on their sample, the decision-selected ``k0`` and the second loop ``k1``, tones
+     - ``osc1_*`` (23 tests), ``osc_*`` (8 tests), ``loop1_*`` (18 tests), ``eng1_slot_sets``, ``eng1_slot_extremes``, ``eng1_slot_errors``, ``eng1_slot_causes``, ``reg_osc1_*``
      - B, R, M
-     - start on each slot for N = 1 to 3, off-slot start, stop of a stopped slot, ``OSC_SLOTS`` write rules, tone frequency, amplitude and phase
+     - start on each slot for N = 1 to 3, off-slot start, stop of a stopped slot, ``OSC_SLOTS`` write rules, tone frequency, amplitude and phase. A nonzero ``K0`` is run only by ``loop1_random_*`` and the ``eng1_*`` tests, see Gaps
 
 Coverage
 --------
@@ -650,34 +522,43 @@ time in all (README, "Measured results").
 Gaps
 ----
 
-We read the specification, the review table, the test lists and the
-scenario generators, and found these gaps. The first six are closed by the
-new tests below.
+We read the specification, the review table, the test lists, the scenario
+generators and the checkers, and found these gaps. An earlier reading found
+six more (ingress rules at the top, resets in busy states, five "Requests
+that meet" rows at the top, an OSC1 start on a restart, the latency after a
+swap and dither levels 9 to 11), which the tests of section "New tests"
+close.
 
-* Ingress rules were run only on ``hk_ing`` alone. At the top, no test
-  dropped a burst, hit the horizon, or overlapped two bursts, and an
-  underflow was run only to measure the latency after it.
-* Resets were placed only with commands queued and a stream open. No reset
-  fell in a preparation, on a full sample memory, on a pending swap or
-  between an armed pulse and its load.
-* Of the "Requests that meet" rows, ``SYNC_ARM`` and a pulse, ``TIME_LO`` and
-  a load, a counter event and ``CLEAR_COUNTERS``, a write of one and an
-  interrupt event, and a push to a full queue as the head leaves had no test
-  at the top.
-* In OSC1 only a stop had been placed on an overload restart, not a start.
-* The latency was measured after every event of target 1 and after an
-  overload, but not after a bank swap, which the specification also names.
-* Dither levels 9 to 11 did not occur in a top test.
 * Target 3 is measured on ``hk_loop`` with its input from a file. At the top
   the front end is covered by the bit-exact tests and by its own error figure,
   and no SNR is taken from the bitstream of ``hk_tx4``.
+* The latency of target 1 is measured by the amplifier model after the reset
+  at the start of a run only. After a reset in mid-traffic ``tx4_reset``
+  shows that the bitstream equals the model's, so the figure there rests on
+  the model.
+* At the top no APB access phase falls in a cycle in which the block is in
+  reset. The master drops an access when ``rst_n`` falls, and the model marks
+  an access that begins in the two cycles after ``rst_n`` rises as cut, while
+  the interface specification (section "Clock and reset") only says that
+  ``pready`` is low there, so an access held by the master would wait and
+  complete once reset ends. ``hk_reg`` alone gets an access in progress
+  when its reset falls (``reg_reset``). A stream beat is presented in those
+  two cycles only where a beat happens to wait across a reset
+  (``tx4_reset`` and ``tx4_reset_states``), and ``hk_ing`` alone never sees
+  ``s_axis_tvalid`` in reset. That no transfer is accepted in reset therefore
+  rests mostly on ``pready`` and ``s_axis_tready`` being low.
+* No OSC1 top-level test programs a nonzero ``K0``, so the decision-selected
+  constant of the oscillator adds nothing in any ``osc1_*`` run. A nonzero
+  ``K0`` runs bit-exact only on the one-lane loop (``loop1_random_*``, with
+  ``k0`` of 1e-6 and -2e-6 on some slots) and in the slot engine (``eng1_*``),
+  and no tone with a nonzero ``k0`` is measured.
 * ``OBSc_POWER_LO`` read in the cycle that ends a measurement is checked only
   at unit level.
 * That no state register wraps (I2) rests on assertions in simulation. The
-  proofs cover the detector (its flag from the whole values and the restart
-  that follows), not the loop that feeds it. The command queue is proved
-  without bound at a depth of 4 and a 10-bit time word, not at the build
-  sizes.
+  ``snr_*`` images carry no checkers. The proofs cover the detector (its flag
+  from the whole values and the restart that follows), not the loop that
+  feeds it. The command queue is proved without bound at a depth of 4 and a
+  10-bit time word, not at the build sizes.
 * Only the cover points of the table in section "Coverage" are cover
   properties. The others of the table above are named for the scenario
   writers and are not measured.
