@@ -595,11 +595,11 @@ bound. Most copies drive a few hundred loads, and the largest drives 8,784
      - 6
      - 2,384, 8,784, 1,168, 1,088, 752 and 1,112, one per register stage
    * - ``hk_lf_core``
-     - 15
-     - 21 (lane bookkeeping), 638 (output registers), 1 (state pair), 208 per base tree, 52 to 208 per state tree
+     - 3
+     - 21 (lane bookkeeping), 233 (base registers and offset terms), 1 (state pair)
    * - ``hk_lf_slot``
-     - 2
-     - 722 (slot state), 15 (slot control)
+     - 3
+     - 416 (chain state pair), 306 (oscillator pair and base), 15 (slot control)
 
 Lane count
 ----------

@@ -105,13 +105,12 @@ module hk_lf_core (
   output wire [HK_STATES-1:0] lf_state_mask;
 
   // Restart copies
-  // One for the lane bookkeeping, one for the output registers, one for the
-  // state pair and one for each base and state tree
+  // One for the lane bookkeeping, one for the output registers and one for
+  // the state pair. The trees take no copy, because the masks of the load
+  // cycle already zero every digit that would read an old resolved state.
   localparam integer RESTART_OUT = 1;
   localparam integer RESTART_STATE = 2;
-  localparam integer RESTART_BASE = 3;
-  localparam integer RESTART_TREE = RESTART_BASE + HK_LANES;
-  localparam integer RESTART_COPIES = RESTART_TREE + HK_STATES;
+  localparam integer RESTART_COPIES = 3;
 
   wire [RESTART_COPIES-1:0] restart_copy;
   wire time_restart = restart_copy[0];
@@ -524,7 +523,6 @@ module hk_lf_core (
           .clk           (clk),
           .rst_n         (rst_n),
           .tree_load     (lf_state_valid),
-          .tree_clear    (restart_copy[RESTART_BASE+k]),
           .tree_digits   (r_digits_d3[k*HK_STATES*LF_DSEL_W+:HK_STATES*LF_DSEL_W]),
           .tree_state    (lf_state),
           .tree_words    (words),
@@ -586,7 +584,6 @@ module hk_lf_core (
           .clk           (clk),
           .rst_n         (rst_n),
           .tree_load     (lf_state_valid),
-          .tree_clear    (restart_copy[RESTART_TREE+i]),
           .tree_digits   (f_digits_d3[i*HK_STATES*LF_DSEL_W+:PRODUCTS*LF_DSEL_W]),
           .tree_state    (lf_state[0+:PRODUCTS*HK_S_W]),
           .tree_words    (words),
@@ -603,8 +600,11 @@ module hk_lf_core (
 
   // Candidate offsets of this block, registered for the quantizer
   // Lane k leaves out lane i when a swap at lane r of this block has i < r <= k.
+  // A load drops every term, so the offsets of the load cycle are zero
+  // without a clear on their registers.
   wire [HK_OFFSETS*HK_B_W-1:0] offset_next;
   wire [HK_LANES-1:0] swap_from_d3 = {HK_LANES{1'b1}} << seg_lane_d3;
+  wire offset_restart = restart_copy[RESTART_OUT];
 
   generate
     for (k = 1; k < HK_LANES; k = k + 1) begin : offset_lane
@@ -620,7 +620,7 @@ module hk_lf_core (
             localparam integer NEGATE = (c >> i) & 1;
             wire [HK_K_W-1:0] hc = h[(k-1-i)*HK_K_W+:HK_K_W];
             wire [HK_B_W-1:0] hw = {{(HK_B_W - HK_K_W) {hc[HK_K_W-1]}}, hc};
-            wire keep = ~(seg_swap_d3 & ~swap_from_d3[i] & swap_from_d3[k]);
+            wire keep = ~(seg_swap_d3 & ~swap_from_d3[i] & swap_from_d3[k]) & ~offset_restart;
             assign negated[i] = (NEGATE != 0) & keep;
             assign terms[i*HK_B_W+:HK_B_W] = keep ? ((NEGATE != 0) ? ~hw : hw) : {HK_B_W{1'b0}};
           end else begin : unused
@@ -650,16 +650,18 @@ module hk_lf_core (
     if (!rst_n) begin
       lf_base_sum   <= {BBLOCK_W{1'b0}};
       lf_base_carry <= {BBLOCK_W{1'b0}};
-      lf_offset     <= {HK_OFFSETS * HK_B_W{1'b0}};
     end else if (restart_copy[RESTART_OUT]) begin
       lf_base_sum   <= {BBLOCK_W{1'b0}};
       lf_base_carry <= {BBLOCK_W{1'b0}};
-      lf_offset     <= {HK_OFFSETS * HK_B_W{1'b0}};
     end else begin
       lf_base_sum   <= stab_restart ? restart_sum : base_sum_next;
       lf_base_carry <= stab_restart ? restart_carry : base_carry_next;
-      lf_offset     <= offset_next;
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lf_offset <= {HK_OFFSETS * HK_B_W{1'b0}};
+    else lf_offset <= offset_next;
   end
 
   // Chain state pair

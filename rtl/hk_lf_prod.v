@@ -3,7 +3,6 @@ module hk_lf_prod (
     clk,
     rst_n,
     prod_load,
-    prod_clear,
     prod_digits,
     prod_state,
     prod_rows
@@ -19,7 +18,6 @@ module hk_lf_prod (
   input wire clk;
   input wire rst_n;
   input wire prod_load;
-  input wire prod_clear;
   input wire [LF_DSEL_W-1:0] prod_digits;
   input wire [HK_S_W-1:0] prod_state;
   output wire [LF_ROWS*W-1:0] prod_rows;
@@ -29,11 +27,12 @@ module hk_lf_prod (
   // not buffer a net that leaves its module, and a single resolved register
   // would drive each bit into all twelve trees. A tree reads each state word
   // in one product only, which makes this as many flops as one copy per tree.
+  // A load needs no clear here. The digits of the load cycle are all zero,
+  // and stage A reloads the copy from the cleared state pair in that cycle.
   reg [HK_S_W-1:0] state_res;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) state_res <= {HK_S_W{1'b0}};
-    else if (prod_clear) state_res <= {HK_S_W{1'b0}};
     else if (prod_load) state_res <= prod_state;
   end
 

@@ -107,11 +107,14 @@ module hk_lf_slot (
   output wire [OBLOCK_W-1:0] lf_osc_sum;
   output wire [OBLOCK_W-1:0] lf_osc_carry;
 
-  // Restart copies, one for the slot state and one for the control
-  localparam integer RESTART_COPIES = 2;
+  // Restart copies
+  // One for the chain state pair, one for the control and one for the
+  // oscillator pair and the base
+  localparam integer RESTART_COPIES = 3;
 
   wire [RESTART_COPIES-1:0] restart_copy;
   wire time_restart = restart_copy[0];
+  wire osc_restart = restart_copy[2];
 
   genvar copy;
   generate
@@ -592,24 +595,31 @@ module hk_lf_slot (
   // an odd round is never read, and a write enable would add a mux to stage B.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      state_sum   <= {SBLOCK_W{1'b0}};
+      state_carry <= {SBLOCK_W{1'b0}};
+    end else if (time_restart) begin
+      state_sum   <= {SBLOCK_W{1'b0}};
+      state_carry <= {SBLOCK_W{1'b0}};
+    end else begin
+      state_sum   <= ctl_restart_d3 ? {SBLOCK_W{1'b0}} : state_sum_next;
+      state_carry <= ctl_restart_d3 ? {SBLOCK_W{1'b0}} : state_carry_next;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       lf_base_sum   <= {HK_B_W{1'b0}};
       lf_base_carry <= {HK_B_W{1'b0}};
-      state_sum     <= {SBLOCK_W{1'b0}};
-      state_carry   <= {SBLOCK_W{1'b0}};
       osc_sum       <= {OBLOCK_W{1'b0}};
       osc_carry     <= {OBLOCK_W{1'b0}};
-    end else if (time_restart) begin
+    end else if (osc_restart) begin
       lf_base_sum   <= {HK_B_W{1'b0}};
       lf_base_carry <= {HK_B_W{1'b0}};
-      state_sum     <= {SBLOCK_W{1'b0}};
-      state_carry   <= {SBLOCK_W{1'b0}};
       osc_sum       <= {OBLOCK_W{1'b0}};
       osc_carry     <= {OBLOCK_W{1'b0}};
     end else begin
       lf_base_sum   <= ctl_restart_d3 ? restart_base : base_sum_next;
       lf_base_carry <= ctl_restart_d3 ? dither_word : base_carry_next;
-      state_sum     <= ctl_restart_d3 ? {SBLOCK_W{1'b0}} : state_sum_next;
-      state_carry   <= ctl_restart_d3 ? {SBLOCK_W{1'b0}} : state_carry_next;
       osc_sum       <= ctl_restart_d3 ? restart_osc : osc_sum_next;
       osc_carry     <= ctl_restart_d3 ? {OBLOCK_W{1'b0}} : osc_carry_next;
     end

@@ -7,7 +7,6 @@ module hk_lf_tree (
     clk,
     rst_n,
     tree_load,
-    tree_clear,
     tree_digits,
     tree_state,
     tree_words,
@@ -36,7 +35,6 @@ module hk_lf_tree (
   input wire clk;
   input wire rst_n;
   input wire tree_load;
-  input wire tree_clear;
   input wire [PRODUCTS*LF_DSEL_W-1:0] tree_digits;
   input wire [PRODUCTS*HK_S_W-1:0] tree_state;
   input wire [WORDS*W-1:0] tree_words;
@@ -62,7 +60,6 @@ module hk_lf_tree (
           .clk        (clk),
           .rst_n      (rst_n),
           .prod_load  (tree_load),
-          .prod_clear (tree_clear),
           .prod_digits(tree_digits[p*LF_DSEL_W+:LF_DSEL_W]),
           .prod_state (tree_state[p*HK_S_W+:HK_S_W]),
           .prod_rows  (operands[p*LF_ROWS*W+:LF_ROWS*W])

@@ -3,6 +3,7 @@ LF_CORE_RTL := rtl/hk_copy_reg.v rtl/hk_lf.v rtl/hk_lf_seg.v rtl/hk_lf_xterm.v r
                rtl/hk_lf_prod.v rtl/hk_lf_csa.v rtl/hk_stab.v rtl/hk_qz_sign.v \
                dv/unit/lf_core/hk_lf_cset_stub.sv
 LF_CORE_SVA := dv/checkers/hk_lf_sva.sv dv/checkers/hk_lf_bind.sv dv/checkers/hk_restart_sva.sv \
+               dv/checkers/hk_lf_core_sva.sv dv/checkers/hk_lf_core_bind.sv \
                dv/checkers/hk_stab_sva.sv dv/checkers/hk_stab_bind.sv
 LF_CORE_SRC := $(LF_CORE_RTL) $(LF_CORE_SVA) dv/unit/lf_core/tb_hk_lf.sv
 LF_CORE_GEN := python3 $(CURDIR)/dv/unit/lf_core/make_vectors.py --out vectors.txt

@@ -1,0 +1,2 @@
+// Attach the loop core tree checker
+bind hk_lf_core hk_lf_core_sva u_sva (.*);
