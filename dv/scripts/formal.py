@@ -5,12 +5,11 @@ import concurrent.futures
 import os
 import pathlib
 import re
-import resource
 import shutil
-import signal
-import subprocess
 import sys
 import time
+
+from run_group import run_group
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
@@ -30,27 +29,13 @@ TOOLS = ["sby", "yosys", "yosys-smtbmc", "bitwuzla", "yices-smt2"]
 MEMORY_LIMIT = 9_000_000 * 1024
 
 
-def limit_memory():
-    resource.setrlimit(resource.RLIMIT_AS, (MEMORY_LIMIT, MEMORY_LIMIT))
-
-
 def run_task(folder, sby_file, task, work, time_limit):
     log = work.with_suffix(".log")
     start = time.monotonic()
-    # sby runs in its own process group, so a time-out also ends its solvers
-    with open(log, "w") as out:
-        proc = subprocess.Popen(["sby", "-f", "-d", str(work), sby_file, task],
-                                cwd=ROOT / "dv" / "formal" / folder, stdout=out,
-                                stderr=subprocess.STDOUT, preexec_fn=limit_memory,
-                                start_new_session=True, env={**os.environ, "TMPDIR": "/tmp"})
-        try:
-            code = proc.wait(timeout=time_limit)
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            code = None
+    code, text = run_group(["sby", "-f", "-d", str(work), sby_file, task],
+                           ROOT / "dv" / "formal" / folder, timeout=time_limit, log=log,
+                           memory_limit=MEMORY_LIMIT, env={**os.environ, "TMPDIR": "/tmp"})
     seconds = time.monotonic() - start
-    text = log.read_text(errors="replace")
     done = [line for line in text.splitlines() if " DONE (" in line]
     if code is None:
         verdict = f"TIMEOUT after {time_limit} s"
