@@ -335,8 +335,9 @@ After reset both sets are all zero with ``THR = 2^23`` and mask zero.
 Preparation writes only the set named by ``reg_prep_set``.
 
 The expansion engine is ``hk_lf_engine`` at four lanes and ``hk_lf_eng_slot``
-at one lane. Both engines issue their passes through the same pieces, so a
-change to the bank format, the pass terms or the pass datapath is made once:
+at one lane. Both engines issue their passes through the same pieces and share
+the preparation sequence, so a change to the bank format, the pass terms, the
+pass datapath or the handshake is made once:
 
 .. list-table::
    :header-rows: 1
@@ -357,12 +358,15 @@ change to the bank format, the pass terms or the pass datapath is made once:
    * - ``hk_lf_eng_thr``
      - both
      - row sums and the threshold search, with ``thr_sg_over`` when SG exceeds the THR found
+   * - ``hk_lf_eng_ctl``
+     - both
+     - preparation sequence around the work of each slot (drain of the pass datapath, threshold search, next slot or done) and ``lf_prep_busy``, ``lf_prep_done``, ``lf_prep_error``
    * - ``hk_lf_eng_cause``
      - both
      - one flag per error condition from the request on, and ``lf_prep_cause`` at the end of the preparation
    * - ``hk_lf_eng_slot_ctl``
      - one lane
-     - controller, which walks the slots, runs, steps and phases
+     - slot, run, step, phase and row counters of the work of a slot
    * - ``hk_lf_eng_slot_next``
      - one lane
      - next run of a slot and its start vector

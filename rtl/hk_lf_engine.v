@@ -40,11 +40,11 @@ module hk_lf_engine (
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_d;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
-  output reg lf_prep_busy;
-  output reg lf_prep_done;
-  output reg lf_prep_error;
+  output wire lf_prep_busy;
+  output wire lf_prep_done;
+  output wire lf_prep_error;
   output wire [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
-  output reg eng_clear;
+  output wire eng_clear;
   output wire eng_wr_en;
   output wire [HK_ENG_FAM_W-1:0] eng_wr_family;
   output wire [HK_ENG_INDEX_W-1:0] eng_wr_index;
@@ -52,13 +52,6 @@ module hk_lf_engine (
   output wire eng_final;
   output wire [HK_S_W-1:0] eng_thr;
   output wire [HK_STATES-1:0] eng_mask;
-
-  // Controller states
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_RUN = 3'd1;
-  localparam [2:0] ST_DRAIN = 3'd2;
-  localparam [2:0] ST_THR = 3'd3;
-  localparam [2:0] ST_FINAL = 3'd4;
 
   // Step schedule, by phase of the decision
   localparam [HK_ENG_PHASE_W-1:0] PH_OUT_LOW = 4'd0;
@@ -73,9 +66,6 @@ module hk_lf_engine (
   // The low half of c' s leaves hk_lf_eng_sum exactly in PH_OUT_HIGH and the high
   // half exactly in PH_CONV_OUT, so both are taken from the sum port without a
   // holding register. Moving a phase or HK_ENG_LAT breaks this.
-
-  localparam integer DRAIN_W = 4;
-  localparam [DRAIN_W-1:0] DRAIN_END = HK_ENG_LAT + 4'd1;
 
   // Bank fields and format check
   wire [HK_ENG_RUN_W-1:0] state_count;
@@ -99,14 +89,13 @@ module hk_lf_engine (
       .bank_step_high(bank_step_high)
   );
 
-  // Controller registers
-  reg [2:0] eng_state;
+  // Run, step and phase counters
   reg [HK_ENG_RUN_W-1:0] run_index;
   reg [HK_ENG_STEP_W-1:0] step_index;
   reg [HK_ENG_PHASE_W-1:0] phase;
-  reg [DRAIN_W-1:0] drain_count;
-  reg thr_start;
 
+  wire work_begin;
+  wire work_active;
   wire run_input;
   wire [HK_ENG_STEP_W-1:0] step_last;
   wire run_last;
@@ -115,7 +104,7 @@ module hk_lf_engine (
   assign run_input = run_index == state_count;
   assign step_last = run_input ? HK_ENG_INPUT_STEP_LAST : HK_ENG_STATE_STEP_LAST;
   assign run_last  = run_input;
-  assign step_end  = eng_state == ST_RUN && phase == PH_END;
+  assign step_end  = work_active && phase == PH_END;
 
   // Recorded words of this step
   wire rec_state;
@@ -234,7 +223,7 @@ module hk_lf_engine (
     issue_extra = {HK_ENG_ACC_W{1'b0}};
     issue_overflow = 1'b0;
 
-    if (eng_state == ST_RUN) begin
+    if (work_active) begin
       if (phase == PH_OUT_LOW || phase == PH_OUT_HIGH) begin
         // c' s over two resonators
         issue_valid = 1'b1;
@@ -312,6 +301,7 @@ module hk_lf_engine (
   assign eng_wr_data = sum_value[HK_K_W-1:0];
 
   // Row sums and threshold
+  wire thr_start;
   wire thr_done;
   wire thr_found;
   wire thr_sg_over;
@@ -333,105 +323,65 @@ module hk_lf_engine (
       .eng_thr      (eng_thr)
   );
 
-  assign eng_final = eng_state == ST_FINAL;
-  assign eng_mask  = state_mask;
+  assign eng_mask = state_mask;
 
-  // Controller
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eng_state <= ST_IDLE;
-      run_index <= {HK_ENG_RUN_W{1'b0}};
-      step_index <= {HK_ENG_STEP_W{1'b0}};
-      phase <= {HK_ENG_PHASE_W{1'b0}};
-      drain_count <= {DRAIN_W{1'b0}};
-      thr_start <= 1'b0;
-      lf_prep_busy <= 1'b0;
-      lf_prep_done <= 1'b0;
-      lf_prep_error <= 1'b0;
-      eng_clear <= 1'b0;
-    end else begin
-      lf_prep_done <= 1'b0;
-      eng_clear <= 1'b0;
-      thr_start <= 1'b0;
-      if (state_error || const_error) begin
-        lf_prep_error <= 1'b1;
-      end
+  // Preparation sequence, a single slot
+  wire work_end;
+  // The end of the threshold search only moves the slot count of the one-lane engine
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire thr_en;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-      case (eng_state)
-        ST_IDLE: begin
-          if (reg_prep_start) begin
-            eng_state <= ST_RUN;
-            run_index <= {HK_ENG_RUN_W{1'b0}};
-            step_index <= {HK_ENG_STEP_W{1'b0}};
-            phase <= {HK_ENG_PHASE_W{1'b0}};
-            lf_prep_busy <= 1'b1;
-            lf_prep_error <= bank_digit_low || bank_step_high;
-            eng_clear <= 1'b1;
-          end
-        end
+  assign work_end = step_end && step_index == step_last && run_last;
 
-        ST_RUN: begin
-          if (phase != PH_END) begin
-            phase <= phase + 1'b1;
-          end else begin
-            phase <= {HK_ENG_PHASE_W{1'b0}};
-            if (step_index != step_last) begin
-              step_index <= step_index + 1'b1;
-            end else if (!run_last) begin
-              step_index <= {HK_ENG_STEP_W{1'b0}};
-              run_index  <= run_index + 1'b1;
-            end else begin
-              eng_state   <= ST_DRAIN;
-              drain_count <= {DRAIN_W{1'b0}};
-            end
-          end
-        end
-
-        ST_DRAIN: begin
-          drain_count <= drain_count + 1'b1;
-          if (drain_count == DRAIN_END) begin
-            eng_state <= ST_THR;
-            thr_start <= 1'b1;
-          end
-        end
-
-        ST_THR: begin
-          if (thr_done) begin
-            eng_state <= ST_FINAL;
-          end
-        end
-
-        default: begin
-          eng_state <= ST_IDLE;
-          lf_prep_busy <= 1'b0;
-          lf_prep_done <= 1'b1;
-          if (!thr_found || thr_sg_over) begin
-            lf_prep_error <= 1'b1;
-          end
-        end
-      endcase
-    end
-  end
-
-  // Error cause, taken with done
-  wire prep_accept;
-
-  assign prep_accept = eng_state == ST_IDLE && reg_prep_start;
-
-  hk_lf_eng_cause u_cause (
+  hk_lf_eng_ctl u_seq (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cause_clear   (prep_accept),
+      .reg_prep_start(reg_prep_start),
       .bank_digit_low(bank_digit_low),
       .bank_step_high(bank_step_high),
       .state_error   (state_error),
       .const_error   (const_error),
-      .thr_check     (eng_final),
+      .work_end      (work_end),
+      .slot_more     (1'b0),
+      .thr_done      (thr_done),
       .thr_found     (thr_found),
       .thr_sg_over   (thr_sg_over),
-      .cause_final   (eng_final),
-      .lf_prep_cause (lf_prep_cause)
+      .lf_prep_busy  (lf_prep_busy),
+      .lf_prep_done  (lf_prep_done),
+      .lf_prep_error (lf_prep_error),
+      .lf_prep_cause (lf_prep_cause),
+      .eng_clear     (eng_clear),
+      .work_begin    (work_begin),
+      .work_active   (work_active),
+      .thr_start     (thr_start),
+      .eng_thr_en    (thr_en),
+      .eng_final     (eng_final)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_index  <= {HK_ENG_RUN_W{1'b0}};
+      step_index <= {HK_ENG_STEP_W{1'b0}};
+      phase      <= {HK_ENG_PHASE_W{1'b0}};
+    end else if (work_begin) begin
+      run_index  <= {HK_ENG_RUN_W{1'b0}};
+      step_index <= {HK_ENG_STEP_W{1'b0}};
+      phase      <= {HK_ENG_PHASE_W{1'b0}};
+    end else if (work_active) begin
+      if (phase != PH_END) begin
+        phase <= phase + 1'b1;
+      end else begin
+        phase <= {HK_ENG_PHASE_W{1'b0}};
+        if (step_index != step_last) begin
+          step_index <= step_index + 1'b1;
+        end else if (!run_last) begin
+          step_index <= {HK_ENG_STEP_W{1'b0}};
+          run_index  <= run_index + 1'b1;
+        end
+      end
+    end
+  end
 
   // State vector update at the end of a step, or the start vector of the next run
   always @(posedge clk or negedge rst_n) begin
@@ -444,7 +394,7 @@ module hk_lf_engine (
         next_p[sum_index[1:0]*HK_ENG_W+:HK_ENG_W] <= sum_value[HK_ENG_W-1:0];
       end
 
-      if ((eng_state == ST_IDLE && reg_prep_start) || (step_end && step_index == step_last)) begin
+      if (work_begin || (step_end && step_index == step_last)) begin
         state_p <= init_p;
         state_q <= init_q;
       end else if (step_end) begin

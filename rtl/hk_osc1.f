@@ -12,6 +12,7 @@ rtl/hk_lf_cset.v
 rtl/hk_lf_eng_bank.v
 rtl/hk_lf_eng_cause.v
 rtl/hk_lf_eng_csa.v
+rtl/hk_lf_eng_ctl.v
 rtl/hk_lf_eng_rows.v
 rtl/hk_lf_eng_slot.v
 rtl/hk_lf_eng_slot_ctl.v
