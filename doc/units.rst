@@ -592,8 +592,8 @@ bound. Most copies drive a few hundred loads, and the largest drives 8,784
      - 1
      - 40
    * - ``hk_lf_xterm``
-     - 6
-     - 2,384, 8,784, 1,168, 1,088, 752 and 1,112, one per register stage
+     - 1
+     - 7, into a flush register whose flags zero the section outputs at D = 3, 2, 1 and 0 (197, 325, 325 and 116 loads). The stages in front of the outputs run without a clear
    * - ``hk_lf_core``
      - 15
      - 21 (lane bookkeeping), 638 (output registers), 1 (state pair), 208 per base tree, 52 to 208 per state tree

@@ -1,9 +1,10 @@
 // x-term section. Each block entering at D = 7 is multiplied by the h and G
-// constants of every target that takes it as a source: its own base values,
-// the base values of the next three blocks and the next chain state. Each
-// partial sum is rounded once and then delayed until the tree of its target
-// block runs at D = 3. A swap in the source block is applied here, because
-// it decides which lanes and which set each sum uses.
+// constants of every target that takes it as a source (its own base values,
+// the base values of the next three blocks and the next chain state), and each
+// partial sum is rounded once and delayed until the tree of its target block
+// runs at D = 3. A swap in the source block is applied here, because it decides
+// which lanes and which set each sum uses. A sync load clears only the section
+// outputs, in the cycles that still carry blocks from before the load.
 module hk_lf_xterm (
     clk,
     rst_n,
@@ -49,30 +50,35 @@ module hk_lf_xterm (
   input wire [2*HK_HTAPS*HK_K_W-1:0] cset_h;
   input wire [2*LF_SET_WORDS*HK_K_W-1:0] cset_g;
   output reg [XBLOCK_W-1:0] xt_x_d3;
-  output wire [BBLOCK_W-1:0] xt_own_d3;
+  output reg [BBLOCK_W-1:0] xt_own_d3;
   output reg [BBLOCK_W-1:0] xt_t1_d2;
   output reg [BBLOCK_W-1:0] xt_t2_d1;
   output reg [BBLOCK_W-1:0] xt_t3_d0;
   output reg [SBLOCK_W-1:0] xt_st_d2;
   output reg [SBLOCK_W-1:0] xt_st_d1;
 
-  // Restart copies, one for each register stage
-  localparam integer RESTART_COPIES = 6;
+  // Restart copy and flush flags
+  // stale[d] is set while the registers at D = d hold a block from before the
+  // load, and flush[d] zeroes the outputs loaded at D = d. Zeroing only the
+  // outputs gives the values of a cleared pipeline, because zero x words give
+  // zero products, sums and rounded terms.
+  localparam integer FIRST_D = HK_D_XT - 1;
 
-  wire [RESTART_COPIES-1:0] restart_copy;
-  wire time_restart = restart_copy[0];
+  wire time_restart;
+  reg [FIRST_D:1] stale;
+  wire [FIRST_D:0] flush = {(FIRST_D + 1) {time_restart}} | {1'b0, stale};
 
-  genvar copy;
-  generate
-    for (copy = 0; copy < RESTART_COPIES; copy = copy + 1) begin : restart
-      hk_copy_reg u_copy (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .copy_d(time_restart_early),
-          .copy_q(restart_copy[copy])
-      );
-    end
-  endgenerate
+  hk_copy_reg u_restart (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .copy_d(time_restart_early),
+      .copy_q(time_restart)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stale <= {FIRST_D{1'b0}};
+    else stale <= flush[FIRST_D:1];
+  end
 
   wire set_after = seg_set_d7 ^ seq_swap_valid;
   wire [HK_LANES-1:0] swap_from = {HK_LANES{1'b1}} << seq_swap_lane;
@@ -130,10 +136,6 @@ module hk_lf_xterm (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      x_d6  <= {XBLOCK_W{1'b0}};
-      kh_d6 <= {HSLOTS * HK_K_W{1'b0}};
-      kg_d6 <= {GSLOTS * HK_K_W{1'b0}};
-    end else if (time_restart) begin
       x_d6  <= {XBLOCK_W{1'b0}};
       kh_d6 <= {HSLOTS * HK_K_W{1'b0}};
       kg_d6 <= {GSLOTS * HK_K_W{1'b0}};
@@ -238,12 +240,6 @@ module hk_lf_xterm (
       ph_carry_d5 <= {HSLOTS * LF_ACC_W{1'b0}};
       pg_d5       <= {GSLOTS * LF_PROD_W{1'b0}};
       pg_carry_d5 <= {GSLOTS * LF_PROD_W{1'b0}};
-    end else if (restart_copy[1]) begin
-      x_d5        <= {XBLOCK_W{1'b0}};
-      ph_d5       <= {HSLOTS * LF_ACC_W{1'b0}};
-      ph_carry_d5 <= {HSLOTS * LF_ACC_W{1'b0}};
-      pg_d5       <= {GSLOTS * LF_PROD_W{1'b0}};
-      pg_carry_d5 <= {GSLOTS * LF_PROD_W{1'b0}};
     end else begin
       x_d5        <= x_d6;
       ph_d5       <= ph_sum_next;
@@ -295,29 +291,16 @@ module hk_lf_xterm (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      x_d4  <= {XBLOCK_W{1'b0}};
-      ah_d4 <= {HSUMS * LF_ACC_W{1'b0}};
-      ag_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
-    end else if (restart_copy[2]) begin
-      x_d4  <= {XBLOCK_W{1'b0}};
-      ah_d4 <= {HSUMS * LF_ACC_W{1'b0}};
-      ag_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
-    end else begin
-      x_d4  <= x_d5;
-      ah_d4 <= ah_next;
-      ag_d4 <= ag_next;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+      x_d4        <= {XBLOCK_W{1'b0}};
+      ah_d4       <= {HSUMS * LF_ACC_W{1'b0}};
       ah_carry_d4 <= {HSUMS * LF_ACC_W{1'b0}};
-      ag_carry_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
-    end else if (restart_copy[3]) begin
-      ah_carry_d4 <= {HSUMS * LF_ACC_W{1'b0}};
+      ag_d4       <= {HK_STATES * LF_PROD_W{1'b0}};
       ag_carry_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
     end else begin
+      x_d4        <= x_d5;
+      ah_d4       <= ah_next;
       ah_carry_d4 <= ah_carry_next;
+      ag_d4       <= ag_next;
       ag_carry_d4 <= ag_carry_next;
     end
   end
@@ -350,60 +333,74 @@ module hk_lf_xterm (
   endgenerate
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [HSUMS*HK_B_W-1:0] xh_d3;
-  reg [SBLOCK_W-1:0] xt_st_d3;
-  reg [BBLOCK_W-1:0] xt_t2_d2;
-  reg [BBLOCK_W-1:0] xt_t3_d2;
-  reg [BBLOCK_W-1:0] xt_t3_d1;
+  // Terms of the next three blocks and the chain state
+  reg [3*BBLOCK_W-1:0] xh_d3;
+  reg [  SBLOCK_W-1:0] xt_st_d3;
+  reg [  BBLOCK_W-1:0] xt_t2_d2;
+  reg [  BBLOCK_W-1:0] xt_t3_d2;
+  reg [  BBLOCK_W-1:0] xt_t3_d1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      xt_x_d3  <= {XBLOCK_W{1'b0}};
-      xh_d3    <= {HSUMS * HK_B_W{1'b0}};
+      xh_d3    <= {3 * BBLOCK_W{1'b0}};
       xt_st_d3 <= {SBLOCK_W{1'b0}};
-    end else if (restart_copy[4]) begin
-      xt_x_d3  <= {XBLOCK_W{1'b0}};
-      xh_d3    <= {HSUMS * HK_B_W{1'b0}};
-      xt_st_d3 <= {SBLOCK_W{1'b0}};
+      xt_t2_d2 <= {BBLOCK_W{1'b0}};
+      xt_t3_d2 <= {BBLOCK_W{1'b0}};
+      xt_t3_d1 <= {BBLOCK_W{1'b0}};
     end else begin
-      xt_x_d3  <= x_d4;
-      xh_d3    <= xh_next;
+      xh_d3    <= xh_next[BBLOCK_W+:3*BBLOCK_W];
       xt_st_d3 <= xg_next;
+      xt_t2_d2 <= xh_d3[BBLOCK_W+:BBLOCK_W];
+      xt_t3_d2 <= xh_d3[2*BBLOCK_W+:BBLOCK_W];
+      xt_t3_d1 <= xt_t3_d2;
     end
   end
 
-  assign xt_own_d3 = xh_d3[0+:BBLOCK_W];
+  // Outputs at D = 3
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xt_x_d3   <= {XBLOCK_W{1'b0}};
+      xt_own_d3 <= {BBLOCK_W{1'b0}};
+    end else if (flush[3]) begin
+      xt_x_d3   <= {XBLOCK_W{1'b0}};
+      xt_own_d3 <= {BBLOCK_W{1'b0}};
+    end else begin
+      xt_x_d3   <= x_d4;
+      xt_own_d3 <= xh_next[0+:BBLOCK_W];
+    end
+  end
 
-  // Delay to the tree cycle of each target
+  // Outputs delayed to the tree cycle of each target
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xt_t1_d2 <= {BBLOCK_W{1'b0}};
-      xt_t2_d2 <= {BBLOCK_W{1'b0}};
-      xt_t2_d1 <= {BBLOCK_W{1'b0}};
-      xt_t3_d2 <= {BBLOCK_W{1'b0}};
-      xt_t3_d1 <= {BBLOCK_W{1'b0}};
-      xt_t3_d0 <= {BBLOCK_W{1'b0}};
       xt_st_d2 <= {SBLOCK_W{1'b0}};
-      xt_st_d1 <= {SBLOCK_W{1'b0}};
-    end else if (restart_copy[5]) begin
+    end else if (flush[2]) begin
       xt_t1_d2 <= {BBLOCK_W{1'b0}};
-      xt_t2_d2 <= {BBLOCK_W{1'b0}};
-      xt_t2_d1 <= {BBLOCK_W{1'b0}};
-      xt_t3_d2 <= {BBLOCK_W{1'b0}};
-      xt_t3_d1 <= {BBLOCK_W{1'b0}};
-      xt_t3_d0 <= {BBLOCK_W{1'b0}};
       xt_st_d2 <= {SBLOCK_W{1'b0}};
+    end else begin
+      xt_t1_d2 <= xh_d3[0+:BBLOCK_W];
+      xt_st_d2 <= xt_st_d3;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xt_t2_d1 <= {BBLOCK_W{1'b0}};
+      xt_st_d1 <= {SBLOCK_W{1'b0}};
+    end else if (flush[1]) begin
+      xt_t2_d1 <= {BBLOCK_W{1'b0}};
       xt_st_d1 <= {SBLOCK_W{1'b0}};
     end else begin
-      xt_t1_d2 <= xh_d3[BBLOCK_W+:BBLOCK_W];
-      xt_t2_d2 <= xh_d3[2*BBLOCK_W+:BBLOCK_W];
       xt_t2_d1 <= xt_t2_d2;
-      xt_t3_d2 <= xh_d3[3*BBLOCK_W+:BBLOCK_W];
-      xt_t3_d1 <= xt_t3_d2;
-      xt_t3_d0 <= xt_t3_d1;
-      xt_st_d2 <= xt_st_d3;
       xt_st_d1 <= xt_st_d2;
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) xt_t3_d0 <= {BBLOCK_W{1'b0}};
+    else if (flush[0]) xt_t3_d0 <= {BBLOCK_W{1'b0}};
+    else xt_t3_d0 <= xt_t3_d1;
   end
 
 endmodule

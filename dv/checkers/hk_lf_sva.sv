@@ -112,6 +112,18 @@ module hk_lf_sva (
     a_restart_masks_state :
     assert property (@(posedge clk) disable iff (!rst_n)
         seg_rv_d3[0] && time_phase && !time_restart |=> lf_state_valid && lf_state == '0);
+
+    // The blocks at D = 7 to 4 in the restart cycle are flushed, so the
+    // x word and the own-block terms read zero for four cycles after it
+    logic [3:0] flushed;
+
+    always_ff @(posedge clk or negedge rst_n)
+      if (!rst_n) flushed <= '0;
+      else flushed <= {flushed[2:0], time_restart};
+
+    a_load_flushes_xterm :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        |flushed |-> xt_x_d3 == '0 && xt_own_d3 == '0);
   end
 
   // Ranges the thresholds guarantee
