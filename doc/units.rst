@@ -560,7 +560,7 @@ bound. Most copies drive a few hundred loads, and the largest drives 8,784
      - loads per copy
    * - ``hk_seq``
      - 1
-     - 1,015
+     - 39
    * - ``hk_ing``
      - 1
      - 446

@@ -28,6 +28,10 @@ module hk_ing (
   /* verilator lint_on UNUSEDPARAM */
   `include "hk_ing_defs.vh"
 
+  localparam integer TIME_ORDER_W = HK_TIME_W;
+
+  `include "hk_time_order.vh"
+
   input wire clk;
   input wire rst_n;
 
@@ -62,6 +66,16 @@ module hk_ing (
   localparam [ING_PTR_W-1:0] ING_TWO_ROWS = 2;
   localparam [ING_IDX_W-1:0] ING_REACH = {{(ING_IDX_W - 2) {1'b0}}, ING_REACH_SLOTS};
   localparam [ING_PTR_W:0] ING_CAPACITY = HK_FIFO_DEPTH[ING_PTR_W:0];
+  localparam [ING_SLOT_LOG2-1:0] ING_SLOT_START = {ING_SLOT_LOG2{1'b0}};
+
+  // Slot order, taken as the order of the first sample time of each slot
+  function automatic slot_before;
+    input [ING_IDX_W-1:0] slot_a;
+    input [ING_IDX_W-1:0] slot_b;
+    begin
+      slot_before = time_before({slot_a, ING_SLOT_START}, {slot_b, ING_SLOT_START});
+    end
+  endfunction
 
   // Input stage
   reg                        ing_head_next;
@@ -145,28 +159,23 @@ module hk_ing (
       (ing_mode == ING_MODE_OPEN) && (ing_live_count == 0) &&
       (ing_expect_slot == ing_release_idx);
 
-  // Beat classification. Times and slots wrap, so every order test takes the
-  // sign of a difference instead of an unsigned compare.
+  // Beat classification
   wire [ING_IDX_W-1:0] ing_start_idx_s1 = ing_start_s1[HK_TIME_W-1:ING_SLOT_LOG2];
   wire ing_misaligned_s1 = |ing_start_s1[ING_SLOT_LOG2-1:0];
-  wire [HK_TIME_W-1:0] ing_horizon_gap_s1 = ing_start_s1 - {ing_horizon_s1, ing_time_low_s1};
-  wire ing_beyond_s1 = !ing_horizon_gap_s1[HK_TIME_W-1];
+  wire ing_beyond_s1 = !time_before(ing_start_s1, {ing_horizon_s1, ing_time_low_s1});
   wire ing_new_s1 = ing_valid_s1 && ing_head_s1;
   wire ing_drop_s1 = ing_new_s1 && (ing_misaligned_s1 || ing_beyond_s1);
   wire ing_continue_s1 = ing_valid_s1 && !ing_head_s1 && (ing_mode == ING_MODE_OPEN);
   wire [ING_IDX_W-1:0] ing_slot_s1 = ing_head_s1 ? ing_start_idx_s1 : ing_next_slot;
-  wire [ING_IDX_W-1:0] ing_owed_gap_s1 = ing_next_slot - ing_expect_slot;
-  wire ing_owed_s1 = ing_owed_gap_s1[ING_IDX_W-1];
+  wire ing_owed_s1 = slot_before(ing_next_slot, ing_expect_slot);
   wire ing_match_s1 = ing_next_slot == ing_expect_slot;
   wire ing_silent_s1 = ing_continue_s1 && (ing_owed_s1 || (ing_match_s1 && ing_underflow_now));
   wire ing_keep_s1 = (ing_new_s1 && !ing_drop_s1) || (ing_continue_s1 && !ing_silent_s1);
   wire ing_store_s1 = ing_keep_s1 && !ing_load;
-  wire [ING_IDX_W-1:0] ing_mark_gap_s1 = ing_mark - ing_start_idx_s1;
-  wire [ING_IDX_W-1:0] ing_burst_gap_s1 = ing_burst_mark - ing_next_slot;
-  wire [ING_IDX_W-1:0] ing_reach_gap_s1 = ing_slot_s1 - ing_earliest_s1;
-  wire ing_behind_s1 = ing_head_s1 ? (ing_mark_valid && !ing_mark_gap_s1[ING_IDX_W-1]) :
-      (ing_burst_mark_valid && !ing_burst_gap_s1[ING_IDX_W-1]);
-  wire ing_doomed_s1 = ing_reach_gap_s1[ING_IDX_W-1] || ing_behind_s1;
+  wire ing_behind_mark_s1 = ing_mark_valid && !slot_before(ing_mark, ing_start_idx_s1);
+  wire ing_behind_burst_s1 = ing_burst_mark_valid && !slot_before(ing_burst_mark, ing_next_slot);
+  wire ing_behind_s1 = ing_head_s1 ? ing_behind_mark_s1 : ing_behind_burst_s1;
+  wire ing_doomed_s1 = slot_before(ing_slot_s1, ing_earliest_s1) || ing_behind_s1;
   wire ing_flush_beat_s1 = ing_valid_s1 &&
       ((ing_keep_s1 && ing_load) || (!ing_head_s1 && (ing_mode == ING_MODE_FLUSH)));
   wire [ING_PTR_W-1:0] ing_rows_s1 = !ing_store_s1 ? {ING_PTR_W{1'b0}} :

@@ -63,21 +63,19 @@ module hk_seq (
   parameter integer SEQ_QDEPTH = HK_QDEPTH;
   parameter integer SEQ_TIME_W = HK_TIME_W;
 
+  localparam integer TIME_ORDER_W = SEQ_TIME_W;
+
+  `include "hk_time_order.vh"
+
   localparam integer LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam integer LANE_SHIFT = $clog2(LANES);
   localparam [LANE_W-1:0] LANE_MASK = LANES[LANE_W-1:0] - 1'b1;
   localparam integer DITH_LEVEL_W = 4;
-  localparam [SEQ_TIME_W+31:0] LEAD_AHEAD_WIDE = {{SEQ_TIME_W{1'b0}}, HK_MIN_LEAD + 2 * LANES};
-  localparam [SEQ_TIME_W+31:0] LEAD_PREV_WIDE = {{SEQ_TIME_W{1'b0}}, HK_MIN_LEAD};
-  localparam [SEQ_TIME_W+31:0] POP_AHEAD_WIDE = {
-    {SEQ_TIME_W{1'b0}}, LANES * (HK_SEQ_POP_AHEAD_CYC + 1)
-  };
-  localparam [SEQ_TIME_W+31:0] SPACING_WIDE = {{SEQ_TIME_W{1'b0}}, HK_SPACING};
-  localparam [SEQ_TIME_W-1:0] LEAD_AHEAD = LEAD_AHEAD_WIDE[SEQ_TIME_W-1:0];
-  localparam [SEQ_TIME_W-1:0] LEAD_PREV = LEAD_PREV_WIDE[SEQ_TIME_W-1:0];
-  localparam [SEQ_TIME_W-1:0] POP_AHEAD = POP_AHEAD_WIDE[SEQ_TIME_W-1:0];
+  localparam [SEQ_TIME_W-1:0] LEAD_AHEAD = time_samples(HK_MIN_LEAD + 2 * LANES);
+  localparam [SEQ_TIME_W-1:0] LEAD_PREV = time_samples(HK_MIN_LEAD);
+  localparam [SEQ_TIME_W-1:0] POP_AHEAD = time_samples(LANES * (HK_SEQ_POP_AHEAD_CYC + 1));
   localparam [SEQ_TIME_W-1:LANE_SHIFT] CMD_NEXT_BLOCKS = 2;
-  localparam [SEQ_TIME_W-1:0] SPACING = SPACING_WIDE[SEQ_TIME_W-1:0];
+  localparam [SEQ_TIME_W-1:0] SPACING = time_samples(HK_SPACING);
   localparam [HK_QLEVEL_W-1:0] QUEUE_FULL = SEQ_QDEPTH[HK_QLEVEL_W-1:0];
   localparam [HK_QLEVEL_W-1:0] QUEUE_ONE = 1;
   localparam [HK_CMD_TYPE_W-1:0] TYPE_RETUNE = HK_CMD_RETUNE[HK_CMD_TYPE_W-1:0];
@@ -157,19 +155,6 @@ module hk_seq (
   );
 
   integer type_index;
-
-  // Time order
-  // Times wrap, so a is before b when a - b is negative as a signed word.
-  // The sign bit costs one carry chain, like a plain compare.
-  function automatic time_before;
-    input [SEQ_TIME_W-1:0] time_a;
-    input [SEQ_TIME_W-1:0] time_b;
-    reg [SEQ_TIME_W-1:0] difference;
-    begin
-      difference  = time_a - time_b;
-      time_before = difference[SEQ_TIME_W-1];
-    end
-  endfunction
 
   // Stage times for the next cycle
   // Each register is one add on a time input, and each is wrong for a cycle
@@ -286,24 +271,34 @@ module hk_seq (
   end
 
   // Last accepted times
+  // Only the valid bits clear on a restart. A time is read only under its
+  // valid bit, so it loads on every accepted push, also in a restart cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_last_valid <= 1'b0;
-      seq_last_time  <= {SEQ_TIME_W{1'b0}};
       seq_next_valid <= {HK_SEQ_TYPES{1'b0}};
-      for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
-        seq_next_time[type_index] <= {SEQ_TIME_W{1'b0}};
-      end
     end else if (time_restart) begin
       seq_last_valid <= 1'b0;
       seq_next_valid <= {HK_SEQ_TYPES{1'b0}};
     end else if (push_accept) begin
       seq_last_valid <= 1'b1;
-      seq_last_time  <= reg_cmd_time;
+      for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
+        if (reg_cmd_type == type_index[HK_CMD_TYPE_W-1:0]) seq_next_valid[type_index] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_last_time <= {SEQ_TIME_W{1'b0}};
+      for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
+        seq_next_time[type_index] <= {SEQ_TIME_W{1'b0}};
+      end
+    end else if (push_accept) begin
+      seq_last_time <= reg_cmd_time;
       for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
         if (reg_cmd_type == type_index[HK_CMD_TYPE_W-1:0]) begin
-          seq_next_valid[type_index] <= 1'b1;
-          seq_next_time[type_index]  <= reg_cmd_time + SPACING;
+          seq_next_time[type_index] <= reg_cmd_time + SPACING;
         end
       end
     end
@@ -319,7 +314,7 @@ module hk_seq (
       seq_wr_arg1_s1  <= {HK_SEQ_ARG1_W{1'b0}};
     end else begin
       seq_wr_valid_s1 <= push_keep;
-      if (push_keep) begin
+      if (push_accept) begin
         seq_wr_type_s1 <= reg_cmd_type;
         seq_wr_time_s1 <= reg_cmd_time;
         seq_wr_arg0_s1 <= reg_cmd_arg0;
@@ -344,9 +339,11 @@ module hk_seq (
     end
   end
 
-  wire queue_write = seq_wr_valid_s1 & ~time_restart;
+  // The queue entries take no restart. The level and the staging valid bits
+  // clear on it, so whatever a restart cycle writes or shifts is never read.
+  wire queue_write = seq_wr_valid_s1;
   wire head_due = time_before(queue_time[0], seq_pop_limit);
-  wire queue_pop = (seq_level != {HK_QLEVEL_W{1'b0}}) & head_due & ~head_stage_busy & ~time_restart;
+  wire queue_pop = (seq_level != {HK_QLEVEL_W{1'b0}}) & head_due & ~head_stage_busy;
 
   genvar entry;
   generate
@@ -403,25 +400,40 @@ module hk_seq (
     end
   end
 
+  reg [HK_SEQ_TYPES-1:0] stage_load;
+
+  always @(*) begin
+    for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
+      stage_load[type_index] = queue_pop & (queue_type[0] == type_index[HK_CMD_TYPE_W-1:0]);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid <= {HK_SEQ_TYPES{1'b0}};
+    end else if (time_restart) begin
+      stage_valid <= {HK_SEQ_TYPES{1'b0}};
+    end else begin
+      for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
+        if (stage_load[type_index]) stage_valid[type_index] <= 1'b1;
+        else if (stage_match[type_index]) stage_valid[type_index] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
         stage_time[type_index] <= {SEQ_TIME_W{1'b0}};
         stage_arg0[type_index] <= {HK_SEQ_ARG0_W{1'b0}};
         stage_arg1[type_index] <= {HK_SEQ_ARG1_W{1'b0}};
       end
-    end else if (time_restart) begin
-      stage_valid <= {HK_SEQ_TYPES{1'b0}};
     end else begin
       for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
-        if (queue_pop & (queue_type[0] == type_index[HK_CMD_TYPE_W-1:0])) begin
-          stage_valid[type_index] <= 1'b1;
-          stage_time[type_index]  <= queue_time[0];
-          stage_arg0[type_index]  <= queue_arg0[0];
-          stage_arg1[type_index]  <= queue_arg1[0];
-        end else if (stage_match[type_index]) begin
-          stage_valid[type_index] <= 1'b0;
+        if (stage_load[type_index]) begin
+          stage_time[type_index] <= queue_time[0];
+          stage_arg0[type_index] <= queue_arg0[0];
+          stage_arg1[type_index] <= queue_arg1[0];
         end
       end
     end
@@ -487,11 +499,14 @@ module hk_seq (
 
   assign seq_swap_reject = swap_check_q & ~reg_ready;
 
+  wire swap_start = swap_check_q & reg_ready;
+  wire swap_fly_end = swap_fly_q & (swap_count == COUNT_ZERO);
+  wire swap_post_end = swap_post_q & (swap_count == COUNT_ZERO);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       swap_fly_q  <= 1'b0;
       swap_post_q <= 1'b0;
-      swap_count  <= COUNT_ZERO;
       swap_tap_q  <= 1'b0;
       swap_done_q <= 1'b0;
     end else if (time_restart) begin
@@ -500,20 +515,30 @@ module hk_seq (
       swap_tap_q  <= 1'b0;
       swap_done_q <= 1'b0;
     end else begin
-      swap_tap_q  <= swap_fly_q & (swap_count == COUNT_ZERO);
-      swap_done_q <= swap_post_q & (swap_count == COUNT_ZERO);
-      if (swap_check_q & reg_ready) begin
+      swap_tap_q  <= swap_fly_end;
+      swap_done_q <= swap_post_end;
+      if (swap_start) begin
         swap_fly_q <= 1'b1;
-        swap_count <= SWAP_FLY_LOAD;
-      end else if (swap_fly_q & (swap_count == COUNT_ZERO)) begin
+      end else if (swap_fly_end) begin
         swap_fly_q  <= 1'b0;
         swap_post_q <= 1'b1;
-        swap_count  <= SWAP_POST_LOAD;
-      end else if (swap_post_q & (swap_count == COUNT_ZERO)) begin
+      end else if (swap_post_end) begin
         swap_post_q <= 1'b0;
-      end else if (swap_fly_q | swap_post_q) begin
-        swap_count <= swap_count - 1'b1;
       end
+    end
+  end
+
+  // The countdowns take no restart, because they are read only under their
+  // flags. The same holds for mute and dither below.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_count <= COUNT_ZERO;
+    end else if (swap_start) begin
+      swap_count <= SWAP_FLY_LOAD;
+    end else if (swap_fly_end) begin
+      swap_count <= SWAP_POST_LOAD;
+    end else if ((swap_fly_q | swap_post_q) & ~swap_post_end) begin
+      swap_count <= swap_count - 1'b1;
     end
   end
 
@@ -544,48 +569,66 @@ module hk_seq (
   reg [HK_SEQ_COUNT_W-1:0] dith_count;
   reg dith_tap_q;
 
+  // The mute and dither ports still skip a restart cycle, so they hold the
+  // last command through a sync.
+  wire mute_start = stage_match[TYPE_MUTE];
+  wire mute_fly_end = mute_fly_q & (mute_count == COUNT_ZERO);
+  wire mute_port_load = mute_start & ~time_restart;
+  wire dith_start = stage_match[TYPE_DITHER];
+  wire dith_fly_end = dith_fly_q & (dith_count == COUNT_ZERO);
+  wire dith_port_load = dith_start & ~time_restart;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mute_fly_q      <= 1'b0;
-      mute_count      <= COUNT_ZERO;
-      mute_tap_q      <= 1'b0;
-      seq_mute_lane   <= {LANE_W{1'b0}};
-      seq_mute_on     <= 1'b0;
-      dith_fly_q      <= 1'b0;
-      dith_count      <= COUNT_ZERO;
-      dith_tap_q      <= 1'b0;
-      seq_dith_lane   <= {LANE_W{1'b0}};
-      seq_dith_enable <= 1'b0;
-      seq_dith_level  <= {DITH_LEVEL_W{1'b0}};
+      mute_fly_q <= 1'b0;
+      mute_tap_q <= 1'b0;
+      dith_fly_q <= 1'b0;
+      dith_tap_q <= 1'b0;
     end else if (time_restart) begin
       mute_fly_q <= 1'b0;
       mute_tap_q <= 1'b0;
       dith_fly_q <= 1'b0;
       dith_tap_q <= 1'b0;
     end else begin
-      mute_tap_q <= mute_fly_q & (mute_count == COUNT_ZERO);
-      if (stage_match[TYPE_MUTE]) begin
-        mute_fly_q    <= 1'b1;
-        mute_count    <= MUTE_FLY_LOAD;
+      mute_tap_q <= mute_fly_end;
+      if (mute_start) mute_fly_q <= 1'b1;
+      else if (mute_fly_end) mute_fly_q <= 1'b0;
+
+      dith_tap_q <= dith_fly_end;
+      if (dith_start) dith_fly_q <= 1'b1;
+      else if (dith_fly_end) dith_fly_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mute_count <= COUNT_ZERO;
+      dith_count <= COUNT_ZERO;
+    end else begin
+      if (mute_start) mute_count <= MUTE_FLY_LOAD;
+      else if (mute_fly_q & ~mute_fly_end) mute_count <= mute_count - 1'b1;
+
+      if (dith_start) dith_count <= DITH_FLY_LOAD;
+      else if (dith_fly_q & ~dith_fly_end) dith_count <= dith_count - 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_mute_lane   <= {LANE_W{1'b0}};
+      seq_mute_on     <= 1'b0;
+      seq_dith_lane   <= {LANE_W{1'b0}};
+      seq_dith_enable <= 1'b0;
+      seq_dith_level  <= {DITH_LEVEL_W{1'b0}};
+    end else begin
+      if (mute_port_load) begin
         seq_mute_lane <= stage_time[TYPE_MUTE][LANE_W-1:0] & LANE_MASK;
         seq_mute_on   <= stage_arg0[TYPE_MUTE][0];
-      end else if (mute_fly_q & (mute_count == COUNT_ZERO)) begin
-        mute_fly_q <= 1'b0;
-      end else if (mute_fly_q) begin
-        mute_count <= mute_count - 1'b1;
       end
-
-      dith_tap_q <= dith_fly_q & (dith_count == COUNT_ZERO);
-      if (stage_match[TYPE_DITHER]) begin
-        dith_fly_q      <= 1'b1;
-        dith_count      <= DITH_FLY_LOAD;
+      if (dith_port_load) begin
         seq_dith_lane   <= stage_time[TYPE_DITHER][LANE_W-1:0] & LANE_MASK;
         seq_dith_enable <= stage_arg0[TYPE_DITHER][0];
         seq_dith_level  <= stage_arg0[TYPE_DITHER][7:4];
-      end else if (dith_fly_q & (dith_count == COUNT_ZERO)) begin
-        dith_fly_q <= 1'b0;
-      end else if (dith_fly_q) begin
-        dith_count <= dith_count - 1'b1;
       end
     end
   end

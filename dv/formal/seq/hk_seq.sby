@@ -22,6 +22,7 @@ prep -top hk_seq_fv
 [files]
 ../../../rtl/include/hk_defs.vh
 ../../../rtl/include/hk_seq_defs.vh
+../../../rtl/include/hk_time_order.vh
 ../../../rtl/hk_copy_reg.v
 ../../../rtl/hk_seq.v
 hk_seq_fv.sv
