@@ -142,9 +142,9 @@ top.
      - input of 0.999 at gain 1.0, three episodes in one run
    * - C5
      - sync pulse while a command is pending
-     - ``tx4_sync_pending``, ``tx4_cmd_timing``, ``tx4_two_instance``, ``tx4_push_sync``, ``osc1_sync_pending``
+     - ``tx4_sync_pending``, ``tx4_cmd_timing``, ``tx4_two_instance``, ``tx4_push_sync``, ``osc1_sync_pending``, ``tx4_sync_repeat``, ``osc1_sync_repeat``
      - B, R
-     - load with a command queued, staged and in flight, with a swap pending
+     - load with a command queued, staged and in flight, with a swap pending. Loads from 4 cycles apart to past the longest pipeline, each with a command at a rotating distance
    * - C6
      - times compare by their difference modulo 2^64 across the wrap of the timebase, in the command checks, the execution rule, the ingress horizon and late rules and the dither origin
      - ``tx4_wrap``, ``py:dv/model/tests/test_top_model.py``

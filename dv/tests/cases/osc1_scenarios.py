@@ -799,6 +799,270 @@ def osc1_reset(rng):
     return finish(sc, 800)
 
 
+# Sync loads in quick succession
+
+class Order:
+    """A command for a train epoch, delta samples after the last sample before the next load."""
+
+    def __init__(self, kind, arg0=0, delta=0, at_load=False):
+        self.kind = kind
+        self.arg0 = arg0
+        self.delta = delta
+        self.at_load = at_load
+
+
+class LoadTrain:
+    """Armed sync loads at planned cycles, with the APB accesses packed between them.
+
+    SYNC_ARM for the next load is written first in every epoch, then a new
+    SYNC_LOAD_LO when it fits, then the command of the epoch. A push must
+    begin inside its epoch, because it is checked in that timebase.
+    """
+
+    def __init__(self, sc, rng, value, running):
+        self.sc = sc
+        self.rng = rng
+        self.apb = sc.next_apb
+        self.value = value
+        self.running = list(running)
+        self.muted = False
+        self.written = {}
+        self.loads = []
+        self.pushes = []
+        self.epochs = 0
+
+    def access(self, addr, data, earliest=0, latest=None, read=False):
+        cycle = max(self.apb, earliest)
+        if latest is not None and cycle > latest:
+            return None
+        if read:
+            self.sc.read(addr, cycle=cycle)
+        else:
+            self.sc.write(addr, data, cycle=cycle)
+        self.apb = cycle + top.APB_SPAN
+        return cycle
+
+    def run(self, first, lengths, command=None):
+        """Loads at first and after each of lengths, returns the last load cycle."""
+        sc = self.sc
+        loads = [first]
+        for length in lengths:
+            loads.append(loads[-1] + length)
+        for addr, data in ((rg.SYNC_LOAD_LO, self.value), (rg.CTRL, 0x1)):
+            if self.access(addr, data, latest=first - 6) is None:
+                raise ValueError("no room to arm the load at cycle %d" % first)
+        sc.sync(first - SYNC_TO_LOAD)
+        for index, load in enumerate(loads):
+            value = self.value
+            sc.timeline.loads.append((load, value))
+            sc.timeline.loads.sort()
+            self.loads.append(load)
+            following = loads[index + 1] if index + 1 < len(loads) else None
+            order = command(self, load, following) if command else None
+            if order is not None and order.at_load:
+                self.push(order, load, following)
+            if following is not None:
+                if self.access(rg.CTRL, 0x1, load - 4, following - 6) is None:
+                    raise ValueError("no room to arm the load at cycle %d" % following)
+                sc.sync(following - SYNC_TO_LOAD)
+                new = value + 0x10000 + 16 * self.rng.randint(0, 255)
+                if self.access(rg.SYNC_LOAD_LO, new, load - 4, following - 6) is not None:
+                    self.value = new
+            if order is not None and not order.at_load:
+                self.push(order, load, following)
+            if following is not None and self.epochs % 4 == 0:
+                self.access(rg.DITHER_SEED, self.rng.randint(1, 0x7FFFFFFF), latest=following - 8)
+            self.epochs += 1
+        sc.next_apb = max(sc.next_apb, self.apb)
+        return loads[-1]
+
+    def push(self, order, load, following):
+        value = self.sc.timeline.t_sync(load)
+        writes = [(rg.CMD_ARG0, order.arg0)] if self.written.get(rg.CMD_ARG0) != order.arg0 else []
+        count = len(writes) + 1
+        if order.at_load:
+            setup = load - 1
+            if self.apb + top.APB_SPAN * count > setup:
+                raise ValueError("no room for the push at the load cycle %d" % load)
+        else:
+            setup = max(self.apb + top.APB_SPAN * count, load - 1)
+            if following is not None and setup > following - 8:
+                return None
+        earliest = value + setup + 1 - load + sq.MIN_LEAD
+        last = None if following is None else value + following - 1 - load
+        if order.at_load:
+            time = value + sq.MIN_LEAD + order.delta
+        elif last is None:
+            time = earliest + order.delta
+        else:
+            time = max(last + order.delta, earliest)
+        if order.kind == sq.OSC:
+            slot = (order.arg0 >> 4) & 3
+            time += (slot - ot.slot_of(time, value, self.sc.slots)) % self.sc.slots
+        if time >> 32:
+            raise ValueError("command time %x needs CMD_TIME_HI" % time)
+        for addr, data in [(rg.CMD_TIME_LO, time)] + writes:
+            self.access(addr, data)
+            self.written[addr] = data
+        self.access(rg.CMD_PUSH, order.kind, earliest=setup)
+        distance = None if last is None else time - last
+        if distance is None or distance <= 0:
+            if order.kind == sq.MUTE:
+                self.muted = bool(order.arg0 & 1)
+            if order.kind == sq.OSC:
+                self.running[(order.arg0 >> 4) & 3] = bool(order.arg0 & 1)
+        self.pushes.append((order.kind, distance))
+        order.time = time
+        return time
+
+
+REPEAT_DELTAS = (-20, -5, -1, 0, 1, 2, 3, 4, 5, 6, 7, 8, 13, 14, 15, 21, 22, 23, 30, 60)
+
+
+class CommandMix:
+    """One command per epoch, the types and distances to the load in rotation.
+
+    Long and short epochs alternate, so each keeps its own rotation of types.
+    A short epoch is too short for anything but the least lead.
+    """
+
+    def __init__(self, rng, kinds, deltas=REPEAT_DELTAS):
+        self.rng = rng
+        self.kinds = kinds
+        self.deltas = deltas
+        self.counts = [0, 0]
+        self.steps = {kind: 0 for kind in kinds}
+
+    def __call__(self, train, load, following):
+        group = int(following is None or following - load >= 100)
+        kind = self.kinds[self.counts[group] % len(self.kinds)]
+        self.counts[group] += 1
+        delta = 0
+        if group:
+            delta = self.deltas[7 * self.steps[kind] % len(self.deltas)]
+            self.steps[kind] += 1
+        rng = self.rng
+        if kind == sq.OSC:
+            slot = rng.randrange(train.sc.slots)
+            start = int(not train.running[slot] or rng.random() < 0.6)
+            return Order(kind, start | slot << 4, delta)
+        if kind == sq.DITHER:
+            return Order(kind, 1 | rng.randint(2, 6) << 4, delta)
+        if kind == sq.MUTE and train.muted:
+            return Order(kind, 0, -200)
+        return Order(kind, int(kind == sq.MUTE), delta)
+
+
+def sweep_lengths(rng, longest):
+    """Trains at the shortest spacings, then each spacing after a long epoch."""
+    lengths = []
+    for spacing in (4, 5, 6, 7):
+        lengths += [rng.randint(170, 190)] + [spacing] * (4 if spacing == 4 else 3)
+    for spacing in range(8, longest + 1):
+        lengths += [rng.randint(170, 190), spacing]
+    return lengths
+
+
+REPEAT_READS = (rg.STATUS, rg.IRQ_STATUS, ot.OSC_STATUS, rg.COUNTER_BASE + 4 * rg.COUNTERS.index("sync_load"),
+                CNT_CMD_FLUSH, CNT_SWAP_REJECT, CNT_OVERLOAD)
+
+
+def osc1_sync_repeat(rng):
+    """Armed sync loads from four cycles apart to past the command stage, with tones running.
+
+    Three trains run the load spacings: on stable tones while a bank with
+    tones beyond the stable amplitude is prepared, on that bank with overload
+    restarts every few samples while the stable bank is prepared again, and
+    with swaps at every distance from a load. Every epoch of a train has a
+    command whose sample lands at a rotating distance from the next load,
+    starts and stops of the oscillators among them.
+    """
+    sc, swap = tone_scenario(rng, 3)
+    times = start_all(sc, 3, swap + 300)
+    wait_for(sc, times[-1])
+    sc.push(sq.DITHER, sc.now() + 200, 1 | 4 << 4)
+
+    # stable tones, while bank 0 with overloading tones is prepared
+    loud = [(freq, 1.3, phase) for freq, _, phase in TONES]
+    program_bank(sc, 0, bank_image("o6"), tone_words(loud))
+    prep = sc.write(rg.CTRL, 0x2)
+    train = LoadTrain(sc, rng, 0x100000, (True, True, True))
+    mix = CommandMix(rng, (sq.OSC, sq.DITHER, sq.OSC, sq.MUTE))
+    train.run(sc.next_apb + 200, sweep_lengths(rng, 40), mix)
+    for addr in REPEAT_READS:
+        train.access(addr, 0, read=True)
+
+    # the overloading bank, swapped in with its sample in the last cycle before a load
+    first = max(train.apb + 20, prep.cycle + top.PREP_CYCLES + 20)
+    order = Order(sq.SWAP, 0, 0)
+    train.run(first, [200], lambda train, load, following: order if following else None)
+    swaps = [swap, order.time]
+    sc.next_apb = max(train.apb, first + 220)
+    prep = sc.write(rg.CTRL, 0x2)
+
+    # overload restarts every few samples, while bank 1 is prepared again
+    train.apb = max(train.apb, sc.next_apb)
+    train.written = {}
+    lengths = []
+    while sum(lengths) < top.PREP_CYCLES:
+        lengths += [rng.randint(170, 190), rng.randint(4, 40)]
+    train.run(sc.next_apb + 60, lengths, mix)
+    for addr in REPEAT_READS:
+        train.access(addr, 0, read=True)
+
+    # swaps at every distance from a load, the last one taken in the old timebase
+    first = max(train.apb + 20, prep.cycle + top.PREP_CYCLES + 20)
+    swap_orders = [Order(sq.SWAP, 0, delta) for delta in (60, 22, 14, 13, 8, 7, 6, 3, 1, 0)]
+    rounds = iter(swap_orders)
+
+    def swap_round(train, load, following):
+        if following is None:
+            slot = rng.randrange(3)
+            return Order(sq.OSC, 1 | slot << 4, 0, at_load=True)
+        if following - load >= 100:
+            return next(rounds)
+        return mix(train, load, following)
+
+    lengths = []
+    for short in (4, 9, 13, 17, 22, 30, 37, 41, 6, 5):
+        lengths += [rng.randint(170, 190), short]
+    train.run(first, lengths + [4, 5, 90], swap_round)
+    swaps.append(swap_orders[-1].time)
+    sc.next_apb = max(sc.next_apb, train.apb + 300)
+    for addr in REPEAT_READS:
+        sc.read(addr)
+    finish(sc, 200)
+    sc.loads = list(train.loads)
+    sc.swaps = swaps
+    sc.pushes = train.pushes
+    sc.verify = repeat_checks
+    return sc
+
+
+def repeat_checks(sc, model):
+    """What the model run of osc1_sync_repeat shows of its plan, and where it misses it."""
+    messages = []
+    loads = [epoch.first_cycle for epoch in model.epochs if epoch.kind == "load"]
+    if loads != sc.loads:
+        messages.append("loads at %s, planned at %s" % (loads, sc.loads))
+    swaps = sorted(command.time for epoch in model.epochs for command in epoch.commands
+                   if command.kind == sq.SWAP and not command.undone)
+    if swaps != sorted(sc.swaps):
+        messages.append("swaps taken at %s, planned at %s" % (swaps, sc.swaps))
+    spacings = [b - a for a, b in zip(sc.loads, sc.loads[1:])]
+    print("sync loads: %d, spacings from %d cycles, %d of them below 45" % (
+        len(sc.loads), min(spacings), sum(1 for s in spacings if s < 45)))
+    names = dict(sq.NAMES)
+    names[sq.OSC] = "oscillator"
+    for kind in ot.TYPES:
+        distances = [d for k, d in sc.pushes if k == kind and d is not None]
+        taken = sum(1 for d in distances if d <= 0)
+        counted = sum(1 for d in distances if d >= ot.STAGE[kind])
+        print("%s pushes: %d taken before a load, %d undone after their stage, %d flushed ahead of it" % (
+            names[kind], taken, len(distances) - taken - counted, counted))
+    return messages
+
+
 def check_accesses(scenario):
     """Every access ends as its note says, so a scenario slip is not taken as a result."""
     failed = False
@@ -840,6 +1104,9 @@ def main():
         if time not in model.overload_restarts:
             print("command at %d is not on an overload restart" % time)
             failed = True
+    for message in getattr(scenario, "verify", lambda *_: [])(scenario, model):
+        print(message)
+        failed = True
     if getattr(scenario, "expect_overloads", False) and overloads == 0:
         print("no overload restart in a scenario made for them")
         failed = True

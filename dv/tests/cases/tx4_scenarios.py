@@ -1588,6 +1588,420 @@ def tx4_wrap(rng):
     return sc
 
 
+# Sync loads in quick succession
+
+class Timeline:
+    """t_out of a cycle from the sync loads placed so far."""
+
+    def __init__(self):
+        self.loads = [(6, 0)]
+
+    def add(self, cycle, value):
+        self.loads.append((cycle, value))
+        self.loads.sort()
+
+    def epoch(self, cycle):
+        return max(entry for entry in self.loads if entry[0] <= cycle)
+
+    def time_of(self, cycle):
+        return time_of(cycle, *self.epoch(cycle))
+
+
+class Order:
+    """A command for a train epoch, delta samples after the last sample before the next load."""
+
+    def __init__(self, kind, arg0=0, arg1=0, delta=0, at_load=False):
+        self.kind = kind
+        self.arg0 = arg0
+        self.arg1 = arg1
+        self.delta = delta
+        self.at_load = at_load
+
+
+def cut_stream(sc, cycle):
+    """Bursts end at a load cycle: later bursts go, and an open one ends on its next beat."""
+    beats = sc.beats
+    for index, beat in enumerate(beats):
+        if beat.earliest >= cycle:
+            break
+    else:
+        return
+    if index > 0 and not beats[index - 1].last:
+        beats[index].last = True
+        beats[index].earliest = cycle
+        index += 1
+    del beats[index:]
+
+
+class LoadTrain:
+    """Armed sync loads at planned cycles, with the APB accesses packed between them.
+
+    The accesses are placed as densely as the APB allows. SYNC_ARM for the
+    next load is written first in each epoch, then a new SYNC_LOAD_LO when it
+    fits, then the command of the epoch, whose push must begin inside the
+    epoch to be checked in its timebase.
+    """
+
+    def __init__(self, sc, rng, line, value):
+        self.sc = sc
+        self.rng = rng
+        self.line = line
+        self.apb = sc.next_apb
+        self.value = value
+        self.written = {}
+        self.stream_free = sc.beats[-1].earliest + 1 if sc.beats else 0
+        self.loads = []
+        self.muted = False
+        self.epochs = 0
+        self.pushes = []
+
+    def access(self, addr, data, earliest=0, latest=None, read=False):
+        cycle = max(self.apb, earliest)
+        if latest is not None and cycle > latest:
+            return None
+        if read:
+            self.sc.read(addr, cycle=cycle)
+        else:
+            self.sc.write(addr, data, cycle=cycle)
+        self.apb = cycle + top.APB_SPAN
+        return cycle
+
+    def run(self, first, lengths, command=None, amplitude=0.45, fresh_value=True):
+        """Loads at first and after each of lengths, returns the last load cycle."""
+        loads = [first]
+        for length in lengths:
+            loads.append(loads[-1] + length)
+        for addr, data in ((rg.SYNC_LOAD_LO, self.value), (rg.CTRL, 0x1)):
+            if self.access(addr, data, latest=first - 6) is None:
+                raise ValueError("no room to arm the load at cycle %d" % first)
+        self.sc.sync(first - 5)
+        for index, load in enumerate(loads):
+            value = self.value
+            self.line.add(load, value)
+            self.loads.append(load)
+            following = loads[index + 1] if index + 1 < len(loads) else None
+            order = command(self, load, following) if command else None
+            if order is not None and order.at_load:
+                self.push(order, load, following)
+            if following is not None:
+                if self.access(rg.CTRL, 0x1, load - 4, following - 6) is None:
+                    raise ValueError("no room to arm the load at cycle %d" % following)
+                self.sc.sync(following - 5)
+                if fresh_value:
+                    new = value + 0x10000 + 16 * self.rng.randint(0, 255)
+                    if self.access(rg.SYNC_LOAD_LO, new, load - 4, following - 6) is not None:
+                        self.value = new
+            if order is not None and not order.at_load:
+                self.push(order, load, following)
+            if following is not None:
+                self.settings(following)
+                self.burst(load, value, following, amplitude)
+            self.epochs += 1
+        self.sc.next_apb = max(self.sc.next_apb, self.apb)
+        return loads[-1]
+
+    def settings(self, following):
+        """Every third epoch a new NCO phase or dither seed for the next load."""
+        if self.epochs % 3:
+            return
+        if self.epochs % 2:
+            self.access(rg.NCO_PHASE0, self.rng.getrandbits(32), latest=following - 8)
+        else:
+            self.access(rg.DITHER_SEED, self.rng.randint(1, 0x7FFFFFFF), latest=following - 8)
+
+    def push(self, order, load, following):
+        value = self.line.epoch(load)[1]
+        writes = [(addr, data) for addr, data in ((rg.CMD_ARG0, order.arg0), (rg.CMD_ARG1, order.arg1))
+                  if self.written.get(addr) != data]
+        count = len(writes) + 1
+        if order.at_load:
+            setup = load - 1
+            if self.apb + top.APB_SPAN * count > setup:
+                raise ValueError("no room for the push at the load cycle %d" % load)
+        else:
+            setup = max(self.apb + top.APB_SPAN * count, load - 1)
+            if following is not None and setup > following - 8:
+                return None
+        earliest = value + 4 * (setup + 1 - load) + sq.MIN_LEAD
+        if order.at_load:
+            time = value + sq.MIN_LEAD + order.delta
+        elif following is None:
+            time = earliest + order.delta
+        else:
+            time = value + 4 * (following - 1 - load) + order.delta
+            if time < earliest:
+                time = earliest + (time - earliest) % 4
+        if time >> 32:
+            raise ValueError("command time %x needs CMD_TIME_HI" % time)
+        for addr, data in [(rg.CMD_TIME_LO, time)] + writes:
+            self.access(addr, data)
+            self.written[addr] = data
+        self.access(rg.CMD_PUSH, order.kind, earliest=setup)
+        distance = None if following is None else time - (value + 4 * (following - 1 - load))
+        if order.kind == sq.MUTE and (distance is None or distance <= 3):
+            self.muted = bool(order.arg0 & 1)
+        self.pushes.append((order.kind, distance))
+        order.time = time
+        return time
+
+    def burst(self, load, value, following, amplitude):
+        """One beat every fourth cycle for the slots of the epoch, a few more at times."""
+        head = max(load + 1, self.stream_free)
+        first = -(-(head + 5 - load) // 4)
+        count = max(1, (following - load - 1) // 4 - first + 1 + self.rng.choice((-1, 0, 1, 1, 2)))
+        gaps = [0] + [3] * (count - 1)
+        if count > 6 and self.rng.random() < 0.3:
+            # a beat six cycles late underflows, and the two after it catch up
+            late = self.rng.randint(1, count - 4)
+            gaps[late] += 6
+            gaps[late + 1] = gaps[late + 2] = 0
+        self.sc.burst(head, value + 128 + 16 * first, tone_samples(self.rng, count, amplitude), gaps)
+        self.stream_free = self.sc.beats[-1].earliest + 1
+
+
+REPEAT_DELTAS = (-40, -9, -4, -1, 0, 2, 3, 4, 5, 7, 12, 16, 27, 28, 29, 31, 52, 55, 56, 57, 60,
+                 80, 87, 88, 89, 100, 130)
+
+
+class CommandMix:
+    """One command per epoch, the types and distances to the load in rotation."""
+
+    def __init__(self, rng, center, kinds, deltas=REPEAT_DELTAS):
+        self.rng = rng
+        self.center = center
+        self.kinds = kinds
+        self.deltas = deltas
+        self.counts = [0, 0]
+        self.steps = {kind: 0 for kind in kinds}
+
+    def __call__(self, train, load, following):
+        # Long and short epochs alternate, so each keeps its own rotation of
+        # types. A short epoch is too short for anything but the least lead.
+        group = int(following is None or following - load >= 48)
+        kind = self.kinds[self.counts[group] % len(self.kinds)]
+        self.counts[group] += 1
+        delta = 0
+        if group:
+            delta = self.deltas[7 * self.steps[kind] % len(self.deltas)]
+            self.steps[kind] += 1
+        rng = self.rng
+        if kind == sq.RETUNE:
+            offset = rng.choice((-0.0006, -0.0003, 0.0003, 0.0006))
+            return Order(kind, ftw(self.center + offset),
+                         (self.steps[kind] % 2) << 16 | rng.randint(0, 0xFFFF), delta)
+        if kind == sq.GAIN:
+            return Order(kind, rng.randint(0x4000, 0x6000), 0, delta)
+        if kind == sq.DITHER:
+            return Order(kind, 1 | rng.randint(3, 8) << 4, 0, delta)
+        if kind == sq.MUTE and train.muted:
+            return Order(kind, 0, 0, -64)
+        return Order(kind, 1 if kind == sq.MUTE else 0, 0, delta)
+
+
+def sweep_lengths(rng, longest=44):
+    """Trains at the shortest spacings, then each spacing after a long epoch."""
+    lengths = []
+    for spacing in (4, 5, 6, 7):
+        lengths += [rng.randint(60, 72)] + [spacing] * (4 if spacing == 4 else 3)
+    for spacing in range(8, longest + 1):
+        lengths += [rng.randint(60, 72), spacing]
+    return lengths
+
+
+def overload_flags(sc, until):
+    """Cycles that flag an overload in a single model pass up to cycle until."""
+    cycles = sc.cycles
+    sc.cycles = until
+    model = top.Top(sc)
+    model.overload_cycles = set()
+    model.run_control()
+    model.run_data()
+    sc.cycles = cycles
+    return sorted(model.overload_cycles)
+
+
+def overload_train(train, first, offsets, beats=150):
+    """Loads that come offset cycles after an overload flag, one for each offset.
+
+    Every epoch has the same load value, settings and full-scale burst, so the
+    loop overloads at the same distance from each load and one model run finds
+    it. The beat left over from the burst before is taken in the load cycle.
+    """
+    sc = train.sc
+    value = train.value
+    samples = [(int(0.999 * FULL * math.cos(0.05 * n)), int(0.999 * FULL * math.sin(0.05 * n)))
+               for n in range(beats)]
+    gaps = [0] + [3] * (beats - 1)
+
+    cut_stream(sc, first)
+    train.run(first, [], fresh_value=False)
+    sc.burst(first + 4, value + 176, samples, gaps)
+    flags = [cycle for cycle in overload_flags(sc, first + 4 * beats) if cycle >= first]
+    if not flags:
+        raise RuntimeError("no overload after the load at cycle %d" % first)
+    distance = flags[0] - first
+
+    load = first
+    meets = []
+    for offset in offsets:
+        following = load + distance + offset
+        if train.access(rg.CTRL, 0x1, load - 4, following - 6) is None:
+            raise ValueError("no room to arm the load at cycle %d" % following)
+        sc.sync(following - 5)
+        cut_stream(sc, following)
+        train.line.add(following, value)
+        train.loads.append(following)
+        sc.burst(following + 4, value + 176, samples, gaps)
+        meets.append((following, offset))
+        load = following
+    train.stream_free = sc.beats[-1].earliest + 1
+    sc.next_apb = max(sc.next_apb, train.apb)
+    return meets
+
+
+def epoch_stream(sc, rng, train, end_cycle, amplitude=0.45, cut=True):
+    """Bursts of the last epoch of a train up to end_cycle, ended there by the next load."""
+    cycle = max(train.stream_free, train.loads[-1] + 1)
+    load, value = train.line.epoch(cycle)
+    slot = slot_after(time_of(cycle, load, value), 100)
+    stream_after(sc, rng, cycle, slot, end_cycle, amplitude, load, value)
+    if cut:
+        cut_stream(sc, end_cycle)
+    train.stream_free = sc.beats[-1].earliest + 1
+
+
+REPEAT_READS = (rg.STATUS, rg.IRQ_STATUS, CNT_SYNC_LOAD, CNT_SYNC_UNARMED, CNT_CMD_FLUSH, CNT_ING_FLUSH,
+                CNT_LATE, CNT_UNDERFLOW, 0x090, 0x0A8)
+
+
+def tx4_sync_repeat(rng):
+    """Armed sync loads from four cycles apart to past the longest pipeline, under traffic.
+
+    Three trains run the load spacings from 4 to 44 cycles: on the zero set
+    while bank 1 is prepared, on the order-8 bank of bank 1 after an overload
+    episode while bank 0 is prepared, and with swaps at every distance from a
+    load. Every epoch of a train has a burst of its own, and a command whose
+    sample lands at a rotating distance from the next load.
+    """
+    center, bank_a = designed("butter", 8, bandwidth=0.04)
+    bank_b = bank_image(WIDE_BANK_FILE)
+    sc = top.Scenario(100)
+    line = Timeline()
+    sc.write(rg.IRQ_ENABLE, 0x3FF)
+    sc.write(rg.DITHER_SEED, 0x3A5A5A)
+    program_bank(sc, 1, bank_a)
+    prep = sc.write(rg.CTRL, 0x2)
+    start = slot_after(time_of(sc.next_apb), 600)
+    push_all(sc, [(start, sq.GAIN, 0x5000, 0), (start, sq.RETUNE, ftw(center), 1 << 16 | 0x4000),
+                  (start + 64, sq.MUTE, 0, 0), (start + 130, sq.DITHER, 0x51, 0)])
+
+    # zero set, while bank 1 is prepared
+    first = cycle_of(start + 200)
+    stream(sc, rng, 10, start, first, 0.45)
+    cut_stream(sc, first)
+    train = LoadTrain(sc, rng, line, 0x100000)
+    mix = CommandMix(rng, center, (sq.RETUNE, sq.GAIN, sq.DITHER, sq.MUTE))
+    train.run(first, sweep_lengths(rng), mix)
+    for addr in REPEAT_READS:
+        train.access(addr, 0, read=True)
+
+    # bank 1 swapped in at the first slot after a load
+    first = max(train.apb + 40, prep.cycle + top.PREP_CYCLES + 20)
+    epoch_stream(sc, rng, train, first)
+    swaps = []
+    train.run(first, [], lambda *_: Order(sq.SWAP, delta=1, at_load=True))
+    swaps.append(train.value + sq.MIN_LEAD + 1)
+
+    # bank 0 prepared, and the gain raised for the overload episode
+    sc.next_apb = max(train.apb, first + 40)
+    program_bank(sc, 0, bank_b)
+    prep = sc.write(rg.CTRL, 0x2)
+    gain = slot_after(line.time_of(sc.next_apb), 200)
+    sc.push(sq.GAIN, gain, 0x7FFF)
+    first = cycle_of(gain, *line.epoch(first)) + 20
+    epoch_stream(sc, rng, train, first)
+    train.apb = max(train.apb, sc.next_apb)
+    train.written = {}
+    meets = overload_train(train, first, (1, 2, 3, 4, 5, 6))
+
+    # recovery at the usual gain, then the second train
+    sc.next_apb = max(sc.next_apb, train.stream_free)
+    load, value = line.epoch(sc.next_apb)
+    gain = slot_after(line.time_of(sc.next_apb), 200)
+    sc.push(sq.GAIN, gain, 0x5000)
+    train.written = {}
+    first = cycle_of(gain, load, value) + 200
+    epoch_stream(sc, rng, train, first)
+    train.apb = max(train.apb, sc.next_apb)
+    mix = CommandMix(rng, center, (sq.RETUNE, sq.GAIN, sq.DITHER, sq.MUTE))
+    train.run(first, sweep_lengths(rng), mix)
+    for addr in REPEAT_READS:
+        train.access(addr, 0, read=True)
+
+    # swaps at every distance from a load, the last one taken in the old timebase
+    first = max(train.apb + 40, prep.cycle + top.PREP_CYCLES + 20)
+    epoch_stream(sc, rng, train, first)
+    swap_orders = [Order(sq.SWAP, delta=delta) for delta in (130, 60, 31, 28, 27, 12, 5, 4, 1)]
+    rounds = iter(swap_orders)
+    # The last epoch but one pushes nothing, so the accesses of the retune
+    # pushed in the last load cycle fit ahead of it.
+    quiet = 40
+
+    def swap_round(train, load, following):
+        if following is None:
+            return Order(sq.RETUNE, ftw(center), 1 << 16 | 0x2468, 3, at_load=True)
+        if following - load >= 48:
+            return next(rounds)
+        if following - load == quiet:
+            return None
+        return Order(sq.RETUNE, ftw(center + 0.0003), rng.randint(0, 1) << 16, 0)
+
+    lengths = []
+    for short in (4, 9, 13, 17, 22, 30, 37, 41, 6):
+        lengths += [rng.randint(64, 72), short]
+    train.run(first, lengths + [4, 5, quiet], swap_round)
+    swaps.append(swap_orders[-1].time)
+    sc.next_apb = max(sc.next_apb, train.apb + 200)
+    for addr in REPEAT_READS + (rg.CTRL,):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 200
+    epoch_stream(sc, rng, train, sc.cycles, cut=False)
+
+    sc.loads = list(train.loads)
+    sc.overload_meets = meets
+    sc.swaps = swaps
+    sc.pushes = train.pushes
+    sc.verify = repeat_checks
+    return sc
+
+
+def repeat_checks(sc, model):
+    """What the model run of tx4_sync_repeat shows of its plan, and where it misses it."""
+    messages = []
+    loads = [epoch.first_cycle for epoch in model.epochs if epoch.kind == "load"]
+    if loads != sc.loads:
+        messages.append("loads at %s, planned at %s" % (loads, sc.loads))
+    # The model runs no block past the last lane-port cycle of an epoch, so it
+    # holds no flag of the last two cycles before a load.
+    for load, offset in sc.overload_meets:
+        if offset > 2 and load - offset not in model.overloads:
+            messages.append("the load at cycle %d is not %d cycles after an overload" % (load, offset))
+    swaps = sorted(command.time for epoch in model.epochs for command in epoch.commands
+                   if command.kind == sq.SWAP and not command.undone)
+    if swaps != sorted(sc.swaps):
+        messages.append("swaps taken at %s, planned at %s" % (swaps, sc.swaps))
+    spacings = [b - a for a, b in zip(sc.loads, sc.loads[1:])]
+    print("sync loads: %d, spacings from %d cycles, %d of them below 45" % (
+        len(sc.loads), min(spacings), sum(1 for s in spacings if s < 45)))
+    for kind in sorted(sq.NAMES):
+        distances = [d for k, d in sc.pushes if k == kind and d is not None]
+        taken = sum(1 for d in distances if d <= 3)
+        counted = sum(1 for d in distances if d >= 4 * sq.STAGE[kind])
+        print("%s pushes: %d taken before a load, %d undone after their stage, %d flushed ahead of it" % (
+            sq.NAMES[kind], taken, len(distances) - taken - counted, counted))
+    return messages
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test", nargs="?")
@@ -1625,6 +2039,9 @@ def main():
                     print("swap at %d is not in the block of an overload restart" % time)
                     failed = True
         print("overload restarts:", len(model.overloads))
+        for message in getattr(scenario, "verify", lambda *_: [])(scenario, model):
+            print(message)
+            failed = True
         if getattr(scenario, "pair_from", None) is not None:
             (out / "pair.txt").write_text("%d\n" % scenario.pair_from)
     print("wrote", args.test)
