@@ -597,6 +597,27 @@ def swap_round(sc, rng, lane, center, gain):
     return swap
 
 
+def bring_up(sc, rng, image, center, gain, lane, irq=0x1FF, seed=None, phase=1 << 16, during=None):
+    """Interrupts, carrier, gain and unmute, then bank 1 prepared and swapped in on a lane.
+
+    during(start) runs while the bank is prepared. Returns the first slot of
+    the carrier, the swap time and what during returned.
+    """
+    sc.write(rg.IRQ_ENABLE, irq)
+    if seed is not None:
+        sc.write(rg.DITHER_SEED, seed)
+    start = slot_after(time_of(sc.next_apb), 600)
+    push_all(sc, [(start, sq.GAIN, gain, 0), (start, sq.RETUNE, ftw(center), phase),
+                  (start + 64, sq.MUTE, 0, 0)])
+    program_bank(sc, 1, image)
+    result = None
+    if during is None:
+        prepare(sc)
+    else:
+        result = prepare_during(sc, lambda: during(start))
+    return start, swap_round(sc, rng, lane, center, gain), result
+
+
 def settings_rounds(sc, rng, center, rounds):
     """Retunes on lane 3, gain changes and dither changes on the other lanes."""
     for r in range(rounds):
@@ -614,17 +635,11 @@ def e2e_full(rng, first, second, lanes, amplitude=0.5):
     center_a, bank_a = designed(*first)
     center_b, bank_b = designed(*second)
     sc = top.Scenario(20000)
-    sc.write(rg.IRQ_ENABLE, 0x1FF)
-    sc.write(rg.DITHER_SEED, rng.randint(1, (1 << 31) - 1))
-    start = slot_after(time_of(sc.next_apb), 600)
-    push_all(sc, [(start, sq.GAIN, 0x5000, 0),
-                  (start, sq.RETUNE, ftw(center_a), 1 << 16 | 0x4000),
-                  (start + 64, sq.MUTE, 0, 0)])
 
     # bank A is prepared under traffic on the zero set
-    program_bank(sc, 1, bank_a)
-    prepare_during(sc, lambda: settings_rounds(sc, rng, center_a, 4))
-    swap = swap_round(sc, rng, lanes[0], center_a, 0x5000)
+    start, swap, _ = bring_up(sc, rng, bank_a, center_a, 0x5000, lanes[0],
+                              seed=rng.randint(1, (1 << 31) - 1), phase=1 << 16 | 0x4000,
+                              during=lambda _: settings_rounds(sc, rng, center_a, 4))
 
     # bank B goes into bank 0 once the swap has passed the lane port
     after_sample(sc, swap)
@@ -686,14 +701,8 @@ def swap_on_overload(rng, lanes, amplitude, gain):
     _, bank_b = designed("cheby2", 8, 0.4, 0.012)
     _, bank_refused = designed("cheby2", 6, refused=True)
     sc = top.Scenario(20000)
-    sc.write(rg.IRQ_ENABLE, 0x1FF)
-    start = slot_after(time_of(sc.next_apb), 600)
-    push_all(sc, [(start, sq.GAIN, gain, 0), (start, sq.RETUNE, ftw(center), 0),
-                  (start + 64, sq.MUTE, 0, 0)])
-    slot = stream(sc, rng, 10, start, sc.cycles, amplitude)
-    program_bank(sc, 1, bank_a)
-    prepare(sc)
-    swap = swap_round(sc, rng, 0, center, gain)
+    start, swap, slot = bring_up(sc, rng, bank_a, center, gain, 0, phase=0,
+                                 during=lambda start: stream(sc, rng, 10, start, sc.cycles, amplitude))
     placed = []
     for index, lane in enumerate(lanes):
         after_sample(sc, swap)
@@ -753,14 +762,7 @@ def tx4_center_edges(rng):
     high, bank_high = designed("ellip", 4, 0.48, 0.01)
     _, bank_wide = designed("cheby2", 8, 0.48, 0.01, refused=True)
     sc = top.Scenario(20000)
-    sc.write(rg.IRQ_ENABLE, 0x1FF)
-    sc.write(rg.DITHER_SEED, 0x5A5A5A)
-    start = slot_after(time_of(sc.next_apb), 600)
-    push_all(sc, [(start, sq.GAIN, 0x4000, 0), (start, sq.RETUNE, ftw(low), 1 << 16),
-                  (start + 64, sq.MUTE, 0, 0)])
-    program_bank(sc, 1, bank_low)
-    prepare(sc)
-    swap = swap_round(sc, rng, 1, low, 0x4000)
+    start, swap, _ = bring_up(sc, rng, bank_low, low, 0x4000, 1, seed=0x5A5A5A)
 
     # 0.48 at order 4
     after_sample(sc, swap)
@@ -809,16 +811,10 @@ def tx4_center_edges_o8(rng):
     _, bank_butter = designed("butter", 8, 0.02, 0.01)
     _, bank_cheby = designed("cheby1", 8, 0.02, 0.01)
     sc = top.Scenario(20000)
-    sc.write(rg.IRQ_ENABLE, 0x1FF)
-    sc.write(rg.DITHER_SEED, 0x3C3C3C)
-    start = slot_after(time_of(sc.next_apb), 600)
-    push_all(sc, [(start, sq.GAIN, EDGE_O8_GAIN, 0), (start, sq.RETUNE, ftw(center), 1 << 16),
-                  (start + 64, sq.MUTE, 0, 0)])
 
     # elliptic bank from the zero set
-    program_bank(sc, 1, bank_ellip)
-    prepare_during(sc, lambda: edge_retunes(sc, rng, center, 2))
-    swap = swap_round(sc, rng, 1, center, EDGE_O8_GAIN)
+    start, swap, _ = bring_up(sc, rng, bank_ellip, center, EDGE_O8_GAIN, 1, seed=0x3C3C3C,
+                              during=lambda _: edge_retunes(sc, rng, center, 2))
 
     # Butterworth bank, prepared under traffic
     after_sample(sc, swap)
@@ -884,13 +880,7 @@ def tx4_sync_pending(rng):
     center, bank = designed("butter", 8)
     _, other = designed("ellip", 6)
     sc = top.Scenario(20000)
-    sc.write(rg.IRQ_ENABLE, 0x3FF)
-    start = slot_after(time_of(sc.next_apb), 600)
-    push_all(sc, [(start, sq.GAIN, 0x5000, 0), (start, sq.RETUNE, ftw(center), 1 << 16),
-                  (start + 64, sq.MUTE, 0, 0)])
-    program_bank(sc, 1, bank)
-    prepare(sc)
-    swap = swap_round(sc, rng, 2, center, 0x5000)
+    start, swap, _ = bring_up(sc, rng, bank, center, 0x5000, 2, irq=0x3FF)
     after_sample(sc, swap)
     program_bank(sc, 0, other)
     prepare_during(sc, lambda: settings_rounds(sc, rng, center, 3))
@@ -1416,14 +1406,7 @@ def tx4_bank_refuse(rng):
     _, supported = designed("ellip", 8, 0.48, 0.02)
     low_digit = dict(bank_start, A0=loop.encode_word([(1, -9)]))
     sc = top.Scenario(100)
-    sc.write(rg.IRQ_ENABLE, 0x3FF)
-    sc.write(rg.DITHER_SEED, 0x2B2B2B)
-    start = slot_after(time_of(sc.next_apb), 600)
-    push_all(sc, [(start, sq.GAIN, 0x4000, 0), (start, sq.RETUNE, ftw(high), 1 << 16),
-                  (start + 64, sq.MUTE, 0, 0)])
-    program_bank(sc, 1, bank_start)
-    prepare(sc)
-    swap = swap_round(sc, rng, 1, high, 0x4000)
+    start, swap, _ = bring_up(sc, rng, bank_start, high, 0x4000, 1, irq=0x3FF, seed=0x2B2B2B)
     after_sample(sc, swap)
 
     # refusals in bank 0, the first with its own settings round
