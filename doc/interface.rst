@@ -319,8 +319,10 @@ and the earliest pulse is the second edge after reset.
 If ``CTRL.SYNC_ARM`` is set at the cycle of the pulse, the pulse is armed:
 ``SYNC_ARM`` clears, the value of ``SYNC_LOAD`` at that cycle is captured as
 V, and the cycle that begins at edge k+4 has ``t_out = V``. That is the *load
-cycle*. A pulse while ``SYNC_ARM`` is clear, including one during the four
-cycles before a load, is counted in ``CNT_SYNC_UNARMED`` and ignored. An
+cycle*. A pulse while ``SYNC_ARM`` is clear is counted in
+``CNT_SYNC_UNARMED`` and ignored. So is a pulse at edges k+1 to k+3 of an
+armed pulse, even when software has set ``SYNC_ARM`` again by then. The load
+in flight is kept, and ``SYNC_ARM`` stays set for a later pulse. An
 armed load is counted in ``CNT_SYNC_LOAD`` and raises ``IRQ.SYNC_LOAD``.
 
 The load restarts the whole data path. At the start of the load cycle:

@@ -389,7 +389,10 @@ flags an overload. The carry-save halves of a base value are added in full
 before the compare, so the flag depends on the value alone. A flag in the
 cycle that decides block n restarts the loop at lane 0 of block n + 2, counts
 once in ``CNT_OVERLOAD`` and raises ``IRQ.OVERLOAD``. Flags of one cycle make
-one restart and one count. The thresholds guarantee that no state or base
+one restart and one count. A flag in one of the two cycles before a load cycle
+(see Sync in the interface specification) is not counted and raises no
+interrupt, because the blocks it tests are dropped by the load before they
+reach the lane port. The thresholds guarantee that no state or base
 register wraps. The restarted loop runs from sample 4n + 8, eight samples
 after the start of the flagged block, well inside the 64-sample recovery
 target.

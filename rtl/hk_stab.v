@@ -135,6 +135,8 @@ module hk_stab (
     else stab_restart <= flag;
   end
 
-  assign stab_overload = stab_restart;
+  // A restart in the last cycle before a load cycle only tests blocks that the
+  // load drops before they reach the lanes, so it is not counted.
+  assign stab_overload = stab_restart & ~time_restart;
 
 endmodule

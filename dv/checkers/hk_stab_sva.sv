@@ -115,7 +115,7 @@ module hk_stab_sva (
 
   // One count per restart
   a_overload_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) stab_overload == stab_restart);
+  assert property (@(posedge clk) disable iff (!rst_n) stab_overload == (stab_restart && !time_restart));
 
   // Restart copy
   assert property (@(posedge clk) disable iff (!rst_n) time_restart == $past(time_restart_early));

@@ -169,7 +169,7 @@ module hk_stab_fv #(
   // Restart and flag
   always_comb begin
     if (rst_n) begin
-      a_overload_pulse : assert (stab_overload == stab_restart);
+      a_overload_pulse : assert (stab_overload == (stab_restart && !time_restart));
       a_restart_source : assert (!stab_restart || (past_run && flag_q && !restart_q));
       if (past_run) begin
         a_restart_after_flag : assert (restart_q || stab_restart == flag_q);
