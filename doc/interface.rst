@@ -114,6 +114,14 @@ of ``clk`` after ``rst_n`` rises. While in reset ``pready`` and
 ``s_axis_tready`` are low, ``out_lane`` carries ``4'b0101`` and ``out_marker``
 and ``irq`` are low. No transfer is accepted.
 
+An APB access or a stream beat that is presented while the block is in reset
+is not lost. ``pready`` and ``s_axis_tready`` stay low until the block leaves
+reset, and the access or beat is then taken exactly as if it had been
+presented first in the first cycle after reset. A reset that is asserted in
+the middle of an access or a burst is handled in the same way. The block keeps
+nothing of the part before the reset, so whatever the master still presents
+after it is taken as a new access, or as the head of a new burst.
+
 The first cycle after reset has ``t_out = 0``. An APB access or a stream beat
 presented in that cycle is accepted as in any other cycle. After reset the
 output is muted with the reset value of ``MUTE_PATTERN``, bank 0 is active

@@ -55,7 +55,9 @@ package hk_tb_pkg;
 
   // APB4 master playing the scripted accesses at their setup cycles. Every
   // access holds its access phase until pready, and an access that waits more
-  // than MaxWait cycles or never completes is an error.
+  // than MaxWait cycles or never completes is an error. An access marked
+  // aborted is given up when rst_n is low, and any other access is held through
+  // a reset, with its wait counted from the first cycle after reset.
   class apb_master;
     localparam int MaxWait = 2;
     localparam int HangLimit = 8;
@@ -74,6 +76,7 @@ package hk_tb_pkg;
     int completed;
     int max_wait;
     int waited_accesses;
+    int high_cycles;
 
     function new(virtual hk_tb_if vif, scoreboard sb);
       this.vif = vif;
@@ -131,17 +134,20 @@ package hk_tb_pkg;
 
     // called just after the rising edge that starts a cycle
     function void drive(int cycle);
-      if (phase != ApbIdle && vif.rst_n == 0) begin
-        if (!current.aborted)
-          sb.fail($sformatf("cycle %0d APB access to %03h cut by reset", cycle, current.addr));
-        next_access();
-      end
+      bit in_reset;
+
+      // the block leaves reset two cycles after rst_n rises
+      if (vif.rst_n == 0) high_cycles = 0;
+      else if (high_cycles < 3) high_cycles++;
+      in_reset = high_cycles < 3;
 
       // the access phase ends at the edge after pready
       if (phase == ApbAccess && ready_seen) begin
         finish(cycle);
         next_access();
       end
+
+      if (phase != ApbIdle && vif.rst_n == 0 && current.aborted) next_access();
 
       if (phase == ApbSetup) begin
         vif.penable = 1;
@@ -170,6 +176,7 @@ package hk_tb_pkg;
                 ));
         index++;
       end
+      if (phase == ApbAccess && in_reset) begin_cycle = cycle + 1;
       ready_seen = 0;
     endfunction
 
@@ -229,8 +236,8 @@ package hk_tb_pkg;
   endclass
 
   // Baseband source: plays the scripted beats, each no earlier than its
-  // scripted cycle and held until the DUT takes it, and keeps every accepted
-  // beat with its slot
+  // scripted cycle and held until the DUT takes it, in reset too, and keeps
+  // every accepted beat with its slot
   class stream_source;
     virtual hk_tb_if vif;
     bit [31:0] beat_data[$];
@@ -262,7 +269,7 @@ package hk_tb_pkg;
     endfunction
 
     function void drive(int cycle);
-      bit present = vif.rst_n && next < beat_data.size() && beat_earliest[next] <= cycle;
+      bit present = next < beat_data.size() && beat_earliest[next] <= cycle;
       vif.s_axis_tvalid = present;
       vif.s_axis_tdata  = present ? beat_data[next] : 32'h0;
       vif.s_axis_tlast  = present ? beat_last[next] : 1'b0;

@@ -258,7 +258,9 @@ module tb_hk_tx4;
         int first;
         first = -1;
         for (int c = 0; c < scripts[n].cycles; c++) begin
-          if (scripts[n].valid[c] && first < 0) first = c;
+          // the source gives up a beat that the script stops presenting at a reset
+          if (!scripts[n].valid[c]) first = -1;
+          else if (first < 0) first = c;
           if (scripts[n].accept[c]) begin
             sources[n].add(scripts[n].data[c], scripts[n].last[c], scripts[n].user[c], first);
             first = -1;

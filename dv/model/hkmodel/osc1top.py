@@ -270,8 +270,6 @@ class Osc1Top(top.TopModel):
         for c in range(self.sc.cycles):
             if self.in_reset[c]:
                 ctl = None
-                for access in by_begin.get(c, []):
-                    access.aborted = True
                 continue
             if c in run_start or ctl is None:
                 ctl = Control(self, c)

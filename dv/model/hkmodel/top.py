@@ -19,13 +19,15 @@ MASK32 = 0xFFFFFFFF
 
 
 class Access:
-    def __init__(self, cycle, write, addr, data=0, strobe=0xF, note=""):
+    def __init__(self, cycle, write, addr, data=0, strobe=0xF, note="", held=False):
         self.cycle = cycle          # setup phase, the access phase is the next cycle
         self.write = write
         self.addr = addr
         self.data = data
         self.strobe = strobe
         self.note = note
+        self.held = held            # the master keeps presenting it through a reset
+        self.begin = cycle + 1      # access phase as the block sees it
         self.rdata = 0
         self.rmask = MASK32
         self.error = False
@@ -34,12 +36,13 @@ class Access:
 
 
 class Beat:
-    def __init__(self, burst, data, last, user, earliest):
+    def __init__(self, burst, data, last, user, earliest, held=False):
         self.burst = burst
         self.data = data
         self.last = last
         self.user = user
         self.earliest = earliest
+        self.held = held
         self.cycle = None
 
 
@@ -72,13 +75,13 @@ class Scenario:
         self.next_apb = cycle + APB_GAP
         return cycle
 
-    def write(self, addr, data, cycle=None, strobe=0xF, note=""):
-        access = Access(self._slot(cycle), True, addr, data & MASK32, strobe, note)
+    def write(self, addr, data, cycle=None, strobe=0xF, note="", held=False):
+        access = Access(self._slot(cycle), True, addr, data & MASK32, strobe, note, held)
         self.accesses.append(access)
         return access
 
-    def read(self, addr, cycle=None, note=""):
-        access = Access(self._slot(cycle), False, addr, note=note)
+    def read(self, addr, cycle=None, note="", held=False):
+        access = Access(self._slot(cycle), False, addr, note=note, held=held)
         self.accesses.append(access)
         return access
 
@@ -95,8 +98,12 @@ class Scenario:
 
     # stream and sync
 
-    def burst(self, cycle, start, samples, gaps=None):
-        """Beats of one burst, sample n no earlier than cycle + n + gaps[n]."""
+    def burst(self, cycle, start, samples, gaps=None, held=False):
+        """Beats of one burst, sample n no earlier than cycle + n + gaps[n].
+
+        The source gives up a burst that a reset cuts, unless it is held, in
+        which case it presents every beat through the reset and on after it.
+        """
         self.bursts += 1
         offset = 0
         for n, (i, q) in enumerate(samples):
@@ -104,7 +111,7 @@ class Scenario:
                 offset += gaps[n]
             data = (i & 0xFFFF) | ((q & 0xFFFF) << 16)
             self.beats.append(Beat(self.bursts, data, n == len(samples) - 1,
-                                   start if n == 0 else 0, cycle + n + offset))
+                                   start if n == 0 else 0, cycle + n + offset, held))
 
     def sync(self, cycle, width=1):
         for c in range(cycle, cycle + width):
@@ -192,6 +199,7 @@ class TopModel:
 
         self.rst = rst
         self.in_reset = in_reset
+        self._place_accesses()
         self.obs_units = []
         self.t_out = [None] * n
         self.epoch_of = [None] * n
@@ -203,12 +211,46 @@ class TopModel:
         self.markers = {}
         by_begin = {}
         for access in sc.accesses:
-            by_begin.setdefault(access.cycle + 1, []).append(access)
+            if not access.aborted:
+                by_begin.setdefault(access.begin, []).append(access)
         wanted = set()
         for access in sc.accesses:
-            for c in range(access.cycle + 1 - WINDOW, access.cycle + 2 + WINDOW):
+            for c in range(access.begin - WINDOW, access.begin + 1 + WINDOW):
                 wanted.add(c)
         return run_start, by_begin, wanted
+
+    def _place_accesses(self):
+        """Access phase of every access as the block sees it, after the resets.
+
+        The block takes an access that is still presented when it leaves reset
+        in its first cycle after reset. A held access is presented through the
+        reset. Any other access comes from a master that is reset with the
+        block, so it is given up when rst_n is low in its setup or first access
+        cycle, and presented otherwise.
+        """
+        n = self.sc.cycles
+        first_after = {}
+        for assert_cycle, release_cycle in self.sc.resets:
+            for c in range(assert_cycle, release_cycle + 2):
+                first_after[c] = release_cycle + 2
+        for access in self.sc.accesses:
+            setup = access.cycle
+            begin = setup + 1
+            access.begin = begin
+            access.aborted = False
+            if begin >= n:
+                continue
+            if not self.in_reset[begin]:
+                # pready may come up to two cycles into the access phase
+                for c in range(begin + 1, min(n, begin + 3)):
+                    if self.in_reset[c]:
+                        raise ValueError("access at cycle %d may still wait when the reset at "
+                                         "cycle %d begins" % (setup, c))
+                continue
+            if not access.held and (not self.rst[setup] or not self.rst[begin]):
+                access.aborted = True
+            else:
+                access.begin = first_after[begin]
 
     def _cycle(self, ctl, c, accesses, wanted):
         sc = self.sc
@@ -349,8 +391,6 @@ class TopModel:
         self.run_data()
         if self.overload_cycles:
             self.overloads = set(self.overload_cycles)
-            for access in self.sc.accesses:
-                access.aborted = False
             first = self.overload_cycles
             self.epochs = []
             self.overload_cycles = set()
@@ -384,7 +424,7 @@ class TopModel:
         for access in self.sc.accesses:
             if access.aborted or access.write or obs.owns(access.addr):
                 continue
-            begin = access.cycle + 1
+            begin = access.begin
             addr = access.addr & 0xFFC
             access.rdata = self._read_value(begin, addr)
             access.rmask = MASK32
@@ -422,7 +462,7 @@ class TopModel:
     def _write_apb(self, apb_path):
         ordered = sorted(self.sc.accesses, key=lambda a: a.cycle)
         for before, after in zip(ordered, ordered[1:]):
-            if after.cycle - before.cycle < APB_SPAN:
+            if after.cycle - before.cycle < APB_SPAN or after.cycle - before.begin < APB_SPAN - 1:
                 raise ValueError("APB accesses at cycles %d and %d overlap" % (before.cycle, after.cycle))
         with open(apb_path, "w") as out:
             for access in ordered:
@@ -448,14 +488,17 @@ class Top(TopModel):
         for c in range(n):
             if self.in_reset[c]:
                 ctl = None
-                # the source gives up the burst it was in the middle of
+                # the source gives up the burst it was in the middle of, unless it holds it
                 index = self.beat_index
-                if 0 < index < len(beats) and beats[index - 1].burst == beats[index].burst:
+                if (0 < index < len(beats) and beats[index - 1].burst == beats[index].burst
+                        and not beats[index].held):
                     aborted_bursts.add(beats[index].burst)
                 while self.beat_index < len(beats) and beats[self.beat_index].burst in aborted_bursts:
                     self.beat_index += 1
-                for access in by_begin.get(c, []):
-                    access.aborted = True
+                index = self.beat_index
+                if index < len(beats) and beats[index].held and beats[index].earliest <= c:
+                    beat = beats[index]
+                    self.stream[c] = (1, beat.last, beat.data, beat.user)
                 continue
             if c in run_start or ctl is None:
                 ctl = Control(self, c)

@@ -1588,6 +1588,73 @@ def tx4_wrap(rng):
     return sc
 
 
+# Accesses and beats held through a reset
+
+CNT_CMD_LATE = 0x080
+RESET_LENGTH = 3
+
+
+def held_access(sc, kind, cycle, round_index):
+    """One access whose setup phase is at cycle, held by the master until pready."""
+    if kind == "read":
+        return sc.read(rg.TIME_LO, cycle=cycle, held=True)
+    if kind == "write":
+        pattern = (0x3, 0xA, 0xC, 0x6, 0x9, 0xE, 0x1)[round_index % 7]
+        return sc.write(rg.MUTE_PATTERN, pattern, cycle=cycle, held=True)
+    # the command registers hold zero after reset, so the push is late
+    return sc.write(rg.CMD_PUSH, sq.MUTE, cycle=cycle, held=True, note="error late")
+
+
+def tx4_reset_access(rng):
+    """APB accesses and stream beats presented from the assertion of rst_n to the first cycle after reset.
+
+    Each round resets the block for three cycles from cycle A, so it is in
+    reset from A to A + 4 and leaves it at F = A + 5. The master holds one
+    access whose setup phase is at A + k, for k from -1 (access phase at A) to
+    5, and the source holds a burst head from A + k (from A at k = -1). The
+    access is a read of TIME_LO, which must return t_out of F, a write of
+    MUTE_PATTERN, which shows on the muted lanes from F + 1, or a push, which
+    is late because the command registers were reset. The burst is a single
+    beat exactly at the horizon of t_out = 0, so it is dropped only when it is
+    taken at F, ahead of a tone, or the tone itself from its head on, or a
+    tone cut by the reset, whose rest is taken as a new burst with the
+    non-head start time 0. A carrier and an unmute after each reset put the
+    tone on the lanes.
+    """
+    sc = top.Scenario(100)
+    kinds = ("read", "write", "push")
+    rounds = [(kind, k) for kind in kinds for k in range(-1, 6)]
+    cycle = 40
+    for index, (kind, k) in enumerate(rounds):
+        variant = index % 3
+        assertion = cycle
+        first = reset_at(sc, assertion, RESET_LENGTH)
+        held_access(sc, kind, assertion + k, index)
+        head = assertion + max(k, 0)
+        tone = slot_after(time_of(first + 140, first), 128)
+
+        # beats held through the reset
+        if variant == 0:
+            sc.burst(head, (1 << 22) + 128, tone_samples(rng, 1, 0.45), held=True)
+            sc.burst(first + 1, tone, tone_samples(rng, 60, 0.45))
+        elif variant == 1:
+            sc.burst(head, tone, tone_samples(rng, 60, 0.45), held=True)
+        else:
+            sc.burst(assertion - 6, tone, tone_samples(rng, 60, 0.45), held=True)
+
+        # carrier, unmute and a check of every outcome
+        sc.next_apb = first + 8
+        sc.write(rg.IRQ_ENABLE, 0x3FF)
+        carrier_on(sc, tone)
+        sc.next_apb = max(sc.next_apb, cycle_of(tone + 16 * 60 + 128, first))
+        for addr in (rg.MUTE_PATTERN, CNT_CMD_LATE, CNT_BURST_DROP, CNT_LATE, CNT_UNDERFLOW,
+                     rg.IRQ_STATUS, rg.STATUS):
+            sc.read(addr)
+        cycle = sc.next_apb + 20
+    sc.cycles = cycle + 20
+    return sc
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test", nargs="?")
