@@ -65,6 +65,8 @@ module tb_hk_ing;
   bit              drive_valid = 0;
   int              valid_permille = 1000;
   bit              reset_request = 1;
+  bit              reset_noise = 0;
+  bit              hold_in_reset = 0;
   bit              restart_request = 0;
   longint unsigned restart_value;
   longint unsigned origin;
@@ -366,14 +368,14 @@ module tb_hk_ing;
     time_ing = now;
     time_restart_early = restart_early;
 
-    if (!rst_n) drive_valid = 0;
+    if (!rst_n && !hold_in_reset) drive_valid = 0;
     else if (!drive_valid && beats.size() > 0 && $urandom_range(999) < valid_permille) begin
       drive_beat = beats.pop_front();
       if (drive_beat.relative)
         drive_beat.user = {now[63:4] + (now[3:0] != 0), 4'd0} + drive_beat.user;
       drive_valid = 1;
     end
-    s_axis_tvalid = drive_valid;
+    s_axis_tvalid = drive_valid || (!rst_n && reset_noise && 1'($urandom));
     s_axis_tdata  = drive_valid ? drive_beat.data : $urandom;
     s_axis_tlast  = drive_valid ? drive_beat.last : 1'($urandom);
     s_axis_tuser  = drive_valid ? drive_beat.user : {$urandom, $urandom};
@@ -674,6 +676,41 @@ module tb_hk_ing;
     require(released == 6, "burst after reset released");
   endtask
 
+  // Random beats while rst_n is low, and a burst head presented from a cycle
+  // of the reset (or the first cycle after it) and held until it is taken.
+  // In every other round the beat that was waiting when rst_n fell is held
+  // too, and in the others it is withdrawn.
+  task automatic test_reset_beats();
+    longint unsigned cursor;
+    int held_heads = 0;
+    for (int round = 0; round < 40; round++) begin
+      int length = $urandom_range(5, 1);
+      int head_cycle = $urandom_range(length, 0);
+      valid_permille = $urandom_range(1000, 300);
+      cursor = slot_now() + 16 * $urandom_range(40, 4);
+      stream(cursor, $urandom_range(200, 20), 60, 100);
+      tick($urandom_range(120, 1));
+
+      reset_request = 1;
+      reset_noise   = 1;
+      hold_in_reset = 1;
+      if (round[0]) drive_valid = 0;
+      beats.delete();
+      valid_permille = 1000;
+      tick(head_cycle);
+      push_burst(16 * $urandom_range(40, 9), $urandom_range(30, 1));
+      if (head_cycle < length) held_heads++;
+      tick(length - head_cycle);
+      reset_request = 0;
+      reset_noise   = 0;
+      wait_sent();
+      hold_in_reset = 0;
+      wait_empty(4000);
+    end
+    require(held_heads > 20, "burst heads presented in reset");
+    require(released > 0, "bursts after reset released");
+  endtask
+
   task automatic test_random();
     longint unsigned cursor = slot_now() + 16 * 30;
     for (int round = 0; round < 60; round++) begin
@@ -732,6 +769,7 @@ module tb_hk_ing;
       "flush": test_flush();
       "flush_heads": test_flush_heads();
       "reset": test_reset();
+      "reset_beats": test_reset_beats();
       "random": test_random();
       default: fail({"unknown test ", test_name});
     endcase

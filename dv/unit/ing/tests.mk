@@ -22,6 +22,7 @@ $(eval $(call ING_TEST,ing_late_last,late_last,23))
 $(eval $(call ING_TEST,ing_flush,flush,19))
 $(eval $(call ING_TEST,ing_flush_heads,flush_heads,24))
 $(eval $(call ING_TEST,ing_reset,reset,20))
+$(eval $(call ING_TEST,ing_reset_beats,reset_beats,29))
 $(eval $(call ING_TEST,ing_random_a,random,21))
 $(eval $(call ING_TEST,ing_random_b,random,22))
 
