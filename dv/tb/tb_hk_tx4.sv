@@ -181,11 +181,16 @@ module tb_hk_tx4;
     int first, length, lag_min, lag_max, beat_from, beat_to, expected;
     longint time_first;
     real freq, value;
+    int windows;
     amplifier amp;
     stream_source part;
     fd = $fopen(path, "r");
-    if (fd == 0) return;
+    if (fd == 0) begin
+      boards[0].fail($sformatf("cannot open %s, so no latency was measured", path), "latency");
+      return;
+    end
     amp = new(serials[0]);
+    windows = 0;
     while (!$feof(
         fd
     )) begin
@@ -203,7 +208,12 @@ module tb_hk_tx4;
           beat_to,
           expected
       );
-      if (count != 10) break;
+      if (count != 10) begin
+        if (!$feof(fd))
+          boards[0].fail($sformatf("%s line %0d does not parse", path, windows + 1), "latency");
+        break;
+      end
+      windows++;
       part = new(vifs[0]);
       for (int k = beat_from; k < beat_to && k < sources[0].slot.size(); k++) begin
         part.slot.push_back(sources[0].slot[k]);
@@ -217,6 +227,7 @@ module tb_hk_tx4;
                        "latency");
     end
     $fclose(fd);
+    if (windows == 0) boards[0].fail($sformatf("%s holds no latency window", path), "latency");
   endtask
 
   initial begin
