@@ -705,13 +705,20 @@ class Top(TopModel):
         return self.lanes[cycle], marker, self.tready[cycle], irq, check
 
     def write_measure(self, path, windows):
-        """Latency windows: (label, after cycle, first time, samples, freq, beats, expected)."""
+        """Latency windows: (label, after cycle, first time, samples, freq, beats, expected).
+
+        The testbench counts only the beats that were taken, so the beat range
+        of a window is moved past the beats that a reset made the source give up.
+        """
+        taken = [0]
+        for beat in self.sc.beats:
+            taken.append(taken[-1] + int(beat.cycle is not None))
         with open(path, "w") as out:
             for label, after, time, samples, freq, beats, expected in windows:
                 first = self.cycle_of(time, after)
                 out.write("%s %d %d %d %.12f %d %d %d %d %d\n" % (
                     label, first, samples // 4, time, freq, expected - 40, expected + 40,
-                    beats[0], beats[1], expected))
+                    taken[beats[0]], taken[beats[1]], expected))
 
     def write_files(self, stim_path, apb_path):
         with open(stim_path, "w") as out:

@@ -1655,6 +1655,64 @@ def tx4_reset_access(rng):
     return sc
 
 
+# Latency after a reset in the middle of traffic
+
+def latency_setup(sc, image, first):
+    """Designed bank, carrier, gain and unmute in the timebase that starts at cycle first."""
+    program_bank(sc, 1, image)
+    prepare(sc)
+    base = slot_after(time_of(sc.next_apb, first), 800)
+    sc.push(sq.SWAP, base)
+    sc.push(sq.GAIN, base + 1, 0x5000)
+    sc.push(sq.RETUNE, base + 2, ftw(CARRIER))
+    sc.push(sq.MUTE, base + 3, 0)
+
+
+def tx4_latency_reset(rng):
+    """Latency after the reset at the start and after a second reset that cuts a pulse train.
+
+    When the second reset comes, the sample memory is full with the rest of
+    one pulse and the start of the next, whose burst is still open, and a
+    retune and a gain change are queued. The source gives up the open burst.
+    After the reset the bank is prepared and swapped in again, and three new
+    pulses measure the latency.
+    """
+    image = bank_image(WIDE_BANK_FILE)
+    sc = top.Scenario(100)
+    windows = []
+
+    # after the reset at the start
+    first = 6
+    latency_setup(sc, image, first)
+    start = slot_after(time_of(sc.next_apb, first), 400)
+    beats, end = pulse_train(sc, rng, cycle_of(start, first) - 100, start, 3)
+    windows.append(("reset", first, start - 64, end - start + 128, CARRIER, beats, 58))
+
+    # a second pulse train, cut by the reset in its second pulse
+    start = end + 256
+    pulse_train(sc, rng, cycle_of(start, first) - 100, start, 2)
+    sc.next_apb = max(sc.next_apb, cycle_of(start, first) - 60)
+    sc.push(sq.RETUNE, start + 16 * 200, ftw(CARRIER + 0.001))
+    sc.push(sq.GAIN, start + 16 * 260, 0x4000)
+    middle = cycle_of(start, first) + 150 + 40
+    if sc.next_apb > middle - 10:
+        raise ValueError("pushes reach the second reset")
+    first = reset_at(sc, middle, 3)
+    sc.next_apb = first + 2
+
+    # after the second reset
+    latency_setup(sc, image, first)
+    start = slot_after(time_of(sc.next_apb, first), 400)
+    beats, end = pulse_train(sc, rng, cycle_of(start, first) - 100, start, 3)
+    windows.append(("second_reset", first, start - 64, end - start + 128, CARRIER, beats, 58))
+    sc.next_apb = max(sc.next_apb, cycle_of(end, first) + 20)
+    for addr in (rg.STATUS, rg.IRQ_STATUS, CNT_LATE, CNT_UNDERFLOW):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 100
+    sc.measure = windows
+    return sc
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test", nargs="?")
