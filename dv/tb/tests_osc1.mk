@@ -43,6 +43,7 @@ $(eval $(call OSC1_TEST,osc1_apb_regs,113,))
 $(eval $(call OSC1_TEST,osc1_random_1,114,))
 $(eval $(call OSC1_TEST,osc1_random_2,115,))
 $(eval $(call OSC1_TEST,osc1_bank_refuse,116,))
+$(eval $(call OSC1_TEST,osc1_k0,117,))
 
 PY_TESTS += py:dv/model/tests/test_osc1top.py
 

@@ -799,6 +799,61 @@ def osc1_reset(rng):
     return finish(sc, 800)
 
 
+# Nonzero k0
+
+# (freq, amplitude, phase, k0) per slot, at the limit |k0| <= 5e-5 and below it
+K0_TONES = [(0.3, 0.25, math.pi / 2, 2e-6), (0.3004, 0.25, 0.4, -5e-5), (0.2996, 0.25, -2.0, 1e-5)]
+K0_OTHER_TONES = [(0.3006, 0.25, 1.0, -2e-6), (0.2994, 0.25, -0.5, 5e-5), (0.3002, 0.25, 2.5, -1e-5)]
+K0_CHECK_SAMPLES = 1 << 20
+
+
+def k0_words(bank, tones):
+    """Slot words of tones with their own k0, after a float run that shows them stable.
+
+    The float loop runs the three slots for 2^20 samples. It must have no
+    overload restart, and every slot must keep its amplitude within 1 %.
+    """
+    words = [of.program_tone(freq, amplitude, phase, k0=k0) for freq, amplitude, phase, k0 in tones]
+    run = of.run(bank_image(bank), words, 3, K0_CHECK_SAMPLES,
+                 starts=[(s, 300 + s) for s in range(3)], stride=64)
+    if run.restarts or run.blown:
+        raise ValueError("bank %s with k0 %s restarts in the float loop" % (bank, [t[3] for t in tones]))
+    for s, (_, amplitude, _, _) in enumerate(tones):
+        end = of.envelope_end(run.envelope, s)
+        if abs(end / amplitude - 1) > 0.01:
+            raise ValueError("slot %d of bank %s ends at amplitude %.4f" % (s, bank, end))
+    return words
+
+
+def osc1_k0(rng):
+    """Three slots with small nonzero k0 of both signs at A = 0.25, at order 4 and then order 6.
+
+    The order-6 bank is swapped in while the tones run, so every slot restarts
+    from its new initial conditions with its new k0. Slot 1 is stopped and
+    started again, and a stopped slot runs with k0 = 0.
+    """
+    sc = Osc1Scenario(0)
+    swap = bring_up(sc, rng, 1, bank_image("o4"), k0_words("o4", K0_TONES), 3)
+    run_tones(sc, 3, swap + 300, 1500)
+
+    # order 6 with other tones and other k0
+    program_bank(sc, 0, bank_image("o6"), k0_words("o6", K0_OTHER_TONES))
+    prepare(sc)
+    swap = slot_time(sc, 0, 300)
+    sc.push(sq.SWAP, swap)
+    wait_for(sc, swap)
+    sc.read(rg.STATUS)
+    sc.wait(1500)
+
+    # slot 1 stopped and started again
+    stop = slot_time(sc, 1, 300)
+    sc.osc(0, 1, stop)
+    sc.osc(1, 1, stop + 3 * 100)
+    wait_for(sc, stop + 300)
+    sc.read(ot.OSC_STATUS)
+    return finish(sc, 1500)
+
+
 def check_accesses(scenario):
     """Every access ends as its note says, so a scenario slip is not taken as a result."""
     failed = False
