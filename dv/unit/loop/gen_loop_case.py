@@ -52,6 +52,7 @@ class Segment:
     frequency: object = None
     noise: float = 0.0
     on_flag: object = None
+    waveform: object = None
 
 
 class Case:
@@ -82,6 +83,8 @@ class Case:
         first = segment.t0 // 4
         if n < first + 7:
             return [0, 0, 0, 0]
+        if segment.waveform:
+            return segment.waveform(n)
         out = []
         amplitude = segment.level(index, n) if segment.level else 0.3
         freq = segment.frequency(index, n) if segment.frequency else 0.25
@@ -342,6 +345,31 @@ def plan_overload_swap(case, *lanes):
     seg.on_flag = on_flag
 
 
+def plan_recovery(case):
+    """The input of snr_recovery from the swap on: a tone with overload bursts, without dither.
+
+    The bank and x come from the SNR script, so both tests run the same
+    schedule, here with the bound checkers.
+    """
+    sys.path.insert(0, str(ROOT / "dv" / "unit" / "snr"))
+    import snr_run
+
+    run = snr_run.plan_recovery()[0]
+    image = snr_run.case_by_label(run["case"]).image
+    case.banks.append((run["case"], image))
+    x = [int(value) for value in run["x"]]
+    seg = case.add(Segment(0, 0))
+    _swap_chain(case, seg, [len(case.banks) - 1], [0])
+    swap_block = next(iter(seg.swaps))
+    blocks = len(x) // 4
+    seg.cycles = swap_block + blocks + 10 - seg.t0 // 4
+
+    def waveform(n):
+        block = n - swap_block
+        return x[4 * block:4 * block + 4] if 0 <= block < blocks else [0, 0, 0, 0]
+    seg.waveform = waveform
+
+
 def plan_load(case):
     bank_index = case.pick("random")
     center = bank_center(case.banks[bank_index][0])
@@ -400,6 +428,7 @@ PLANS = {
     "dither": plan_dither,
     "overload": plan_overload,
     "overload_swap": plan_overload_swap,
+    "recovery": plan_recovery,
     "full_scale": plan_full_scale,
     "load": plan_load,
     "load_edge": plan_load_edge,

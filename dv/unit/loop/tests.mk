@@ -32,6 +32,7 @@ $(eval $(call LOOPTB_TEST,random_1,random_banks:4$(LOOPTB_COMMA)random_banks:4,1
 $(eval $(call LOOPTB_TEST,random_2,random_banks:4$(LOOPTB_COMMA)edge_banks,2))
 $(eval $(call LOOPTB_TEST,overload,overload$(LOOPTB_COMMA)overload_swap,1))
 $(eval $(call LOOPTB_TEST,full_scale,full_scale,1))
+$(eval $(call LOOPTB_TEST,recovery,recovery,1))
 
 # Twelve bank test points of the float loop, table in build/loop/snr_points.rst
 .PHONY: loop-snr
