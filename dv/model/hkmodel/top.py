@@ -225,8 +225,11 @@ class TopModel:
         The block takes an access that is still presented when it leaves reset
         in its first cycle after reset. A held access is presented through the
         reset. Any other access comes from a master that is reset with the
-        block, so it is given up when rst_n is low in its setup or first access
-        cycle, and presented otherwise.
+        block, so it is given up when rst_n is low in its setup cycle or in an
+        access cycle before pready, and presented otherwise. A write has
+        pready in its first access cycle and a read in its second. A push may
+        wait two cycles, so a scenario with a push whose wait a reset may cut
+        is an error.
         """
         n = self.sc.cycles
         first_after = {}
@@ -241,16 +244,18 @@ class TopModel:
             if begin >= n:
                 continue
             if not self.in_reset[begin]:
-                # pready may come up to two cycles into the access phase
-                for c in range(begin + 1, min(n, begin + 3)):
-                    if self.in_reset[c]:
-                        raise ValueError("access at cycle %d may still wait when the reset at "
-                                         "cycle %d begins" % (setup, c))
-                continue
-            if not access.held and (not self.rst[setup] or not self.rst[begin]):
+                push = access.write and access.addr & 0xFFC == rg.CMD_PUSH
+                if push and any(self.in_reset[c] for c in range(begin + 1, min(n, begin + 3))):
+                    raise ValueError("push at cycle %d may still wait when a reset begins" % setup)
+                if access.write or begin + 1 >= n or not self.in_reset[begin + 1]:
+                    continue
+                cut = begin + 1
+            else:
+                cut = begin
+            if not access.held and (not self.rst[setup] or not self.rst[cut]):
                 access.aborted = True
             else:
-                access.begin = first_after[begin]
+                access.begin = first_after[cut]
 
     def _cycle(self, ctl, c, accesses, wanted):
         sc = self.sc

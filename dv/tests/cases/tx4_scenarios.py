@@ -1599,7 +1599,7 @@ def held_access(sc, kind, cycle, round_index):
     if kind == "read":
         return sc.read(rg.TIME_LO, cycle=cycle, held=True)
     if kind == "write":
-        pattern = (0x3, 0xA, 0xC, 0x6, 0x9, 0xE, 0x1)[round_index % 7]
+        pattern = (0x3, 0xA, 0xC, 0x6, 0x9, 0xE, 0x1, 0x7)[round_index % 8]
         return sc.write(rg.MUTE_PATTERN, pattern, cycle=cycle, held=True)
     # the command registers hold zero after reset, so the push is late
     return sc.write(rg.CMD_PUSH, sq.MUTE, cycle=cycle, held=True, note="error late")
@@ -1610,11 +1610,13 @@ def tx4_reset_access(rng):
 
     Each round resets the block for three cycles from cycle A, so it is in
     reset from A to A + 4 and leaves it at F = A + 5. The master holds one
-    access whose setup phase is at A + k, for k from -1 (access phase at A) to
-    5, and the source holds a burst head from A + k (from A at k = -1). The
-    access is a read of TIME_LO, which must return t_out of F, a write of
-    MUTE_PATTERN, which shows on the muted lanes from F + 1, or a push, which
-    is late because the command registers were reset. The burst is a single
+    access whose setup phase is at A + k, for k from -2 to 5, and the source
+    holds a burst head from A + k (from A for k < 0). The access is a read of
+    TIME_LO, which must return t_out of F, a write of MUTE_PATTERN, which
+    shows on the muted lanes from F + 1, or a push, which is late because the
+    command registers were reset. At k = -2 the read is cut in its wait cycle
+    and taken again at F, while the write has completed before the reset,
+    which clears it. A push may wait longer, so it starts at k = -1. The burst is a single
     beat exactly at the horizon of t_out = 0, so it is dropped only when it is
     taken at F, ahead of a tone, or the tone itself from its head on, or a
     tone cut by the reset, whose rest is taken as a new burst with the
@@ -1623,7 +1625,7 @@ def tx4_reset_access(rng):
     """
     sc = top.Scenario(100)
     kinds = ("read", "write", "push")
-    rounds = [(kind, k) for kind in kinds for k in range(-1, 6)]
+    rounds = [(kind, k) for kind in kinds for k in range(-1 if kind == "push" else -2, 6)]
     cycle = 40
     for index, (kind, k) in enumerate(rounds):
         variant = index % 3
