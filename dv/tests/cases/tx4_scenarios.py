@@ -1985,6 +1985,133 @@ def repeat_checks(sc, model):
     return messages
 
 
+# Accesses and beats held through a reset
+
+CNT_CMD_LATE = 0x080
+RESET_LENGTH = 3
+
+
+def held_access(sc, kind, cycle, round_index):
+    """One access whose setup phase is at cycle, held by the master until pready."""
+    if kind == "read":
+        return sc.read(rg.TIME_LO, cycle=cycle, held=True)
+    if kind == "write":
+        pattern = (0x3, 0xA, 0xC, 0x6, 0x9, 0xE, 0x1, 0x7)[round_index % 8]
+        return sc.write(rg.MUTE_PATTERN, pattern, cycle=cycle, held=True)
+    # the command registers hold zero after reset, so the push is late
+    return sc.write(rg.CMD_PUSH, sq.MUTE, cycle=cycle, held=True, note="error late")
+
+
+def tx4_reset_access(rng):
+    """APB accesses and stream beats presented from the assertion of rst_n to the first cycle after reset.
+
+    Each round resets the block for three cycles from cycle A, so it is in
+    reset from A to A + 4 and leaves it at F = A + 5. The master holds one
+    access whose setup phase is at A + k, for k from -2 to 5, and the source
+    holds a burst head from A + k (from A for k < 0). The access is a read of
+    TIME_LO, which must return t_out of F, a write of MUTE_PATTERN, which
+    shows on the muted lanes from F + 1, or a push, which is late because the
+    command registers were reset. At k = -2 the read is cut in its wait cycle
+    and taken again at F, while the write has completed before the reset,
+    which clears it. A push may wait longer, so it starts at k = -1. The burst is a single
+    beat exactly at the horizon of t_out = 0, so it is dropped only when it is
+    taken at F, ahead of a tone, or the tone itself from its head on, or a
+    tone cut by the reset, whose rest is taken as a new burst with the
+    non-head start time 0. A carrier and an unmute after each reset put the
+    tone on the lanes.
+    """
+    sc = top.Scenario(100)
+    kinds = ("read", "write", "push")
+    rounds = [(kind, k) for kind in kinds for k in range(-1 if kind == "push" else -2, 6)]
+    cycle = 40
+    for index, (kind, k) in enumerate(rounds):
+        variant = index % 3
+        assertion = cycle
+        first = reset_at(sc, assertion, RESET_LENGTH)
+        held_access(sc, kind, assertion + k, index)
+        head = assertion + max(k, 0)
+        tone = slot_after(time_of(first + 140, first), 128)
+
+        # beats held through the reset
+        if variant == 0:
+            sc.burst(head, (1 << 22) + 128, tone_samples(rng, 1, 0.45), held=True)
+            sc.burst(first + 1, tone, tone_samples(rng, 60, 0.45))
+        elif variant == 1:
+            sc.burst(head, tone, tone_samples(rng, 60, 0.45), held=True)
+        else:
+            sc.burst(assertion - 6, tone, tone_samples(rng, 60, 0.45), held=True)
+
+        # carrier, unmute and a check of every outcome
+        sc.next_apb = first + 8
+        sc.write(rg.IRQ_ENABLE, 0x3FF)
+        carrier_on(sc, tone)
+        sc.next_apb = max(sc.next_apb, cycle_of(tone + 16 * 60 + 128, first))
+        for addr in (rg.MUTE_PATTERN, CNT_CMD_LATE, CNT_BURST_DROP, CNT_LATE, CNT_UNDERFLOW,
+                     rg.IRQ_STATUS, rg.STATUS):
+            sc.read(addr)
+        cycle = sc.next_apb + 20
+    sc.cycles = cycle + 20
+    return sc
+
+
+# Latency after a reset in the middle of traffic
+
+def latency_setup(sc, image, first):
+    """Designed bank, carrier, gain and unmute in the timebase that starts at cycle first."""
+    program_bank(sc, 1, image)
+    prepare(sc)
+    base = slot_after(time_of(sc.next_apb, first), 800)
+    sc.push(sq.SWAP, base)
+    sc.push(sq.GAIN, base + 1, 0x5000)
+    sc.push(sq.RETUNE, base + 2, ftw(CARRIER))
+    sc.push(sq.MUTE, base + 3, 0)
+
+
+def tx4_latency_reset(rng):
+    """Latency after the reset at the start and after a second reset that cuts a pulse train.
+
+    When the second reset comes, the sample memory is full with the rest of
+    one pulse and the start of the next, whose burst is still open, and a
+    retune and a gain change are queued. The source gives up the open burst.
+    After the reset the bank is prepared and swapped in again, and three new
+    pulses measure the latency.
+    """
+    image = bank_image(WIDE_BANK_FILE)
+    sc = top.Scenario(100)
+    windows = []
+
+    # after the reset at the start
+    first = 6
+    latency_setup(sc, image, first)
+    start = slot_after(time_of(sc.next_apb, first), 400)
+    beats, end = pulse_train(sc, rng, cycle_of(start, first) - 100, start, 3)
+    windows.append(("reset", first, start - 64, end - start + 128, CARRIER, beats, 58))
+
+    # a second pulse train, cut by the reset in its second pulse
+    start = end + 256
+    pulse_train(sc, rng, cycle_of(start, first) - 100, start, 2)
+    sc.next_apb = max(sc.next_apb, cycle_of(start, first) - 60)
+    sc.push(sq.RETUNE, start + 16 * 200, ftw(CARRIER + 0.001))
+    sc.push(sq.GAIN, start + 16 * 260, 0x4000)
+    middle = cycle_of(start, first) + 150 + 40
+    if sc.next_apb > middle - 10:
+        raise ValueError("pushes reach the second reset")
+    first = reset_at(sc, middle, 3)
+    sc.next_apb = first + 2
+
+    # after the second reset
+    latency_setup(sc, image, first)
+    start = slot_after(time_of(sc.next_apb, first), 400)
+    beats, end = pulse_train(sc, rng, cycle_of(start, first) - 100, start, 3)
+    windows.append(("second_reset", first, start - 64, end - start + 128, CARRIER, beats, 58))
+    sc.next_apb = max(sc.next_apb, cycle_of(end, first) + 20)
+    for addr in (rg.STATUS, rg.IRQ_STATUS, CNT_LATE, CNT_UNDERFLOW):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 100
+    sc.measure = windows
+    return sc
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test", nargs="?")
