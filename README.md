@@ -328,17 +328,6 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   minutes on the shared machine and was stopped. The cell models of that
   target are written from the Liberty functions by `dv/netlist/netlist_cells.py`,
   because the ASAP7 UDP models made Verilator's inlining take hours at this size.
-* No OSC1 top-level test programs a nonzero `K0`, so the decision-selected
-  constant of the oscillators adds nothing in the `osc1_*` runs. A nonzero
-  `K0` is run bit-exact only on the one-lane loop (`loop1_random_*`) and in
-  the slot engine (`eng1_*`), and no tone with a nonzero `k0` is measured.
-* No top-level test places an APB access phase in the two cycles after
-  `rst_n` rises, while the block is still in reset. The model marks such an
-  access as cut by the reset, but `pready` is only specified low there, so an
-  access that the master holds would wait and complete after reset. A stream
-  beat is presented in those cycles only where one happens to wait across a
-  reset (`tx4_reset`, `tx4_reset_states`), and `hk_ing` alone never sees
-  `s_axis_tvalid` in reset (*Test plan*, section "Gaps").
 * `make coverage` counts the statement blocks and the arms of `if`, `case`
   and `?:` in the RTL. A continuous assignment without `?:` has no point, and
   no toggle or expression coverage is collected, so its 100 % does not show
