@@ -53,6 +53,7 @@ $(eval $(call TX4_TEST,tx4_latency_swap,27,+meas=meas.txt))
 $(eval $(call TX4_TEST,tx4_wrap,28,))
 $(eval $(call TX4_TEST,tx4_bank_refuse,29,))
 $(eval $(call TX4_TEST,tx4_sync_repeat,30,))
+$(eval $(call TX4_TEST,tx4_sync_rearm,31,))
 
 # APB master of these tests against a slave with wait states
 TESTS += tx4_apb_master

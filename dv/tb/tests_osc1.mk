@@ -44,6 +44,7 @@ $(eval $(call OSC1_TEST,osc1_random_1,114,))
 $(eval $(call OSC1_TEST,osc1_random_2,115,))
 $(eval $(call OSC1_TEST,osc1_bank_refuse,116,))
 $(eval $(call OSC1_TEST,osc1_sync_repeat,117,))
+$(eval $(call OSC1_TEST,osc1_sync_rearm,118,))
 
 PY_TESTS += py:dv/model/tests/test_osc1top.py
 

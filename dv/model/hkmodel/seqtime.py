@@ -83,7 +83,9 @@ class Timebase:
             sync_registered = 1
             self.first = False
         if sync_registered and not self.sync_prev:
-            if sync_arm:
+            # A pulse while a load is in flight is ignored even when software
+            # has set SYNC_ARM again, and SYNC_ARM stays set for a later pulse.
+            if sync_arm and self.pending_load is None:
                 armed = True
                 self.pending_load = (cycle + SYNC_LAT, sync_load)
             else:

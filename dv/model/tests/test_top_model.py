@@ -122,6 +122,24 @@ def test_sync_load_forgets_last_times():
     assert seq.push(sq.GAIN, 400, 0, 0, 0, 0) is None
 
 
+def test_pulse_before_the_load_cycle_is_ignored_when_rearmed():
+    # SYNC_ARM reads set at every pulse, as after a write right behind the armed one
+    for distance in (2, 3, 4, 5):
+        timebase = sq.Timebase()
+        pulses = {10: 0x100, 10 + distance: 0x200}
+        loads = []
+        unarmed = 0
+        for cycle in range(30):
+            _, ignored = timebase.step(cycle, int(cycle in pulses), 1, pulses.get(cycle, 0))
+            unarmed += ignored
+            if timebase.advance(cycle):
+                loads.append((cycle + 1, timebase.t_out))
+        if distance < sq.SYNC_LAT:
+            assert (unarmed, loads) == (1, [(14, 0x100)])
+        else:
+            assert (unarmed, loads) == (0, [(14, 0x100), (14 + distance, 0x200)])
+
+
 # time order across the wrap of the timebase
 
 WRAP = 1 << 64

@@ -1063,6 +1063,70 @@ def repeat_checks(sc, model):
     return messages
 
 
+# SYNC_ARM set again while a load is in flight
+
+CNT_SYNC_UNARMED = rg.COUNTER_BASE + 4 * rg.COUNTERS.index("sync_unarmed")
+CNT_SYNC_LOAD = rg.COUNTER_BASE + 4 * rg.COUNTERS.index("sync_load")
+REARM_READS = (rg.CTRL, CNT_SYNC_UNARMED, CNT_SYNC_LOAD, rg.IRQ_STATUS, rg.TIME_LO, ot.OSC_STATUS)
+
+
+def osc1_sync_rearm(rng):
+    """The re-armed pulses of tx4_sync_rearm with two tones running.
+
+    A pulse at edge k + 2 or k + 3 of the armed pulse at k is counted as
+    unarmed and leaves the load and SYNC_ARM as they were. A pulse at k + 4
+    or k + 5 loads again.
+    """
+    sc, swap = tone_scenario(rng, 2)
+    run_tones(sc, 2, swap + 300, 300)
+    sc.write(rg.IRQ_ENABLE, 0x0C)
+    loads = []
+    value = 0x200000
+    for distance in (2, 3, 4, 5):
+        # armed pulse at k, and SYNC_ARM set again in the next access phase
+        sc.write(rg.SYNC_LOAD_LO, value)
+        arm = sc.write(rg.CTRL, 0x1)
+        k = arm.cycle + 12
+        sc.sync(k - 1)
+        sc.write(rg.CTRL, 0x1, cycle=k)
+        sc.read(rg.CTRL, cycle=k + 4)
+        sc.sync(k + distance - 1)
+        loads.append((k + 4, value))
+        if distance >= 4:
+            loads.append((k + distance + 4, value))
+        sc.next_apb = k + distance + 30
+        for addr in REARM_READS:
+            sc.read(addr)
+        sc.write(rg.IRQ_STATUS, 0x1C)
+
+        # a later pulse without another SYNC_ARM write
+        value += 0x100000
+        sc.write(rg.SYNC_LOAD_LO, value)
+        later = sc.next_apb + 12
+        sc.sync(later - 1)
+        if distance < 4:
+            loads.append((later + 4, value))
+        sc.next_apb = later + 30
+        for addr in REARM_READS:
+            sc.read(addr)
+        sc.write(rg.IRQ_STATUS, 0x1C)
+        sc.wait(500)
+        value += 0x100000
+    sc.timeline.loads += loads
+    sc.timeline.loads.sort()
+    sc.loads = [load for load, _ in loads]
+    sc.verify = rearm_checks
+    return finish(sc, 100)
+
+
+def rearm_checks(sc, model):
+    """The model's loads against the planned ones."""
+    loads = [epoch.first_cycle for epoch in model.epochs if epoch.kind == "load"]
+    if loads != sc.loads:
+        return ["loads at %s, planned at %s" % (loads, sc.loads)]
+    return []
+
+
 def check_accesses(scenario):
     """Every access ends as its note says, so a scenario slip is not taken as a result."""
     failed = False

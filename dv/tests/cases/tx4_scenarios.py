@@ -1985,6 +1985,82 @@ def repeat_checks(sc, model):
     return messages
 
 
+# SYNC_ARM set again while a load is in flight
+
+REARM_READS = (rg.CTRL, CNT_SYNC_UNARMED, CNT_SYNC_LOAD, rg.IRQ_STATUS, rg.TIME_LO, rg.TIME_HI)
+
+
+def tx4_sync_rearm(rng):
+    """SYNC_ARM written again right after an armed pulse, and a second pulse 2 to 5 edges later.
+
+    A pulse at edge k + 2 or k + 3 of the armed pulse at k is counted as
+    unarmed, the load at k + 4 stays as it was, and SYNC_ARM stays set, so a
+    later pulse loads without a new write. A pulse at k + 4 or k + 5 loads
+    again, and the later pulse then finds SYNC_ARM clear.
+    """
+    sc = top.Scenario(100)
+    start, _, _ = bring_up(sc, rng, bank_image(), CARRIER, 0x5000, 1)
+    sc.write(rg.IRQ_ENABLE, 0x0C)
+    sc.wait(100)
+    line = Timeline()
+    value = 0x200000
+    for distance in (2, 3, 4, 5):
+        # armed pulse at k, and SYNC_ARM set again in the next access phase
+        sc.write(rg.SYNC_LOAD_LO, value)
+        arm = sc.write(rg.CTRL, 0x1)
+        k = arm.cycle + 12
+        sc.sync(k - 1)
+        sc.write(rg.CTRL, 0x1, cycle=k)
+        sc.read(rg.CTRL, cycle=k + 4)
+        sc.sync(k + distance - 1)
+        line.add(k + 4, value)
+        if distance >= 4:
+            line.add(k + distance + 4, value)
+        sc.next_apb = k + distance + 30
+        for addr in REARM_READS:
+            sc.read(addr)
+        sc.write(rg.IRQ_STATUS, 0x1C)
+
+        # a later pulse without another SYNC_ARM write
+        value += 0x100000
+        sc.write(rg.SYNC_LOAD_LO, value)
+        later = sc.next_apb + 12
+        sc.sync(later - 1)
+        if distance < 4:
+            line.add(later + 4, value)
+        sc.next_apb = later + 30
+        for addr in REARM_READS:
+            sc.read(addr)
+        sc.write(rg.IRQ_STATUS, 0x1C)
+        sc.wait(500)
+        value += 0x100000
+    sc.read(rg.STATUS)
+    sc.cycles = sc.next_apb + 200
+
+    # bursts in every epoch long enough to release samples
+    loads = line.loads[1:]
+    stream(sc, rng, 10, start, loads[0][0], 0.45)
+    cut_stream(sc, loads[0][0])
+    for (load, load_value), (end, _) in zip(loads, loads[1:] + [(sc.cycles, 0)]):
+        if end - load < 100:
+            continue
+        cycle = max(load + 2, sc.beats[-1].earliest + 1)
+        slot = slot_after(time_of(cycle, load, load_value), 100)
+        stream_after(sc, rng, cycle, slot, end, 0.45, load, load_value)
+        cut_stream(sc, end)
+    sc.loads = [load for load, _ in loads]
+    sc.verify = rearm_checks
+    return sc
+
+
+def rearm_checks(sc, model):
+    """The model's loads against the planned ones."""
+    loads = [epoch.first_cycle for epoch in model.epochs if epoch.kind == "load"]
+    if loads != sc.loads:
+        return ["loads at %s, planned at %s" % (loads, sc.loads)]
+    return []
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test", nargs="?")
