@@ -264,16 +264,6 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   the prediction (floating-point model 2.0 dB), because at a quantizer gain
   near 0.2 the level-7 dither cannot whiten its error. Every other dithered
   run tracks within 1.7 dB.
-* `tx4_sync_repeat` and `osc1_sync_repeat`: the RTL counts an overload in
-  `CNT_OVERLOAD` when the flag comes two cycles before a load cycle, and the
-  model does not, because it computes no block past the last sample of an
-  epoch that reaches the lane port. Every output bit and every other read
-  agree, and only the overload counter reads differ (one count in
-  `tx4_sync_repeat`, six in `osc1_sync_repeat`). *Hakodate-DSM interface
-  specification*, section "Overload", counts every flag, so the model is short
-  here. A flag in the last cycle before a load cycle is counted by neither,
-  although the same rule would count it, and the specification does not say
-  whether a load drops it.
 * The inverse-Chebyshev test point (0.4, 0.01, 80 dB) is unstable at order 6,
   as *Time-interleaved variable bandpass sigma-delta modulators*, Table 8
   reports, and preparation refuses its bank (cause 6, `SG` = 1.17 `THR`). At
