@@ -337,7 +337,7 @@ Requests that meet
    * - ``CMD_PUSH`` whose access phase begins before the load cycle, and a sync load
      - the push is checked against ``t_out`` of its first access cycle in the old timebase. If it is accepted, the load flushes it and counts it in ``CNT_CMD_FLUSH``, even when ``pready`` of the push is returned in or after the load cycle, and its time is forgotten with the other last accepted times. A push whose access phase begins in the load cycle or later is checked in the new timebase
    * - ``SYNC_ARM`` write and a pulse
-     - the pulse sees ``SYNC_ARM`` as it was before the write
+     - the pulse sees ``SYNC_ARM`` as it was before the write. After that cycle ``SYNC_ARM`` holds the written value, also when the pulse was armed and cleared it, so software can arm the next pulse in that cycle
    * - ``TIME_LO`` read and a sync load
      - the read returns ``t_out`` of its cycle, old or new
    * - counter event and ``CLEAR_COUNTERS``
