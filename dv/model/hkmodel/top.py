@@ -323,13 +323,18 @@ class TopModel:
             self.snap[c] = (regs.snapshot(), ctl.view(c))
 
         # edge at the end of the cycle
+        ctrl_written = False
         for access in accesses:
             if getattr(access, "pending", False):
                 requests |= regs.write(access.addr, access.data)
+                ctrl_written |= access.addr & 0xFFC == rg.CTRL
                 self._written(ctl, c, t, access)
             if not access.write and not access.error:
                 regs.read_side_effect(access.addr, view)
-        if armed:
+
+        # An accepted CTRL write in the cycle of an armed pulse keeps its
+        # SYNC_ARM, so software can arm the next pulse in that cycle.
+        if armed and not ctrl_written:
             regs.rw[rg.CTRL] &= ~1
         for _ in range(swaps):
             regs.active ^= 1

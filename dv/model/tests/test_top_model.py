@@ -140,6 +140,45 @@ def test_pulse_before_the_load_cycle_is_ignored_when_rearmed():
             assert (unarmed, loads) == (0, [(14, 0x100), (14 + distance, 0x200)])
 
 
+CNT_SYNC_UNARMED = rg.COUNTER_BASE + 4 * rg.COUNTERS.index("sync_unarmed")
+CNT_SYNC_LOAD = rg.COUNTER_BASE + 4 * rg.COUNTERS.index("sync_load")
+
+
+def run_arm_write(offset, before=0x1, written=0x1, prepare=False):
+    """Pulse at cycle 60, a CTRL write whose access phase is offset cycles from it, a pulse at 100."""
+    sc = top.Scenario(200)
+    sc.write(rg.SYNC_LOAD_LO, 0x1000, cycle=10)
+    if prepare:
+        sc.write(rg.CTRL, 0x2, cycle=20)
+    sc.write(rg.CTRL, before, cycle=30)
+    sc.sync(59)
+    write = sc.write(rg.CTRL, written, cycle=59 + offset)
+    between = sc.read(rg.CTRL, cycle=80)
+    sc.sync(99)
+    reads = [sc.read(addr, cycle=cycle) for addr, cycle in
+             ((rg.CTRL, 120), (CNT_SYNC_UNARMED, 130), (CNT_SYNC_LOAD, 140))]
+    model = top.Top(sc).run()
+    assert write.error == prepare
+    loads = [epoch.first_cycle for epoch in model.epochs if epoch.kind == "load"]
+    return loads, between.rdata & 1, [read.rdata for read in reads]
+
+
+def test_arm_write_in_the_cycle_of_an_armed_pulse_holds():
+    # before the pulse the write is seen and cleared, in and after it the write stays
+    assert run_arm_write(-1) == ([64], 0, [0, 1, 1])
+    assert run_arm_write(0) == ([64, 104], 1, [0, 0, 2])
+    assert run_arm_write(1) == ([64, 104], 1, [0, 0, 2])
+
+
+def test_pulse_sees_sync_arm_before_a_write_in_its_cycle():
+    assert run_arm_write(0, before=0x0) == ([104], 1, [0, 1, 1])
+    assert run_arm_write(0, written=0x0) == ([64], 0, [0, 1, 1])
+
+
+def test_refused_ctrl_write_leaves_the_clear_of_an_armed_pulse():
+    assert run_arm_write(0, written=0x3, prepare=True) == ([64], 0, [0, 1, 1])
+
+
 # time order across the wrap of the timebase
 
 WRAP = 1 << 64

@@ -1182,6 +1182,75 @@ def rearm_checks(sc, model):
     return []
 
 
+# (access phase of the CTRL write from the pulse, SYNC_ARM before it, data
+# written, PREPARE refused) and SYNC_ARM after the pulse
+ARM_WRITES = ((0, 1, 0x1, False, 1), (-1, 1, 0x1, False, 0), (1, 1, 0x1, False, 1),
+              (0, 0, 0x1, False, 1), (0, 1, 0x0, False, 0), (0, 1, 0x3, True, 0))
+
+
+def osc1_sync_arm_write(rng):
+    """The CTRL writes of tx4_sync_arm_write around a pulse, with two tones running.
+
+    The pulse sees SYNC_ARM as it was before the write, and SYNC_ARM then
+    holds the written value, also when the armed pulse cleared it, unless the
+    write was refused. The later pulse loads only when SYNC_ARM is set.
+    """
+    sc, swap = tone_scenario(rng, 2)
+    run_tones(sc, 2, swap + 300, 300)
+    sc.write(rg.IRQ_ENABLE, 0x0C)
+    loads = []
+    sc.arm_reads = []
+    value = 0x300000
+    for offset, before, written, refused, after in ARM_WRITES:
+        if refused:
+            prep = sc.write(rg.CTRL, 0x2)
+
+        # pulse at k, with the CTRL write whose access phase is at k + offset
+        sc.write(rg.SYNC_LOAD_LO, value)
+        arm = sc.write(rg.CTRL, before)
+        k = arm.cycle + 12
+        sc.sync(k - 1)
+        sc.write(rg.CTRL, written, cycle=k - 1 + offset, note="error prepare" if refused else "")
+        if before:
+            loads.append((k + 4, value))
+        sc.next_apb = k + 30
+        sc.arm_reads.append((sc.read(rg.CTRL), after))
+        for addr in REARM_READS[1:]:
+            sc.read(addr)
+        sc.write(rg.IRQ_STATUS, 0x1C)
+
+        # a later pulse, armed only by the write
+        value += 0x100000
+        sc.write(rg.SYNC_LOAD_LO, value)
+        later = sc.next_apb + 12
+        sc.sync(later - 1)
+        if after:
+            loads.append((later + 4, value))
+        sc.next_apb = later + 30
+        for addr in REARM_READS:
+            sc.read(addr)
+        sc.write(rg.IRQ_STATUS, 0x1C)
+        sc.wait(500)
+        if refused:
+            sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+        value += 0x100000
+    sc.timeline.loads += loads
+    sc.timeline.loads.sort()
+    sc.loads = [load for load, _ in loads]
+    sc.verify = arm_write_checks
+    return finish(sc, 100)
+
+
+def arm_write_checks(sc, model):
+    """The model's loads and SYNC_ARM after each pulse against the planned ones."""
+    messages = rearm_checks(sc, model)
+    for read, after in sc.arm_reads:
+        if read.rmask & 1 == 0 or read.rdata & 1 != after:
+            messages.append("SYNC_ARM read at cycle %d is %d, planned %d" % (
+                read.cycle, read.rdata & 1, after))
+    return messages
+
+
 def check_accesses(scenario):
     """Every access ends as its note says, so a scenario slip is not taken as a result."""
     failed = False

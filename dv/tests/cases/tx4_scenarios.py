@@ -2188,6 +2188,91 @@ def rearm_checks(sc, model):
     return []
 
 
+# CTRL written in the cycle of a sync pulse
+
+# (access phase of the CTRL write from the pulse, SYNC_ARM before it, data
+# written, PREPARE refused) and SYNC_ARM after the pulse
+ARM_WRITES = ((0, 1, 0x1, False, 1), (-1, 1, 0x1, False, 0), (1, 1, 0x1, False, 1),
+              (0, 0, 0x1, False, 1), (0, 1, 0x0, False, 0), (0, 1, 0x3, True, 0))
+
+
+def tx4_sync_arm_write(rng):
+    """CTRL written from one cycle before to one cycle after a pulse, then a later pulse.
+
+    The pulse sees SYNC_ARM as it was before the write, and from the next
+    cycle on SYNC_ARM holds the written value, also when the armed pulse
+    cleared it. A write refused for PREPARE changes nothing, so the armed
+    pulse clears SYNC_ARM. The later pulse loads only when SYNC_ARM is set.
+    """
+    sc = top.Scenario(100)
+    start, _, _ = bring_up(sc, rng, bank_image(), CARRIER, 0x5000, 1)
+    sc.write(rg.IRQ_ENABLE, 0x0C)
+    sc.wait(100)
+    line = Timeline()
+    value = 0x300000
+    sc.arm_reads = []
+    for offset, before, written, refused, after in ARM_WRITES:
+        if refused:
+            prep = sc.write(rg.CTRL, 0x2)
+
+        # pulse at k, with the CTRL write whose access phase is at k + offset
+        sc.write(rg.SYNC_LOAD_LO, value)
+        arm = sc.write(rg.CTRL, before)
+        k = arm.cycle + 12
+        sc.sync(k - 1)
+        sc.write(rg.CTRL, written, cycle=k - 1 + offset, note="error prepare" if refused else "")
+        if before:
+            line.add(k + 4, value)
+        sc.next_apb = k + 30
+        sc.arm_reads.append((sc.read(rg.CTRL), after))
+        for addr in REARM_READS[1:]:
+            sc.read(addr)
+        sc.write(rg.IRQ_STATUS, 0x1C)
+
+        # a later pulse, armed only by the write
+        value += 0x100000
+        sc.write(rg.SYNC_LOAD_LO, value)
+        later = sc.next_apb + 12
+        sc.sync(later - 1)
+        if after:
+            line.add(later + 4, value)
+        sc.next_apb = later + 30
+        for addr in REARM_READS:
+            sc.read(addr)
+        sc.write(rg.IRQ_STATUS, 0x1C)
+        sc.wait(500)
+        if refused:
+            sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+        value += 0x100000
+    sc.read(rg.STATUS)
+    sc.cycles = sc.next_apb + 200
+
+    # bursts in every epoch long enough to release samples
+    loads = line.loads[1:]
+    stream(sc, rng, 10, start, loads[0][0], 0.45)
+    cut_stream(sc, loads[0][0])
+    for (load, load_value), (end, _) in zip(loads, loads[1:] + [(sc.cycles, 0)]):
+        if end - load < 100:
+            continue
+        cycle = max(load + 2, sc.beats[-1].earliest + 1)
+        slot = slot_after(time_of(cycle, load, load_value), 100)
+        stream_after(sc, rng, cycle, slot, end, 0.45, load, load_value)
+        cut_stream(sc, end)
+    sc.loads = [load for load, _ in loads]
+    sc.verify = arm_write_checks
+    return sc
+
+
+def arm_write_checks(sc, model):
+    """The model's loads and SYNC_ARM after each pulse against the planned ones."""
+    messages = rearm_checks(sc, model)
+    for read, after in sc.arm_reads:
+        if read.rmask & 1 == 0 or read.rdata & 1 != after:
+            messages.append("SYNC_ARM read at cycle %d is %d, planned %d" % (
+                read.cycle, read.rdata & 1, after))
+    return messages
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test", nargs="?")
