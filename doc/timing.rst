@@ -1186,14 +1186,92 @@ The unit run of the slot core on the same RTL
 unit's 500 ps input budget. In the build that input starts at a flop of
 ``hk_stab``, and the path meets.
 
+Restart clears at the point of use
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With one copy per section, a sync load still cleared every data register of
+every pipeline. One copy in the x-term section drove 8,784 loads, and about
+22,000 flop bits carried a clear from a restart copy, each with a gate in
+front of it and a buffer tree behind the copy after placement. A flushed
+pipeline needs the clear only where its contents reach state that outlives the
+load, so the stages in between now run without one:
+
+* The x-term section keeps one copy and a flush register of six flops beside
+  its stages. The flags zero only the section outputs at D = 3 to 0, in the
+  cycles that still carry blocks from before the load. A zero x word gives
+  zero products and sums, so the outputs equal those of a cleared pipeline.
+* The loop core drops the clear of the resolved state copies in the product
+  rows and of the candidate offsets, because the digits and terms of the load
+  cycle are already zero. The state and base registers keep theirs.
+* ``hk_int`` and ``hk_nco`` clear only the schedule, the valid flags of the
+  delay lines and their ports, and the filters and mixers select away the
+  history from before the load.
+* ``hk_seq`` clears only its valid bits and control state. Queue entries,
+  staging data and the last accepted times are read only under a valid bit.
+
+The figures are those of ``make restart-loads`` on the RTL before (commit
+``a43c4ee``) and after (commit ``aefc4b5``) the change. A copy's loads are the
+inputs it drives in the generic netlist, and the cleared bits are the flop
+bits whose clear it drives directly or through one gate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - copies
+     - largest copy, loads
+     - flop bits cleared by a restart
+   * - ``hk_lf_xterm``
+     - 6, now 1
+     - 8,784, now 7 (flush flags of 197, 325, 325 and 116 loads)
+     - 14,018, now 931
+   * - ``hk_lf_core``
+     - 15, now 3
+     - 638, now 233
+     - 2,934, now 656
+   * - ``hk_nco``
+     - 6
+     - 567, now 155
+     - 2,521, now 86
+   * - ``hk_int``
+     - 7
+     - 328, now 14
+     - 1,456, now 176
+   * - ``hk_seq``
+     - 1
+     - 1,010, now 39
+     - 31, unchanged
+   * - ``hk_lf_slot``
+     - 2, now 3
+     - 722, now 416
+     - 725, unchanged
+   * - other units
+     - unchanged
+     - ``hk_ing`` 446, ``hk_osc`` 144, ``hk_qz`` 136, others 40 or less
+     - 454 in all, unchanged
+   * - all units
+     -
+     -
+     - 22,139, now 3,059
+
+No copy drives more than 446 loads, and no net that a copy drives through one
+gate more than 416 (the chain state pair of the loop core and of the slot
+core). Every output of the changed units is the same bit for bit, which every
+``tx4_*``, ``osc1_*`` and ``loop*`` test checks, and ``tx4_sync_repeat`` and
+``osc1_sync_repeat`` run sync loads from four cycles apart to past the longest
+pipeline.
+
+In ``make synth`` on commit ``a43c4ee`` the x-term section had 337,047 cells
+and 44,264 um2 of the 131,760 um2 of ``hk_tx4``.
+
 Next steps
 ----------
 
 Both builds and the loop slice meet the clock before placement, TX4 by
-112.6 ps and OSC1 by 77.1 ps with the reset net left out. Several restart
-copies still drive large fanouts (one stage copy of the x-term section
-reaches 8,784 loads, ``doc/units.rst``, section "Restart copies"), and the
-resizer's buffering after placement decides what those nets cost. The whole
+112.6 ps and OSC1 by 77.1 ps with the reset net left out, before the restart
+clears moved to the point of use. No restart copy now drives more than 446
+loads (see Restart clears at the point of use), and the resizer's buffering
+after placement decides what those nets cost. The whole
 builds have not been placed, so the margin with wires, the clock tree and the
 reset tree is known only for the units of the layout section below. The
 x-term section is where area has to come from first.

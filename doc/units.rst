@@ -549,11 +549,19 @@ module whose name starts with ``hk_copy_reg`` as ``keep_hierarchy``, so the
 copies are neither flattened nor merged. Each unit's bound checker asserts that
 its copies equal ``time_restart_early`` of the previous cycle.
 
-The loads below count, for each copy, the register and gate inputs it drives
-in the generic netlist before technology mapping, with a multiplexer select
-counted once per bit. The rule is one copy per section, not a fixed load
-bound. Most copies drive a few hundred loads, and the largest drives 8,784
-(the D = 5 stage of the x-term section), which the flow buffers from the copy.
+A load clears a pipeline only where its contents reach state that outlives
+it: loop and filter state, accumulators, control state and the registers that
+a port shows in the load cycle. The stages in between run without a clear. A
+short flush register beside such a pipeline, one flop per stage taken from
+the copy, marks the cycles in which a stage output still carries data from
+before the load, and that output is zeroed or selected away where it enters a
+tree or the state. Because zero inputs give zero products and sums, this
+yields the values of a cleared pipeline.
+
+Every copy, and every net that a copy drives through one gate, has at most
+500 loads. The loads below are those of ``make restart-loads``: the register
+and gate inputs a copy drives in the generic netlist before technology
+mapping, with a multiplexer select counted once per bit.
 
 .. list-table::
    :header-rows: 1

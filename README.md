@@ -287,12 +287,11 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   that of commits `47de401` and `3e210d1`. Later commits changed the RTL only
   where the logic stays the same (`hk_core`, the engine's pass registers, the
   cause priority), and were not synthesized again.
-* The restart copies bound the fanout per unit section, lane or channel, but
-  not to a small number: the largest copy drives 8,784 loads in the x-term
-  section, and copies in `hk_seq`, `hk_nco` and the loop core drive 567 to
-  1,015 (`doc/units.rst`, section "Restart copies"). Before placement the
-  builds meet with them, and what their buffer trees cost after placement is
-  not known.
+* A sync load now clears only the registers whose contents outlive it, and
+  no restart copy drives more than 446 loads in the generic netlist
+  (`make restart-loads`, `doc/timing.rst`, section "Restart clears at the
+  point of use"). What the copies and their buffer trees cost after placement
+  is known only for the units that were laid out.
 * In a unit run of the slot core (`syn/run_flow.sh hk_lf_slot synth`) the
   `stab_restart` input misses the unit's 500 ps input budget by 18.6 ps. In
   the build it starts at a flop of `hk_stab`, and the path meets.
