@@ -53,14 +53,17 @@ module hk_lf (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter integer LANES = HK_LANES;
+  parameter integer RES = HK_RES;
 
+  localparam integer STATES = 2 * RES;
   localparam integer LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam integer OFFSETS = (LANES > 1) ? (1 << LANES) - 2 : 1;
   localparam integer XBLOCK_W = LANES * HK_X_W;
   localparam integer BBLOCK_W = LANES * HK_B_W;
-  localparam integer SBLOCK_W = HK_STATES * HK_S_W;
+  localparam integer SBLOCK_W = STATES * HK_S_W;
   localparam integer OBLOCK_W = HK_OSC_STATES * HK_OSC_W;
-  localparam integer SET_BUS_W = LF_SET_WORDS * HK_K_W;
+  localparam integer F_BUS_W = STATES * STATES * HK_K_W;
+  localparam integer TAP_BUS_W = 2 * HK_LANES * STATES * HK_K_W;
   localparam integer H_BUS_W = HK_HTAPS * HK_K_W;
   localparam integer SLOTS = HK_OSC_SLOTS;
 
@@ -85,9 +88,9 @@ module hk_lf (
   input wire reg_prep_set;
   input wire [31:0] reg_prep_cfg;
   input wire [2*HK_CSD_W-1:0] reg_prep_kc;
-  input wire [HK_RES*HK_CSD_W-1:0] reg_prep_d;
-  input wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
-  input wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
+  input wire [RES*HK_CSD_W-1:0] reg_prep_d;
+  input wire [RES*HK_CSD_W-1:0] reg_prep_a;
+  input wire [RES*HK_CSD_W-1:0] reg_prep_b;
   input wire [LANES-1:0] qz_y;
   input wire [LANES*HK_DITH_W-1:0] qz_dither;
   input wire stab_restart;
@@ -99,7 +102,7 @@ module hk_lf (
   output wire [SBLOCK_W-1:0] lf_state_carry;
   output wire lf_state_valid;
   output wire [HK_S_W-1:0] lf_state_thr;
-  output wire [HK_STATES-1:0] lf_state_mask;
+  output wire [STATES-1:0] lf_state_mask;
   output wire [OBLOCK_W-1:0] lf_osc_sum;
   output wire [OBLOCK_W-1:0] lf_osc_carry;
   output wire lf_prep_busy;
@@ -119,12 +122,12 @@ module hk_lf (
   generate
     if (LANES > 1) begin : g_four
       // Constant sets
-      wire [2*SET_BUS_W-1:0] cset_f;
-      wire [2*SET_BUS_W-1:0] cset_r;
-      wire [2*SET_BUS_W-1:0] cset_g;
+      wire [2*F_BUS_W-1:0] cset_f;
+      wire [2*TAP_BUS_W-1:0] cset_r;
+      wire [2*TAP_BUS_W-1:0] cset_g;
       wire [2*H_BUS_W-1:0] cset_h;
       wire [2*HK_S_W-1:0] cset_thr;
-      wire [2*HK_STATES-1:0] cset_mask;
+      wire [2*STATES-1:0] cset_mask;
 
       // Slot buses of the one-lane build, one zero word each here
       /* verilator lint_off UNUSEDSIGNAL */
@@ -137,7 +140,8 @@ module hk_lf (
       /* verilator lint_on UNUSEDSIGNAL */
 
       hk_lf_cset #(
-          .LANES(LANES)
+          .LANES(LANES),
+          .RES  (RES)
       ) u_cset (
           .clk           (clk),
           .rst_n         (rst_n),
@@ -209,7 +213,9 @@ module hk_lf (
       wire [SBLOCK_W-1:0] xt_st_d2;
       wire [SBLOCK_W-1:0] xt_st_d1;
 
-      hk_lf_xterm u_xterm (
+      hk_lf_xterm #(
+          .RES(RES)
+      ) u_xterm (
           .clk               (clk),
           .rst_n             (rst_n),
           .time_phase        (time_phase),
@@ -230,7 +236,9 @@ module hk_lf (
       );
 
       // Trees, offsets and stage A
-      hk_lf_core u_core (
+      hk_lf_core #(
+          .RES(RES)
+      ) u_core (
           .clk               (clk),
           .rst_n             (rst_n),
           .time_restart_early(time_restart_early),
@@ -291,10 +299,11 @@ module hk_lf (
       wire [HK_OSC_SETS*HK_OSC_Z_WORDS*HK_K_W-1:0] cset_z;
       wire [HK_OSC_SETS*HK_OSC_IC_WORDS*HK_OSC_IC_W-1:0] cset_ic;
       wire [HK_OSC_SETS*HK_S_W-1:0] cset_thr;
-      wire [HK_OSC_BANKS*HK_STATES-1:0] cset_mask;
+      wire [HK_OSC_BANKS*STATES-1:0] cset_mask;
 
       hk_lf_cset #(
-          .LANES(LANES)
+          .LANES(LANES),
+          .RES  (RES)
       ) u_cset (
           .clk           (clk),
           .rst_n         (rst_n),

@@ -51,18 +51,23 @@ module hk_lf_core (
   `include "hk_lf_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter integer RES = HK_RES;
+
+  localparam integer STATES = 2 * RES;
   localparam integer XBLOCK_W = HK_LANES * HK_X_W;
   localparam integer BBLOCK_W = HK_LANES * HK_B_W;
-  localparam integer SBLOCK_W = HK_STATES * HK_S_W;
-  localparam integer SET_BUS_W = LF_SET_WORDS * HK_K_W;
+  localparam integer SBLOCK_W = STATES * HK_S_W;
+  localparam integer TAP_WORDS = 2 * HK_LANES * STATES;
+  localparam integer F_BUS_W = STATES * STATES * HK_K_W;
+  localparam integer TAP_BUS_W = TAP_WORDS * HK_K_W;
   localparam integer H_BUS_W = HK_HTAPS * HK_K_W;
-  localparam integer RES_STATES = HK_STATES / HK_RES;
+  localparam integer RES_STATES = STATES / RES;
   localparam integer BASE_WORDS = 7;
-  localparam integer FIXED_TERMS = HK_STATES * (LF_DIGITS - LF_ROUNDED);
+  localparam integer FIXED_TERMS = STATES * (LF_DIGITS - LF_ROUNDED);
   localparam integer BASE_DECISIONS = 2 * HK_LANES;
   localparam integer STATE_WORDS = 3;
   localparam integer HALF_COMBOS = LF_COMBOS / 2;
-  localparam integer G_EARLY_W = HK_LANES * HK_STATES * HK_K_W;
+  localparam integer G_EARLY_W = HK_LANES * STATES * HK_K_W;
   localparam integer EARLY_LANES = HK_LANES - 1;
 
   input wire clk;
@@ -71,12 +76,12 @@ module hk_lf_core (
   input wire stab_restart;
   input wire [HK_LANES-1:0] qz_y;
   input wire [HK_LANES*HK_DITH_W-1:0] qz_dither;
-  input wire [2*SET_BUS_W-1:0] cset_f;
-  input wire [2*SET_BUS_W-1:0] cset_r;
-  input wire [2*SET_BUS_W-1:0] cset_g;
+  input wire [2*F_BUS_W-1:0] cset_f;
+  input wire [2*TAP_BUS_W-1:0] cset_r;
+  input wire [2*TAP_BUS_W-1:0] cset_g;
   input wire [2*H_BUS_W-1:0] cset_h;
   input wire [2*HK_S_W-1:0] cset_thr;
-  input wire [2*HK_STATES-1:0] cset_mask;
+  input wire [2*STATES-1:0] cset_mask;
   input wire seg_sel_set;
   input wire seg_sel_swap;
   input wire [HK_LANE_W-1:0] seg_sel_lane;
@@ -102,7 +107,7 @@ module hk_lf_core (
   output wire [SBLOCK_W-1:0] lf_state_carry;
   output wire lf_state_valid;
   output wire [HK_S_W-1:0] lf_state_thr;
-  output wire [HK_STATES-1:0] lf_state_mask;
+  output wire [STATES-1:0] lf_state_mask;
 
   // Restart copies
   // One for the lane bookkeeping, one for the output registers, one for the
@@ -111,7 +116,7 @@ module hk_lf_core (
   localparam integer RESTART_STATE = 2;
   localparam integer RESTART_BASE = 3;
   localparam integer RESTART_TREE = RESTART_BASE + HK_LANES;
-  localparam integer RESTART_COPIES = RESTART_TREE + HK_STATES;
+  localparam integer RESTART_COPIES = RESTART_TREE + STATES;
 
   wire [RESTART_COPIES-1:0] restart_copy;
   wire time_restart = restart_copy[0];
@@ -155,7 +160,7 @@ module hk_lf_core (
   endfunction
 
   // Negation ones of the digits that shift left, one small word per digit
-  function automatic [FIXED_TERMS*LF_FIXED_W-1:0] fixed_ones(input [HK_STATES*LF_DSEL_W-1:0] digits,
+  function automatic [FIXED_TERMS*LF_FIXED_W-1:0] fixed_ones(input [STATES*LF_DSEL_W-1:0] digits,
                                                              input integer products);
     reg [LF_DIGIT_W-1:0] code;
     integer p;
@@ -163,7 +168,7 @@ module hk_lf_core (
     integer t;
     begin
       fixed_ones = {FIXED_TERMS * LF_FIXED_W{1'b0}};
-      for (p = 0; p < HK_STATES; p = p + 1) begin
+      for (p = 0; p < STATES; p = p + 1) begin
         for (d = LF_ROUNDED; d < LF_DIGITS; d = d + 1) begin
           code = digits[(p*LF_DIGITS+d)*LF_DIGIT_W+:LF_DIGIT_W];
           t = p * (LF_DIGITS - LF_ROUNDED) + d - LF_ROUNDED;
@@ -177,9 +182,9 @@ module hk_lf_core (
   // Lane k of a block with a swap at lane r uses the new set when r <= k.
   // The chain state takes the set in effect before the block.
   wire [HK_LANES-1:0] sel_from = {HK_LANES{1'b1}} << seg_sel_lane;
-  wire [HK_LANES*HK_STATES*LF_DSEL_W-1:0] r_digits_next;
-  wire [HK_STATES*HK_STATES*LF_DSEL_W-1:0] f_digits_next;
-  wire [LF_SET_WORDS*HK_K_W-1:0] g_next;
+  wire [HK_LANES*STATES*LF_DSEL_W-1:0] r_digits_next;
+  wire [STATES*STATES*LF_DSEL_W-1:0] f_digits_next;
+  wire [TAP_BUS_W-1:0] g_next;
   wire [HK_LANES*H_BUS_W-1:0] h_next;
 
   genvar k, l, i, j, c;
@@ -187,14 +192,14 @@ module hk_lf_core (
     for (k = 0; k < HK_LANES; k = k + 1) begin : sel_lane
       wire set = seg_sel_set ^ (seg_sel_swap & sel_from[k]);
       wire [H_BUS_W-1:0] h_set = set ? cset_h[H_BUS_W+:H_BUS_W] : cset_h[0+:H_BUS_W];
-      for (l = 0; l < HK_STATES; l = l + 1) begin : sel_r
-        localparam integer EVEN_WORD = HK_STATES * k + l;
-        localparam integer ODD_WORD = HK_STATES * (k + HK_LANES) + l;
-        wire [HK_K_W-1:0] r_even = set ? cset_r[(LF_SET_WORDS+EVEN_WORD)*HK_K_W+:HK_K_W] :
+      for (l = 0; l < STATES; l = l + 1) begin : sel_r
+        localparam integer EVEN_WORD = STATES * k + l;
+        localparam integer ODD_WORD = STATES * (k + HK_LANES) + l;
+        wire [HK_K_W-1:0] r_even = set ? cset_r[(TAP_WORDS+EVEN_WORD)*HK_K_W+:HK_K_W] :
             cset_r[EVEN_WORD*HK_K_W+:HK_K_W];
-        wire [HK_K_W-1:0] r_odd = set ? cset_r[(LF_SET_WORDS+ODD_WORD)*HK_K_W+:HK_K_W] :
+        wire [HK_K_W-1:0] r_odd = set ? cset_r[(TAP_WORDS+ODD_WORD)*HK_K_W+:HK_K_W] :
             cset_r[ODD_WORD*HK_K_W+:HK_K_W];
-        assign r_digits_next[(k*HK_STATES+l)*LF_DSEL_W+:LF_DSEL_W] = booth_digits(
+        assign r_digits_next[(k*STATES+l)*LF_DSEL_W+:LF_DSEL_W] = booth_digits(
             seg_sel_odd ? r_odd : r_even
         );
       end
@@ -202,11 +207,11 @@ module hk_lf_core (
     end
   endgenerate
 
-  wire [SET_BUS_W-1:0] f_set = seg_sel_set ? cset_f[SET_BUS_W+:SET_BUS_W] : cset_f[0+:SET_BUS_W];
-  assign g_next = seg_sel_set ? cset_g[SET_BUS_W+:SET_BUS_W] : cset_g[0+:SET_BUS_W];
+  wire [F_BUS_W-1:0] f_set = seg_sel_set ? cset_f[F_BUS_W+:F_BUS_W] : cset_f[0+:F_BUS_W];
+  assign g_next = seg_sel_set ? cset_g[TAP_BUS_W+:TAP_BUS_W] : cset_g[0+:TAP_BUS_W];
 
   generate
-    for (i = 0; i < HK_STATES * HK_STATES; i = i + 1) begin : sel_f
+    for (i = 0; i < STATES * STATES; i = i + 1) begin : sel_f
       assign f_digits_next[i*LF_DSEL_W+:LF_DSEL_W] = booth_digits(f_set[i*HK_K_W+:HK_K_W]);
     end
   endgenerate
@@ -281,8 +286,8 @@ module hk_lf_core (
   // for y_3 = -1). We register the four pair words, so only one adder per
   // decision word is left in the tree cycle.
   localparam integer PAIRS = 4;
-  wire [ HK_LANES*PAIRS*HK_B_W-1:0] base_pair_next;
-  wire [HK_STATES*PAIRS*HK_S_W-1:0] state_pair_next;
+  wire [HK_LANES*PAIRS*HK_B_W-1:0] base_pair_next;
+  wire [  STATES*PAIRS*HK_S_W-1:0] state_pair_next;
 
   generate
     for (k = 0; k < HK_LANES; k = k + 1) begin : pair_lane
@@ -298,10 +303,10 @@ module hk_lf_core (
       wire [HK_B_W-1:0] a3 = masked[3*HK_B_W+:HK_B_W];
       assign base_pair_next[k*PAIRS*HK_B_W+:PAIRS*HK_B_W] = {a3 - a2, a2 + a3, a0 - a1, a0 + a1};
     end
-    for (i = 0; i < HK_STATES; i = i + 1) begin : pair_entry
+    for (i = 0; i < STATES; i = i + 1) begin : pair_entry
       wire [HK_LANES*HK_S_W-1:0] masked;
       for (j = 0; j < HK_LANES; j = j + 1) begin : term
-        wire [HK_K_W-1:0] gc = g_next[(HK_STATES*(j+HK_LANES)+i)*HK_K_W+:HK_K_W];
+        wire [HK_K_W-1:0] gc = g_next[(STATES*(j+HK_LANES)+i)*HK_K_W+:HK_K_W];
         assign masked[j*HK_S_W+:HK_S_W] = state_last_inc_next[j] ?
             {{(HK_S_W - HK_K_W) {gc[HK_K_W-1]}}, gc} : {HK_S_W{1'b0}};
       end
@@ -314,8 +319,8 @@ module hk_lf_core (
   endgenerate
 
   // Negation ones of the shifted-left digits
-  wire [ HK_LANES*LF_FIXED_W-1:0] base_fixed_next;
-  wire [HK_STATES*LF_FIXED_W-1:0] state_fixed_next;
+  wire [HK_LANES*LF_FIXED_W-1:0] base_fixed_next;
+  wire [  STATES*LF_FIXED_W-1:0] state_fixed_next;
 
   generate
     for (k = 0; k < HK_LANES; k = k + 1) begin : fixed_lane
@@ -325,13 +330,13 @@ module hk_lf_core (
           .N(FIXED_TERMS),
           .W(LF_FIXED_W)
       ) u_count (
-          .csa_in(fixed_ones(r_digits_next[k*HK_STATES*LF_DSEL_W+:HK_STATES*LF_DSEL_W], HK_STATES)),
+          .csa_in(fixed_ones(r_digits_next[k*STATES*LF_DSEL_W+:STATES*LF_DSEL_W], STATES)),
           .csa_sum(sum),
           .csa_carry(carry)
       );
       assign base_fixed_next[k*LF_FIXED_W+:LF_FIXED_W] = sum + carry;
     end
-    for (i = 0; i < HK_STATES; i = i + 1) begin : fixed_entry
+    for (i = 0; i < STATES; i = i + 1) begin : fixed_entry
       wire [LF_FIXED_W-1:0] sum;
       wire [LF_FIXED_W-1:0] carry;
       hk_lf_csa #(
@@ -339,8 +344,7 @@ module hk_lf_core (
           .W(LF_FIXED_W)
       ) u_count (
           .csa_in(fixed_ones(
-              f_digits_next[i*HK_STATES*LF_DSEL_W+:HK_STATES*LF_DSEL_W],
-              (i / RES_STATES + 1) * RES_STATES
+              f_digits_next[i*STATES*LF_DSEL_W+:STATES*LF_DSEL_W], (i / RES_STATES + 1) * RES_STATES
           )),
           .csa_sum(sum),
           .csa_carry(carry)
@@ -354,13 +358,13 @@ module hk_lf_core (
   // rather than its state word masked, which keeps the mask gate off the
   // resolved state path. All-zero digits give exactly the zero product.
   reg [HK_LANES*LF_FIXED_W-1:0] base_fixed_d3;
-  reg [HK_STATES*LF_FIXED_W-1:0] state_fixed_d3;
-  reg [HK_LANES*HK_STATES*LF_DSEL_W-1:0] r_digits_d3;
+  reg [STATES*LF_FIXED_W-1:0] state_fixed_d3;
+  reg [HK_LANES*STATES*LF_DSEL_W-1:0] r_digits_d3;
   reg [G_EARLY_W-1:0] g_d3;
   // F above the own resonator is structurally zero and lane 0 never reaches
   // the last three taps, so those bits have no reader
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [HK_STATES*HK_STATES*LF_DSEL_W-1:0] f_digits_d3;
+  reg [STATES*STATES*LF_DSEL_W-1:0] f_digits_d3;
   reg [HK_LANES*H_BUS_W-1:0] h_d3;
   /* verilator lint_on UNUSEDSIGNAL */
   reg tree_even;
@@ -372,14 +376,14 @@ module hk_lf_core (
   reg keep_st1_d3;
   reg keep_st2_d3;
   reg [HK_LANES-1:0] state_dec_inc_d3;
-  reg [HK_STATES*PAIRS*HK_S_W-1:0] state_pair_d3;
+  reg [STATES*PAIRS*HK_S_W-1:0] state_pair_d3;
 
-  wire [HK_LANES*HK_STATES*LF_DSEL_W-1:0] r_digits_kept;
+  wire [HK_LANES*STATES*LF_DSEL_W-1:0] r_digits_kept;
   wire [HK_LANES*LF_FIXED_W-1:0] base_fixed_kept;
 
   generate
     for (k = 0; k < HK_LANES; k = k + 1) begin : keep_lane
-      localparam integer DIGITS_W = HK_STATES * LF_DSEL_W;
+      localparam integer DIGITS_W = STATES * LF_DSEL_W;
       assign r_digits_kept[k*DIGITS_W+:DIGITS_W] = keep_state_next[k] ?
           r_digits_next[k*DIGITS_W+:DIGITS_W] : {DIGITS_W{1'b0}};
       assign base_fixed_kept[k*LF_FIXED_W+:LF_FIXED_W] = keep_state_next[k] ?
@@ -390,9 +394,9 @@ module hk_lf_core (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_fixed_d3    <= {HK_LANES * LF_FIXED_W{1'b0}};
-      state_fixed_d3   <= {HK_STATES * LF_FIXED_W{1'b0}};
-      r_digits_d3      <= {HK_LANES * HK_STATES * LF_DSEL_W{1'b0}};
-      f_digits_d3      <= {HK_STATES * HK_STATES * LF_DSEL_W{1'b0}};
+      state_fixed_d3   <= {STATES * LF_FIXED_W{1'b0}};
+      r_digits_d3      <= {HK_LANES * STATES * LF_DSEL_W{1'b0}};
+      f_digits_d3      <= {STATES * STATES * LF_DSEL_W{1'b0}};
       g_d3             <= {G_EARLY_W{1'b0}};
       h_d3             <= {HK_LANES * H_BUS_W{1'b0}};
       tree_even        <= 1'b0;
@@ -404,12 +408,12 @@ module hk_lf_core (
       keep_st1_d3      <= 1'b0;
       keep_st2_d3      <= 1'b0;
       state_dec_inc_d3 <= {HK_LANES{1'b0}};
-      state_pair_d3    <= {HK_STATES * PAIRS * HK_S_W{1'b0}};
+      state_pair_d3    <= {STATES * PAIRS * HK_S_W{1'b0}};
     end else begin
       base_fixed_d3    <= base_fixed_kept;
-      state_fixed_d3   <= keep_f_next ? state_fixed_next : {HK_STATES * LF_FIXED_W{1'b0}};
+      state_fixed_d3   <= keep_f_next ? state_fixed_next : {STATES * LF_FIXED_W{1'b0}};
       r_digits_d3      <= r_digits_kept;
-      f_digits_d3      <= keep_f_next ? f_digits_next : {HK_STATES * HK_STATES * LF_DSEL_W{1'b0}};
+      f_digits_d3      <= keep_f_next ? f_digits_next : {STATES * STATES * LF_DSEL_W{1'b0}};
       g_d3             <= g_next[G_EARLY_W-1:0];
       h_d3             <= h_next;
       tree_even        <= even_next;
@@ -517,7 +521,7 @@ module hk_lf_core (
 
       hk_lf_tree #(
           .W        (HK_B_W),
-          .PRODUCTS (HK_STATES),
+          .PRODUCTS (STATES),
           .WORDS    (BASE_WORDS),
           .DECISIONS(BASE_DECISIONS)
       ) u_tree (
@@ -525,7 +529,7 @@ module hk_lf_core (
           .rst_n         (rst_n),
           .tree_load     (lf_state_valid),
           .tree_clear    (restart_copy[RESTART_BASE+k]),
-          .tree_digits   (r_digits_d3[k*HK_STATES*LF_DSEL_W+:HK_STATES*LF_DSEL_W]),
+          .tree_digits   (r_digits_d3[k*STATES*LF_DSEL_W+:STATES*LF_DSEL_W]),
           .tree_state    (lf_state),
           .tree_words    (words),
           .tree_dec_const(dec_const),
@@ -547,7 +551,7 @@ module hk_lf_core (
   wire [SBLOCK_W-1:0] state_carry_next;
 
   generate
-    for (i = 0; i < HK_STATES; i = i + 1) begin : state
+    for (i = 0; i < STATES; i = i + 1) begin : state
       localparam integer PRODUCTS = (i / RES_STATES + 1) * RES_STATES;
       wire [HK_S_W-1:0] st1 = xt_st_d1[i*HK_S_W+:HK_S_W];
       wire [HK_S_W-1:0] st2 = xt_st_d2[i*HK_S_W+:HK_S_W];
@@ -560,7 +564,7 @@ module hk_lf_core (
 
       wire [HK_LANES*HK_K_W-1:0] dec_const;
       for (j = 0; j < HK_LANES; j = j + 1) begin : dec
-        assign dec_const[j*HK_K_W+:HK_K_W] = g_d3[(HK_STATES*j+i)*HK_K_W+:HK_K_W];
+        assign dec_const[j*HK_K_W+:HK_K_W] = g_d3[(STATES*j+i)*HK_K_W+:HK_K_W];
       end
 
       wire [PAIRS*HK_S_W-1:0] pair = state_pair_d3[i*PAIRS*HK_S_W+:PAIRS*HK_S_W];
@@ -587,7 +591,7 @@ module hk_lf_core (
           .rst_n         (rst_n),
           .tree_load     (lf_state_valid),
           .tree_clear    (restart_copy[RESTART_TREE+i]),
-          .tree_digits   (f_digits_d3[i*HK_STATES*LF_DSEL_W+:PRODUCTS*LF_DSEL_W]),
+          .tree_digits   (f_digits_d3[i*STATES*LF_DSEL_W+:PRODUCTS*LF_DSEL_W]),
           .tree_state    (lf_state[0+:PRODUCTS*HK_S_W]),
           .tree_words    (words),
           .tree_dec_const(dec_const),
@@ -686,7 +690,7 @@ module hk_lf_core (
   // The resolved state is registered inside the products, one copy each,
   // and the trees read it for the two cycles that follow.
   generate
-    for (i = 0; i < HK_STATES; i = i + 1) begin : resolve
+    for (i = 0; i < STATES; i = i + 1) begin : resolve
       assign lf_state[i*HK_S_W+:HK_S_W] = state_sum[i*HK_S_W+:HK_S_W] + state_carry[i*HK_S_W+:HK_S_W];
     end
   endgenerate
@@ -694,6 +698,6 @@ module hk_lf_core (
   assign lf_state_valid = ~tree_even;
 
   assign lf_state_thr   = seg_set_d2 ? cset_thr[HK_S_W+:HK_S_W] : cset_thr[0+:HK_S_W];
-  assign lf_state_mask  = seg_set_d2 ? cset_mask[HK_STATES+:HK_STATES] : cset_mask[0+:HK_STATES];
+  assign lf_state_mask  = seg_set_d2 ? cset_mask[STATES+:STATES] : cset_mask[0+:STATES];
 
 endmodule

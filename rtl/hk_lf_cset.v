@@ -42,12 +42,15 @@ module hk_lf_cset (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter integer LANES = HK_LANES;
+  parameter integer RES = HK_RES;
 
   // Words per set, and the one-lane buses that are one zero word at four lanes
+  localparam integer STATES = 2 * RES;
+  localparam integer TAPS = 2 * HK_LANES;
   localparam integer SETS = LANES == 1 ? HK_OSC_SETS : 2;
-  localparam integer F_WORDS = LANES == 1 ? HK_STATES * (HK_STATES + HK_OSC_STATES) : 64;
-  localparam integer R_WORDS = LANES == 1 ? 2 * (HK_STATES + HK_OSC_STATES) : 64;
-  localparam integer G_WORDS = LANES == 1 ? 4 * HK_STATES : 64;
+  localparam integer F_WORDS = LANES == 1 ? HK_STATES * (HK_STATES + HK_OSC_STATES) : STATES * STATES;
+  localparam integer R_WORDS = LANES == 1 ? 2 * (HK_STATES + HK_OSC_STATES) : TAPS * STATES;
+  localparam integer G_WORDS = LANES == 1 ? 4 * HK_STATES : TAPS * STATES;
   localparam integer H_WORDS = LANES == 1 ? 6 : HK_HTAPS;
   localparam integer FO_W = LANES == 1 ? HK_OSC_SETS * 4 * HK_OSC_W : HK_OSC_W;
   localparam integer L_W = LANES == 1 ? HK_OSC_SETS * HK_STATES * HK_K_W : HK_K_W;
@@ -61,9 +64,9 @@ module hk_lf_cset (
   input wire reg_prep_set;
   input wire [31:0] reg_prep_cfg;
   input wire [2*HK_CSD_W-1:0] reg_prep_kc;
-  input wire [HK_RES*HK_CSD_W-1:0] reg_prep_d;
-  input wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
-  input wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
+  input wire [RES*HK_CSD_W-1:0] reg_prep_d;
+  input wire [RES*HK_CSD_W-1:0] reg_prep_a;
+  input wire [RES*HK_CSD_W-1:0] reg_prep_b;
   /* verilator lint_off UNUSEDSIGNAL */
   // Slot words are read at one lane only
   input wire [HK_OSC_SLOTS*HK_OSC_K0_W-1:0] osc_prep_k0;
@@ -86,7 +89,7 @@ module hk_lf_cset (
   output wire [Z_W-1:0] cset_z;
   output wire [IC_W-1:0] cset_ic;
   output wire [SETS*HK_S_W-1:0] cset_thr;
-  output wire [2*HK_STATES-1:0] cset_mask;
+  output wire [2*STATES-1:0] cset_mask;
 
   // Target bank set, held for the whole preparation
   reg prep_set_q;
@@ -100,7 +103,6 @@ module hk_lf_cset (
   end
 
   genvar set;
-  genvar family;
 
   generate
     if (LANES == 1) begin : g_slot
@@ -361,7 +363,36 @@ module hk_lf_cset (
         assign cset_mask[set*HK_STATES+:HK_STATES] = mask_q;
       end
     end else begin : g_block
-      localparam integer SET_WORDS = HK_STATES * HK_STATES;
+      // Engine index fields, row above column, eight columns
+      localparam integer INDEX_HALF_W = HK_ENG_INDEX_W / 2;
+
+      // A reduced loop runs its first RES resonators on the full-size engine.
+      // The order code is capped at RES - 1 and the words above are zero, so
+      // the engine never writes a column that is not kept.
+      localparam integer ORDER_LAST = RES - 1;
+      localparam [HK_ENG_CFG_ORDER_W-1:0] ORDER_MAX = ORDER_LAST[HK_ENG_CFG_ORDER_W-1:0];
+      localparam integer BANK_W = RES * HK_CSD_W;
+      localparam integer FULL_W = HK_RES * HK_CSD_W;
+
+      wire [31:0] eng_cfg;
+      wire [FULL_W-1:0] eng_d;
+      wire [FULL_W-1:0] eng_a;
+      wire [FULL_W-1:0] eng_b;
+
+      if (RES < HK_RES) begin : g_pad
+        wire [HK_ENG_CFG_ORDER_W-1:0] order = reg_prep_cfg[HK_ENG_CFG_ORDER_W-1:0];
+        assign eng_cfg = {
+          reg_prep_cfg[31:HK_ENG_CFG_ORDER_W], order > ORDER_MAX ? ORDER_MAX : order
+        };
+        assign eng_d = {{(FULL_W - BANK_W) {1'b0}}, reg_prep_d};
+        assign eng_a = {{(FULL_W - BANK_W) {1'b0}}, reg_prep_a};
+        assign eng_b = {{(FULL_W - BANK_W) {1'b0}}, reg_prep_b};
+      end else begin : g_full
+        assign eng_cfg = reg_prep_cfg;
+        assign eng_d   = reg_prep_d;
+        assign eng_a   = reg_prep_a;
+        assign eng_b   = reg_prep_b;
+      end
 
       wire eng_clear;
       wire eng_wr_en;
@@ -376,11 +407,11 @@ module hk_lf_cset (
           .clk           (clk),
           .rst_n         (rst_n),
           .reg_prep_start(reg_prep_start),
-          .reg_prep_cfg  (reg_prep_cfg),
+          .reg_prep_cfg  (eng_cfg),
           .reg_prep_kc   (reg_prep_kc),
-          .reg_prep_d    (reg_prep_d),
-          .reg_prep_a    (reg_prep_a),
-          .reg_prep_b    (reg_prep_b),
+          .reg_prep_d    (eng_d),
+          .reg_prep_a    (eng_a),
+          .reg_prep_b    (eng_b),
           .lf_prep_busy  (lf_prep_busy),
           .lf_prep_done  (lf_prep_done),
           .lf_prep_error (lf_prep_error),
@@ -395,61 +426,100 @@ module hk_lf_cset (
           .eng_mask      (eng_mask)
       );
 
-      // Constant words of the families F, R, G and H, packed in that order
+      wire [INDEX_HALF_W-1:0] wr_row = eng_wr_index[HK_ENG_INDEX_W-1:INDEX_HALF_W];
+      wire [INDEX_HALF_W-1:0] wr_col = eng_wr_index[INDEX_HALF_W-1:0];
+
+      // Words of the families F, R, G and H, each set row by row
       for (set = 0; set < 2; set = set + 1) begin : g_set
         wire set_clear;
         wire set_write;
-        wire [(3*SET_WORDS+HK_HTAPS)*HK_K_W-1:0] set_words;
 
         assign set_clear = eng_clear && prep_set_q == set;
         assign set_write = eng_wr_en && prep_set_q == set;
 
-        for (family = 0; family < 4; family = family + 1) begin : g_family
-          localparam [HK_ENG_FAM_W-1:0] FAMILY = family;
-          localparam integer WORDS = FAMILY == HK_ENG_FAM_H ? HK_HTAPS : SET_WORDS;
+        hk_lf_eng_words #(
+            .WORDS  (F_WORDS),
+            .FIELD_W(INDEX_HALF_W),
+            .STRIDE (STATES)
+        ) u_f (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && eng_wr_family == HK_ENG_FAM_F),
+            .words_row(wr_row),
+            .words_col(wr_col),
+            .words_data(eng_wr_data),
+            .words_q(cset_f[set*F_WORDS*HK_K_W+:F_WORDS*HK_K_W])
+        );
 
-          hk_lf_eng_words #(
-              .WORDS(WORDS),
-              .FIELD_W(HK_ENG_INDEX_W),
-              .COL_MAJOR(1),
-              .ROW_MATCH(0)
-          ) u_words (
-              .clk(clk),
-              .rst_n(rst_n),
-              .words_clear(set_clear),
-              .words_write(set_write && eng_wr_family == FAMILY),
-              .words_row({HK_ENG_INDEX_W{1'b0}}),
-              .words_col(eng_wr_index),
-              .words_data(eng_wr_data),
-              .words_q(set_words[family*SET_WORDS*HK_K_W+:WORDS*HK_K_W])
-          );
-        end
+        hk_lf_eng_words #(
+            .WORDS  (R_WORDS),
+            .FIELD_W(INDEX_HALF_W),
+            .STRIDE (STATES)
+        ) u_r (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && eng_wr_family == HK_ENG_FAM_R),
+            .words_row(wr_row),
+            .words_col(wr_col),
+            .words_data(eng_wr_data),
+            .words_q(cset_r[set*R_WORDS*HK_K_W+:R_WORDS*HK_K_W])
+        );
 
-        assign {
-          cset_h[set*HK_HTAPS*HK_K_W+:HK_HTAPS*HK_K_W],
-          cset_g[set*SET_WORDS*HK_K_W+:SET_WORDS*HK_K_W],
-          cset_r[set*SET_WORDS*HK_K_W+:SET_WORDS*HK_K_W],
-          cset_f[set*SET_WORDS*HK_K_W+:SET_WORDS*HK_K_W]
-        } = set_words;
+        hk_lf_eng_words #(
+            .WORDS  (G_WORDS),
+            .FIELD_W(INDEX_HALF_W),
+            .STRIDE (STATES)
+        ) u_g (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && eng_wr_family == HK_ENG_FAM_G),
+            .words_row(wr_row),
+            .words_col(wr_col),
+            .words_data(eng_wr_data),
+            .words_q(cset_g[set*G_WORDS*HK_K_W+:G_WORDS*HK_K_W])
+        );
+
+        hk_lf_eng_words #(
+            .WORDS(HK_HTAPS),
+            .FIELD_W(HK_ENG_INDEX_W),
+            .COL_MAJOR(1),
+            .ROW_MATCH(0)
+        ) u_h (
+            .clk(clk),
+            .rst_n(rst_n),
+            .words_clear(set_clear),
+            .words_write(set_write && eng_wr_family == HK_ENG_FAM_H),
+            .words_row({HK_ENG_INDEX_W{1'b0}}),
+            .words_col(eng_wr_index),
+            .words_data(eng_wr_data),
+            .words_q(cset_h[set*HK_HTAPS*HK_K_W+:HK_HTAPS*HK_K_W])
+        );
 
         // Threshold and state mask
         reg [HK_S_W-1:0] thr_q;
-        reg [HK_STATES-1:0] mask_q;
+        reg [STATES-1:0] mask_q;
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             thr_q  <= HK_ENG_THR_RESET;
-            mask_q <= {HK_STATES{1'b0}};
+            mask_q <= {STATES{1'b0}};
           end else if (eng_final && prep_set_q == set) begin
             thr_q  <= eng_thr;
-            mask_q <= eng_mask;
+            mask_q <= eng_mask[STATES-1:0];
           end
         end
 
-        assign cset_thr[set*HK_S_W+:HK_S_W] = thr_q;
-        assign cset_mask[set*HK_STATES+:HK_STATES] = mask_q;
+        assign cset_thr[set*HK_S_W+:HK_S_W]  = thr_q;
+        assign cset_mask[set*STATES+:STATES] = mask_q;
       end
 
+      // The engine's mask above the kept states is zero after the order cap
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused = &{1'b0, eng_mask};
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign cset_fo = {FO_W{1'b0}};
       assign cset_go = {FO_W{1'b0}};

@@ -29,13 +29,17 @@ module hk_lf_xterm (
   `include "hk_lf_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter integer RES = HK_RES;
+
   // Source block distance 0 to 3, times target lane and source lane
+  localparam integer STATES = 2 * RES;
+  localparam integer TAP_WORDS = 2 * HK_LANES * STATES;
   localparam integer HSLOTS = LF_XAHEAD * HK_LANES * HK_LANES;
   localparam integer HSUMS = LF_XAHEAD * HK_LANES;
-  localparam integer GSLOTS = HK_STATES * HK_LANES;
+  localparam integer GSLOTS = STATES * HK_LANES;
   localparam integer XBLOCK_W = HK_LANES * HK_X_W;
   localparam integer BBLOCK_W = HK_LANES * HK_B_W;
-  localparam integer SBLOCK_W = HK_STATES * HK_S_W;
+  localparam integer SBLOCK_W = STATES * HK_S_W;
   localparam integer G_HALF = HK_LANES;
 
   input wire clk;
@@ -47,7 +51,7 @@ module hk_lf_xterm (
   input wire [HK_LANE_W-1:0] seq_swap_lane;
   input wire seg_set_d7;
   input wire [2*HK_HTAPS*HK_K_W-1:0] cset_h;
-  input wire [2*LF_SET_WORDS*HK_K_W-1:0] cset_g;
+  input wire [2*TAP_WORDS*HK_K_W-1:0] cset_g;
   output reg [XBLOCK_W-1:0] xt_x_d3;
   output wire [BBLOCK_W-1:0] xt_own_d3;
   output reg [BBLOCK_W-1:0] xt_t1_d2;
@@ -104,15 +108,15 @@ module hk_lf_xterm (
     end
 
     // Block m of S(m+2) takes G_0..G_3, block m+1 takes G_4..G_7
-    for (e = 0; e < HK_STATES; e = e + 1) begin : g_entry
+    for (e = 0; e < STATES; e = e + 1) begin : g_entry
       for (i = 0; i < HK_LANES; i = i + 1) begin : g_source
         localparam integer SLOT = e * HK_LANES + i;
         wire keep = ~(seq_swap_valid & ~swap_from[i]);
         wire [HK_K_W-1:0] even_word = set_after ?
-            cset_g[(LF_SET_WORDS+8*i+e)*HK_K_W+:HK_K_W] : cset_g[(8*i+e)*HK_K_W+:HK_K_W];
+            cset_g[(TAP_WORDS+STATES*i+e)*HK_K_W+:HK_K_W] : cset_g[(STATES*i+e)*HK_K_W+:HK_K_W];
         wire [HK_K_W-1:0] odd_word = set_after ?
-            cset_g[(LF_SET_WORDS+8*(i+G_HALF)+e)*HK_K_W+:HK_K_W] :
-            cset_g[(8*(i+G_HALF)+e)*HK_K_W+:HK_K_W];
+            cset_g[(TAP_WORDS+STATES*(i+G_HALF)+e)*HK_K_W+:HK_K_W] :
+            cset_g[(STATES*(i+G_HALF)+e)*HK_K_W+:HK_K_W];
         wire [HK_K_W-1:0] word = time_phase ? even_word : odd_word;
         assign kg_next[SLOT*HK_K_W+:HK_K_W] = keep ? word : {HK_K_W{1'b0}};
       end
@@ -254,10 +258,10 @@ module hk_lf_xterm (
   end
 
   // Sums at D = 5, still carry-save; the state sums wrap at their own width
-  wire [HSUMS*LF_ACC_W-1:0] ah_next;
-  wire [HSUMS*LF_ACC_W-1:0] ah_carry_next;
-  wire [HK_STATES*LF_PROD_W-1:0] ag_next;
-  wire [HK_STATES*LF_PROD_W-1:0] ag_carry_next;
+  wire [  HSUMS*LF_ACC_W-1:0] ah_next;
+  wire [  HSUMS*LF_ACC_W-1:0] ah_carry_next;
+  wire [STATES*LF_PROD_W-1:0] ag_next;
+  wire [STATES*LF_PROD_W-1:0] ag_carry_next;
 
   generate
     for (s = 0; s < HSUMS; s = s + 1) begin : h_sum
@@ -273,7 +277,7 @@ module hk_lf_xterm (
           .csa_carry(ah_carry_next[s*LF_ACC_W+:LF_ACC_W])
       );
     end
-    for (e = 0; e < HK_STATES; e = e + 1) begin : g_sum
+    for (e = 0; e < STATES; e = e + 1) begin : g_sum
       hk_lf_csa #(
           .N(2 * HK_LANES),
           .W(LF_PROD_W)
@@ -288,20 +292,20 @@ module hk_lf_xterm (
     end
   endgenerate
 
-  reg [HSUMS*LF_ACC_W-1:0] ah_d4;
-  reg [HK_STATES*LF_PROD_W-1:0] ag_d4;
-  reg [HSUMS*LF_ACC_W-1:0] ah_carry_d4;
-  reg [HK_STATES*LF_PROD_W-1:0] ag_carry_d4;
+  reg [  HSUMS*LF_ACC_W-1:0] ah_d4;
+  reg [STATES*LF_PROD_W-1:0] ag_d4;
+  reg [  HSUMS*LF_ACC_W-1:0] ah_carry_d4;
+  reg [STATES*LF_PROD_W-1:0] ag_carry_d4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       x_d4  <= {XBLOCK_W{1'b0}};
       ah_d4 <= {HSUMS * LF_ACC_W{1'b0}};
-      ag_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
+      ag_d4 <= {STATES * LF_PROD_W{1'b0}};
     end else if (restart_copy[2]) begin
       x_d4  <= {XBLOCK_W{1'b0}};
       ah_d4 <= {HSUMS * LF_ACC_W{1'b0}};
-      ag_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
+      ag_d4 <= {STATES * LF_PROD_W{1'b0}};
     end else begin
       x_d4  <= x_d5;
       ah_d4 <= ah_next;
@@ -312,10 +316,10 @@ module hk_lf_xterm (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ah_carry_d4 <= {HSUMS * LF_ACC_W{1'b0}};
-      ag_carry_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
+      ag_carry_d4 <= {STATES * LF_PROD_W{1'b0}};
     end else if (restart_copy[3]) begin
       ah_carry_d4 <= {HSUMS * LF_ACC_W{1'b0}};
-      ag_carry_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
+      ag_carry_d4 <= {STATES * LF_PROD_W{1'b0}};
     end else begin
       ah_carry_d4 <= ah_carry_next;
       ag_carry_d4 <= ag_carry_next;
@@ -342,7 +346,7 @@ module hk_lf_xterm (
         {(HK_B_W + LF_XSHIFT - LF_ACC_W) {rounded[LF_ACC_W-1]}}, rounded[LF_ACC_W-1:LF_XSHIFT]
       };
     end
-    for (e = 0; e < HK_STATES; e = e + 1) begin : g_round
+    for (e = 0; e < STATES; e = e + 1) begin : g_round
       wire [LF_PROD_W-1:0] rounded = ag_d4[e*LF_PROD_W+:LF_PROD_W] + ag_carry_d4[e*LF_PROD_W+:LF_PROD_W] +
           HALF_PROD;
       assign xg_next[e*HK_S_W+:HK_S_W] = rounded[LF_XSHIFT+:HK_S_W];

@@ -45,7 +45,9 @@ module hk_loop (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter integer LANES = HK_LANES;
+  parameter integer RES = HK_RES;
 
+  localparam integer STATES = 2 * RES;
   localparam integer LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam integer OFFSETS = (LANES > 1) ? (1 << LANES) - 2 : 1;
   localparam integer SLOTS = HK_OSC_SLOTS;
@@ -77,9 +79,9 @@ module hk_loop (
   input wire reg_prep_set;
   input wire [31:0] reg_prep_cfg;
   input wire [2*HK_CSD_W-1:0] reg_prep_kc;
-  input wire [HK_RES*HK_CSD_W-1:0] reg_prep_d;
-  input wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
-  input wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
+  input wire [RES*HK_CSD_W-1:0] reg_prep_d;
+  input wire [RES*HK_CSD_W-1:0] reg_prep_a;
+  input wire [RES*HK_CSD_W-1:0] reg_prep_b;
   output wire [LANES-1:0] qz_dec;
   output wire stab_overload;
   output wire lf_prep_busy;
@@ -92,13 +94,13 @@ module hk_loop (
   wire [OFFSETS*HK_B_W-1:0] lf_offset;
   // The resolved state is read only by the checkers and testbenches
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [HK_STATES*HK_S_W-1:0] lf_state;
+  wire [STATES*HK_S_W-1:0] lf_state;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [HK_STATES*HK_S_W-1:0] lf_state_sum;
-  wire [HK_STATES*HK_S_W-1:0] lf_state_carry;
+  wire [STATES*HK_S_W-1:0] lf_state_sum;
+  wire [STATES*HK_S_W-1:0] lf_state_carry;
   wire lf_state_valid;
   wire [HK_S_W-1:0] lf_state_thr;
-  wire [HK_STATES-1:0] lf_state_mask;
+  wire [STATES-1:0] lf_state_mask;
   wire [OBLOCK_W-1:0] lf_osc_sum;
   wire [OBLOCK_W-1:0] lf_osc_carry;
   wire [LANES-1:0] qz_y;
@@ -106,7 +108,8 @@ module hk_loop (
   wire stab_restart;
 
   hk_lf #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .RES  (RES)
   ) u_lf (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -172,7 +175,8 @@ module hk_loop (
   );
 
   hk_stab #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .RES  (RES)
   ) u_stab (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -27,9 +27,11 @@ module hk_stab (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter integer LANES = HK_LANES;
+  parameter integer RES = HK_RES;
 
+  localparam integer STATES = 2 * RES;
   localparam integer BBLOCK_W = LANES * HK_B_W;
-  localparam integer SBLOCK_W = HK_STATES * HK_S_W;
+  localparam integer SBLOCK_W = STATES * HK_S_W;
   localparam integer OBLOCK_W = HK_OSC_STATES * HK_OSC_W;
 
   input wire clk;
@@ -38,7 +40,7 @@ module hk_stab (
   input wire [SBLOCK_W-1:0] lf_state_carry;
   input wire lf_state_valid;
   input wire [HK_S_W-1:0] lf_state_thr;
-  input wire [HK_STATES-1:0] lf_state_mask;
+  input wire [STATES-1:0] lf_state_mask;
   input wire [OBLOCK_W-1:0] lf_osc_sum;
   input wire [OBLOCK_W-1:0] lf_osc_carry;
   input wire [BBLOCK_W-1:0] lf_base_sum;
@@ -63,11 +65,11 @@ module hk_stab (
   // full add and a compare. Both are taken modulo 2^26. Because THR is below
   // 2^24, one of the two can wrap only when the other one already flags, so
   // the result equals the compare of the resolved value.
-  wire [HK_STATES-1:0] state_over;
+  wire [STATES-1:0] state_over;
 
   genvar i;
   generate
-    for (i = 0; i < HK_STATES; i = i + 1) begin : state
+    for (i = 0; i < STATES; i = i + 1) begin : state
       wire above_neg;
       wire below_neg;
 

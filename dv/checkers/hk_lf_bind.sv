@@ -1,5 +1,8 @@
 // Attach the loop core checker
-bind hk_lf hk_lf_sva #(.LANES(LANES)) u_sva (.*);
+bind hk_lf hk_lf_sva #(
+    .LANES(LANES),
+    .RES  (RES)
+) u_sva (.*);
 
 // Restart copies of the loop sections
 bind hk_lf_core hk_restart_sva #(.COPIES(RESTART_COPIES)) u_restart_sva (.*);

@@ -22,6 +22,9 @@ module hk_lf_sva (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter int LANES = HK_LANES;
+  parameter int RES = HK_RES;
+
+  localparam int STATES = 2 * RES;
 
   localparam logic signed [HK_S_W-1:0] STATE_LIMIT = (1 <<< 25) - 55;
   localparam logic signed [HK_B_W-1:0] BASE_LIMIT = (1 <<< 28) - 54;
@@ -38,9 +41,9 @@ module hk_lf_sva (
   input logic [LANES*HK_B_W-1:0] xt_own_d3;
   input logic [LANES*HK_B_W-1:0] lf_base_sum;
   input logic [LANES*HK_B_W-1:0] lf_base_carry;
-  input logic [HK_STATES*HK_S_W-1:0] lf_state;
+  input logic [STATES*HK_S_W-1:0] lf_state;
   input logic lf_state_valid;
-  input logic [HK_STATES-1:0] lf_state_mask;
+  input logic [STATES-1:0] lf_state_mask;
 
   // Restart as the sections see it, one cycle after the early restart
   logic time_restart;
@@ -52,7 +55,7 @@ module hk_lf_sva (
   // Values as the quantizer and the stage A compare see them
   logic signed [HK_B_W-1:0] base[LANES];
   logic signed [HK_B_W-1:0] own_only[LANES];
-  logic signed [HK_S_W-1:0] state[HK_STATES];
+  logic signed [HK_S_W-1:0] state[STATES];
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
@@ -60,7 +63,7 @@ module hk_lf_sva (
       own_only[k] = xt_own_d3[k*HK_B_W+:HK_B_W] + HK_B_W'($signed(xt_x_d3[k*HK_X_W+:HK_X_W])) +
           HK_B_W'($signed(qz_dither[k*HK_DITH_W+:HK_DITH_W]));
     end
-    for (int i = 0; i < HK_STATES; i++) state[i] = lf_state[i*HK_S_W+:HK_S_W];
+    for (int i = 0; i < STATES; i++) state[i] = lf_state[i*HK_S_W+:HK_S_W];
   end
 
   function automatic bit bases_match(input logic [LANES*HK_B_W-1:0] expected);
@@ -72,7 +75,7 @@ module hk_lf_sva (
   always_comb for (int k = 0; k < LANES; k++) own_flat[k*HK_B_W+:HK_B_W] = own_only[k];
 
   function automatic bit states_within();
-    for (int i = 0; i < HK_STATES; i++)
+    for (int i = 0; i < STATES; i++)
     if (state[i] > STATE_LIMIT || state[i] < -STATE_LIMIT) return 1'b0;
     return 1'b1;
   endfunction
@@ -83,7 +86,7 @@ module hk_lf_sva (
   endfunction
 
   function automatic bit unused_zero();
-    for (int i = 0; i < HK_STATES; i++) if (!lf_state_mask[i] && state[i] != 0) return 1'b0;
+    for (int i = 0; i < STATES; i++) if (!lf_state_mask[i] && state[i] != 0) return 1'b0;
     return 1'b1;
   endfunction
 

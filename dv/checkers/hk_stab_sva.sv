@@ -23,14 +23,17 @@ module hk_stab_sva (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter int LANES = HK_LANES;
+  parameter int RES = HK_RES;
+
+  localparam int STATES = 2 * RES;
 
   input logic clk;
   input logic rst_n;
-  input logic [HK_STATES*HK_S_W-1:0] lf_state_sum;
-  input logic [HK_STATES*HK_S_W-1:0] lf_state_carry;
+  input logic [STATES*HK_S_W-1:0] lf_state_sum;
+  input logic [STATES*HK_S_W-1:0] lf_state_carry;
   input logic lf_state_valid;
   input logic [HK_S_W-1:0] lf_state_thr;
-  input logic [HK_STATES-1:0] lf_state_mask;
+  input logic [STATES-1:0] lf_state_mask;
   input logic [HK_OSC_STATES*HK_OSC_W-1:0] lf_osc_sum;
   input logic [HK_OSC_STATES*HK_OSC_W-1:0] lf_osc_carry;
   input logic [LANES*HK_B_W-1:0] lf_base_sum;
@@ -55,7 +58,7 @@ module hk_stab_sva (
   function automatic bit state_flag();
     longint thr;
     thr = longint'(lf_state_thr);
-    for (int i = 0; i < HK_STATES; i++) begin
+    for (int i = 0; i < STATES; i++) begin
       longint value;
       logic [HK_S_W-1:0] resolved;
       resolved = lf_state_sum[i*HK_S_W+:HK_S_W] + lf_state_carry[i*HK_S_W+:HK_S_W];

@@ -19,6 +19,10 @@ in that block (even blocks), the overload flags and the restarts applied.
 
 ``prepare(image)`` runs the expansion engine alone and returns a ``ConstSet``
 (derived constants, threshold, mask, the error flag and its cause code).
+
+A loop built with fewer resonators (``LoopModel(resonators=1)``, or
+``prepare(image, resonators=1)``) runs a bank of a higher order at the order
+it has room for, on the first resonators of the bank.
 """
 
 from dataclasses import dataclass, field
@@ -121,11 +125,11 @@ def bank_fields(image):
     return fields
 
 
-def decode_bank(image):
+def decode_bank(image, resonators=MAX_RES):
     fields = bank_fields(image)
     cfg = fields.get("CFG", 0)
     sigma = [(cfg >> (8 + 4 * i) & 0xF) | (cfg >> (24 + i) & 1) << 4 for i in range(MAX_RES)]
-    return Bank(order=2 * ((cfg & 3) + 1), sigma=sigma,
+    return Bank(order=2 * min((cfg & 3) + 1, resonators), sigma=sigma,
                 kc=[fields.get("KC0", 0), fields.get("KC1", 0)],
                 d=[fields.get(f"D{i}", 0) for i in range(MAX_RES)],
                 a=[fields.get(f"A{i}", 0) for i in range(MAX_RES)],
@@ -224,8 +228,8 @@ def prep_cause(wide_ok, format_code, in_range, exponent, sg):
     return 0
 
 
-def prepare(image):
-    bank = decode_bank(image)
+def prepare(image, resonators=MAX_RES):
+    bank = decode_bank(image, resonators)
     m = bank.resonators
     n_states = 2 * m
     out = ConstSet(mask=(1 << n_states) - 1)
@@ -376,8 +380,9 @@ class BlockView:
 
 
 class LoopModel:
-    def __init__(self, seed=1):
+    def __init__(self, seed=1, resonators=MAX_RES):
         self.seed = seed
+        self.resonators = resonators
         self.reset()
 
     # Timeline control
@@ -411,7 +416,7 @@ class LoopModel:
         self.last = BlockView()
 
     def prepare(self, image, set_index=None):
-        cset = prepare(image)
+        cset = prepare(image, self.resonators)
         index = 1 - self.active if set_index is None else set_index
         self.sets[index] = _Prepared(cset)
         return cset

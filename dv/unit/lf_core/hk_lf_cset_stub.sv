@@ -2,6 +2,7 @@
 /* verilator lint_off DECLFILENAME */
 module hk_lf_cset #(
     parameter int LANES = 4,
+    parameter int RES = 4,
     localparam bit ONE_LANE = LANES == 1,
     localparam int SETS = ONE_LANE ? 6 : 2,
     localparam int F_WORDS = ONE_LANE ? 80 : 64,

@@ -54,10 +54,15 @@ class Segment:
     on_flag: object = None
 
 
+def bank_order(image):
+    return 2 * ((image.get("CFG", 0) & 3) + 1)
+
+
 class Case:
-    def __init__(self, seed):
+    def __init__(self, seed, resonators=loop.MAX_RES):
         self.rng = random.Random(seed)
         self.seed_word = self.rng.randrange(1, 1 << 31)
+        self.resonators = resonators
         self.banks = []
         self.pools = {}
         for pool, name in (("points", "loop_banks_points.txt"), ("random", "loop_banks_random.txt"),
@@ -65,6 +70,16 @@ class Case:
             first = len(self.banks)
             self.banks.extend(read_banks(name))
             self.pools[pool] = list(range(first, len(self.banks)))
+        # A reduced loop draws from the banks it can run whole. The orders above
+        # are used on purpose only, by plans that name them.
+        self.pools["higher"] = [i for i in self.pools["random"]
+                                if bank_order(self.banks[i][1]) > 2 * resonators]
+        for pool in ("points", "random"):
+            self.pools[pool] = [i for i in self.pools[pool]
+                                if bank_order(self.banks[i][1]) <= 2 * resonators]
+        if not self.pools["points"]:
+            # No test point is of order 2, so the random banks stand in
+            self.pools["points"] = list(self.pools["random"])
         self.segments = []
         self.phase = self.rng.uniform(0, 2 * math.pi)
 
@@ -100,7 +115,7 @@ class Case:
         self.flags = []
         for index, segment in enumerate(self.segments):
             if segment.reset:
-                model = loop.LoopModel(seed=1)
+                model = loop.LoopModel(seed=1, resonators=self.resonators)
             else:
                 # Settings are those at the lane port in the last cycle, so a
                 # dither command of the blocks still in the pipeline is undone.
@@ -120,6 +135,8 @@ class Case:
                 y4 = model.run_block(x4, swap_lane=segment.swaps.get(n),
                                      dither=segment.dithers.get(n))
                 view = model.last
+                if view.state is not None and any(view.state[2 * self.resonators:]):
+                    raise ValueError(f"block {n}: state above resonator {self.resonators} in use")
                 view.x = x4
                 view.y = y4
                 self.views[(index, n)] = view
@@ -148,7 +165,7 @@ class Case:
         bank_words = []
         for _, image in self.banks:
             bank_words.extend(image.get(name, 0) for name in loop.BANK_FIELDS)
-            bank_words.append(int(loop.prepare(image).error))
+            bank_words.append(int(loop.prepare(image, self.resonators).error))
         (out / "banks.hex").write_text("\n".join(f"{w:08x}" for w in bank_words) + "\n")
         params = [len(stim), self.seed_word, len(self.banks), len(self.flags)]
         (out / "params.hex").write_text("\n".join(f"{w:016x}" for w in params) + "\n")
@@ -253,6 +270,13 @@ def plan_random_banks(case, count="2", pool=None):
     seg.level = lambda s, n: levels[min(n // 1000, len(levels) - 1)]
 
 
+def plan_higher_banks(case, count="1"):
+    """Banks above the order of a reduced loop, which runs their first resonators."""
+    ready = [i for i in case.pools["higher"]
+             if not loop.prepare(case.banks[i][1], case.resonators).error]
+    plan_random_banks(case, count, ready)
+
+
 def plan_edge_banks(case):
     edges = [i for i in case.pools["random"]
              if not 0.05 <= bank_center(case.banks[i][0]) <= 0.45]
@@ -290,9 +314,9 @@ def plan_overload(case):
     seg.level = lambda s, n: 0.3 if n < end else min(2.2, 0.3 + (n - end) / 2000)
 
 
-def _rule_use(image):
+def _rule_use(image, resonators):
     """Largest share of its bound that a bank's threshold rule uses, state or base."""
-    cset = loop.prepare(image)
+    cset = loop.prepare(image, resonators)
     if cset.error:
         return None
     scale = cset.thr / (1 << loop.FRAC)
@@ -303,7 +327,8 @@ def _rule_use(image):
 
 def plan_full_scale(case):
     """Every x at +2 or -2 with dither at level 11, on the bank that uses most of its bound."""
-    ready = [(_rule_use(case.banks[i][1]), i) for i in case.pools["points"] + case.pools["random"]]
+    ready = [(_rule_use(case.banks[i][1], case.resonators), i)
+             for i in case.pools["points"] + case.pools["random"]]
     share, bank_index = max(item for item in ready if item[0] is not None)
     center = bank_center(case.banks[bank_index][0])
     print(f"full_scale: {case.banks[bank_index][0]} uses {share:.1%} of its bound")
@@ -396,6 +421,7 @@ PLANS = {
     "zero": plan_zero,
     "random_banks": plan_random_banks,
     "edge_banks": plan_edge_banks,
+    "higher_banks": plan_higher_banks,
     "swap_lanes": plan_swap_lanes,
     "dither": plan_dither,
     "overload": plan_overload,
@@ -415,9 +441,11 @@ def main():
                              "with its arguments after colons, for example zero,swap_lanes:0:1")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default=".")
+    parser.add_argument("--res", type=int, default=loop.MAX_RES,
+                        help="resonator count of the loop under test")
     args = parser.parse_args()
 
-    case = Case(args.seed * 7919 + zlib.crc32(args.test.encode()))
+    case = Case(args.seed * 7919 + zlib.crc32(args.test.encode()), args.res)
     for spec in args.test.split(","):
         name, *plan_args = spec.split(":")
         PLANS[name](case, *plan_args)

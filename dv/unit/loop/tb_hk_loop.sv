@@ -3,6 +3,10 @@
 module tb_hk_loop;
   `include "hk_defs.vh"
 
+  // Resonator count of the loop under test, set with -GRES
+  parameter int RES = HK_RES;
+  localparam int STATES = 2 * RES;
+
   localparam integer MaxCycles = 65536;
   localparam integer MaxBanks = 64;
   localparam integer BankWords = 16;
@@ -34,9 +38,9 @@ module tb_hk_loop;
   logic reg_prep_set;
   logic [31:0] reg_prep_cfg;
   logic [2*HK_CSD_W-1:0] reg_prep_kc;
-  logic [HK_RES*HK_CSD_W-1:0] reg_prep_d;
-  logic [HK_RES*HK_CSD_W-1:0] reg_prep_a;
-  logic [HK_RES*HK_CSD_W-1:0] reg_prep_b;
+  logic [RES*HK_CSD_W-1:0] reg_prep_d;
+  logic [RES*HK_CSD_W-1:0] reg_prep_a;
+  logic [RES*HK_CSD_W-1:0] reg_prep_b;
   logic [30:0] reg_dither_seed;
 
   // Unit outputs
@@ -47,7 +51,9 @@ module tb_hk_loop;
   logic lf_prep_error;
   logic [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
 
-  hk_loop u_loop (
+  hk_loop #(
+      .RES(RES)
+  ) u_loop (
       .clk               (clk),
       .rst_n             (rst_n),
       .nco_x             (nco_x),
@@ -80,10 +86,10 @@ module tb_hk_loop;
   wire stab_restart = u_loop.stab_restart;
   wire [HK_LANES*HK_B_W-1:0] lf_base_sum = u_loop.lf_base_sum;
   wire [HK_LANES*HK_B_W-1:0] lf_base_carry = u_loop.lf_base_carry;
-  wire [HK_STATES*HK_S_W-1:0] lf_state = u_loop.lf_state;
+  wire [STATES*HK_S_W-1:0] lf_state = u_loop.lf_state;
   wire lf_state_valid = u_loop.lf_state_valid;
   wire [HK_S_W-1:0] lf_state_thr = u_loop.lf_state_thr;
-  wire [HK_STATES-1:0] lf_state_mask = u_loop.lf_state_mask;
+  wire [STATES-1:0] lf_state_mask = u_loop.lf_state_mask;
 
   // Test files from the model
   logic [StimW-1:0] stim_mem[MaxCycles];
@@ -178,7 +184,7 @@ module tb_hk_loop;
       reg_prep_set = s[94];
       reg_prep_cfg = bank_mem[BankWords*bank];
       reg_prep_kc = {bank_mem[BankWords*bank+2][23:0], bank_mem[BankWords*bank+1][23:0]};
-      for (int i = 0; i < HK_RES; i++) begin
+      for (int i = 0; i < RES; i++) begin
         reg_prep_d[HK_CSD_W*i+:HK_CSD_W] = bank_mem[BankWords*bank+3+i][23:0];
         reg_prep_a[HK_CSD_W*i+:HK_CSD_W] = bank_mem[BankWords*bank+7+i][23:0];
         reg_prep_b[HK_CSD_W*i+:HK_CSD_W] = bank_mem[BankWords*bank+11+i][23:0];
@@ -237,7 +243,7 @@ module tb_hk_loop;
     // Chain state of an even block
     if (lf_state_valid && !e[7]) begin
       if (!e[8]) fail_now($sformatf("cycle %0d: lf_state_valid without a chain state", c));
-      for (int l = 0; l < HK_STATES; l++) begin
+      for (int l = 0; l < STATES; l++) begin
         want_state = e[ExpStateLsb+HK_S_W*l+:HK_S_W];
         got_state  = lf_state[HK_S_W*l+:HK_S_W];
         if (got_state !== want_state) begin

@@ -33,6 +33,21 @@ $(eval $(call LOOPTB_TEST,random_2,random_banks:4$(LOOPTB_COMMA)edge_banks,2))
 $(eval $(call LOOPTB_TEST,overload,overload$(LOOPTB_COMMA)overload_swap,1))
 $(eval $(call LOOPTB_TEST,full_scale,full_scale,1))
 
+# A reduced loop: the same testbench and model with fewer resonators. Its
+# random banks are those of order 2 * RES and below, and higher_banks runs
+# larger ones on their first resonators.
+define LOOPTB_RES_TEST
+TESTS += loop_$(1)
+loop_$(1)_TOP  := tb_hk_loop
+loop_$(1)_SRC  := $(LOOPTB_SRC)
+loop_$(1)_ARGS := +test=$(2) +seed=$(3)
+loop_$(1)_VFLAGS := $(LOOPTB_VFLAGS) -GRES=$(4)
+loop_$(1)_PRE  := $(PYTHON) $(CURDIR)/dv/unit/loop/gen_loop_case.py --test $(2) --seed $(3) --res $(4) \
+                  --out .
+endef
+
+$(eval $(call LOOPTB_RES_TEST,res1,random_banks:2$(LOOPTB_COMMA)higher_banks$(LOOPTB_COMMA)overload,1,1))
+
 # Twelve bank test points of the float loop, table in build/loop/snr_points.rst
 .PHONY: loop-snr
 loop-snr:
