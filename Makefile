@@ -40,7 +40,7 @@ include $(wildcard dv/tb/tests.mk)
 include dv/tb/tests_osc1.mk
 
 .PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 timing-loop \
-        pnr pnr-report
+        timing-loop-closure pnr pnr-report pnr-hk_loop_closure
 
 all: lint test elab
 
@@ -163,6 +163,18 @@ synth-osc1:
 
 timing-loop:
 	syn/run_flow.sh hk_loop_slice synth $(abspath $(LOOP_SRC))
+
+# The four-lane loop closure at one resonator (syn/hk_loop_closure.v). With
+# about 81,000 cells it is past what the detailed router fits in the memory of
+# our machines, so its layout stops after the global route. It is not part of
+# make pnr.
+LOOP_CLOSURE_F := syn/hk_loop_closure.f
+
+timing-loop-closure:
+	syn/run_flow.sh hk_loop_closure synth $(abspath $(shell grep -v '^#' $(LOOP_CLOSURE_F)))
+
+pnr-hk_loop_closure:
+	syn/run_layout.sh hk_loop_closure $(LOOP_CLOSURE_F) grt
 
 # Unit layouts on ASAP7 (outside CI). Each unit is read with the file list of
 # the build that holds it, two layouts at a time by default, largest first.

@@ -904,9 +904,16 @@ the expected values of each cycle before the simulation starts.
        frequency) with dither at level 11, on the test bank whose threshold
        rule uses the largest share of its bound, so that the state and base
        bounds of ``hk_lf_sva`` are checked at full-scale input
+   * - ``loop_res1``
+     - random_banks, higher_banks, overload
+     - the loop built with one resonator (``-GRES=1``), the one that is laid
+       out: two random order-2 banks, one bank of a higher order that runs on
+       its first resonator, and an input ramp into overload restarts
 
 Each plan starts from a reset, and Verilator randomizes the initial state of
-the first one. The bank images are in ``dv/tests/cases/loop_banks_*.txt``
+the first one. With ``--res`` the generator runs the model at that resonator
+count, draws its random banks from those it can run whole, and checks that the
+model leaves every state above them at zero. The bank images are in ``dv/tests/cases/loop_banks_*.txt``
 and are written by ``dv/unit/loop/make_banks.py``. A swap always comes 4200
 cycles after its preparation started, because the specification allows
 preparation to take 4096 cycles.

@@ -376,7 +376,9 @@ change to the bank format, the pass terms or the pass datapath is made once:
 In ``hk_lf_cset`` every family of words (``cset_f``, ``cset_r`` and so on) is
 one ``hk_lf_eng_words`` per set. Its parameters place word i at a row and
 column of the write port, and a family addressed by column alone (L, Z and the
-four-lane index) leaves the row out of the compare.
+four-lane H) leaves the row out of the compare. The four-lane F, R and G words
+take the row from the high half of the engine index and the column from the
+low half.
 
 hk_loop
 -------
@@ -613,6 +615,49 @@ to ``t_out + D LANES + LANES - 1``. Every lane field (``seq_*_lane``) is
 ``qz_dec`` and ``out_lane`` are ``LANES`` bits wide. A muted sample t carries
 ``MUTE_PATTERN`` bit ``t mod 4``, so ``hk_out`` uses the two low bits of
 ``time_out_next`` to pick each lane's pattern bit.
+
+Resonator count
+---------------
+
+The loop units whose logic depends on the filter order take the resonator
+count as the parameter ``RES`` (default ``HK_RES`` = 4): ``hk_loop``,
+``hk_lf``, ``hk_lf_cset``, ``hk_lf_xterm``, ``hk_lf_core`` and ``hk_stab``.
+``hk_loop`` passes its own on, and ``hk_core`` leaves it at 4. A loop with
+fewer resonators is built for the loop unit testbench (``-GRES``) and for the
+reduced layout (``hk_loop_closure`` in ``syn``). It has 2 RES state entries,
+and every width that carries them scales with it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - ports
+     - width at RES resonators
+   * - ``reg_prep_d``, ``reg_prep_a``, ``reg_prep_b``
+     - RES x CSD_W each
+   * - ``lf_state``, ``lf_state_sum``, ``lf_state_carry``, ``xt_st_d2``, ``xt_st_d1``
+     - 2 RES x S_W each
+   * - ``lf_state_mask``, and ``cset_mask`` per set
+     - 2 RES
+   * - ``cset_f``
+     - 2 x (2 RES)^2 x K_W, ``F[i][l]`` at ``(2 RES)^2 s + 2 RES i + l``
+   * - ``cset_r``, ``cset_g``
+     - 2 x 8 x 2 RES x K_W, ``R_k[l]`` at ``16 RES s + 2 RES k + l`` and ``G_j[i]`` likewise
+
+The bank registers of ``hk_reg`` keep four resonators. A reduced loop is
+connected to the words of its first RES resonators (the low RES x CSD_W bits
+of ``reg_prep_d``, ``reg_prep_a`` and ``reg_prep_b``) and runs orders 2 to
+2 RES. A bank of a higher order runs at order 2 RES on its first RES
+resonators, because ``hk_lf_cset`` caps the order code of ``reg_prep_cfg`` at
+RES - 1. The expansion engine stays at four resonators and gets zero for the
+words above resonator RES, so it computes exactly the constants, threshold,
+mask and error checks of the capped bank, and every column it writes is one
+that the reduced sets hold. For example, at RES = 1 an order-6 bank runs as
+the order-2 loop of ``KC0``, ``KC1``, ``D0``, ``A0``, ``B0`` and scale 0. The
+loop model does the same with its ``resonators`` argument.
+
+The slot core and the slot engine of the one-lane build have no resonator
+parameter, so ``hk_lf`` with ``LANES = 1`` is built with ``RES = 4`` only.
 
 OSC1
 ----

@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
-# usage: syn/run_layout.sh DESIGN FILELIST
+# usage: syn/run_layout.sh DESIGN FILELIST [STAGE]  (STAGE: a flow target, finish by default)
 set -euo pipefail
 
 design=$1
 filelist=$2
+stage=${3:-finish}
 root=$(cd "$(dirname "$0")/.." && pwd)
 work="$root/build/pnr/$design"
 
@@ -34,11 +35,15 @@ flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.
 # Layout, metrics and corner checks
 git -C "$root" rev-parse --short HEAD >"$work/commit.txt"
 git -C "$root" status --porcelain -- rtl syn >>"$work/commit.txt"
-echo "$design: layout from $filelist, log in build/pnr/$design/flow.log"
+echo "$design: layout from $filelist to $stage, log in build/pnr/$design/flow.log"
 {
-  "${flow[@]}" finish &&
-    "${flow[@]}" metadata-generate &&
-    "${flow[@]}" run RUN_SCRIPT="$root/syn/layout_checks.tcl" RUN_LOG_NAME_STEM=7_hk_checks
+  if [ "$stage" = finish ]; then
+    "${flow[@]}" finish &&
+      "${flow[@]}" metadata-generate &&
+      "${flow[@]}" run RUN_SCRIPT="$root/syn/layout_checks.tcl" RUN_LOG_NAME_STEM=7_hk_checks
+  else
+    "${flow[@]}" "$stage"
+  fi
 } >"$work/flow.log" 2>&1 ||
   {
     tail -30 "$work/flow.log"
