@@ -909,6 +909,11 @@ the expected values of each cycle before the simulation starts.
      - the loop built with one resonator (``-GRES=1``), the one that is laid
        out: two random order-2 banks, one bank of a higher order that runs on
        its first resonator, and an input ramp into overload restarts
+   * - ``loop1_res1`` (``dv/unit/loop1``)
+     - n3, prepared
+     - the one-lane slot loop built with one resonator, three tones on the
+       first resonator of the order-4 test bank, prepared by the real
+       constant sets and slot engine
 
 Each plan starts from a reset, and Verilator randomizes the initial state of
 the first one. With ``--res`` the generator runs the model at that resonator

@@ -32,6 +32,9 @@ has its own work folder ``build/syn/<design>``, and the report is
    * - ``make timing-loop``
      - ``hk_loop_slice``
      - ``syn/hk_loop_slice.v`` with ``hk_loop`` (``hk_lf``, ``hk_qz``, ``hk_stab``)
+   * - ``make timing-loop-closure``
+     - ``hk_loop_closure``
+     - ``syn/hk_loop_closure.f``, the loop closure at one resonator (section "Layout")
    * - ``make synth``
      - ``hk_tx4``
      - ``rtl/hk_tx4.f``
@@ -1438,6 +1441,96 @@ the first attempt is the in2out path from ``time_ing`` to
 ``s_axis_tready``, which met by 89.7 ps. In ``hk_tx4``
 ``time_ing`` comes from a register of ``hk_time``, so the block gives that
 path more than the unit's input budget.
+
+Loop closure at one resonator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop is far too large to lay out whole, so we take the part of it that
+closes the loop, at the smallest order. ``hk_loop_closure`` (``syn``) holds
+``hk_lf_seg``, ``hk_lf_core``, ``hk_qz`` and ``hk_stab`` of the shipped RTL
+with ``RES = 1`` (section "Resonator count" of the unit page), wired as in
+``hk_lf`` and ``hk_loop``. Every word keeps its full width, and the four
+lanes, the base and state registers, the product rows with their copies of
+the resolved state, the compressor trees, the candidate offsets, the 15
+candidate signs and decision chain of ``hk_qz``, the set selection and the
+overload compare and restart are those of TX4. The same RTL at ``RES = 1``
+runs bit-exact against the model in ``loop_res1``.
+
+What the closure leaves out, and what is smaller than in TX4:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - item
+     - TX4 (``RES = 4``)
+     - closure (``RES = 1``)
+   * - x-term section
+     - ``hk_lf_xterm``
+     - left out. Its output words enter through registers, as they leave
+       flops of ``hk_lf_xterm`` in the build
+   * - constant sets and expansion engine
+     - ``hk_lf_cset`` with ``hk_lf_engine``
+     - left out. One register chain of both sets, loaded 24 bits at a time
+       (``const_shift``, ``const_word``), drives the ``cset_*`` inputs from
+       flops
+   * - products per base tree, operands
+     - 8, 191
+     - 2, 65
+   * - state trees, products, operands of the largest
+     - 8, 2 to 8, 179
+     - 2, 2, 53
+   * - 3:2 levels of the largest trees (plain reduction count)
+     - 12
+     - 10 (base), 9 (state)
+   * - loads of each resolved state bit
+     - products of 4 base trees and up to 8 state trees
+     - products of 4 base trees and 2 state trees
+
+The loop paths in the closure therefore have about two fewer carry-save
+levels and less fanout on the resolved state than in TX4, so its margins
+overstate those of the shipped loop. Every other element of the loop paths
+is the same.
+
+Synthesis of the closure (``NUM_CORES=1 make timing-loop-closure``, flat, on
+the RTL of commit ``7ad36e8``) gives 80,864 cells. Yosys' generic synthesis
+(``synth`` of the slang netlist, hierarchy kept) gives 114,160 gates, of
+which the four base trees hold 41,740 and the two state trees 15,072 in
+their compressors, and the local logic of ``hk_lf_core`` 26,878. The base
+trees do not shrink below ``RES = 1``, because their 16 decision rows and
+7 fixed words do not depend on the order, so no reduced four-lane closure
+comes near the 30,000 cells that route in about an hour here. Slack in ps
+before placement (setup at WC, hold at BC):
+
+.. list-table::
+   :header-rows: 1
+
+   * - path group of ``syn/loop_paths.tcl``
+     - closure, ``RES = 1``
+   * - quantizer loop to base
+     - 332.0
+   * - quantizer loop to state
+     - 337.5
+   * - stage A to flag
+     - 485.7
+   * - stage A to resolved state
+     - 328.1
+   * - stage B to state
+     - 369.4
+   * - stage B to base
+     - 230.6
+   * - base to flag
+     - 471.1
+   * - restart control to masks
+     - 264.9
+   * - restart control to trees
+     - 237.5
+   * - overload restart to trees
+     - 1279.5
+   * - reg2reg, in2reg, reg2out (hold)
+     - 230.6, 882.9, 857.9 (32.6, 73.4, 121.8)
+
+GLOBAL_ROUTE_RESULTS
 
 What was not laid out
 ~~~~~~~~~~~~~~~~~~~~~

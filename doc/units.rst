@@ -621,9 +621,10 @@ Resonator count
 
 The loop units whose logic depends on the filter order take the resonator
 count as the parameter ``RES`` (default ``HK_RES`` = 4): ``hk_loop``,
-``hk_lf``, ``hk_lf_cset``, ``hk_lf_xterm``, ``hk_lf_core`` and ``hk_stab``.
-``hk_loop`` passes its own on, and ``hk_core`` leaves it at 4. A loop with
-fewer resonators is built for the loop unit testbench (``-GRES``) and for the
+``hk_lf``, ``hk_lf_cset``, ``hk_lf_xterm``, ``hk_lf_core``, ``hk_stab`` and,
+at one lane, ``hk_lf_slot`` and ``hk_lf_slot_sel``. ``hk_loop`` passes its
+own on, and ``hk_core`` and ``hk_osc1`` leave it at 4. A loop with fewer
+resonators is built for the loop unit testbenches (``-GRES``) and for the
 reduced layout (``hk_loop_closure`` in ``syn``). It has 2 RES state entries,
 and every width that carries them scales with it:
 
@@ -643,6 +644,8 @@ and every width that carries them scales with it:
      - 2 x (2 RES)^2 x K_W, ``F[i][l]`` at ``(2 RES)^2 s + 2 RES i + l``
    * - ``cset_r``, ``cset_g``
      - 2 x 8 x 2 RES x K_W, ``R_k[l]`` at ``16 RES s + 2 RES k + l`` and ``G_j[i]`` likewise
+   * - one lane, ``cset_f``, ``cset_r``, ``cset_g``, ``cset_l`` per slot set
+     - 2 RES x C, 2 x C, 4 x 2 RES and 2 RES words, with C = 2 RES + 2 columns, the two oscillator columns last
 
 The bank registers of ``hk_reg`` keep four resonators. A reduced loop is
 connected to the words of its first RES resonators (the low RES x CSD_W bits
@@ -656,8 +659,10 @@ that the reduced sets hold. For example, at RES = 1 an order-6 bank runs as
 the order-2 loop of ``KC0``, ``KC1``, ``D0``, ``A0``, ``B0`` and scale 0. The
 loop model does the same with its ``resonators`` argument.
 
-The slot core and the slot engine of the one-lane build have no resonator
-parameter, so ``hk_lf`` with ``LANES = 1`` is built with ``RES = 4`` only.
+Both expansion engines keep four resonators at every RES. At one lane the
+slot engine still writes the oscillator columns at 8 and 9, so the F and R
+words of a reduced slot set move them down to 2 RES and 2 RES + 1
+(``COL_SPLIT`` and ``COL_JUMP`` of ``hk_lf_eng_words``).
 
 OSC1
 ----

@@ -66,6 +66,7 @@ module hk_lf (
   localparam integer TAP_BUS_W = 2 * HK_LANES * STATES * HK_K_W;
   localparam integer H_BUS_W = HK_HTAPS * HK_K_W;
   localparam integer SLOTS = HK_OSC_SLOTS;
+  localparam integer SLOT_COLS = STATES + HK_OSC_STATES;
 
   input wire clk;
   input wire rst_n;
@@ -288,13 +289,13 @@ module hk_lf (
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_one
       // Constant sets, three slot sets per bank set
-      wire [HK_OSC_SETS*HK_OSC_F_WORDS*HK_K_W-1:0] cset_f;
+      wire [HK_OSC_SETS*STATES*SLOT_COLS*HK_K_W-1:0] cset_f;
       wire [HK_OSC_SETS*HK_OSC_FO_WORDS*HK_OSC_W-1:0] cset_fo;
-      wire [HK_OSC_SETS*HK_OSC_R_WORDS*HK_K_W-1:0] cset_r;
-      wire [HK_OSC_SETS*HK_OSC_G_WORDS*HK_K_W-1:0] cset_g;
+      wire [HK_OSC_SETS*2*SLOT_COLS*HK_K_W-1:0] cset_r;
+      wire [HK_OSC_SETS*HK_OSC_VARIANTS*2*STATES*HK_K_W-1:0] cset_g;
       wire [HK_OSC_SETS*HK_OSC_GO_WORDS*HK_OSC_W-1:0] cset_go;
       wire [HK_OSC_SETS*HK_OSC_H_WORDS*HK_K_W-1:0] cset_h;
-      wire [HK_OSC_SETS*HK_OSC_L_WORDS*HK_K_W-1:0] cset_l;
+      wire [HK_OSC_SETS*STATES*HK_K_W-1:0] cset_l;
       wire [HK_OSC_SETS*HK_OSC_LO_WORDS*HK_OSC_W-1:0] cset_lo;
       wire [HK_OSC_SETS*HK_OSC_Z_WORDS*HK_K_W-1:0] cset_z;
       wire [HK_OSC_SETS*HK_OSC_IC_WORDS*HK_OSC_IC_W-1:0] cset_ic;
@@ -337,7 +338,9 @@ module hk_lf (
       );
 
       // Slot core
-      hk_lf_slot u_slot (
+      hk_lf_slot #(
+          .RES(RES)
+      ) u_slot (
           .clk               (clk),
           .rst_n             (rst_n),
           .time_restart_early(time_restart_early),

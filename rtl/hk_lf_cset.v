@@ -47,13 +47,14 @@ module hk_lf_cset (
   // Words per set, and the one-lane buses that are one zero word at four lanes
   localparam integer STATES = 2 * RES;
   localparam integer TAPS = 2 * HK_LANES;
+  localparam integer COLS = STATES + HK_OSC_STATES;
   localparam integer SETS = LANES == 1 ? HK_OSC_SETS : 2;
-  localparam integer F_WORDS = LANES == 1 ? HK_STATES * (HK_STATES + HK_OSC_STATES) : STATES * STATES;
-  localparam integer R_WORDS = LANES == 1 ? 2 * (HK_STATES + HK_OSC_STATES) : TAPS * STATES;
-  localparam integer G_WORDS = LANES == 1 ? 4 * HK_STATES : TAPS * STATES;
+  localparam integer F_WORDS = LANES == 1 ? STATES * COLS : STATES * STATES;
+  localparam integer R_WORDS = LANES == 1 ? 2 * COLS : TAPS * STATES;
+  localparam integer G_WORDS = LANES == 1 ? 4 * STATES : TAPS * STATES;
   localparam integer H_WORDS = LANES == 1 ? 6 : HK_HTAPS;
   localparam integer FO_W = LANES == 1 ? HK_OSC_SETS * 4 * HK_OSC_W : HK_OSC_W;
-  localparam integer L_W = LANES == 1 ? HK_OSC_SETS * HK_STATES * HK_K_W : HK_K_W;
+  localparam integer L_W = LANES == 1 ? HK_OSC_SETS * STATES * HK_K_W : HK_K_W;
   localparam integer LO_W = LANES == 1 ? HK_OSC_SETS * 2 * HK_OSC_W : HK_OSC_W;
   localparam integer Z_W = LANES == 1 ? HK_OSC_SETS * 2 * HK_K_W : HK_K_W;
   localparam integer IC_W = LANES == 1 ? HK_OSC_SETS * 2 * HK_OSC_IC_W : HK_OSC_IC_W;
@@ -102,6 +103,34 @@ module hk_lf_cset (
     end
   end
 
+  // A reduced loop runs its first RES resonators on the full-size engine.
+  // The order code is capped at RES - 1 and the words above are zero, so
+  // the engine never writes a column that is not kept.
+  localparam integer ORDER_LAST = RES - 1;
+  localparam [HK_ENG_CFG_ORDER_W-1:0] ORDER_MAX = ORDER_LAST[HK_ENG_CFG_ORDER_W-1:0];
+  localparam integer BANK_W = RES * HK_CSD_W;
+  localparam integer FULL_W = HK_RES * HK_CSD_W;
+
+  wire [31:0] eng_cfg;
+  wire [FULL_W-1:0] eng_d;
+  wire [FULL_W-1:0] eng_a;
+  wire [FULL_W-1:0] eng_b;
+
+  generate
+    if (RES < HK_RES) begin : g_pad
+      wire [HK_ENG_CFG_ORDER_W-1:0] order = reg_prep_cfg[HK_ENG_CFG_ORDER_W-1:0];
+      assign eng_cfg = {reg_prep_cfg[31:HK_ENG_CFG_ORDER_W], order > ORDER_MAX ? ORDER_MAX : order};
+      assign eng_d = {{(FULL_W - BANK_W) {1'b0}}, reg_prep_d};
+      assign eng_a = {{(FULL_W - BANK_W) {1'b0}}, reg_prep_a};
+      assign eng_b = {{(FULL_W - BANK_W) {1'b0}}, reg_prep_b};
+    end else begin : g_full
+      assign eng_cfg = reg_prep_cfg;
+      assign eng_d   = reg_prep_d;
+      assign eng_a   = reg_prep_a;
+      assign eng_b   = reg_prep_b;
+    end
+  endgenerate
+
   genvar set;
 
   generate
@@ -122,11 +151,11 @@ module hk_lf_cset (
           .clk           (clk),
           .rst_n         (rst_n),
           .reg_prep_start(reg_prep_start),
-          .reg_prep_cfg  (reg_prep_cfg),
+          .reg_prep_cfg  (eng_cfg),
           .reg_prep_kc   (reg_prep_kc),
-          .reg_prep_d    (reg_prep_d),
-          .reg_prep_a    (reg_prep_a),
-          .reg_prep_b    (reg_prep_b),
+          .reg_prep_d    (eng_d),
+          .reg_prep_a    (eng_a),
+          .reg_prep_b    (eng_b),
           .osc_prep_k0   (osc_prep_k0),
           .osc_prep_k1   (osc_prep_k1),
           .osc_prep_ic1  (osc_prep_ic1),
@@ -175,10 +204,13 @@ module hk_lf_cset (
         assign set_clear = eng_clear && prep_set_q == BANK[0];
         assign set_write = prep_set_q == BANK[0] && eng_slot == SLOT[HK_OSC_SLOT_W-1:0];
 
-        // F[i][l], i below 8, at 10i + l, and the oscillator block at 2(i - 8) + l - 8
+        // F[i][l] of the loop rows at COLS i + l. The engine writes the
+        // oscillator columns at 8 and 9, and the oscillator block goes to u_fo.
         hk_lf_eng_words #(
-            .WORDS (F_WORDS),
-            .STRIDE(10)
+            .WORDS    (F_WORDS),
+            .STRIDE   (COLS),
+            .COL_SPLIT(STATES),
+            .COL_JUMP (HK_STATES - STATES)
         ) u_f (
             .clk(clk),
             .rst_n(rst_n),
@@ -224,10 +256,12 @@ module hk_lf_cset (
             .words_q(cset_go[set*4*HK_OSC_W+:4*HK_OSC_W])
         );
 
-        // R_k[l] at 10k + l
+        // R_k[l] at COLS k + l
         hk_lf_eng_words #(
-            .WORDS (R_WORDS),
-            .STRIDE(10)
+            .WORDS    (R_WORDS),
+            .STRIDE   (COLS),
+            .COL_SPLIT(STATES),
+            .COL_JUMP (HK_STATES - STATES)
         ) u_r (
             .clk(clk),
             .rst_n(rst_n),
@@ -239,10 +273,10 @@ module hk_lf_cset (
             .words_q(cset_r[set*R_WORDS*HK_K_W+:R_WORDS*HK_K_W])
         );
 
-        // G_j[i] at 16v + 8j + i, the column holding {v, j}
+        // G_j[i] at 2 STATES v + STATES j + i, the column holding {v, j}
         hk_lf_eng_words #(
             .WORDS(G_WORDS),
-            .STRIDE(8),
+            .STRIDE(STATES),
             .COL_MAJOR(1)
         ) u_g (
             .clk(clk),
@@ -272,7 +306,7 @@ module hk_lf_cset (
 
         // L[i] and Z_t
         hk_lf_eng_words #(
-            .WORDS(HK_STATES),
+            .WORDS(STATES),
             .COL_MAJOR(1),
             .ROW_MATCH(0)
         ) u_l (
@@ -283,7 +317,7 @@ module hk_lf_cset (
             .words_row(eng_wr_row),
             .words_col(eng_wr_col),
             .words_data(write_word),
-            .words_q(cset_l[set*HK_STATES*HK_K_W+:HK_STATES*HK_K_W])
+            .words_q(cset_l[set*STATES*HK_K_W+:STATES*HK_K_W])
         );
 
         hk_lf_eng_words #(
@@ -350,49 +384,26 @@ module hk_lf_cset (
 
       // State mask per bank set
       for (set = 0; set < 2; set = set + 1) begin : g_mask
-        reg [HK_STATES-1:0] mask_q;
+        reg [STATES-1:0] mask_q;
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            mask_q <= {HK_STATES{1'b0}};
+            mask_q <= {STATES{1'b0}};
           end else if (eng_final && prep_set_q == set) begin
-            mask_q <= eng_mask;
+            mask_q <= eng_mask[STATES-1:0];
           end
         end
 
-        assign cset_mask[set*HK_STATES+:HK_STATES] = mask_q;
+        assign cset_mask[set*STATES+:STATES] = mask_q;
       end
+
+      // The engine's mask above the kept states is zero after the order cap
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused = &{1'b0, eng_mask};
+      /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_block
       // Engine index fields, row above column, eight columns
       localparam integer INDEX_HALF_W = HK_ENG_INDEX_W / 2;
-
-      // A reduced loop runs its first RES resonators on the full-size engine.
-      // The order code is capped at RES - 1 and the words above are zero, so
-      // the engine never writes a column that is not kept.
-      localparam integer ORDER_LAST = RES - 1;
-      localparam [HK_ENG_CFG_ORDER_W-1:0] ORDER_MAX = ORDER_LAST[HK_ENG_CFG_ORDER_W-1:0];
-      localparam integer BANK_W = RES * HK_CSD_W;
-      localparam integer FULL_W = HK_RES * HK_CSD_W;
-
-      wire [31:0] eng_cfg;
-      wire [FULL_W-1:0] eng_d;
-      wire [FULL_W-1:0] eng_a;
-      wire [FULL_W-1:0] eng_b;
-
-      if (RES < HK_RES) begin : g_pad
-        wire [HK_ENG_CFG_ORDER_W-1:0] order = reg_prep_cfg[HK_ENG_CFG_ORDER_W-1:0];
-        assign eng_cfg = {
-          reg_prep_cfg[31:HK_ENG_CFG_ORDER_W], order > ORDER_MAX ? ORDER_MAX : order
-        };
-        assign eng_d = {{(FULL_W - BANK_W) {1'b0}}, reg_prep_d};
-        assign eng_a = {{(FULL_W - BANK_W) {1'b0}}, reg_prep_a};
-        assign eng_b = {{(FULL_W - BANK_W) {1'b0}}, reg_prep_b};
-      end else begin : g_full
-        assign eng_cfg = reg_prep_cfg;
-        assign eng_d   = reg_prep_d;
-        assign eng_a   = reg_prep_a;
-        assign eng_b   = reg_prep_b;
-      end
 
       wire eng_clear;
       wire eng_wr_en;

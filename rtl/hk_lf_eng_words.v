@@ -2,7 +2,9 @@
 // and written from the engine write port by row and column.
 // Word i sits at row i / STRIDE and column i % STRIDE, or transposed with
 // COL_MAJOR, both offset by ROW_BASE and COL_BASE. Without ROW_MATCH the row is
-// not compared, which the column-only families and the four-lane index use.
+// not compared, which the column-only families use. Columns from COL_SPLIT up
+// sit COL_JUMP further on the write port, which a reduced one-lane set uses to
+// reach the oscillator columns of the full-size engine.
 module hk_lf_eng_words (
     clk,
     rst_n,
@@ -28,6 +30,8 @@ module hk_lf_eng_words (
   parameter integer ROW_BASE = 0;
   parameter integer COL_BASE = 0;
   parameter integer ROW_MATCH = 1;
+  parameter integer COL_SPLIT = 1 << 16;
+  parameter integer COL_JUMP = 0;
 
   input wire clk;
   input wire rst_n;
@@ -45,7 +49,8 @@ module hk_lf_eng_words (
   generate
     for (index = 0; index < WORDS; index = index + 1) begin : g_word
       localparam integer ROW = ROW_BASE + (COL_MAJOR != 0 ? index % STRIDE : index / STRIDE);
-      localparam integer COL = COL_BASE + (COL_MAJOR != 0 ? index / STRIDE : index % STRIDE);
+      localparam integer WORD_COL = COL_BASE + (COL_MAJOR != 0 ? index / STRIDE : index % STRIDE);
+      localparam integer COL = WORD_COL >= COL_SPLIT ? WORD_COL + COL_JUMP : WORD_COL;
 
       wire row_hit;
       wire word_write;

@@ -47,12 +47,20 @@ module hk_lf_slot (
   `include "hk_osc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter integer RES = HK_RES;
+
+  // Words of one slot set at RES resonators
+  localparam integer STATES = 2 * RES;
+  localparam integer COLS = STATES + HK_OSC_STATES;
+  localparam integer F_WORDS = STATES * COLS;
+  localparam integer R_WORDS = 2 * COLS;
+  localparam integer G_WORDS = HK_OSC_VARIANTS * 2 * STATES;
+  localparam integer L_WORDS = STATES;
   localparam integer SLOTS = HK_OSC_SLOTS;
   localparam integer SLOT_W = HK_OSC_SLOT_W;
   localparam integer SETS = HK_OSC_SETS;
   localparam integer SET_W = HK_OSC_SET_W;
-  localparam integer COLS = HK_OSC_COLS;
-  localparam integer SBLOCK_W = HK_STATES * HK_S_W;
+  localparam integer SBLOCK_W = STATES * HK_S_W;
   localparam integer OBLOCK_W = HK_OSC_STATES * HK_OSC_W;
   localparam integer STATE_W = SBLOCK_W + OBLOCK_W;
   localparam integer OSC_DSEL_W = HK_OSC_DIGITS * LF_DIGIT_W;
@@ -68,8 +76,8 @@ module hk_lf_slot (
   localparam integer STATE_WORDS = 4;
   localparam integer BASE_WORDS = 7;
   localparam integer PART_WORDS = 4;
-  localparam integer BASE_OPS = HK_STATES * LOOP_ROWS + HK_OSC_STATES * WIDE_ROWS + BASE_WORDS;
-  localparam integer PART_OPS = HK_STATES * LOOP_ROWS + HK_OSC_STATES * WIDE_ROWS + PART_WORDS;
+  localparam integer BASE_OPS = STATES * LOOP_ROWS + HK_OSC_STATES * WIDE_ROWS + BASE_WORDS;
+  localparam integer PART_OPS = STATES * LOOP_ROWS + HK_OSC_STATES * WIDE_ROWS + PART_WORDS;
   localparam integer BLOCK_OPS = HK_OSC_STATES * BLOCK_ROWS + STATE_WORDS;
 
   input wire clk;
@@ -84,18 +92,18 @@ module hk_lf_slot (
   input wire qz_y;
   input wire [HK_DITH_W-1:0] qz_dither;
   input wire stab_restart;
-  input wire [SETS*HK_OSC_F_WORDS*HK_K_W-1:0] cset_f;
+  input wire [SETS*F_WORDS*HK_K_W-1:0] cset_f;
   input wire [SETS*HK_OSC_FO_WORDS*HK_OSC_W-1:0] cset_fo;
-  input wire [SETS*HK_OSC_R_WORDS*HK_K_W-1:0] cset_r;
-  input wire [SETS*HK_OSC_G_WORDS*HK_K_W-1:0] cset_g;
+  input wire [SETS*R_WORDS*HK_K_W-1:0] cset_r;
+  input wire [SETS*G_WORDS*HK_K_W-1:0] cset_g;
   input wire [SETS*HK_OSC_GO_WORDS*HK_OSC_W-1:0] cset_go;
   input wire [SETS*HK_OSC_H_WORDS*HK_K_W-1:0] cset_h;
-  input wire [SETS*HK_OSC_L_WORDS*HK_K_W-1:0] cset_l;
+  input wire [SETS*L_WORDS*HK_K_W-1:0] cset_l;
   input wire [SETS*HK_OSC_LO_WORDS*HK_OSC_W-1:0] cset_lo;
   input wire [SETS*HK_OSC_Z_WORDS*HK_K_W-1:0] cset_z;
   input wire [SETS*HK_OSC_IC_WORDS*HK_OSC_IC_W-1:0] cset_ic;
   input wire [SETS*HK_S_W-1:0] cset_thr;
-  input wire [HK_OSC_BANKS*HK_STATES-1:0] cset_mask;
+  input wire [HK_OSC_BANKS*STATES-1:0] cset_mask;
   output reg [HK_B_W-1:0] lf_base_sum;
   output reg [HK_B_W-1:0] lf_base_carry;
   output wire [SBLOCK_W-1:0] lf_state;
@@ -103,7 +111,7 @@ module hk_lf_slot (
   output wire [SBLOCK_W-1:0] lf_state_carry;
   output wire lf_state_valid;
   output reg [HK_S_W-1:0] lf_state_thr;
-  output reg [HK_STATES-1:0] lf_state_mask;
+  output reg [STATES-1:0] lf_state_mask;
   output wire [OBLOCK_W-1:0] lf_osc_sum;
   output wire [OBLOCK_W-1:0] lf_osc_carry;
 
@@ -178,28 +186,30 @@ module hk_lf_slot (
   );
 
   // Constant selection
-  wire [HK_STATES*ROW_DIGITS_W-1:0] sel_f_digits;
+  wire [STATES*ROW_DIGITS_W-1:0] sel_f_digits;
   wire [HK_OSC_FO_WORDS*OSC_DSEL_W-1:0] sel_fo_digits;
   wire [ROW_DIGITS_W-1:0] sel_r0_digits;
   wire [ROW_DIGITS_W-1:0] sel_r1_digits;
-  wire [HK_STATES*LF_FIXED_W-1:0] sel_f_fixed;
+  wire [STATES*LF_FIXED_W-1:0] sel_f_fixed;
   wire [HK_OSC_STATES*LF_FIXED_W-1:0] sel_fo_fixed;
   wire [LF_FIXED_W-1:0] sel_r0_fixed;
   wire [LF_FIXED_W-1:0] sel_r1_fixed;
-  wire [HK_STATES*HK_K_W-1:0] sel_g0;
-  wire [HK_STATES*HK_K_W-1:0] sel_g1;
+  wire [STATES*HK_K_W-1:0] sel_g0;
+  wire [STATES*HK_K_W-1:0] sel_g1;
   wire [OBLOCK_W-1:0] sel_g0o;
   wire [OBLOCK_W-1:0] sel_g1o;
   wire [HK_K_W-1:0] sel_h0;
   wire [HK_K_W-1:0] sel_h1_base;
   wire [HK_K_W-1:0] sel_h1_part;
   wire [HK_K_W-1:0] sel_h2;
-  wire [HK_STATES*HK_K_W-1:0] sel_l;
+  wire [STATES*HK_K_W-1:0] sel_l;
   wire [OBLOCK_W-1:0] sel_lo;
   wire [HK_K_W-1:0] sel_z1;
   wire [HK_K_W-1:0] sel_z2;
 
-  hk_lf_slot_sel u_sel (
+  hk_lf_slot_sel #(
+      .RES(RES)
+  ) u_sel (
       .clk          (clk),
       .rst_n        (rst_n),
       .cset_f       (cset_f),
@@ -246,7 +256,7 @@ module hk_lf_slot (
 
   genvar i, s;
   generate
-    for (i = 0; i < HK_STATES; i = i + 1) begin : resolve_loop
+    for (i = 0; i < STATES; i = i + 1) begin : resolve_loop
       assign resolved[i*HK_S_W+:HK_S_W] = state_sum[i*HK_S_W+:HK_S_W] + state_carry[i*HK_S_W+:HK_S_W];
     end
     for (i = 0; i < HK_OSC_STATES; i = i + 1) begin : resolve_osc
@@ -336,7 +346,7 @@ module hk_lf_slot (
   wire [SBLOCK_W-1:0] state_carry_next;
 
   generate
-    for (i = 0; i < HK_STATES; i = i + 1) begin : loop_row
+    for (i = 0; i < STATES; i = i + 1) begin : loop_row
       localparam integer USED = (i / 2 + 1) * 2;
       localparam integer OPS = USED * LOOP_ROWS + HK_OSC_STATES * WIDE_ROWS + STATE_WORDS;
       wire [OPS*HK_S_W-1:0] operands;
@@ -375,7 +385,7 @@ module hk_lf_slot (
             .clk        (clk),
             .rst_n      (rst_n),
             .prod_load  (ctl_copy_d4),
-            .prod_digits(digits[(HK_STATES+l)*LF_DSEL_W+:LF_DSEL_W]),
+            .prod_digits(digits[(STATES+l)*LF_DSEL_W+:LF_DSEL_W]),
             .prod_state (tree_state[SBLOCK_W+l*HK_OSC_W+:HK_OSC_W]),
             .prod_rows  (operands[(USED*LOOP_ROWS+l*WIDE_ROWS)*HK_S_W+:WIDE_ROWS*HK_S_W])
         );
@@ -449,13 +459,12 @@ module hk_lf_slot (
 
   generate
     for (i = 0; i < COLS; i = i + 1) begin : base_col
-      localparam integer ROWS = (i < HK_STATES) ? LOOP_ROWS : WIDE_ROWS;
-      localparam integer FIRST = (i < HK_STATES) ? i * LOOP_ROWS :
-          HK_STATES * LOOP_ROWS + (i - HK_STATES) * WIDE_ROWS;
-      localparam integer SW = (i < HK_STATES) ? HK_S_W : HK_OSC_W;
-      localparam integer OFFSET = (i < HK_STATES) ? i * HK_S_W :
-          SBLOCK_W + (i - HK_STATES) * HK_OSC_W;
-      localparam integer SHIFT0 = (i < HK_STATES) ? HK_V_FRAC : HK_OSC_FRAC;
+      localparam integer ROWS = (i < STATES) ? LOOP_ROWS : WIDE_ROWS;
+      localparam integer FIRST = (i < STATES) ? i * LOOP_ROWS :
+          STATES * LOOP_ROWS + (i - STATES) * WIDE_ROWS;
+      localparam integer SW = (i < STATES) ? HK_S_W : HK_OSC_W;
+      localparam integer OFFSET = (i < STATES) ? i * HK_S_W : SBLOCK_W + (i - STATES) * HK_OSC_W;
+      localparam integer SHIFT0 = (i < STATES) ? HK_V_FRAC : HK_OSC_FRAC;
       hk_lf_slot_prod #(
           .W     (HK_B_W),
           .SW    (SW),
@@ -643,10 +652,10 @@ module hk_lf_slot (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lf_state_thr  <= {HK_S_W{1'b0}};
-      lf_state_mask <= {HK_STATES{1'b0}};
+      lf_state_mask <= {STATES{1'b0}};
     end else begin
       lf_state_thr  <= tree_thr;
-      lf_state_mask <= ctl_bank_d3 ? cset_mask[HK_STATES+:HK_STATES] : cset_mask[0+:HK_STATES];
+      lf_state_mask <= ctl_bank_d3 ? cset_mask[STATES+:STATES] : cset_mask[0+:STATES];
     end
   end
 

@@ -46,21 +46,29 @@ module hk_lf_slot_sel (
   `include "hk_osc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter integer RES = HK_RES;
+
+  // Words of one slot set at RES resonators
+  localparam integer STATES = 2 * RES;
+  localparam integer COLS = STATES + HK_OSC_STATES;
+  localparam integer F_WORDS = STATES * COLS;
+  localparam integer R_WORDS = 2 * COLS;
+  localparam integer G_WORDS = HK_OSC_VARIANTS * 2 * STATES;
+  localparam integer L_WORDS = STATES;
   localparam integer SETS = HK_OSC_SETS;
   localparam integer SET_W = HK_OSC_SET_W;
-  localparam integer COLS = HK_OSC_COLS;
   localparam integer OSC_DSEL_W = HK_OSC_DIGITS * LF_DIGIT_W;
   localparam integer ROW_DIGITS_W = COLS * LF_DSEL_W;
   localparam integer OSC_ROUNDED = HK_OSC_FRAC / 2;
 
   // Bits of one set, and of one variant within a set
-  localparam integer F_SET_W = HK_OSC_F_WORDS * HK_K_W;
+  localparam integer F_SET_W = F_WORDS * HK_K_W;
   localparam integer FO_SET_W = HK_OSC_FO_WORDS * HK_OSC_W;
-  localparam integer R_SET_W = HK_OSC_R_WORDS * HK_K_W;
-  localparam integer G_SET_W = HK_OSC_G_WORDS * HK_K_W;
+  localparam integer R_SET_W = R_WORDS * HK_K_W;
+  localparam integer G_SET_W = G_WORDS * HK_K_W;
   localparam integer GO_SET_W = HK_OSC_GO_WORDS * HK_OSC_W;
   localparam integer H_SET_W = HK_OSC_H_WORDS * HK_K_W;
-  localparam integer L_SET_W = HK_OSC_L_WORDS * HK_K_W;
+  localparam integer L_SET_W = L_WORDS * HK_K_W;
   localparam integer LO_SET_W = HK_OSC_LO_WORDS * HK_OSC_W;
   localparam integer Z_SET_W = HK_OSC_Z_WORDS * HK_K_W;
   localparam integer G_VARIANT_W = G_SET_W / HK_OSC_VARIANTS;
@@ -68,36 +76,36 @@ module hk_lf_slot_sel (
 
   input wire clk;
   input wire rst_n;
-  input wire [SETS*HK_OSC_F_WORDS*HK_K_W-1:0] cset_f;
+  input wire [SETS*F_WORDS*HK_K_W-1:0] cset_f;
   input wire [SETS*HK_OSC_FO_WORDS*HK_OSC_W-1:0] cset_fo;
-  input wire [SETS*HK_OSC_R_WORDS*HK_K_W-1:0] cset_r;
-  input wire [SETS*HK_OSC_G_WORDS*HK_K_W-1:0] cset_g;
+  input wire [SETS*R_WORDS*HK_K_W-1:0] cset_r;
+  input wire [SETS*G_WORDS*HK_K_W-1:0] cset_g;
   input wire [SETS*HK_OSC_GO_WORDS*HK_OSC_W-1:0] cset_go;
   input wire [SETS*HK_OSC_H_WORDS*HK_K_W-1:0] cset_h;
-  input wire [SETS*HK_OSC_L_WORDS*HK_K_W-1:0] cset_l;
+  input wire [SETS*L_WORDS*HK_K_W-1:0] cset_l;
   input wire [SETS*HK_OSC_LO_WORDS*HK_OSC_W-1:0] cset_lo;
   input wire [SETS*HK_OSC_Z_WORDS*HK_K_W-1:0] cset_z;
   input wire [SET_W-1:0] ctl_set_d4;
   input wire ctl_run_d4;
   input wire ctl_keep_d4;
   input wire ctl_init_d4;
-  output reg [HK_STATES*ROW_DIGITS_W-1:0] sel_f_digits;
+  output reg [STATES*ROW_DIGITS_W-1:0] sel_f_digits;
   output reg [HK_OSC_FO_WORDS*OSC_DSEL_W-1:0] sel_fo_digits;
   output reg [ROW_DIGITS_W-1:0] sel_r0_digits;
   output reg [ROW_DIGITS_W-1:0] sel_r1_digits;
-  output reg [HK_STATES*LF_FIXED_W-1:0] sel_f_fixed;
+  output reg [STATES*LF_FIXED_W-1:0] sel_f_fixed;
   output reg [HK_OSC_STATES*LF_FIXED_W-1:0] sel_fo_fixed;
   output reg [LF_FIXED_W-1:0] sel_r0_fixed;
   output reg [LF_FIXED_W-1:0] sel_r1_fixed;
-  output reg [HK_STATES*HK_K_W-1:0] sel_g0;
-  output reg [HK_STATES*HK_K_W-1:0] sel_g1;
+  output reg [STATES*HK_K_W-1:0] sel_g0;
+  output reg [STATES*HK_K_W-1:0] sel_g1;
   output reg [HK_OSC_STATES*HK_OSC_W-1:0] sel_g0o;
   output reg [HK_OSC_STATES*HK_OSC_W-1:0] sel_g1o;
   output reg [HK_K_W-1:0] sel_h0;
   output reg [HK_K_W-1:0] sel_h1_base;
   output reg [HK_K_W-1:0] sel_h1_part;
   output reg [HK_K_W-1:0] sel_h2;
-  output reg [HK_STATES*HK_K_W-1:0] sel_l;
+  output reg [STATES*HK_K_W-1:0] sel_l;
   output reg [HK_OSC_STATES*HK_OSC_W-1:0] sel_lo;
   output reg [HK_K_W-1:0] sel_z1;
   output reg [HK_K_W-1:0] sel_z2;
@@ -138,7 +146,7 @@ module hk_lf_slot_sel (
     integer d;
     begin
       short_ones = {LF_FIXED_W{1'b0}};
-      for (p = 0; p < HK_STATES; p = p + 1) begin
+      for (p = 0; p < STATES; p = p + 1) begin
         for (d = LF_ROUNDED; d < LF_DIGITS; d = d + 1) begin
           code = digits[(p*LF_DIGITS+d)*LF_DIGIT_W+:LF_DIGIT_W];
           if (p < count) begin
@@ -218,19 +226,19 @@ module hk_lf_slot_sel (
       set_h[H_VARIANT_W+:H_VARIANT_W];
 
   // State constants, cleared unless the sample's state products are kept
-  wire [HK_STATES*ROW_DIGITS_W-1:0] f_digits;
+  wire [STATES*ROW_DIGITS_W-1:0] f_digits;
   wire [HK_OSC_FO_WORDS*OSC_DSEL_W-1:0] fo_digits;
   wire [ROW_DIGITS_W-1:0] r0_digits;
   wire [ROW_DIGITS_W-1:0] r1_digits;
-  wire [HK_STATES*LF_FIXED_W-1:0] f_fixed;
+  wire [STATES*LF_FIXED_W-1:0] f_fixed;
   wire [HK_OSC_STATES*LF_FIXED_W-1:0] fo_fixed;
 
   generate
-    for (i = 0; i < HK_STATES; i = i + 1) begin : f_row
+    for (i = 0; i < STATES; i = i + 1) begin : f_row
       // Resonator i only sees resonators up to its own, so the rest of the row is zero
       localparam integer USED = (i / 2 + 1) * 2;
       for (l = 0; l < COLS; l = l + 1) begin : f_col
-        if (l < USED || l >= HK_STATES) begin : used
+        if (l < USED || l >= STATES) begin : used
           wire [HK_K_W-1:0] word = set_f[(COLS*i+l)*HK_K_W+:HK_K_W];
           assign f_digits[(i*COLS+l)*LF_DSEL_W+:LF_DSEL_W] = ctl_keep_d4 ? booth_short(
               word
@@ -270,17 +278,17 @@ module hk_lf_slot_sel (
   endgenerate
 
   // Decision and initial-condition constants
-  wire [HK_STATES*HK_K_W-1:0] g0_next;
-  wire [HK_STATES*HK_K_W-1:0] g1_next;
-  wire [HK_STATES*HK_K_W-1:0] l_next;
+  wire [STATES*HK_K_W-1:0] g0_next;
+  wire [STATES*HK_K_W-1:0] g1_next;
+  wire [STATES*HK_K_W-1:0] l_next;
   wire [HK_OSC_STATES*HK_OSC_W-1:0] g0o_next;
   wire [HK_OSC_STATES*HK_OSC_W-1:0] g1o_next;
   wire [HK_OSC_STATES*HK_OSC_W-1:0] lo_next;
 
   generate
-    for (i = 0; i < HK_STATES; i = i + 1) begin : g_entry
+    for (i = 0; i < STATES; i = i + 1) begin : g_entry
       localparam integer BASE_0 = i;
-      localparam integer BASE_1 = HK_STATES + i;
+      localparam integer BASE_1 = STATES + i;
       wire [HK_K_W-1:0] g0 = variant_g[BASE_0*HK_K_W+:HK_K_W];
       wire [HK_K_W-1:0] g1 = variant_g[BASE_1*HK_K_W+:HK_K_W];
       wire [HK_K_W-1:0] lw = set_l[i*HK_K_W+:HK_K_W];
@@ -309,23 +317,23 @@ module hk_lf_slot_sel (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_f_digits  <= {(HK_STATES * ROW_DIGITS_W) {1'b0}};
+      sel_f_digits  <= {(STATES * ROW_DIGITS_W) {1'b0}};
       sel_fo_digits <= {(HK_OSC_FO_WORDS * OSC_DSEL_W) {1'b0}};
       sel_r0_digits <= {ROW_DIGITS_W{1'b0}};
       sel_r1_digits <= {ROW_DIGITS_W{1'b0}};
-      sel_f_fixed   <= {(HK_STATES * LF_FIXED_W) {1'b0}};
+      sel_f_fixed   <= {(STATES * LF_FIXED_W) {1'b0}};
       sel_fo_fixed  <= {(HK_OSC_STATES * LF_FIXED_W) {1'b0}};
       sel_r0_fixed  <= {LF_FIXED_W{1'b0}};
       sel_r1_fixed  <= {LF_FIXED_W{1'b0}};
-      sel_g0        <= {(HK_STATES * HK_K_W) {1'b0}};
-      sel_g1        <= {(HK_STATES * HK_K_W) {1'b0}};
+      sel_g0        <= {(STATES * HK_K_W) {1'b0}};
+      sel_g1        <= {(STATES * HK_K_W) {1'b0}};
       sel_g0o       <= {(HK_OSC_STATES * HK_OSC_W) {1'b0}};
       sel_g1o       <= {(HK_OSC_STATES * HK_OSC_W) {1'b0}};
       sel_h0        <= {HK_K_W{1'b0}};
       sel_h1_base   <= {HK_K_W{1'b0}};
       sel_h1_part   <= {HK_K_W{1'b0}};
       sel_h2        <= {HK_K_W{1'b0}};
-      sel_l         <= {(HK_STATES * HK_K_W) {1'b0}};
+      sel_l         <= {(STATES * HK_K_W) {1'b0}};
       sel_lo        <= {(HK_OSC_STATES * HK_OSC_W) {1'b0}};
       sel_z1        <= {HK_K_W{1'b0}};
       sel_z2        <= {HK_K_W{1'b0}};
@@ -336,8 +344,8 @@ module hk_lf_slot_sel (
       sel_r1_digits <= r1_digits;
       sel_f_fixed   <= f_fixed;
       sel_fo_fixed  <= fo_fixed;
-      sel_r0_fixed  <= short_ones(r0_digits, HK_STATES);
-      sel_r1_fixed  <= short_ones(r1_digits, HK_STATES);
+      sel_r0_fixed  <= short_ones(r0_digits, STATES);
+      sel_r1_fixed  <= short_ones(r1_digits, STATES);
       sel_g0        <= g0_next;
       sel_g1        <= g1_next;
       sel_g0o       <= g0o_next;

@@ -1,6 +1,7 @@
 // Bound assertions for the one-lane slot core
 module hk_lf_slot_sva #(
-    parameter integer RESTART_COPIES = 1
+    parameter integer RESTART_COPIES = 1,
+    parameter integer RES = 4
 ) (
     clk,
     rst_n,
@@ -36,8 +37,9 @@ module hk_lf_slot_sva #(
   `include "hk_osc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam int STATES = 2 * RES;
   localparam int SLOTS = HK_OSC_SLOTS;
-  localparam int ROW_DIGITS_W = HK_OSC_COLS * LF_DSEL_W;
+  localparam int ROW_DIGITS_W = (STATES + HK_OSC_STATES) * LF_DSEL_W;
   localparam int OSC_DSEL_W = HK_OSC_DIGITS * LF_DIGIT_W;
   localparam logic signed [HK_OSC_W-1:0] OSC_RANGE = HK_OSC_W'(1) <<< (HK_OSC_W - 2);
 
@@ -60,11 +62,11 @@ module hk_lf_slot_sva #(
   input logic ctl_valid_d2;
   input logic [HK_OSC_SLOTS-1:0] tree_slot_hot;
   input logic [HK_OSC_SLOTS-1:0] tree_odd_hot;
-  input logic [HK_STATES*ROW_DIGITS_W-1:0] sel_f_digits;
+  input logic [STATES*ROW_DIGITS_W-1:0] sel_f_digits;
   input logic [HK_OSC_FO_WORDS*OSC_DSEL_W-1:0] sel_fo_digits;
   input logic [ROW_DIGITS_W-1:0] sel_r0_digits;
   input logic [ROW_DIGITS_W-1:0] sel_r1_digits;
-  input logic [HK_STATES*HK_S_W-1:0] lf_state;
+  input logic [STATES*HK_S_W-1:0] lf_state;
   input logic [HK_OSC_STATES*HK_OSC_W-1:0] lf_osc_sum;
   input logic [HK_OSC_STATES*HK_OSC_W-1:0] lf_osc_carry;
 

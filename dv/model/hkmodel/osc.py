@@ -250,8 +250,10 @@ def prepare_slot(bank, regs):
     return out.digits()
 
 
-def prepare(image, words=None):
+def prepare(image, words=None, resonators=loop.MAX_RES):
     """The three slot sets of a bank. words overrides the slot words of the image.
+
+    A loop with fewer resonators runs the first of them, as loop.prepare does.
 
     If any set is out of range or has no threshold, or the bank is outside the
     format or a run leaves the 48-bit word, every set carries the error flag,
@@ -259,7 +261,7 @@ def prepare(image, words=None):
     cause: its format condition, else the first run condition that holds in
     any set.
     """
-    bank = loop.decode_bank(image)
+    bank = loop.decode_bank(image, resonators)
     regs = slot_regs(image) if words is None else list(words)
     regs = [regs[s] if s < len(regs) and regs[s] is not None else SlotRegs()
             for s in range(SLOTS)]

@@ -188,8 +188,12 @@ def tone(freq, amplitude, phase=math.pi / 2):
 PREPARED = {}
 
 
+# Resonator count of the loop under test
+RESONATORS = loop.MAX_RES
+
+
 def prepared(banks, name, words):
-    sets = osc.prepare(banks[name], words)
+    sets = osc.prepare(banks[name], words, RESONATORS)
     if sets[0].error:
         raise ValueError(f"bank {name} does not prepare")
     PREPARED[id(sets)] = (banks[name], words)
@@ -391,7 +395,11 @@ def main():
     parser.add_argument("--out", default=".")
     parser.add_argument("--prep", action="store_true",
                         help="also write the bank image and slot words of bank set 1")
+    parser.add_argument("--res", type=int, default=loop.MAX_RES,
+                        help="resonator count of the loop under test")
     args = parser.parse_args()
+    global RESONATORS
+    RESONATORS = args.res
     run = scenario(args.test, args.seed)
     out = pathlib.Path(args.out)
     write_sets(out / "sets.txt", run.model.sets, run.model.seed)

@@ -2,6 +2,9 @@
 `timescale 1ns / 1ps
 module tb_hk_loop1;
 
+  // Resonator count of the loop under test, set with -GRES
+  parameter int RES = 4;
+
   localparam int K_W = 24;
   localparam int OSC_W = 62;
   localparam int SHOW = 10;
@@ -28,9 +31,9 @@ module tb_hk_loop1;
   logic reg_prep_set = 1'b0;
   logic [31:0] reg_prep_cfg = '0;
   logic [47:0] reg_prep_kc = '0;
-  logic [95:0] reg_prep_d = '0;
-  logic [95:0] reg_prep_a = '0;
-  logic [95:0] reg_prep_b = '0;
+  logic [RES*24-1:0] reg_prep_d = '0;
+  logic [RES*24-1:0] reg_prep_a = '0;
+  logic [RES*24-1:0] reg_prep_b = '0;
   logic [3*32-1:0] osc_prep_k0 = '0;
   logic [3*30-1:0] osc_prep_k1 = '0;
   logic [3*20-1:0] osc_prep_ic1 = '0;
@@ -43,7 +46,8 @@ module tb_hk_loop1;
   logic [2:0] lf_prep_cause;
 
   hk_loop #(
-      .LANES(1)
+      .LANES(1),
+      .RES  (RES)
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -135,7 +139,7 @@ module tb_hk_loop1;
     $fclose(fd);
     reg_prep_cfg = w[0];
     reg_prep_kc  = {w[2][23:0], w[1][23:0]};
-    for (int r = 0; r < 4; r++) begin
+    for (int r = 0; r < RES; r++) begin
       reg_prep_d[r*24+:24] = w[3+r][23:0];
       reg_prep_a[r*24+:24] = w[7+r][23:0];
       reg_prep_b[r*24+:24] = w[11+r][23:0];

@@ -55,3 +55,12 @@ endef
 
 $(eval $(call LOOP1_PREP_TEST,prep_n1,n1,1))
 $(eval $(call LOOP1_PREP_TEST,prep_n3,n3,1))
+
+# The slot loop built with one resonator, prepared by the real constant sets.
+# Its banks run on their first resonator, in the model as in the RTL.
+TESTS += loop1_res1
+loop1_res1_TOP    := tb_hk_loop1
+loop1_res1_SRC    := $(LOOP1_PREP_SRC)
+loop1_res1_VFLAGS := $(LOOP1_VFLAGS) +define+LOOP1_REAL_CSET -GRES=1
+loop1_res1_PRE    := $(PYTHON) $(CURDIR)/dv/unit/loop1/gen_loop1_case.py --test n3 --seed 1 --prep --res 1 \
+                     --out .

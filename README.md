@@ -111,6 +111,7 @@ come with the machine image, and the Python packages are listed in
 | `make snr-const-rounding` | the loop's block machine in floating point with exact and with rounded constants at the inverse-Chebyshev order-4 point (about 3 minutes, outside CI) |
 | `make snr-const-width` | the block machine with wider constant and state words and with other constant roundings, against the floating-point loop (about 9 minutes, outside CI) |
 | `make timing-loop`, `make synth`, `make synth-osc1` | OpenROAD flow synthesis and slow-corner timing of the loop slice, `hk_tx4` and `hk_osc1` (outside CI, see `doc/timing.rst`) |
+| `make timing-loop-closure`, `make pnr-hk_loop_closure` | synthesis and timing of the four-lane loop closure at one resonator, and its layout up to the global route (outside CI, see `doc/timing.rst`, section "Layout") |
 | `make pnr`, `make pnr-hk_reg` (one target per unit) | OpenROAD flow layouts of the units on ASAP7 at 600 MHz, then a table of their cells, area, slack at both corners, DRC violations and unrouted nets, failing on any miss (outside CI, see `doc/timing.rst`) |
 | `make netlist-sim`, `make netlist-xreset` | the `hk_tx4` netlist of `make synth` with the ASAP7 cells: `tx4_e2e_order2` against the model in Verilator, and the control outputs from unknown flip-flops through reset in Icarus (outside CI, see `doc/timing.rst`, section "Netlist simulation") |
 
