@@ -1496,10 +1496,11 @@ Synthesis of the closure (``NUM_CORES=1 make timing-loop-closure``, flat, on
 the RTL of commit ``7ad36e8``) gives 80,864 cells. Yosys' generic synthesis
 (``synth`` of the slang netlist, hierarchy kept) gives 114,160 gates, of
 which the four base trees hold 41,740 and the two state trees 15,072 in
-their compressors, and the local logic of ``hk_lf_core`` 26,878. The base
-trees do not shrink below ``RES = 1``, because their 16 decision rows and
-7 fixed words do not depend on the order, so no reduced four-lane closure
-comes near the 30,000 cells that route in about an hour here. Slack in ps
+their compressors, and the local logic of ``hk_lf_core`` 26,878. At
+``RES = 2`` the same count is 199,658 gates. The base trees do not shrink
+below ``RES = 1``, because their 16 decision rows and 7 fixed words do not
+depend on the order, so no reduced four-lane closure comes near the 30,000
+cells that route in about an hour here. Slack in ps
 before placement (setup at WC, hold at BC):
 
 .. list-table::
