@@ -14,11 +14,15 @@ module hk_lf_core_sva (
   `include "hk_lf_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter int RES = HK_RES;
+
+  localparam int STATES = 2 * RES;
+
   input logic clk;
   input logic rst_n;
   input logic time_restart;
-  input logic [HK_LANES*HK_STATES*LF_DSEL_W-1:0] r_digits_d3;
-  input logic [HK_STATES*HK_STATES*LF_DSEL_W-1:0] f_digits_d3;
+  input logic [HK_LANES*STATES*LF_DSEL_W-1:0] r_digits_d3;
+  input logic [STATES*STATES*LF_DSEL_W-1:0] f_digits_d3;
   input logic lf_state_valid;
   input logic [HK_OFFSETS*HK_B_W-1:0] lf_offset;
 
