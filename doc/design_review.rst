@@ -12,7 +12,7 @@ A third round reviewed the later specification work in the same way: the
 observation path, the registered read data and the revised bank format and
 threshold rule (rows D1 to D6), and the OSC1 specification (rows S1 to S7).
 
-Rows T1 to T4 are faults in later specification and design changes that were
+Rows T1 to T9 are faults in later specification and design changes that were
 found by working concrete cases during verification and synthesis, not by a
 separate review round. They are kept here in the same form.
 
@@ -64,12 +64,12 @@ separate review round. They are kept here in the same form.
      - In OSC1 the oscillator's next output depends on the latest decision, but it was fed from a section ahead of the loop, so its terms were missing or a cycle late.
      - breaks OSC1
      - The oscillator integrators are extra states of the one-lane block machine, with k0 a decision-selected constant.
-     - ``osc1_tones_n1``, ``osc1_tones_n2``, ``osc1_tones_n3`` (every output bit against the bit-exact model), ``loop1_*`` unit tests, ``osc1_tone_measure_n1`` to ``_n3`` (frequency, amplitude and phase against the thesis's linear model)
+     - ``osc1_tones_n1``, ``osc1_tones_n2``, ``osc1_tones_n3`` (every output bit against the bit-exact model), ``loop1_*`` unit tests, ``osc1_tone_measure_n1`` to ``_n3`` (frequency, amplitude and phase against the thesis's linear model), ``osc1_k0`` (nonzero k0 of both signs up to 5e-5 at orders 4 and 6, across a swap and a stop and start of one slot)
    * - R9
      - Restarting in the cycle of the overload flag needs the flag to mask about 2,900 row selects, which breaks the tree budget.
      - misses the clock
      - The flag is registered from the resolved state, the restart lands at lane 0 two blocks later, and the thresholds cover one two-block update.
-     - ``loop_overload`` (about 4,100 restarts), ``snr_recovery`` (recovery in 0 samples against 64), the state and base bound assertions of the loop checker, and the unbounded SymbiYosys proofs of the detector at four lanes and at one lane (``make formal``, see *Formal proofs*). That no state wraps rests on the assertions in simulation
+     - ``loop_overload`` (about 4,100 restarts), ``snr_recovery`` (recovery in 0 samples against 64), ``loop_recovery`` (the same schedule with the loop checkers, 19 restarts), the state and base bound assertions of the loop checker, and the unbounded SymbiYosys proofs of the detector at four lanes and at one lane (``make formal``, see *Formal proofs*). That no state wraps rests on the assertions in simulation
    * - R10
      - hk_lf is about 2.5 times the first estimate, and a reduced-order layout would not contain the real critical loop.
      - misses the layout budget
@@ -195,6 +195,31 @@ separate review round. They are kept here in the same form.
      - misses the clock
      - Every unit registers its own copies of a restart given one cycle early, through a wrapper that synthesis keeps as its own module.
      - ``SYNTH_HIERARCHICAL=1 make synth`` and ``make synth-osc1`` (*Synthesis and timing*), ``make restart-loads`` (loads of every copy), the copy assertion in each unit's checker, every top-level bit-exact test
+   * - T5
+     - With one copy per section, a sync load still cleared every data register of every pipeline. One copy of the x-term section drove 8,784 loads, and 14,018 flop bits of that section (22,139 in all units) carried a clear from a restart copy, each with a gate in front of it and a buffer tree behind the copy after placement.
+     - costs area and risks the clock after placement
+     - A register keeps its clear only where its contents reach state that outlives the load. A flush register beside the pipeline zeroes the x-term section outputs in the cycles that still carry blocks from before the load, and the interpolator taps and NCO mixer inputs are selected away in the same way. The stages in between run without a clear.
+     - every ``tx4_*``, ``osc1_*`` and ``loop*`` test bit-exact, ``tx4_sync_repeat`` and ``osc1_sync_repeat`` (loads from 4 cycles apart to past the longest pipeline), ``make restart-loads`` before and after (largest copy 446 loads, see *Synthesis and timing*, section "Restart clears at the point of use"), the load assertions of the ``hk_lf`` and ``hk_lf_core`` checkers. Missing: ``make synth`` and ``make synth-osc1`` on one commit with the new clears, whose results are not yet recorded
+   * - T6
+     - An overload flag in the two cycles before a load cycle was counted in ``CNT_OVERLOAD`` and raised ``IRQ.OVERLOAD``, although the blocks it tests are dropped by the load and never reach the lane port. ``tx4_sync_repeat`` and ``osc1_sync_repeat`` found it.
+     - wrong counter and interrupt
+     - Such a flag is not counted (*Hakodate-DSM interface specification*, section "Overload"). ``hk_stab`` masks the count in the last cycle before the load cycle.
+     - ``tx4_sync_repeat``, ``osc1_sync_repeat``, ``a_overload_pulse`` in the ``hk_stab`` checker and proof
+   * - T7
+     - A pulse at edges k+1 to k+3 of an armed pulse at k, with ``SYNC_ARM`` set again by then, was handled differently by the model and the specification. The model replaced the pending load.
+     - breaks bit-exactness in a rare case
+     - The load in flight is kept, the pulse is counted as unarmed and ``SYNC_ARM`` stays set for a later pulse (*Hakodate-DSM interface specification*, section "Sync"). The model now does the same. The RTL already behaved so.
+     - ``tx4_sync_rearm``, ``osc1_sync_rearm``, ``py:dv/model/tests/test_top_model.py``
+   * - T8
+     - A ``CTRL`` write in the cycle of an armed pulse had no defined outcome, because the pulse clears ``SYNC_ARM`` in that cycle.
+     - minor
+     - ``SYNC_ARM`` holds the written value after that cycle, so software can arm the next pulse there (*Hakodate-DSM interface specification*, section "Requests that meet"). The RTL already behaved so.
+     - ``tx4_sync_arm_write``, ``osc1_sync_arm_write``, ``py:dv/model/tests/test_top_model.py``
+   * - T9
+     - An APB access or a stream beat presented while the block is in reset had no defined outcome.
+     - minor
+     - The access or beat is taken as if first presented in the first cycle after reset, and nothing of an access or burst cut by the reset is kept (*Hakodate-DSM interface specification*, section "Clock and reset"). The RTL already behaved so.
+     - ``tx4_reset_access``, ``ing_reset_beats``
 
 Smaller points were folded into the plan without a row of their own. Each is
 covered as follows.

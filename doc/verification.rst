@@ -20,13 +20,13 @@ The testbench classes are the models the requirements ask for:
    * - class
      - role
    * - ``stream_source``
-     - baseband source. Plays each beat no earlier than its cycle and holds it until ``s_axis_tready``, so a full sample memory backpressures it
+     - baseband source. Plays each beat no earlier than its cycle and holds it until ``s_axis_tready``, so a full sample memory backpressures it. A beat is held through a reset
    * - ``apb_master``
-     - APB4 master. Plays each access at its cycle, fails on more than two wait states, a hang, or a PSLVERR or read word other than the model's
+     - APB4 master. Plays each access at its cycle, fails on more than two wait states, a hang, or a PSLVERR or read word other than the model's. An access is held through a reset unless the model marks it as given up, and its wait states are counted from the first cycle after reset
    * - ``serializer``
      - lanes into the 2.4 GS/s (OSC1 600 MS/s) sample stream, checks the marker period
    * - ``amplifier``
-     - switch-mode amplifier and bandpass reconstruction filter in real arithmetic, used for the latency figures
+     - switch-mode amplifier and bandpass reconstruction filter in real arithmetic, used for the latency figures. A latency file that cannot be opened, does not parse or holds no window fails the test
    * - sync source
      - ``sync_in`` from the script, a pulse or a level of any length
    * - ``scoreboard``
@@ -89,9 +89,9 @@ each design review finding are named in the last column of *Design review*.
      - cover points
    * - T1
      - latency of L_TX = 58 samples after reset, retune, underflow, sync, overload and bank swap, zero skew between two instances
-     - ``tx4_latency``, ``tx4_latency_order8``, ``tx4_overload_fullscale``, ``tx4_latency_swap``, ``tx4_two_instance``, ``tx4_reset``
+     - ``tx4_latency``, ``tx4_latency_order8``, ``tx4_overload_fullscale``, ``tx4_latency_swap``, ``tx4_latency_reset``, ``tx4_two_instance``, ``tx4_reset``
      - M, B
-     - latency after the reset at the start of a run, after a retune, after an underflow, after a sync load, after an overload episode, after a swap to another order. Two instances with different histories, one load at each of 15 offsets from a command's stage to its sample. After a reset in mid-traffic (``tx4_reset``) the bitstream equals the model's, but the latency is not measured there
+     - latency after the reset at the start of a run, after a retune, after an underflow, after a sync load, after an overload episode, after a swap to another order, after a second reset in mid-traffic. Two instances with different histories, one load at each of 15 offsets from a command's stage to its sample
    * - T2
      - every timed command on its exact sample
      - ``tx4_cmd_timing``, ``tx4_e2e_order2`` to ``tx4_e2e_order8``, ``tx4_sync_pending``, ``seq_pairs``, ``seq_limits``, ``seq_random_1``, ``seq_random_2``, ``nco_retune``, ``nco_gain``, ``out_mute``, ``osc1_start_slots``, ``osc1_sync_pending``
@@ -104,9 +104,9 @@ each design review finding are named in the last column of *Design review*.
      - each family at each order of the test points, the peak-SNR level of each. Measured on ``hk_loop`` only, see Gaps
    * - T4
      - output equal to the model again within 64 samples of an overload
-     - ``snr_recovery``, ``tx4_overload_fullscale``, ``loop_overload``, ``osc1_overload_tone``
-     - M, B
-     - overload flagged by a state entry, by a base value, by both in one cycle
+     - ``snr_recovery``, ``loop_recovery``, ``tx4_overload_fullscale``, ``loop_overload``, ``osc1_overload_tone``
+     - M, B, A
+     - overload flagged by a state entry, by a base value, by both in one cycle. The ``snr_recovery`` schedule with the range assertions (``loop_recovery``, 19 restarts)
    * - I1
      - every output bit equals the model's
      - every ``tx4_*`` test but ``tx4_apb_master``, every ``osc1_*``, ``loop_*``, ``loop1_*`` and ``lf_core_*`` test
@@ -114,9 +114,9 @@ each design review finding are named in the last column of *Design review*.
      - none beyond the rows below
    * - I2
      - no state or base register wraps, the overload detector fires first
-     - state and base range assertions of the ``hk_lf`` checker in every top-level, ``loop_*``, ``loop1_*`` and ``lf_core_*`` image. ``lf_core_r1``, ``loop_overload``, ``loop_full_scale``, ``tx4_swap_overload_lanes``, ``osc1_overload``
+     - state and base range assertions of the ``hk_lf`` checker in every top-level, ``loop_*``, ``loop1_*`` and ``lf_core_*`` image. ``lf_core_r1``, ``loop_overload``, ``loop_full_scale``, ``loop_recovery``, ``tx4_swap_overload_lanes``, ``osc1_overload``
      - A
-     - state entry above half its range, base value beyond the overload limit. The ``snr_*`` images are built without the checkers, so the overload bursts of ``snr_recovery`` run without these assertions. The detector's flag and restart are proved (``make formal``), the absence of a wrap is not, see Gaps
+     - state entry above half its range, base value beyond the overload limit. The ``snr_*`` images are built without the checkers, and ``loop_recovery`` runs the overload bursts of ``snr_recovery`` with them. The detector's flag and restart are proved (``make formal``), the absence of a wrap is not, see Gaps
    * - I3
      - no command lost, duplicated or executed off its sample
      - ``seq_*`` (with a reference queue), ``tx4_cmd_timing``, ``tx4_push_sync``, ``tx4_meet_cycle``, ``osc1_sync_pending``, ``make formal`` (queue proof without bound at depth 4 and a 10-bit time word, across its wrap)
@@ -146,7 +146,7 @@ each design review finding are named in the last column of *Design review*.
      - sync pulse while a command is pending
      - ``tx4_sync_pending``, ``tx4_cmd_timing``, ``tx4_two_instance``, ``tx4_push_sync``, ``osc1_sync_pending``, ``tx4_sync_repeat``, ``osc1_sync_repeat``
      - B, R
-     - load with a command queued, staged and in flight, with a swap pending. Loads from 4 cycles apart to past the longest pipeline, each with a command at a rotating distance
+     - load with a command queued, staged and in flight, with a swap pending. Loads from 4 cycles apart to past the longest pipeline, each with a command at a rotating distance, and an overload flag in the two cycles before a load cycle, which is not counted
    * - C6
      - times compare by their difference modulo 2^64 across the wrap of the timebase, in the command checks, the execution rule, the ingress horizon and late rules and the dither origin
      - ``tx4_wrap``, ``seq_wrap``, ``ing_*_wrap``, ``osc_wrap``, ``py:dv/model/tests/test_top_model.py``
@@ -158,13 +158,13 @@ each design review finding are named in the last column of *Design review*.
      - B, R
      - causes 1, 2, 4, 5 and 6 at the engine and in ``STATUS``, a swap rejected and counted after each refusal, ``THR`` as computed after cause 6, cause 0 and ``READY`` after a good preparation that follows a refusal, the supported bank nearest the rule (``SG`` = 0.51 ``THR`` at e = 2), an OSC1 bank refused with one slot running and accepted with every slot stopped. Cause 3 is reported ahead of a state range error for a scale step of 16 (``eng_format``, ``eng_causes``)
    * - RS1
-     - the block in reset: ``pready`` and ``s_axis_tready`` low, ``out_lane`` 0101 (OSC1 1), no transfer accepted. There is one clock domain, so ``rst_n`` is the only reset
-     - ``tx4_reset``, ``tx4_reset_states``, ``osc1_reset``, ``reg_reset``
+     - the block in reset: ``pready`` and ``s_axis_tready`` low, ``out_lane`` 0101 (OSC1 1), no transfer accepted. An access or beat presented in reset is taken in the first cycle after reset. There is one clock domain, so ``rst_n`` is the only reset
+     - ``tx4_reset``, ``tx4_reset_states``, ``tx4_reset_access``, ``ing_reset_beats``, ``osc1_reset``, ``reg_reset``
      - B, R
-     - APB access in its access phase when ``rst_n`` falls, a beat presented in the two cycles after ``rst_n`` rises while the block is still in reset. See Gaps for what is not presented
+     - APB access in its access phase when ``rst_n`` falls. A read, a write and a push held from each cycle from the assertion of ``rst_n`` through the first cycle after reset. A read cut in its wait cycle, and a write completed before the reset and not replayed. A burst head held from each cycle of the reset, one of them exactly at the horizon for ``t_out = 0``, and a burst cut mid-way and held. Random beats while ``rst_n`` is low
    * - RS2
      - reset in mid-traffic
-     - ``tx4_reset``, ``tx4_reset_states``, ``tx4_obs_events``, ``osc1_reset``, ``ing_reset``, ``seq_reset``, ``out_reset``, ``obs_reset``, ``osc_reset``, ``reg_reset``, ``time_directed``, ``eng1_slot_extremes``, ``eng1_slot_errors``
+     - ``tx4_reset``, ``tx4_reset_states``, ``tx4_latency_reset``, ``tx4_obs_events``, ``osc1_reset``, ``ing_reset``, ``seq_reset``, ``out_reset``, ``obs_reset``, ``osc_reset``, ``reg_reset``, ``time_directed``, ``eng1_slot_extremes``, ``eng1_slot_errors``
      - B, R
      - reset during a preparation, with the sample memory full, with a swap pending, between an armed pulse and its load cycle, with ``sync_in`` high across its end, during two measurements
    * - RS3
@@ -229,9 +229,9 @@ each design review finding are named in the last column of *Design review*.
      - retune, mute and swap pushes beginning 5 cycles before to 2 cycles after the load
    * - M7
      - ``SYNC_ARM`` write and a pulse
-     - ``time_directed`` (with the arm register modelled), ``tx4_meet_cycle``
-     - R
-     - arm set in the cycle of a pulse (not armed), arm cleared in the cycle of a pulse (armed)
+     - ``time_directed`` (with the arm register modelled), ``tx4_meet_cycle``, ``tx4_sync_arm_write``, ``osc1_sync_arm_write``, ``py:dv/model/tests/test_top_model.py``
+     - R, B
+     - arm set in the cycle of a pulse (not armed), arm cleared in the cycle of a pulse (armed). Arm written one cycle before, in and one cycle after an armed pulse, with a later pulse that loads only when ``SYNC_ARM`` stayed set. A ``CTRL`` write refused for ``PREPARE`` in the cycle of an armed pulse
    * - M8
      - ``TIME_LO`` read and a sync load
      - ``tx4_meet_cycle``
@@ -292,6 +292,11 @@ each design review finding are named in the last column of *Design review*.
      - ``osc1_sync_pending``
      - B, R
      - start and stop flushed at 0 to 40 cycles ahead of their sample
+   * - M20
+     - ``SYNC_ARM`` set again while a load is in flight, and a pulse
+     - ``tx4_sync_rearm``, ``osc1_sync_rearm``, ``py:dv/model/tests/test_top_model.py``
+     - B, R
+     - ``SYNC_ARM`` written in the access cycle after the armed pulse at k. A pulse at k+2 or k+3 is counted as unarmed, the load at k+4 is kept, and a later pulse loads without a new write. A pulse at k+4 or k+5 loads again, and a later pulse is unarmed
    * - F1
      - ``hk_reg``: APB4 register map, refused writes, double-buffered banks (inactive bank written, active bank locked, ``PREPARE``, ``READY``), interrupts and counters
      - the eight TX4 ``reg_*`` tests, ``reg_osc1_*`` (10 tests), ``tx4_apb_errors``, ``tx4_apb_master``, ``tx4_reset``, ``tx4_meet_cycle``, ``osc1_apb_regs``. ``irq`` is compared in every top-level test
@@ -299,9 +304,9 @@ each design review finding are named in the last column of *Design review*.
      - each refused write, each interrupt bit, W1C in the cycle of its event, counter saturation (unit level)
    * - F2
      - ``hk_time``: 64-bit sample counter, sync capture and load, stage times of the lanes
-     - ``time_directed``, ``time_random``, ``time_directed_p1``, ``time_random_p1``, ``tx4_two_instance``, ``tx4_push_sync``, ``tx4_meet_cycle``, ``tx4_reset_states``, ``tx4_wrap``, ``osc1_start_slots``
+     - ``time_directed``, ``time_random``, ``time_directed_p1``, ``time_random_p1``, ``tx4_two_instance``, ``tx4_push_sync``, ``tx4_meet_cycle``, ``tx4_reset_states``, ``tx4_wrap``, ``osc1_start_slots``, ``tx4_sync_rearm``, ``osc1_sync_rearm``
      - B, R
-     - armed load, unarmed pulse, pulse in the four cycles before a load, level across the end of reset, load value with a nonzero high word, load just before the wrap
+     - armed load, unarmed pulse, pulse in the four cycles before a load, a pulse at edges k+2 to k+5 with ``SYNC_ARM`` set again, level across the end of reset, load value with a nonzero high word, load just before the wrap
    * - F3
      - ``hk_seq``: 32-entry queue of retune, gain, swap, mute and dither commands, write-time checks, late commands refused and counted, swap rejection, flush at a load
      - ``seq_*`` (18 tests), ``reg_push``, ``tx4_apb_errors``, ``tx4_cmd_timing``, ``tx4_meet_cycle``, ``tx4_wrap``, ``osc1_cmd_checks``
@@ -309,7 +314,7 @@ each design review finding are named in the last column of *Design review*.
      - refusal for type, level, lead, order, spacing and full, swap rejected without a prepared set
    * - F4
      - ``hk_ing``: timestamped bursts, start rules, sample memory, release, underflow filled with zeros and counted, flush at a load
-     - ``ing_*`` (19 tests), ``tx4_ingress_rules``, ``tx4_e2e_order2``, ``tx4_latency``, ``py:dv/model/tests/test_top_model.py``
+     - ``ing_*`` (20 tests), ``tx4_ingress_rules``, ``tx4_e2e_order2``, ``tx4_latency``, ``py:dv/model/tests/test_top_model.py``
      - B, R
      - misaligned start, start at the horizon boundary, late head, underflow run, overlapping bursts, memory full, one-beat bursts near full, load with a burst open, load with a dropped burst open, burst head in the load cycle and the cycle after it
    * - F5
@@ -324,8 +329,8 @@ each design review finding are named in the last column of *Design review*.
      - phase-continuous hop, phase-reset hop, gain change, retune undone by a load
    * - F7
      - ``hk_lf``: loop state of orders 2, 4, 6 and 8 in each family, three-digit words, carry-save state, scale per resonator, preparation of the constant sets
-     - ``loop_basic``, ``loop_swap_lanes``, ``loop_random_1``, ``loop_random_2``, ``lf_core_*``, ``eng_*``, ``tx4_e2e_order2`` to ``tx4_e2e_order8``, ``snr_points``, ``snr_quarter``
-     - B, M
+     - ``loop_basic``, ``loop_swap_lanes``, ``loop_random_1``, ``loop_random_2``, ``lf_core_*``, ``eng_*``, ``tx4_e2e_order2`` to ``tx4_e2e_order8``, ``snr_points``, ``snr_quarter``, the load assertions of the ``hk_lf_core`` and ``hk_lf`` checkers
+     - B, M, A
      - orders 2, 4, 6 and 8, each family, swap to another order and family, carry-save halves of opposite sign, each reachable preparation cause
    * - F8
      - ``hk_qz``: look-ahead decisions of the four lanes in one cycle, LFSR dither
@@ -334,9 +339,9 @@ each design review finding are named in the last column of *Design review*.
      - dither change on each lane, each level from 0 to 11, reseed at a load
    * - F9
      - ``hk_stab``: overload detection on every state and base value, restart and re-entry as the model
-     - ``loop_overload``, ``loop_full_scale``, ``lf_core_restart_lanes``, ``lf_core_overload_swap``, ``snr_recovery``, ``tx4_overload_fullscale``, ``tx4_swap_overload``, ``tx4_swap_overload_lanes``, ``osc1_overload``, ``make formal``
+     - ``loop_overload``, ``loop_full_scale``, ``loop_recovery``, ``lf_core_restart_lanes``, ``lf_core_overload_swap``, ``snr_recovery``, ``tx4_overload_fullscale``, ``tx4_swap_overload``, ``tx4_swap_overload_lanes``, ``osc1_overload``, ``tx4_sync_repeat``, ``osc1_sync_repeat``, ``make formal``
      - B, M, A
-     - as T4 and C2
+     - as T4 and C2. A flag in the two cycles before a load cycle is not counted (``tx4_sync_repeat``, ``osc1_sync_repeat``)
    * - F10
      - ``hk_obs``: downconversion, decimation, in-band and out-of-band power
      - ``obs_*`` (11 tests), ``py:dv/model/tests/test_obs.py``, ``py:dv/unit/obs/test_obs_fft.py``, ``tx4_obs_tone``, ``tx4_obs_events``, ``tx4_obs_setup``, ``osc1_obs_tone``
@@ -349,9 +354,9 @@ each design review finding are named in the last column of *Design review*.
      - mute and unmute on each lane, pattern change while muted, the 12 samples after a load, marker period change
    * - F12
      - ``hk_osc`` (OSC1): slots, starts and stops on their sample, the decision-selected ``k0`` and the second loop ``k1``, tones
-     - ``osc1_*`` (23 tests), ``osc_*`` (8 tests), ``loop1_*`` (18 tests), ``eng1_slot_sets``, ``eng1_slot_extremes``, ``eng1_slot_errors``, ``eng1_slot_causes``, ``reg_osc1_*``
+     - ``osc1_*`` (27 tests), ``osc_*`` (8 tests), ``loop1_*`` (18 tests), ``eng1_slot_sets``, ``eng1_slot_extremes``, ``eng1_slot_errors``, ``eng1_slot_causes``, ``reg_osc1_*``
      - B, R, M
-     - start on each slot for N = 1 to 3, off-slot start, stop of a stopped slot, ``OSC_SLOTS`` write rules, tone frequency, amplitude and phase. A nonzero ``K0`` is run only by ``loop1_random_*`` and the ``eng1_*`` tests, see Gaps
+     - start on each slot for N = 1 to 3, off-slot start, stop of a stopped slot, ``OSC_SLOTS`` write rules, tone frequency, amplitude and phase. Nonzero ``k0`` of both signs up to 5e-5 at orders 4 and 6, across a swap and a stop and start of one slot (``osc1_k0``)
 
 Coverage
 --------
@@ -527,37 +532,23 @@ generators and the checkers, and found these gaps. An earlier reading found
 six more (ingress rules at the top, resets in busy states, five "Requests
 that meet" rows at the top, an OSC1 start on a restart, the latency after a
 swap and dither levels 9 to 11), which the tests of section "New tests"
-close.
+close. Four more, once listed here, are closed by the tests of section
+"Reset, sync and restart tests": no OSC1 top-level test with a nonzero ``K0``
+(``osc1_k0``), no APB access or beat presented while the block is in reset
+(``tx4_reset_access``, ``ing_reset_beats``), the latency measured only after
+the first reset (``tx4_latency_reset``), and the overload bursts of
+``snr_recovery`` without the range assertions (``loop_recovery``).
 
 * Target 3 is measured on ``hk_loop`` with its input from a file. At the top
   the front end is covered by the bit-exact tests and by its own error figure,
   and no SNR is taken from the bitstream of ``hk_tx4``.
-* The latency of target 1 is measured by the amplifier model after the reset
-  at the start of a run only. After a reset in mid-traffic ``tx4_reset``
-  shows that the bitstream equals the model's, so the figure there rests on
-  the model.
-* At the top no APB access phase falls in a cycle in which the block is in
-  reset. The master drops an access when ``rst_n`` falls, and the model marks
-  an access that begins in the two cycles after ``rst_n`` rises as cut, while
-  the interface specification (section "Clock and reset") only says that
-  ``pready`` is low there, so an access held by the master would wait and
-  complete once reset ends. ``hk_reg`` alone gets an access in progress
-  when its reset falls (``reg_reset``). A stream beat is presented in those
-  two cycles only where a beat happens to wait across a reset
-  (``tx4_reset`` and ``tx4_reset_states``), and ``hk_ing`` alone never sees
-  ``s_axis_tvalid`` in reset. That no transfer is accepted in reset therefore
-  rests mostly on ``pready`` and ``s_axis_tready`` being low.
-* No OSC1 top-level test programs a nonzero ``K0``, so the decision-selected
-  constant of the oscillator adds nothing in any ``osc1_*`` run. A nonzero
-  ``K0`` runs bit-exact only on the one-lane loop (``loop1_random_*``, with
-  ``k0`` of 1e-6 and -2e-6 on some slots) and in the slot engine (``eng1_*``),
-  and no tone with a nonzero ``k0`` is measured.
 * ``OBSc_POWER_LO`` read in the cycle that ends a measurement is checked only
   at unit level.
 * That no state register wraps (I2) rests on assertions in simulation. The
-  ``snr_*`` images carry no checkers. The proofs cover the detector (its flag
-  from the whole values and the restart that follows), not the loop that
-  feeds it. The command queue is proved without bound at a depth of 4 and a
+  ``snr_*`` images carry no checkers, and of their schedules only that of
+  ``snr_recovery`` also runs with them (``loop_recovery``). The proofs cover
+  the detector (its flag from the whole values and the restart that
+  follows), not the loop that feeds it. The command queue is proved without bound at a depth of 4 and a
   10-bit time word, not at the build sizes.
 * Only the cover points of the table in section "Coverage" are cover
   properties. The others of the table above are named for the scenario
@@ -638,3 +629,96 @@ the order-6 inverse Chebyshev point are now refused.
    * - ``loop_random_2``, ``loop_overload``
      - unchanged plans, which prepare ``cheby2_0.465_0.015_8`` and the order-6 point. ``lf_prep_error`` is now expected high, and the loop core still runs the constants as computed
      - passed with both rules. Before them ``lf_prep_error`` is low
+
+Reset, sync and restart tests
+-----------------------------
+
+These tests close four gaps of the earlier list and cover the sync and
+overload rules that the repeated loads brought up. All eleven pass.
+``tx4_sync_repeat`` and ``osc1_sync_repeat`` failed at first, because an
+overload flag in the two cycles before a load cycle was counted although the
+blocks it tests never reach the lane port. They pass since that flag is no
+longer counted (*Hakodate-DSM interface specification*, section "Overload").
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - test
+     - what it adds
+     - result
+   * - ``tx4_reset_access``
+     - a read, a write and a push held from each cycle from the assertion of ``rst_n`` through the first cycle after reset. A read cut in its wait cycle is taken again after the reset, and a write completed before the reset is not replayed
+     - passed
+   * - ``ing_reset_beats``
+     - random beats while ``rst_n`` is low, a burst head held from each cycle of a reset (one of them exactly at the horizon for ``t_out = 0``), and a burst cut mid-way and held
+     - passed
+   * - ``tx4_latency_reset``
+     - the latency from the amplifier model after a second reset that cuts a pulse train. We measured 58.05 and 58.04 samples
+     - passed
+   * - ``osc1_k0``
+     - three slots with nonzero ``k0`` of both signs up to 5e-5 at A = 0.25 on the order-4 bank, then other tones and ``k0`` on the order-6 bank swapped in while they run, and a stop and start of slot 1. Each slot set is first run in the floating-point loop for 2^20 samples, which must show no restart and keep every amplitude within 1 %
+     - passed
+   * - ``loop_recovery``
+     - the bank and input of ``snr_recovery`` in the loop unit image with its bound checkers, 19 overload restarts
+     - passed
+   * - ``tx4_sync_repeat``, ``osc1_sync_repeat``
+     - sync loads from 4 cycles apart to past the longest pipeline, each with a command at a rotating distance
+     - passed with the overload count rule
+   * - ``tx4_sync_rearm``, ``osc1_sync_rearm``
+     - ``SYNC_ARM`` written again in the access cycle after an armed pulse, then a pulse at each of edges k+2 to k+5 (row M20)
+     - passed
+   * - ``tx4_sync_arm_write``, ``osc1_sync_arm_write``
+     - ``SYNC_ARM`` written one cycle before, in and one cycle after an armed pulse, each followed by a later pulse, and a ``CTRL`` write refused for ``PREPARE`` in the cycle of an armed pulse (row M7)
+     - passed
+
+The restart clears moved to the point of use, so the checkers now assert the
+values that the removed clears used to give. ``time_restart`` is the unit's
+copy of the load restart, high in the last cycle before the load cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 56
+
+   * - checker
+     - assertion
+     - rule
+   * - ``hk_lf_core_sva``
+     - ``a_load_digits_zero``
+     - every digit of the state copies in the product rows (``r_digits_d3``, ``f_digits_d3``) is zero in the load cycle
+   * - ``hk_lf_core_sva``
+     - ``a_load_offsets_zero``
+     - ``lf_offset`` is zero in the load cycle
+   * - ``hk_lf_core_sva``
+     - ``a_load_reloads_state``
+     - ``lf_state_valid`` is high in the load cycle
+   * - ``hk_lf_sva``
+     - ``a_load_flushes_xterm``
+     - ``xt_x_d3`` and ``xt_own_d3`` are zero in the load cycle and the three cycles after it
+   * - ``hk_stab_sva``
+     - ``a_overload_pulse``
+     - ``stab_overload == (stab_restart && !time_restart)``, so a restart in the last cycle before a load cycle is not counted. The ``hk_stab`` proof carries the same change
+
+Two mutants were added in the loop core and the x-term section, and one row
+left the table because its line is gone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 48 20
+
+   * - mutant
+     - file
+     - fault
+     - result
+   * - M49
+     - ``rtl/hk_lf_core.v``
+     - an AND turned into an OR in the state mask of a restart segment (``state_dec_inc_next``)
+     - killed by ``loop_random_1``
+   * - M50
+     - ``rtl/hk_lf_xterm.v``
+     - an XOR turned into an AND in the low bit of an x word digit (``x_digits``)
+     - killed by ``loop_random_1``
+   * - M16
+     - ``rtl/hk_lf_xterm.v``
+     - all ones in place of the clear of the x-term stage at D = 4 (``ag_d4``)
+     - left the table with its waiver
