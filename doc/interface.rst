@@ -114,6 +114,14 @@ of ``clk`` after ``rst_n`` rises. While in reset ``pready`` and
 ``s_axis_tready`` are low, ``out_lane`` carries ``4'b0101`` and ``out_marker``
 and ``irq`` are low. No transfer is accepted.
 
+An APB access or a stream beat that is presented while the block is in reset
+is not lost. ``pready`` and ``s_axis_tready`` stay low until the block leaves
+reset, and the access or beat is then taken exactly as if it had been
+presented first in the first cycle after reset. A reset that is asserted in
+the middle of an access or a burst is handled in the same way. The block keeps
+nothing of the part before the reset, so whatever the master still presents
+after it is taken as a new access, or as the head of a new burst.
+
 The first cycle after reset has ``t_out = 0``. An APB access or a stream beat
 presented in that cycle is accepted as in any other cycle. After reset the
 output is muted with the reset value of ``MUTE_PATTERN``, bank 0 is active
@@ -319,8 +327,10 @@ and the earliest pulse is the second edge after reset.
 If ``CTRL.SYNC_ARM`` is set at the cycle of the pulse, the pulse is armed:
 ``SYNC_ARM`` clears, the value of ``SYNC_LOAD`` at that cycle is captured as
 V, and the cycle that begins at edge k+4 has ``t_out = V``. That is the *load
-cycle*. A pulse while ``SYNC_ARM`` is clear, including one during the four
-cycles before a load, is counted in ``CNT_SYNC_UNARMED`` and ignored. An
+cycle*. A pulse while ``SYNC_ARM`` is clear is counted in
+``CNT_SYNC_UNARMED`` and ignored. So is a pulse at edges k+1 to k+3 of an
+armed pulse, even when software has set ``SYNC_ARM`` again by then. The load
+in flight is kept, and ``SYNC_ARM`` stays set for a later pulse. An
 armed load is counted in ``CNT_SYNC_LOAD`` and raises ``IRQ.SYNC_LOAD``.
 
 The load restarts the whole data path. At the start of the load cycle:

@@ -32,6 +32,9 @@ has its own work folder ``build/syn/<design>``, and the report is
    * - ``make timing-loop``
      - ``hk_loop_slice``
      - ``syn/hk_loop_slice.v`` with ``hk_loop`` (``hk_lf``, ``hk_qz``, ``hk_stab``)
+   * - ``make timing-loop-closure``
+     - ``hk_loop_closure``
+     - ``syn/hk_loop_closure.f``, the loop closure at one resonator (section "Layout")
    * - ``make synth``
      - ``hk_tx4``
      - ``rtl/hk_tx4.f``
@@ -53,6 +56,27 @@ A few settings differ from the platform defaults:
   RTL is below that, and the sample memory is the macro.
 * ``NUM_CORES`` defaults to 4. ``TMPDIR`` points into the work folder,
   because Yosys and ABC write their temporary netlists there.
+
+Restart loads
+~~~~~~~~~~~~~
+
+``make restart-loads`` counts the loads of the restart copies and the
+synchronous clears of every unit in the generic Yosys netlist, without the
+flow. ``syn/restart_loads.py`` reads one unit at a time with the file list of
+the build that holds it (``hk_osc`` and ``hk_lf_slot`` from OSC1, the others
+from ``hk_tx4``) at its default parameters, and keeps every ``hk_copy_reg``
+instance as its own module, as the flow does. The loads of a copy are the cell
+inputs its output drives after the first ``opt`` of the coarse script, with a
+multiplexer select counted once per data bit. These are the figures of the
+"Restart copies" table in the Unit ports document.
+
+Every flop has an asynchronous reset, and a Yosys flop cell cannot have both
+kinds of reset. After the coarse script we therefore tie ``rst_n`` high and let
+``opt_dff`` turn the synchronous clears into ``$sdff`` cells. The script counts
+those flop bits and the ones whose reset comes from a restart copy, directly or
+through one gate. It prints a table per unit and a summary with the generic
+cell count, and it fails when a unit cannot be read. The work files are in
+``build/restart/<unit>``.
 
 Constraints
 -----------
@@ -1165,14 +1189,92 @@ The unit run of the slot core on the same RTL
 unit's 500 ps input budget. In the build that input starts at a flop of
 ``hk_stab``, and the path meets.
 
+Restart clears at the point of use
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With one copy per section, a sync load still cleared every data register of
+every pipeline. One copy in the x-term section drove 8,784 loads, and about
+22,000 flop bits carried a clear from a restart copy, each with a gate in
+front of it and a buffer tree behind the copy after placement. A flushed
+pipeline needs the clear only where its contents reach state that outlives the
+load, so the stages in between now run without one:
+
+* The x-term section keeps one copy and a flush register of six flops beside
+  its stages. The flags zero only the section outputs at D = 3 to 0, in the
+  cycles that still carry blocks from before the load. A zero x word gives
+  zero products and sums, so the outputs equal those of a cleared pipeline.
+* The loop core drops the clear of the resolved state copies in the product
+  rows and of the candidate offsets, because the digits and terms of the load
+  cycle are already zero. The state and base registers keep theirs.
+* ``hk_int`` and ``hk_nco`` clear only the schedule, the valid flags of the
+  delay lines and their ports, and the filters and mixers select away the
+  history from before the load.
+* ``hk_seq`` clears only its valid bits and control state. Queue entries,
+  staging data and the last accepted times are read only under a valid bit.
+
+The figures are those of ``make restart-loads`` on the RTL before (commit
+``a43c4ee``) and after (commit ``aefc4b5``) the change. A copy's loads are the
+inputs it drives in the generic netlist, and the cleared bits are the flop
+bits whose clear it drives directly or through one gate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - copies
+     - largest copy, loads
+     - flop bits cleared by a restart
+   * - ``hk_lf_xterm``
+     - 6, now 1
+     - 8,784, now 7 (flush flags of 197, 325, 325 and 116 loads)
+     - 14,018, now 931
+   * - ``hk_lf_core``
+     - 15, now 3
+     - 638, now 233
+     - 2,934, now 656
+   * - ``hk_nco``
+     - 6
+     - 567, now 155
+     - 2,521, now 86
+   * - ``hk_int``
+     - 7
+     - 328, now 14
+     - 1,456, now 176
+   * - ``hk_seq``
+     - 1
+     - 1,010, now 39
+     - 31, unchanged
+   * - ``hk_lf_slot``
+     - 2, now 3
+     - 722, now 416
+     - 725, unchanged
+   * - other units
+     - unchanged
+     - ``hk_ing`` 446, ``hk_osc`` 144, ``hk_qz`` 136, others 40 or less
+     - 454 in all, unchanged
+   * - all units
+     -
+     -
+     - 22,139, now 3,059
+
+No copy drives more than 446 loads, and no net that a copy drives through one
+gate more than 416 (the chain state pair of the loop core and of the slot
+core). Every output of the changed units is the same bit for bit, which every
+``tx4_*``, ``osc1_*`` and ``loop*`` test checks, and ``tx4_sync_repeat`` and
+``osc1_sync_repeat`` run sync loads from four cycles apart to past the longest
+pipeline.
+
+In ``make synth`` on commit ``a43c4ee`` the x-term section had 337,047 cells
+and 44,264 um2 of the 131,760 um2 of ``hk_tx4``.
+
 Next steps
 ----------
 
 Both builds and the loop slice meet the clock before placement, TX4 by
-112.6 ps and OSC1 by 77.1 ps with the reset net left out. Several restart
-copies still drive large fanouts (one stage copy of the x-term section
-reaches 8,784 loads, ``doc/units.rst``, section "Restart copies"), and the
-resizer's buffering after placement decides what those nets cost. The whole
+112.6 ps and OSC1 by 77.1 ps with the reset net left out, before the restart
+clears moved to the point of use. No restart copy now drives more than 446
+loads (see Restart clears at the point of use), and the resizer's buffering
+after placement decides what those nets cost. The whole
 builds have not been placed, so the margin with wires, the clock tree and the
 reset tree is known only for the units of the layout section below. The
 x-term section is where area has to come from first.
@@ -1436,6 +1538,97 @@ the first attempt is the in2out path from ``time_ing`` to
 ``s_axis_tready``, which met by 89.7 ps. In ``hk_tx4``
 ``time_ing`` comes from a register of ``hk_time``, so the block gives that
 path more than the unit's input budget.
+
+Loop closure at one resonator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop is far too large to lay out whole, so we take the part of it that
+closes the loop, at the smallest order. ``hk_loop_closure`` (``syn``) holds
+``hk_lf_seg``, ``hk_lf_core``, ``hk_qz`` and ``hk_stab`` of the shipped RTL
+with ``RES = 1`` (section "Resonator count" of the unit page), wired as in
+``hk_lf`` and ``hk_loop``. Every word keeps its full width, and the four
+lanes, the base and state registers, the product rows with their copies of
+the resolved state, the compressor trees, the candidate offsets, the 15
+candidate signs and decision chain of ``hk_qz``, the set selection and the
+overload compare and restart are those of TX4. The same RTL at ``RES = 1``
+runs bit-exact against the model in ``loop_res1``.
+
+What the closure leaves out, and what is smaller than in TX4:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - item
+     - TX4 (``RES = 4``)
+     - closure (``RES = 1``)
+   * - x-term section
+     - ``hk_lf_xterm``
+     - left out. Its output words enter through registers, as they leave
+       flops of ``hk_lf_xterm`` in the build
+   * - constant sets and expansion engine
+     - ``hk_lf_cset`` with ``hk_lf_engine``
+     - left out. One register chain of both sets, loaded 24 bits at a time
+       (``const_shift``, ``const_word``), drives the ``cset_*`` inputs from
+       flops
+   * - products per base tree, operands
+     - 8, 191
+     - 2, 65
+   * - state trees, products, operands of the largest
+     - 8, 2 to 8, 179
+     - 2, 2, 53
+   * - 3:2 levels of the largest trees (plain reduction count)
+     - 12
+     - 10 (base), 9 (state)
+   * - loads of each resolved state bit
+     - products of 4 base trees and up to 8 state trees
+     - products of 4 base trees and 2 state trees
+
+The loop paths in the closure therefore have about two fewer carry-save
+levels and less fanout on the resolved state than in TX4, so its margins
+overstate those of the shipped loop. Every other element of the loop paths
+is the same.
+
+Synthesis of the closure (``NUM_CORES=1 make timing-loop-closure``, flat, on
+the RTL of commit ``7ad36e8``) gives 80,864 cells. Yosys' generic synthesis
+(``synth`` of the slang netlist, hierarchy kept) gives 114,160 gates, of
+which the four base trees hold 41,740 and the two state trees 15,072 in
+their compressors, and the local logic of ``hk_lf_core`` 26,878. At
+``RES = 2`` the same count is 199,658 gates. The base trees do not shrink
+below ``RES = 1``, because their 16 decision rows and 7 fixed words do not
+depend on the order, so no reduced four-lane closure comes near the 30,000
+cells that route in about an hour here. Slack in ps
+before placement (setup at WC, hold at BC):
+
+.. list-table::
+   :header-rows: 1
+
+   * - path group of ``syn/loop_paths.tcl``
+     - closure, ``RES = 1``
+   * - quantizer loop to base
+     - 332.0
+   * - quantizer loop to state
+     - 337.5
+   * - stage A to flag
+     - 485.7
+   * - stage A to resolved state
+     - 328.1
+   * - stage B to state
+     - 369.4
+   * - stage B to base
+     - 230.6
+   * - base to flag
+     - 471.1
+   * - restart control to masks
+     - 264.9
+   * - restart control to trees
+     - 237.5
+   * - overload restart to trees
+     - 1279.5
+   * - reg2reg, in2reg, reg2out (hold)
+     - 230.6, 882.9, 857.9 (32.6, 73.4, 121.8)
+
+GLOBAL_ROUTE_RESULTS
 
 What was not laid out
 ~~~~~~~~~~~~~~~~~~~~~

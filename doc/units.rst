@@ -335,8 +335,9 @@ After reset both sets are all zero with ``THR = 2^23`` and mask zero.
 Preparation writes only the set named by ``reg_prep_set``.
 
 The expansion engine is ``hk_lf_engine`` at four lanes and ``hk_lf_eng_slot``
-at one lane. Both engines issue their passes through the same pieces, so a
-change to the bank format, the pass terms or the pass datapath is made once:
+at one lane. Both engines issue their passes through the same pieces and share
+the preparation sequence, so a change to the bank format, the pass terms, the
+pass datapath or the handshake is made once:
 
 .. list-table::
    :header-rows: 1
@@ -357,12 +358,15 @@ change to the bank format, the pass terms or the pass datapath is made once:
    * - ``hk_lf_eng_thr``
      - both
      - row sums and the threshold search, with ``thr_sg_over`` when SG exceeds the THR found
+   * - ``hk_lf_eng_ctl``
+     - both
+     - preparation sequence around the work of each slot (drain of the pass datapath, threshold search, next slot or done) and ``lf_prep_busy``, ``lf_prep_done``, ``lf_prep_error``
    * - ``hk_lf_eng_cause``
      - both
      - one flag per error condition from the request on, and ``lf_prep_cause`` at the end of the preparation
    * - ``hk_lf_eng_slot_ctl``
      - one lane
-     - controller, which walks the slots, runs, steps and phases
+     - slot, run, step, phase and row counters of the work of a slot
    * - ``hk_lf_eng_slot_next``
      - one lane
      - next run of a slot and its start vector
@@ -376,7 +380,9 @@ change to the bank format, the pass terms or the pass datapath is made once:
 In ``hk_lf_cset`` every family of words (``cset_f``, ``cset_r`` and so on) is
 one ``hk_lf_eng_words`` per set. Its parameters place word i at a row and
 column of the write port, and a family addressed by column alone (L, Z and the
-four-lane index) leaves the row out of the compare.
+four-lane H) leaves the row out of the compare. The four-lane F, R and G words
+take the row from the high half of the engine index and the column from the
+low half.
 
 hk_loop
 -------
@@ -545,11 +551,19 @@ module whose name starts with ``hk_copy_reg`` as ``keep_hierarchy``, so the
 copies are neither flattened nor merged. Each unit's bound checker asserts that
 its copies equal ``time_restart_early`` of the previous cycle.
 
-The loads below count, for each copy, the register and gate inputs it drives
-in the generic netlist before technology mapping, with a multiplexer select
-counted once per bit. The rule is one copy per section, not a fixed load
-bound. Most copies drive a few hundred loads, and the largest drives 8,784
-(the D = 5 stage of the x-term section), which the flow buffers from the copy.
+A load clears a pipeline only where its contents reach state that outlives
+it: loop and filter state, accumulators, control state and the registers that
+a port shows in the load cycle. The stages in between run without a clear. A
+short flush register beside such a pipeline, one flop per stage taken from
+the copy, marks the cycles in which a stage output still carries data from
+before the load, and that output is zeroed or selected away where it enters a
+tree or the state. Because zero inputs give zero products and sums, this
+yields the values of a cleared pipeline.
+
+Every copy, and every net that a copy drives through one gate, has at most
+500 loads. The loads below are those of ``make restart-loads``: the register
+and gate inputs a copy drives in the generic netlist before technology
+mapping, with a multiplexer select counted once per bit.
 
 .. list-table::
    :header-rows: 1
@@ -560,7 +574,7 @@ bound. Most copies drive a few hundred loads, and the largest drives 8,784
      - loads per copy
    * - ``hk_seq``
      - 1
-     - 1,015
+     - 39
    * - ``hk_ing``
      - 1
      - 446
@@ -592,14 +606,14 @@ bound. Most copies drive a few hundred loads, and the largest drives 8,784
      - 1
      - 40
    * - ``hk_lf_xterm``
-     - 6
-     - 2,384, 8,784, 1,168, 1,088, 752 and 1,112, one per register stage
+     - 1
+     - 7, into a flush register whose flags zero the section outputs at D = 3, 2, 1 and 0 (197, 325, 325 and 116 loads). The stages in front of the outputs run without a clear
    * - ``hk_lf_core``
-     - 15
-     - 21 (lane bookkeeping), 638 (output registers), 1 (state pair), 208 per base tree, 52 to 208 per state tree
+     - 3
+     - 21 (lane bookkeeping), 233 (base registers and offset terms), 1 (state pair)
    * - ``hk_lf_slot``
-     - 2
-     - 722 (slot state), 15 (slot control)
+     - 3
+     - 416 (chain state pair), 306 (oscillator pair and base), 15 (slot control)
 
 Lane count
 ----------
@@ -613,6 +627,54 @@ to ``t_out + D LANES + LANES - 1``. Every lane field (``seq_*_lane``) is
 ``qz_dec`` and ``out_lane`` are ``LANES`` bits wide. A muted sample t carries
 ``MUTE_PATTERN`` bit ``t mod 4``, so ``hk_out`` uses the two low bits of
 ``time_out_next`` to pick each lane's pattern bit.
+
+Resonator count
+---------------
+
+The loop units whose logic depends on the filter order take the resonator
+count as the parameter ``RES`` (default ``HK_RES`` = 4): ``hk_loop``,
+``hk_lf``, ``hk_lf_cset``, ``hk_lf_xterm``, ``hk_lf_core``, ``hk_stab`` and,
+at one lane, ``hk_lf_slot`` and ``hk_lf_slot_sel``. ``hk_loop`` passes its
+own on, and ``hk_core`` and ``hk_osc1`` leave it at 4. A loop with fewer
+resonators is built for the loop unit testbenches (``-GRES``) and for the
+reduced layout (``hk_loop_closure`` in ``syn``). It has 2 RES state entries,
+and every width that carries them scales with it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - ports
+     - width at RES resonators
+   * - ``reg_prep_d``, ``reg_prep_a``, ``reg_prep_b``
+     - RES x CSD_W each
+   * - ``lf_state``, ``lf_state_sum``, ``lf_state_carry``, ``xt_st_d2``, ``xt_st_d1``
+     - 2 RES x S_W each
+   * - ``lf_state_mask``, and ``cset_mask`` per set
+     - 2 RES
+   * - ``cset_f``
+     - 2 x (2 RES)^2 x K_W, ``F[i][l]`` at ``(2 RES)^2 s + 2 RES i + l``
+   * - ``cset_r``, ``cset_g``
+     - 2 x 8 x 2 RES x K_W, ``R_k[l]`` at ``16 RES s + 2 RES k + l`` and ``G_j[i]`` likewise
+   * - one lane, ``cset_f``, ``cset_r``, ``cset_g``, ``cset_l`` per slot set
+     - 2 RES x C, 2 x C, 4 x 2 RES and 2 RES words, with C = 2 RES + 2 columns, the two oscillator columns last
+
+The bank registers of ``hk_reg`` keep four resonators. A reduced loop is
+connected to the words of its first RES resonators (the low RES x CSD_W bits
+of ``reg_prep_d``, ``reg_prep_a`` and ``reg_prep_b``) and runs orders 2 to
+2 RES. A bank of a higher order runs at order 2 RES on its first RES
+resonators, because ``hk_lf_cset`` caps the order code of ``reg_prep_cfg`` at
+RES - 1. The expansion engine stays at four resonators and gets zero for the
+words above resonator RES, so it computes exactly the constants, threshold,
+mask and error checks of the capped bank, and every column it writes is one
+that the reduced sets hold. For example, at RES = 1 an order-6 bank runs as
+the order-2 loop of ``KC0``, ``KC1``, ``D0``, ``A0``, ``B0`` and scale 0. The
+loop model does the same with its ``resonators`` argument.
+
+Both expansion engines keep four resonators at every RES. At one lane the
+slot engine still writes the oscillator columns at 8 and 9, so the F and R
+words of a reduced slot set move them down to 2 RES and 2 RES + 1
+(``COL_SPLIT`` and ``COL_JUMP`` of ``hk_lf_eng_words``).
 
 OSC1
 ----

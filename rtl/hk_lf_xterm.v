@@ -1,9 +1,10 @@
 // x-term section. Each block entering at D = 7 is multiplied by the h and G
-// constants of every target that takes it as a source: its own base values,
-// the base values of the next three blocks and the next chain state. Each
-// partial sum is rounded once and then delayed until the tree of its target
-// block runs at D = 3. A swap in the source block is applied here, because
-// it decides which lanes and which set each sum uses.
+// constants of every target that takes it as a source (its own base values,
+// the base values of the next three blocks and the next chain state), and each
+// partial sum is rounded once and delayed until the tree of its target block
+// runs at D = 3. A swap in the source block is applied here, because it decides
+// which lanes and which set each sum uses. A sync load clears only the section
+// outputs, in the cycles that still carry blocks from before the load.
 module hk_lf_xterm (
     clk,
     rst_n,
@@ -29,13 +30,17 @@ module hk_lf_xterm (
   `include "hk_lf_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter integer RES = HK_RES;
+
   // Source block distance 0 to 3, times target lane and source lane
+  localparam integer STATES = 2 * RES;
+  localparam integer TAP_WORDS = 2 * HK_LANES * STATES;
   localparam integer HSLOTS = LF_XAHEAD * HK_LANES * HK_LANES;
   localparam integer HSUMS = LF_XAHEAD * HK_LANES;
-  localparam integer GSLOTS = HK_STATES * HK_LANES;
+  localparam integer GSLOTS = STATES * HK_LANES;
   localparam integer XBLOCK_W = HK_LANES * HK_X_W;
   localparam integer BBLOCK_W = HK_LANES * HK_B_W;
-  localparam integer SBLOCK_W = HK_STATES * HK_S_W;
+  localparam integer SBLOCK_W = STATES * HK_S_W;
   localparam integer G_HALF = HK_LANES;
 
   input wire clk;
@@ -47,32 +52,37 @@ module hk_lf_xterm (
   input wire [HK_LANE_W-1:0] seq_swap_lane;
   input wire seg_set_d7;
   input wire [2*HK_HTAPS*HK_K_W-1:0] cset_h;
-  input wire [2*LF_SET_WORDS*HK_K_W-1:0] cset_g;
+  input wire [2*TAP_WORDS*HK_K_W-1:0] cset_g;
   output reg [XBLOCK_W-1:0] xt_x_d3;
-  output wire [BBLOCK_W-1:0] xt_own_d3;
+  output reg [BBLOCK_W-1:0] xt_own_d3;
   output reg [BBLOCK_W-1:0] xt_t1_d2;
   output reg [BBLOCK_W-1:0] xt_t2_d1;
   output reg [BBLOCK_W-1:0] xt_t3_d0;
   output reg [SBLOCK_W-1:0] xt_st_d2;
   output reg [SBLOCK_W-1:0] xt_st_d1;
 
-  // Restart copies, one for each register stage
-  localparam integer RESTART_COPIES = 6;
+  // Restart copy and flush flags
+  // stale[d] is set while the registers at D = d hold a block from before the
+  // load, and flush[d] zeroes the outputs loaded at D = d. Zeroing only the
+  // outputs gives the values of a cleared pipeline, because zero x words give
+  // zero products, sums and rounded terms.
+  localparam integer FIRST_D = HK_D_XT - 1;
 
-  wire [RESTART_COPIES-1:0] restart_copy;
-  wire time_restart = restart_copy[0];
+  wire time_restart;
+  reg [FIRST_D:1] stale;
+  wire [FIRST_D:0] flush = {(FIRST_D + 1) {time_restart}} | {1'b0, stale};
 
-  genvar copy;
-  generate
-    for (copy = 0; copy < RESTART_COPIES; copy = copy + 1) begin : restart
-      hk_copy_reg u_copy (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .copy_d(time_restart_early),
-          .copy_q(restart_copy[copy])
-      );
-    end
-  endgenerate
+  hk_copy_reg u_restart (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .copy_d(time_restart_early),
+      .copy_q(time_restart)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stale <= {FIRST_D{1'b0}};
+    else stale <= flush[FIRST_D:1];
+  end
 
   wire set_after = seg_set_d7 ^ seq_swap_valid;
   wire [HK_LANES-1:0] swap_from = {HK_LANES{1'b1}} << seq_swap_lane;
@@ -104,15 +114,15 @@ module hk_lf_xterm (
     end
 
     // Block m of S(m+2) takes G_0..G_3, block m+1 takes G_4..G_7
-    for (e = 0; e < HK_STATES; e = e + 1) begin : g_entry
+    for (e = 0; e < STATES; e = e + 1) begin : g_entry
       for (i = 0; i < HK_LANES; i = i + 1) begin : g_source
         localparam integer SLOT = e * HK_LANES + i;
         wire keep = ~(seq_swap_valid & ~swap_from[i]);
         wire [HK_K_W-1:0] even_word = set_after ?
-            cset_g[(LF_SET_WORDS+8*i+e)*HK_K_W+:HK_K_W] : cset_g[(8*i+e)*HK_K_W+:HK_K_W];
+            cset_g[(TAP_WORDS+STATES*i+e)*HK_K_W+:HK_K_W] : cset_g[(STATES*i+e)*HK_K_W+:HK_K_W];
         wire [HK_K_W-1:0] odd_word = set_after ?
-            cset_g[(LF_SET_WORDS+8*(i+G_HALF)+e)*HK_K_W+:HK_K_W] :
-            cset_g[(8*(i+G_HALF)+e)*HK_K_W+:HK_K_W];
+            cset_g[(TAP_WORDS+STATES*(i+G_HALF)+e)*HK_K_W+:HK_K_W] :
+            cset_g[(STATES*(i+G_HALF)+e)*HK_K_W+:HK_K_W];
         wire [HK_K_W-1:0] word = time_phase ? even_word : odd_word;
         assign kg_next[SLOT*HK_K_W+:HK_K_W] = keep ? word : {HK_K_W{1'b0}};
       end
@@ -130,10 +140,6 @@ module hk_lf_xterm (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      x_d6  <= {XBLOCK_W{1'b0}};
-      kh_d6 <= {HSLOTS * HK_K_W{1'b0}};
-      kg_d6 <= {GSLOTS * HK_K_W{1'b0}};
-    end else if (time_restart) begin
       x_d6  <= {XBLOCK_W{1'b0}};
       kh_d6 <= {HSLOTS * HK_K_W{1'b0}};
       kg_d6 <= {GSLOTS * HK_K_W{1'b0}};
@@ -238,12 +244,6 @@ module hk_lf_xterm (
       ph_carry_d5 <= {HSLOTS * LF_ACC_W{1'b0}};
       pg_d5       <= {GSLOTS * LF_PROD_W{1'b0}};
       pg_carry_d5 <= {GSLOTS * LF_PROD_W{1'b0}};
-    end else if (restart_copy[1]) begin
-      x_d5        <= {XBLOCK_W{1'b0}};
-      ph_d5       <= {HSLOTS * LF_ACC_W{1'b0}};
-      ph_carry_d5 <= {HSLOTS * LF_ACC_W{1'b0}};
-      pg_d5       <= {GSLOTS * LF_PROD_W{1'b0}};
-      pg_carry_d5 <= {GSLOTS * LF_PROD_W{1'b0}};
     end else begin
       x_d5        <= x_d6;
       ph_d5       <= ph_sum_next;
@@ -254,10 +254,10 @@ module hk_lf_xterm (
   end
 
   // Sums at D = 5, still carry-save; the state sums wrap at their own width
-  wire [HSUMS*LF_ACC_W-1:0] ah_next;
-  wire [HSUMS*LF_ACC_W-1:0] ah_carry_next;
-  wire [HK_STATES*LF_PROD_W-1:0] ag_next;
-  wire [HK_STATES*LF_PROD_W-1:0] ag_carry_next;
+  wire [  HSUMS*LF_ACC_W-1:0] ah_next;
+  wire [  HSUMS*LF_ACC_W-1:0] ah_carry_next;
+  wire [STATES*LF_PROD_W-1:0] ag_next;
+  wire [STATES*LF_PROD_W-1:0] ag_carry_next;
 
   generate
     for (s = 0; s < HSUMS; s = s + 1) begin : h_sum
@@ -273,7 +273,7 @@ module hk_lf_xterm (
           .csa_carry(ah_carry_next[s*LF_ACC_W+:LF_ACC_W])
       );
     end
-    for (e = 0; e < HK_STATES; e = e + 1) begin : g_sum
+    for (e = 0; e < STATES; e = e + 1) begin : g_sum
       hk_lf_csa #(
           .N(2 * HK_LANES),
           .W(LF_PROD_W)
@@ -288,36 +288,23 @@ module hk_lf_xterm (
     end
   endgenerate
 
-  reg [HSUMS*LF_ACC_W-1:0] ah_d4;
-  reg [HK_STATES*LF_PROD_W-1:0] ag_d4;
-  reg [HSUMS*LF_ACC_W-1:0] ah_carry_d4;
-  reg [HK_STATES*LF_PROD_W-1:0] ag_carry_d4;
+  reg [  HSUMS*LF_ACC_W-1:0] ah_d4;
+  reg [STATES*LF_PROD_W-1:0] ag_d4;
+  reg [  HSUMS*LF_ACC_W-1:0] ah_carry_d4;
+  reg [STATES*LF_PROD_W-1:0] ag_carry_d4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      x_d4  <= {XBLOCK_W{1'b0}};
-      ah_d4 <= {HSUMS * LF_ACC_W{1'b0}};
-      ag_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
-    end else if (restart_copy[2]) begin
-      x_d4  <= {XBLOCK_W{1'b0}};
-      ah_d4 <= {HSUMS * LF_ACC_W{1'b0}};
-      ag_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
-    end else begin
-      x_d4  <= x_d5;
-      ah_d4 <= ah_next;
-      ag_d4 <= ag_next;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+      x_d4        <= {XBLOCK_W{1'b0}};
+      ah_d4       <= {HSUMS * LF_ACC_W{1'b0}};
       ah_carry_d4 <= {HSUMS * LF_ACC_W{1'b0}};
-      ag_carry_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
-    end else if (restart_copy[3]) begin
-      ah_carry_d4 <= {HSUMS * LF_ACC_W{1'b0}};
-      ag_carry_d4 <= {HK_STATES * LF_PROD_W{1'b0}};
+      ag_d4       <= {STATES * LF_PROD_W{1'b0}};
+      ag_carry_d4 <= {STATES * LF_PROD_W{1'b0}};
     end else begin
+      x_d4        <= x_d5;
+      ah_d4       <= ah_next;
       ah_carry_d4 <= ah_carry_next;
+      ag_d4       <= ag_next;
       ag_carry_d4 <= ag_carry_next;
     end
   end
@@ -342,7 +329,7 @@ module hk_lf_xterm (
         {(HK_B_W + LF_XSHIFT - LF_ACC_W) {rounded[LF_ACC_W-1]}}, rounded[LF_ACC_W-1:LF_XSHIFT]
       };
     end
-    for (e = 0; e < HK_STATES; e = e + 1) begin : g_round
+    for (e = 0; e < STATES; e = e + 1) begin : g_round
       wire [LF_PROD_W-1:0] rounded = ag_d4[e*LF_PROD_W+:LF_PROD_W] + ag_carry_d4[e*LF_PROD_W+:LF_PROD_W] +
           HALF_PROD;
       assign xg_next[e*HK_S_W+:HK_S_W] = rounded[LF_XSHIFT+:HK_S_W];
@@ -350,60 +337,74 @@ module hk_lf_xterm (
   endgenerate
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [HSUMS*HK_B_W-1:0] xh_d3;
-  reg [SBLOCK_W-1:0] xt_st_d3;
-  reg [BBLOCK_W-1:0] xt_t2_d2;
-  reg [BBLOCK_W-1:0] xt_t3_d2;
-  reg [BBLOCK_W-1:0] xt_t3_d1;
+  // Terms of the next three blocks and the chain state
+  reg [3*BBLOCK_W-1:0] xh_d3;
+  reg [  SBLOCK_W-1:0] xt_st_d3;
+  reg [  BBLOCK_W-1:0] xt_t2_d2;
+  reg [  BBLOCK_W-1:0] xt_t3_d2;
+  reg [  BBLOCK_W-1:0] xt_t3_d1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      xt_x_d3  <= {XBLOCK_W{1'b0}};
-      xh_d3    <= {HSUMS * HK_B_W{1'b0}};
+      xh_d3    <= {3 * BBLOCK_W{1'b0}};
       xt_st_d3 <= {SBLOCK_W{1'b0}};
-    end else if (restart_copy[4]) begin
-      xt_x_d3  <= {XBLOCK_W{1'b0}};
-      xh_d3    <= {HSUMS * HK_B_W{1'b0}};
-      xt_st_d3 <= {SBLOCK_W{1'b0}};
+      xt_t2_d2 <= {BBLOCK_W{1'b0}};
+      xt_t3_d2 <= {BBLOCK_W{1'b0}};
+      xt_t3_d1 <= {BBLOCK_W{1'b0}};
     end else begin
-      xt_x_d3  <= x_d4;
-      xh_d3    <= xh_next;
+      xh_d3    <= xh_next[BBLOCK_W+:3*BBLOCK_W];
       xt_st_d3 <= xg_next;
+      xt_t2_d2 <= xh_d3[BBLOCK_W+:BBLOCK_W];
+      xt_t3_d2 <= xh_d3[2*BBLOCK_W+:BBLOCK_W];
+      xt_t3_d1 <= xt_t3_d2;
     end
   end
 
-  assign xt_own_d3 = xh_d3[0+:BBLOCK_W];
+  // Outputs at D = 3
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xt_x_d3   <= {XBLOCK_W{1'b0}};
+      xt_own_d3 <= {BBLOCK_W{1'b0}};
+    end else if (flush[3]) begin
+      xt_x_d3   <= {XBLOCK_W{1'b0}};
+      xt_own_d3 <= {BBLOCK_W{1'b0}};
+    end else begin
+      xt_x_d3   <= x_d4;
+      xt_own_d3 <= xh_next[0+:BBLOCK_W];
+    end
+  end
 
-  // Delay to the tree cycle of each target
+  // Outputs delayed to the tree cycle of each target
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xt_t1_d2 <= {BBLOCK_W{1'b0}};
-      xt_t2_d2 <= {BBLOCK_W{1'b0}};
-      xt_t2_d1 <= {BBLOCK_W{1'b0}};
-      xt_t3_d2 <= {BBLOCK_W{1'b0}};
-      xt_t3_d1 <= {BBLOCK_W{1'b0}};
-      xt_t3_d0 <= {BBLOCK_W{1'b0}};
       xt_st_d2 <= {SBLOCK_W{1'b0}};
-      xt_st_d1 <= {SBLOCK_W{1'b0}};
-    end else if (restart_copy[5]) begin
+    end else if (flush[2]) begin
       xt_t1_d2 <= {BBLOCK_W{1'b0}};
-      xt_t2_d2 <= {BBLOCK_W{1'b0}};
-      xt_t2_d1 <= {BBLOCK_W{1'b0}};
-      xt_t3_d2 <= {BBLOCK_W{1'b0}};
-      xt_t3_d1 <= {BBLOCK_W{1'b0}};
-      xt_t3_d0 <= {BBLOCK_W{1'b0}};
       xt_st_d2 <= {SBLOCK_W{1'b0}};
+    end else begin
+      xt_t1_d2 <= xh_d3[0+:BBLOCK_W];
+      xt_st_d2 <= xt_st_d3;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xt_t2_d1 <= {BBLOCK_W{1'b0}};
+      xt_st_d1 <= {SBLOCK_W{1'b0}};
+    end else if (flush[1]) begin
+      xt_t2_d1 <= {BBLOCK_W{1'b0}};
       xt_st_d1 <= {SBLOCK_W{1'b0}};
     end else begin
-      xt_t1_d2 <= xh_d3[BBLOCK_W+:BBLOCK_W];
-      xt_t2_d2 <= xh_d3[2*BBLOCK_W+:BBLOCK_W];
       xt_t2_d1 <= xt_t2_d2;
-      xt_t3_d2 <= xh_d3[3*BBLOCK_W+:BBLOCK_W];
-      xt_t3_d1 <= xt_t3_d2;
-      xt_t3_d0 <= xt_t3_d1;
-      xt_st_d2 <= xt_st_d3;
       xt_st_d1 <= xt_st_d2;
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) xt_t3_d0 <= {BBLOCK_W{1'b0}};
+    else if (flush[0]) xt_t3_d0 <= {BBLOCK_W{1'b0}};
+    else xt_t3_d0 <= xt_t3_d1;
   end
 
 endmodule

@@ -799,6 +799,458 @@ def osc1_reset(rng):
     return finish(sc, 800)
 
 
+# Sync loads in quick succession
+
+class Order:
+    """A command for a train epoch, delta samples after the last sample before the next load."""
+
+    def __init__(self, kind, arg0=0, delta=0, at_load=False):
+        self.kind = kind
+        self.arg0 = arg0
+        self.delta = delta
+        self.at_load = at_load
+
+
+class LoadTrain:
+    """Armed sync loads at planned cycles, with the APB accesses packed between them.
+
+    SYNC_ARM for the next load is written first in every epoch, then a new
+    SYNC_LOAD_LO when it fits, then the command of the epoch. A push must
+    begin inside its epoch, because it is checked in that timebase.
+    """
+
+    def __init__(self, sc, rng, value, running):
+        self.sc = sc
+        self.rng = rng
+        self.apb = sc.next_apb
+        self.value = value
+        self.running = list(running)
+        self.muted = False
+        self.written = {}
+        self.loads = []
+        self.pushes = []
+        self.epochs = 0
+
+    def access(self, addr, data, earliest=0, latest=None, read=False):
+        cycle = max(self.apb, earliest)
+        if latest is not None and cycle > latest:
+            return None
+        if read:
+            self.sc.read(addr, cycle=cycle)
+        else:
+            self.sc.write(addr, data, cycle=cycle)
+        self.apb = cycle + top.APB_SPAN
+        return cycle
+
+    def run(self, first, lengths, command=None):
+        """Loads at first and after each of lengths, returns the last load cycle."""
+        sc = self.sc
+        loads = [first]
+        for length in lengths:
+            loads.append(loads[-1] + length)
+        for addr, data in ((rg.SYNC_LOAD_LO, self.value), (rg.CTRL, 0x1)):
+            if self.access(addr, data, latest=first - 6) is None:
+                raise ValueError("no room to arm the load at cycle %d" % first)
+        sc.sync(first - SYNC_TO_LOAD)
+        for index, load in enumerate(loads):
+            value = self.value
+            sc.timeline.loads.append((load, value))
+            sc.timeline.loads.sort()
+            self.loads.append(load)
+            following = loads[index + 1] if index + 1 < len(loads) else None
+            order = command(self, load, following) if command else None
+            if order is not None and order.at_load:
+                self.push(order, load, following)
+            if following is not None:
+                if self.access(rg.CTRL, 0x1, load - 4, following - 6) is None:
+                    raise ValueError("no room to arm the load at cycle %d" % following)
+                sc.sync(following - SYNC_TO_LOAD)
+                new = value + 0x10000 + 16 * self.rng.randint(0, 255)
+                if self.access(rg.SYNC_LOAD_LO, new, load - 4, following - 6) is not None:
+                    self.value = new
+            if order is not None and not order.at_load:
+                self.push(order, load, following)
+            if following is not None and self.epochs % 4 == 0:
+                self.access(rg.DITHER_SEED, self.rng.randint(1, 0x7FFFFFFF), latest=following - 8)
+            self.epochs += 1
+        sc.next_apb = max(sc.next_apb, self.apb)
+        return loads[-1]
+
+    def push(self, order, load, following):
+        value = self.sc.timeline.t_sync(load)
+        writes = [(rg.CMD_ARG0, order.arg0)] if self.written.get(rg.CMD_ARG0) != order.arg0 else []
+        count = len(writes) + 1
+        if order.at_load:
+            setup = load - 1
+            if self.apb + top.APB_SPAN * count > setup:
+                raise ValueError("no room for the push at the load cycle %d" % load)
+        else:
+            setup = max(self.apb + top.APB_SPAN * count, load - 1)
+            if following is not None and setup > following - 8:
+                return None
+        earliest = value + setup + 1 - load + sq.MIN_LEAD
+        last = None if following is None else value + following - 1 - load
+        if order.at_load:
+            time = value + sq.MIN_LEAD + order.delta
+        elif last is None:
+            time = earliest + order.delta
+        else:
+            time = max(last + order.delta, earliest)
+        if order.kind == sq.OSC:
+            slot = (order.arg0 >> 4) & 3
+            time += (slot - ot.slot_of(time, value, self.sc.slots)) % self.sc.slots
+        if time >> 32:
+            raise ValueError("command time %x needs CMD_TIME_HI" % time)
+        for addr, data in [(rg.CMD_TIME_LO, time)] + writes:
+            self.access(addr, data)
+            self.written[addr] = data
+        self.access(rg.CMD_PUSH, order.kind, earliest=setup)
+        distance = None if last is None else time - last
+        if distance is None or distance <= 0:
+            if order.kind == sq.MUTE:
+                self.muted = bool(order.arg0 & 1)
+            if order.kind == sq.OSC:
+                self.running[(order.arg0 >> 4) & 3] = bool(order.arg0 & 1)
+        self.pushes.append((order.kind, distance))
+        order.time = time
+        return time
+
+
+REPEAT_DELTAS = (-20, -5, -1, 0, 1, 2, 3, 4, 5, 6, 7, 8, 13, 14, 15, 21, 22, 23, 30, 60)
+
+
+class CommandMix:
+    """One command per epoch, the types and distances to the load in rotation.
+
+    Long and short epochs alternate, so each keeps its own rotation of types.
+    A short epoch is too short for anything but the least lead.
+    """
+
+    def __init__(self, rng, kinds, deltas=REPEAT_DELTAS):
+        self.rng = rng
+        self.kinds = kinds
+        self.deltas = deltas
+        self.counts = [0, 0]
+        self.steps = {kind: 0 for kind in kinds}
+
+    def __call__(self, train, load, following):
+        group = int(following is None or following - load >= 100)
+        kind = self.kinds[self.counts[group] % len(self.kinds)]
+        self.counts[group] += 1
+        delta = 0
+        if group:
+            delta = self.deltas[7 * self.steps[kind] % len(self.deltas)]
+            self.steps[kind] += 1
+        rng = self.rng
+        if kind == sq.OSC:
+            slot = rng.randrange(train.sc.slots)
+            start = int(not train.running[slot] or rng.random() < 0.6)
+            return Order(kind, start | slot << 4, delta)
+        if kind == sq.DITHER:
+            return Order(kind, 1 | rng.randint(2, 6) << 4, delta)
+        if kind == sq.MUTE and train.muted:
+            return Order(kind, 0, -200)
+        return Order(kind, int(kind == sq.MUTE), delta)
+
+
+def sweep_lengths(rng, longest):
+    """Trains at the shortest spacings, then each spacing after a long epoch."""
+    lengths = []
+    for spacing in (4, 5, 6, 7):
+        lengths += [rng.randint(170, 190)] + [spacing] * (4 if spacing == 4 else 3)
+    for spacing in range(8, longest + 1):
+        lengths += [rng.randint(170, 190), spacing]
+    return lengths
+
+
+REPEAT_READS = (rg.STATUS, rg.IRQ_STATUS, ot.OSC_STATUS, rg.COUNTER_BASE + 4 * rg.COUNTERS.index("sync_load"),
+                CNT_CMD_FLUSH, CNT_SWAP_REJECT, CNT_OVERLOAD)
+
+
+def osc1_sync_repeat(rng):
+    """Armed sync loads from four cycles apart to past the command stage, with tones running.
+
+    Three trains run the load spacings: on stable tones while a bank with
+    tones beyond the stable amplitude is prepared, on that bank with overload
+    restarts every few samples while the stable bank is prepared again, and
+    with swaps at every distance from a load. Every epoch of a train has a
+    command whose sample lands at a rotating distance from the next load,
+    starts and stops of the oscillators among them.
+    """
+    sc, swap = tone_scenario(rng, 3)
+    times = start_all(sc, 3, swap + 300)
+    wait_for(sc, times[-1])
+    sc.push(sq.DITHER, sc.now() + 200, 1 | 4 << 4)
+
+    # stable tones, while bank 0 with overloading tones is prepared
+    loud = [(freq, 1.3, phase) for freq, _, phase in TONES]
+    program_bank(sc, 0, bank_image("o6"), tone_words(loud))
+    prep = sc.write(rg.CTRL, 0x2)
+    train = LoadTrain(sc, rng, 0x100000, (True, True, True))
+    mix = CommandMix(rng, (sq.OSC, sq.DITHER, sq.OSC, sq.MUTE))
+    train.run(sc.next_apb + 200, sweep_lengths(rng, 40), mix)
+    for addr in REPEAT_READS:
+        train.access(addr, 0, read=True)
+
+    # the overloading bank, swapped in with its sample in the last cycle before a load
+    first = max(train.apb + 20, prep.cycle + top.PREP_CYCLES + 20)
+    order = Order(sq.SWAP, 0, 0)
+    train.run(first, [200], lambda train, load, following: order if following else None)
+    swaps = [swap, order.time]
+    sc.next_apb = max(train.apb, first + 220)
+    prep = sc.write(rg.CTRL, 0x2)
+
+    # overload restarts every few samples, while bank 1 is prepared again
+    train.apb = max(train.apb, sc.next_apb)
+    train.written = {}
+    lengths = []
+    while sum(lengths) < top.PREP_CYCLES:
+        lengths += [rng.randint(170, 190), rng.randint(4, 40)]
+    train.run(sc.next_apb + 60, lengths, mix)
+    for addr in REPEAT_READS:
+        train.access(addr, 0, read=True)
+
+    # swaps at every distance from a load, the last one taken in the old timebase
+    first = max(train.apb + 20, prep.cycle + top.PREP_CYCLES + 20)
+    swap_orders = [Order(sq.SWAP, 0, delta) for delta in (60, 22, 14, 13, 8, 7, 6, 3, 1, 0)]
+    rounds = iter(swap_orders)
+
+    def swap_round(train, load, following):
+        if following is None:
+            slot = rng.randrange(3)
+            return Order(sq.OSC, 1 | slot << 4, 0, at_load=True)
+        if following - load >= 100:
+            return next(rounds)
+        return mix(train, load, following)
+
+    lengths = []
+    for short in (4, 9, 13, 17, 22, 30, 37, 41, 6, 5):
+        lengths += [rng.randint(170, 190), short]
+    train.run(first, lengths + [4, 5, 90], swap_round)
+    swaps.append(swap_orders[-1].time)
+    sc.next_apb = max(sc.next_apb, train.apb + 300)
+    for addr in REPEAT_READS:
+        sc.read(addr)
+    finish(sc, 200)
+    sc.loads = list(train.loads)
+    sc.swaps = swaps
+    sc.pushes = train.pushes
+    sc.verify = repeat_checks
+    return sc
+
+
+def repeat_checks(sc, model):
+    """What the model run of osc1_sync_repeat shows of its plan, and where it misses it."""
+    messages = []
+    loads = [epoch.first_cycle for epoch in model.epochs if epoch.kind == "load"]
+    if loads != sc.loads:
+        messages.append("loads at %s, planned at %s" % (loads, sc.loads))
+    swaps = sorted(command.time for epoch in model.epochs for command in epoch.commands
+                   if command.kind == sq.SWAP and not command.undone)
+    if swaps != sorted(sc.swaps):
+        messages.append("swaps taken at %s, planned at %s" % (swaps, sc.swaps))
+    spacings = [b - a for a, b in zip(sc.loads, sc.loads[1:])]
+    print("sync loads: %d, spacings from %d cycles, %d of them below 45" % (
+        len(sc.loads), min(spacings), sum(1 for s in spacings if s < 45)))
+    names = dict(sq.NAMES)
+    names[sq.OSC] = "oscillator"
+    for kind in ot.TYPES:
+        distances = [d for k, d in sc.pushes if k == kind and d is not None]
+        taken = sum(1 for d in distances if d <= 0)
+        counted = sum(1 for d in distances if d >= ot.STAGE[kind])
+        print("%s pushes: %d taken before a load, %d undone after their stage, %d flushed ahead of it" % (
+            names[kind], taken, len(distances) - taken - counted, counted))
+    return messages
+
+
+# Nonzero k0
+
+# (freq, amplitude, phase, k0) per slot, at the limit |k0| <= 5e-5 and below it
+K0_TONES = [(0.3, 0.25, math.pi / 2, 2e-6), (0.3004, 0.25, 0.4, -5e-5), (0.2996, 0.25, -2.0, 1e-5)]
+K0_OTHER_TONES = [(0.3006, 0.25, 1.0, -2e-6), (0.2994, 0.25, -0.5, 5e-5), (0.3002, 0.25, 2.5, -1e-5)]
+K0_CHECK_SAMPLES = 1 << 20
+
+
+def k0_words(bank, tones):
+    """Slot words of tones with their own k0, after a float run that shows them stable.
+
+    The float loop runs the three slots for 2^20 samples. It must have no
+    overload restart, and every slot must keep its amplitude within 1 %.
+    """
+    words = [of.program_tone(freq, amplitude, phase, k0=k0) for freq, amplitude, phase, k0 in tones]
+    run = of.run(bank_image(bank), words, 3, K0_CHECK_SAMPLES,
+                 starts=[(s, 300 + s) for s in range(3)], stride=64)
+    if run.restarts or run.blown:
+        raise ValueError("bank %s with k0 %s restarts in the float loop" % (bank, [t[3] for t in tones]))
+    for s, (_, amplitude, _, _) in enumerate(tones):
+        end = of.envelope_end(run.envelope, s)
+        if abs(end / amplitude - 1) > 0.01:
+            raise ValueError("slot %d of bank %s ends at amplitude %.4f" % (s, bank, end))
+    return words
+
+
+def osc1_k0(rng):
+    """Three slots with small nonzero k0 of both signs at A = 0.25, at order 4 and then order 6.
+
+    The order-6 bank is swapped in while the tones run, so every slot restarts
+    from its new initial conditions with its new k0. Slot 1 is stopped and
+    started again, and a stopped slot runs with k0 = 0.
+    """
+    sc = Osc1Scenario(0)
+    swap = bring_up(sc, rng, 1, bank_image("o4"), k0_words("o4", K0_TONES), 3)
+    run_tones(sc, 3, swap + 300, 1500)
+
+    # order 6 with other tones and other k0
+    program_bank(sc, 0, bank_image("o6"), k0_words("o6", K0_OTHER_TONES))
+    prepare(sc)
+    swap = slot_time(sc, 0, 300)
+    sc.push(sq.SWAP, swap)
+    wait_for(sc, swap)
+    sc.read(rg.STATUS)
+    sc.wait(1500)
+
+    # slot 1 stopped and started again
+    stop = slot_time(sc, 1, 300)
+    sc.osc(0, 1, stop)
+    sc.osc(1, 1, stop + 3 * 100)
+    wait_for(sc, stop + 300)
+    sc.read(ot.OSC_STATUS)
+    return finish(sc, 1500)
+
+
+# SYNC_ARM set again while a load is in flight
+
+CNT_SYNC_UNARMED = rg.COUNTER_BASE + 4 * rg.COUNTERS.index("sync_unarmed")
+CNT_SYNC_LOAD = rg.COUNTER_BASE + 4 * rg.COUNTERS.index("sync_load")
+REARM_READS = (rg.CTRL, CNT_SYNC_UNARMED, CNT_SYNC_LOAD, rg.IRQ_STATUS, rg.TIME_LO, ot.OSC_STATUS)
+
+
+def osc1_sync_rearm(rng):
+    """The re-armed pulses of tx4_sync_rearm with two tones running.
+
+    A pulse at edge k + 2 or k + 3 of the armed pulse at k is counted as
+    unarmed and leaves the load and SYNC_ARM as they were. A pulse at k + 4
+    or k + 5 loads again.
+    """
+    sc, swap = tone_scenario(rng, 2)
+    run_tones(sc, 2, swap + 300, 300)
+    sc.write(rg.IRQ_ENABLE, 0x0C)
+    loads = []
+    value = 0x200000
+    for distance in (2, 3, 4, 5):
+        # armed pulse at k, and SYNC_ARM set again in the next access phase
+        sc.write(rg.SYNC_LOAD_LO, value)
+        arm = sc.write(rg.CTRL, 0x1)
+        k = arm.cycle + 12
+        sc.sync(k - 1)
+        sc.write(rg.CTRL, 0x1, cycle=k)
+        sc.read(rg.CTRL, cycle=k + 4)
+        sc.sync(k + distance - 1)
+        loads.append((k + 4, value))
+        if distance >= 4:
+            loads.append((k + distance + 4, value))
+        sc.next_apb = k + distance + 30
+        for addr in REARM_READS:
+            sc.read(addr)
+        sc.write(rg.IRQ_STATUS, 0x1C)
+
+        # a later pulse without another SYNC_ARM write
+        value += 0x100000
+        sc.write(rg.SYNC_LOAD_LO, value)
+        later = sc.next_apb + 12
+        sc.sync(later - 1)
+        if distance < 4:
+            loads.append((later + 4, value))
+        sc.next_apb = later + 30
+        for addr in REARM_READS:
+            sc.read(addr)
+        sc.write(rg.IRQ_STATUS, 0x1C)
+        sc.wait(500)
+        value += 0x100000
+    sc.timeline.loads += loads
+    sc.timeline.loads.sort()
+    sc.loads = [load for load, _ in loads]
+    sc.verify = rearm_checks
+    return finish(sc, 100)
+
+
+def rearm_checks(sc, model):
+    """The model's loads against the planned ones."""
+    loads = [epoch.first_cycle for epoch in model.epochs if epoch.kind == "load"]
+    if loads != sc.loads:
+        return ["loads at %s, planned at %s" % (loads, sc.loads)]
+    return []
+
+
+# (access phase of the CTRL write from the pulse, SYNC_ARM before it, data
+# written, PREPARE refused) and SYNC_ARM after the pulse
+ARM_WRITES = ((0, 1, 0x1, False, 1), (-1, 1, 0x1, False, 0), (1, 1, 0x1, False, 1),
+              (0, 0, 0x1, False, 1), (0, 1, 0x0, False, 0), (0, 1, 0x3, True, 0))
+
+
+def osc1_sync_arm_write(rng):
+    """The CTRL writes of tx4_sync_arm_write around a pulse, with two tones running.
+
+    The pulse sees SYNC_ARM as it was before the write, and SYNC_ARM then
+    holds the written value, also when the armed pulse cleared it, unless the
+    write was refused. The later pulse loads only when SYNC_ARM is set.
+    """
+    sc, swap = tone_scenario(rng, 2)
+    run_tones(sc, 2, swap + 300, 300)
+    sc.write(rg.IRQ_ENABLE, 0x0C)
+    loads = []
+    sc.arm_reads = []
+    value = 0x300000
+    for offset, before, written, refused, after in ARM_WRITES:
+        if refused:
+            prep = sc.write(rg.CTRL, 0x2)
+
+        # pulse at k, with the CTRL write whose access phase is at k + offset
+        sc.write(rg.SYNC_LOAD_LO, value)
+        arm = sc.write(rg.CTRL, before)
+        k = arm.cycle + 12
+        sc.sync(k - 1)
+        sc.write(rg.CTRL, written, cycle=k - 1 + offset, note="error prepare" if refused else "")
+        if before:
+            loads.append((k + 4, value))
+        sc.next_apb = k + 30
+        sc.arm_reads.append((sc.read(rg.CTRL), after))
+        for addr in REARM_READS[1:]:
+            sc.read(addr)
+        sc.write(rg.IRQ_STATUS, 0x1C)
+
+        # a later pulse, armed only by the write
+        value += 0x100000
+        sc.write(rg.SYNC_LOAD_LO, value)
+        later = sc.next_apb + 12
+        sc.sync(later - 1)
+        if after:
+            loads.append((later + 4, value))
+        sc.next_apb = later + 30
+        for addr in REARM_READS:
+            sc.read(addr)
+        sc.write(rg.IRQ_STATUS, 0x1C)
+        sc.wait(500)
+        if refused:
+            sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+        value += 0x100000
+    sc.timeline.loads += loads
+    sc.timeline.loads.sort()
+    sc.loads = [load for load, _ in loads]
+    sc.verify = arm_write_checks
+    return finish(sc, 100)
+
+
+def arm_write_checks(sc, model):
+    """The model's loads and SYNC_ARM after each pulse against the planned ones."""
+    messages = rearm_checks(sc, model)
+    for read, after in sc.arm_reads:
+        if read.rmask & 1 == 0 or read.rdata & 1 != after:
+            messages.append("SYNC_ARM read at cycle %d is %d, planned %d" % (
+                read.cycle, read.rdata & 1, after))
+    return messages
+
+
 def check_accesses(scenario):
     """Every access ends as its note says, so a scenario slip is not taken as a result."""
     failed = False
@@ -840,6 +1292,9 @@ def main():
         if time not in model.overload_restarts:
             print("command at %d is not on an overload restart" % time)
             failed = True
+    for message in getattr(scenario, "verify", lambda *_: [])(scenario, model):
+        print(message)
+        failed = True
     if getattr(scenario, "expect_overloads", False) and overloads == 0:
         print("no overload restart in a scenario made for them")
         failed = True

@@ -597,6 +597,27 @@ def swap_round(sc, rng, lane, center, gain):
     return swap
 
 
+def bring_up(sc, rng, image, center, gain, lane, irq=0x1FF, seed=None, phase=1 << 16, during=None):
+    """Interrupts, carrier, gain and unmute, then bank 1 prepared and swapped in on a lane.
+
+    during(start) runs while the bank is prepared. Returns the first slot of
+    the carrier, the swap time and what during returned.
+    """
+    sc.write(rg.IRQ_ENABLE, irq)
+    if seed is not None:
+        sc.write(rg.DITHER_SEED, seed)
+    start = slot_after(time_of(sc.next_apb), 600)
+    push_all(sc, [(start, sq.GAIN, gain, 0), (start, sq.RETUNE, ftw(center), phase),
+                  (start + 64, sq.MUTE, 0, 0)])
+    program_bank(sc, 1, image)
+    result = None
+    if during is None:
+        prepare(sc)
+    else:
+        result = prepare_during(sc, lambda: during(start))
+    return start, swap_round(sc, rng, lane, center, gain), result
+
+
 def settings_rounds(sc, rng, center, rounds):
     """Retunes on lane 3, gain changes and dither changes on the other lanes."""
     for r in range(rounds):
@@ -614,17 +635,11 @@ def e2e_full(rng, first, second, lanes, amplitude=0.5):
     center_a, bank_a = designed(*first)
     center_b, bank_b = designed(*second)
     sc = top.Scenario(20000)
-    sc.write(rg.IRQ_ENABLE, 0x1FF)
-    sc.write(rg.DITHER_SEED, rng.randint(1, (1 << 31) - 1))
-    start = slot_after(time_of(sc.next_apb), 600)
-    push_all(sc, [(start, sq.GAIN, 0x5000, 0),
-                  (start, sq.RETUNE, ftw(center_a), 1 << 16 | 0x4000),
-                  (start + 64, sq.MUTE, 0, 0)])
 
     # bank A is prepared under traffic on the zero set
-    program_bank(sc, 1, bank_a)
-    prepare_during(sc, lambda: settings_rounds(sc, rng, center_a, 4))
-    swap = swap_round(sc, rng, lanes[0], center_a, 0x5000)
+    start, swap, _ = bring_up(sc, rng, bank_a, center_a, 0x5000, lanes[0],
+                              seed=rng.randint(1, (1 << 31) - 1), phase=1 << 16 | 0x4000,
+                              during=lambda _: settings_rounds(sc, rng, center_a, 4))
 
     # bank B goes into bank 0 once the swap has passed the lane port
     after_sample(sc, swap)
@@ -686,14 +701,8 @@ def swap_on_overload(rng, lanes, amplitude, gain):
     _, bank_b = designed("cheby2", 8, 0.4, 0.012)
     _, bank_refused = designed("cheby2", 6, refused=True)
     sc = top.Scenario(20000)
-    sc.write(rg.IRQ_ENABLE, 0x1FF)
-    start = slot_after(time_of(sc.next_apb), 600)
-    push_all(sc, [(start, sq.GAIN, gain, 0), (start, sq.RETUNE, ftw(center), 0),
-                  (start + 64, sq.MUTE, 0, 0)])
-    slot = stream(sc, rng, 10, start, sc.cycles, amplitude)
-    program_bank(sc, 1, bank_a)
-    prepare(sc)
-    swap = swap_round(sc, rng, 0, center, gain)
+    start, swap, slot = bring_up(sc, rng, bank_a, center, gain, 0, phase=0,
+                                 during=lambda start: stream(sc, rng, 10, start, sc.cycles, amplitude))
     placed = []
     for index, lane in enumerate(lanes):
         after_sample(sc, swap)
@@ -753,14 +762,7 @@ def tx4_center_edges(rng):
     high, bank_high = designed("ellip", 4, 0.48, 0.01)
     _, bank_wide = designed("cheby2", 8, 0.48, 0.01, refused=True)
     sc = top.Scenario(20000)
-    sc.write(rg.IRQ_ENABLE, 0x1FF)
-    sc.write(rg.DITHER_SEED, 0x5A5A5A)
-    start = slot_after(time_of(sc.next_apb), 600)
-    push_all(sc, [(start, sq.GAIN, 0x4000, 0), (start, sq.RETUNE, ftw(low), 1 << 16),
-                  (start + 64, sq.MUTE, 0, 0)])
-    program_bank(sc, 1, bank_low)
-    prepare(sc)
-    swap = swap_round(sc, rng, 1, low, 0x4000)
+    start, swap, _ = bring_up(sc, rng, bank_low, low, 0x4000, 1, seed=0x5A5A5A)
 
     # 0.48 at order 4
     after_sample(sc, swap)
@@ -809,16 +811,10 @@ def tx4_center_edges_o8(rng):
     _, bank_butter = designed("butter", 8, 0.02, 0.01)
     _, bank_cheby = designed("cheby1", 8, 0.02, 0.01)
     sc = top.Scenario(20000)
-    sc.write(rg.IRQ_ENABLE, 0x1FF)
-    sc.write(rg.DITHER_SEED, 0x3C3C3C)
-    start = slot_after(time_of(sc.next_apb), 600)
-    push_all(sc, [(start, sq.GAIN, EDGE_O8_GAIN, 0), (start, sq.RETUNE, ftw(center), 1 << 16),
-                  (start + 64, sq.MUTE, 0, 0)])
 
     # elliptic bank from the zero set
-    program_bank(sc, 1, bank_ellip)
-    prepare_during(sc, lambda: edge_retunes(sc, rng, center, 2))
-    swap = swap_round(sc, rng, 1, center, EDGE_O8_GAIN)
+    start, swap, _ = bring_up(sc, rng, bank_ellip, center, EDGE_O8_GAIN, 1, seed=0x3C3C3C,
+                              during=lambda _: edge_retunes(sc, rng, center, 2))
 
     # Butterworth bank, prepared under traffic
     after_sample(sc, swap)
@@ -884,13 +880,7 @@ def tx4_sync_pending(rng):
     center, bank = designed("butter", 8)
     _, other = designed("ellip", 6)
     sc = top.Scenario(20000)
-    sc.write(rg.IRQ_ENABLE, 0x3FF)
-    start = slot_after(time_of(sc.next_apb), 600)
-    push_all(sc, [(start, sq.GAIN, 0x5000, 0), (start, sq.RETUNE, ftw(center), 1 << 16),
-                  (start + 64, sq.MUTE, 0, 0)])
-    program_bank(sc, 1, bank)
-    prepare(sc)
-    swap = swap_round(sc, rng, 2, center, 0x5000)
+    start, swap, _ = bring_up(sc, rng, bank, center, 0x5000, 2, irq=0x3FF)
     after_sample(sc, swap)
     program_bank(sc, 0, other)
     prepare_during(sc, lambda: settings_rounds(sc, rng, center, 3))
@@ -1416,14 +1406,7 @@ def tx4_bank_refuse(rng):
     _, supported = designed("ellip", 8, 0.48, 0.02)
     low_digit = dict(bank_start, A0=loop.encode_word([(1, -9)]))
     sc = top.Scenario(100)
-    sc.write(rg.IRQ_ENABLE, 0x3FF)
-    sc.write(rg.DITHER_SEED, 0x2B2B2B)
-    start = slot_after(time_of(sc.next_apb), 600)
-    push_all(sc, [(start, sq.GAIN, 0x4000, 0), (start, sq.RETUNE, ftw(high), 1 << 16),
-                  (start + 64, sq.MUTE, 0, 0)])
-    program_bank(sc, 1, bank_start)
-    prepare(sc)
-    swap = swap_round(sc, rng, 1, high, 0x4000)
+    start, swap, _ = bring_up(sc, rng, bank_start, high, 0x4000, 1, irq=0x3FF, seed=0x2B2B2B)
     after_sample(sc, swap)
 
     # refusals in bank 0, the first with its own settings round
@@ -1588,6 +1571,708 @@ def tx4_wrap(rng):
     return sc
 
 
+# Sync loads in quick succession
+
+class Timeline:
+    """t_out of a cycle from the sync loads placed so far."""
+
+    def __init__(self):
+        self.loads = [(6, 0)]
+
+    def add(self, cycle, value):
+        self.loads.append((cycle, value))
+        self.loads.sort()
+
+    def epoch(self, cycle):
+        return max(entry for entry in self.loads if entry[0] <= cycle)
+
+    def time_of(self, cycle):
+        return time_of(cycle, *self.epoch(cycle))
+
+
+class Order:
+    """A command for a train epoch, delta samples after the last sample before the next load."""
+
+    def __init__(self, kind, arg0=0, arg1=0, delta=0, at_load=False):
+        self.kind = kind
+        self.arg0 = arg0
+        self.arg1 = arg1
+        self.delta = delta
+        self.at_load = at_load
+
+
+def cut_stream(sc, cycle):
+    """Bursts end at a load cycle: later bursts go, and an open one ends on its next beat."""
+    beats = sc.beats
+    for index, beat in enumerate(beats):
+        if beat.earliest >= cycle:
+            break
+    else:
+        return
+    if index > 0 and not beats[index - 1].last:
+        beats[index].last = True
+        beats[index].earliest = cycle
+        index += 1
+    del beats[index:]
+
+
+class LoadTrain:
+    """Armed sync loads at planned cycles, with the APB accesses packed between them.
+
+    The accesses are placed as densely as the APB allows. SYNC_ARM for the
+    next load is written first in each epoch, then a new SYNC_LOAD_LO when it
+    fits, then the command of the epoch, whose push must begin inside the
+    epoch to be checked in its timebase.
+    """
+
+    def __init__(self, sc, rng, line, value):
+        self.sc = sc
+        self.rng = rng
+        self.line = line
+        self.apb = sc.next_apb
+        self.value = value
+        self.written = {}
+        self.stream_free = sc.beats[-1].earliest + 1 if sc.beats else 0
+        self.loads = []
+        self.muted = False
+        self.epochs = 0
+        self.pushes = []
+
+    def access(self, addr, data, earliest=0, latest=None, read=False):
+        cycle = max(self.apb, earliest)
+        if latest is not None and cycle > latest:
+            return None
+        if read:
+            self.sc.read(addr, cycle=cycle)
+        else:
+            self.sc.write(addr, data, cycle=cycle)
+        self.apb = cycle + top.APB_SPAN
+        return cycle
+
+    def run(self, first, lengths, command=None, amplitude=0.45, fresh_value=True):
+        """Loads at first and after each of lengths, returns the last load cycle."""
+        loads = [first]
+        for length in lengths:
+            loads.append(loads[-1] + length)
+        for addr, data in ((rg.SYNC_LOAD_LO, self.value), (rg.CTRL, 0x1)):
+            if self.access(addr, data, latest=first - 6) is None:
+                raise ValueError("no room to arm the load at cycle %d" % first)
+        self.sc.sync(first - 5)
+        for index, load in enumerate(loads):
+            value = self.value
+            self.line.add(load, value)
+            self.loads.append(load)
+            following = loads[index + 1] if index + 1 < len(loads) else None
+            order = command(self, load, following) if command else None
+            if order is not None and order.at_load:
+                self.push(order, load, following)
+            if following is not None:
+                if self.access(rg.CTRL, 0x1, load - 4, following - 6) is None:
+                    raise ValueError("no room to arm the load at cycle %d" % following)
+                self.sc.sync(following - 5)
+                if fresh_value:
+                    new = value + 0x10000 + 16 * self.rng.randint(0, 255)
+                    if self.access(rg.SYNC_LOAD_LO, new, load - 4, following - 6) is not None:
+                        self.value = new
+            if order is not None and not order.at_load:
+                self.push(order, load, following)
+            if following is not None:
+                self.settings(following)
+                self.burst(load, value, following, amplitude)
+            self.epochs += 1
+        self.sc.next_apb = max(self.sc.next_apb, self.apb)
+        return loads[-1]
+
+    def settings(self, following):
+        """Every third epoch a new NCO phase or dither seed for the next load."""
+        if self.epochs % 3:
+            return
+        if self.epochs % 2:
+            self.access(rg.NCO_PHASE0, self.rng.getrandbits(32), latest=following - 8)
+        else:
+            self.access(rg.DITHER_SEED, self.rng.randint(1, 0x7FFFFFFF), latest=following - 8)
+
+    def push(self, order, load, following):
+        value = self.line.epoch(load)[1]
+        writes = [(addr, data) for addr, data in ((rg.CMD_ARG0, order.arg0), (rg.CMD_ARG1, order.arg1))
+                  if self.written.get(addr) != data]
+        count = len(writes) + 1
+        if order.at_load:
+            setup = load - 1
+            if self.apb + top.APB_SPAN * count > setup:
+                raise ValueError("no room for the push at the load cycle %d" % load)
+        else:
+            setup = max(self.apb + top.APB_SPAN * count, load - 1)
+            if following is not None and setup > following - 8:
+                return None
+        earliest = value + 4 * (setup + 1 - load) + sq.MIN_LEAD
+        if order.at_load:
+            time = value + sq.MIN_LEAD + order.delta
+        elif following is None:
+            time = earliest + order.delta
+        else:
+            time = value + 4 * (following - 1 - load) + order.delta
+            if time < earliest:
+                time = earliest + (time - earliest) % 4
+        if time >> 32:
+            raise ValueError("command time %x needs CMD_TIME_HI" % time)
+        for addr, data in [(rg.CMD_TIME_LO, time)] + writes:
+            self.access(addr, data)
+            self.written[addr] = data
+        self.access(rg.CMD_PUSH, order.kind, earliest=setup)
+        distance = None if following is None else time - (value + 4 * (following - 1 - load))
+        if order.kind == sq.MUTE and (distance is None or distance <= 3):
+            self.muted = bool(order.arg0 & 1)
+        self.pushes.append((order.kind, distance))
+        order.time = time
+        return time
+
+    def burst(self, load, value, following, amplitude):
+        """One beat every fourth cycle for the slots of the epoch, a few more at times."""
+        head = max(load + 1, self.stream_free)
+        first = -(-(head + 5 - load) // 4)
+        count = max(1, (following - load - 1) // 4 - first + 1 + self.rng.choice((-1, 0, 1, 1, 2)))
+        gaps = [0] + [3] * (count - 1)
+        if count > 6 and self.rng.random() < 0.3:
+            # a beat six cycles late underflows, and the two after it catch up
+            late = self.rng.randint(1, count - 4)
+            gaps[late] += 6
+            gaps[late + 1] = gaps[late + 2] = 0
+        self.sc.burst(head, value + 128 + 16 * first, tone_samples(self.rng, count, amplitude), gaps)
+        self.stream_free = self.sc.beats[-1].earliest + 1
+
+
+REPEAT_DELTAS = (-40, -9, -4, -1, 0, 2, 3, 4, 5, 7, 12, 16, 27, 28, 29, 31, 52, 55, 56, 57, 60,
+                 80, 87, 88, 89, 100, 130)
+
+
+class CommandMix:
+    """One command per epoch, the types and distances to the load in rotation."""
+
+    def __init__(self, rng, center, kinds, deltas=REPEAT_DELTAS):
+        self.rng = rng
+        self.center = center
+        self.kinds = kinds
+        self.deltas = deltas
+        self.counts = [0, 0]
+        self.steps = {kind: 0 for kind in kinds}
+
+    def __call__(self, train, load, following):
+        # Long and short epochs alternate, so each keeps its own rotation of
+        # types. A short epoch is too short for anything but the least lead.
+        group = int(following is None or following - load >= 48)
+        kind = self.kinds[self.counts[group] % len(self.kinds)]
+        self.counts[group] += 1
+        delta = 0
+        if group:
+            delta = self.deltas[7 * self.steps[kind] % len(self.deltas)]
+            self.steps[kind] += 1
+        rng = self.rng
+        if kind == sq.RETUNE:
+            offset = rng.choice((-0.0006, -0.0003, 0.0003, 0.0006))
+            return Order(kind, ftw(self.center + offset),
+                         (self.steps[kind] % 2) << 16 | rng.randint(0, 0xFFFF), delta)
+        if kind == sq.GAIN:
+            return Order(kind, rng.randint(0x4000, 0x6000), 0, delta)
+        if kind == sq.DITHER:
+            return Order(kind, 1 | rng.randint(3, 8) << 4, 0, delta)
+        if kind == sq.MUTE and train.muted:
+            return Order(kind, 0, 0, -64)
+        return Order(kind, 1 if kind == sq.MUTE else 0, 0, delta)
+
+
+def sweep_lengths(rng, longest=44):
+    """Trains at the shortest spacings, then each spacing after a long epoch."""
+    lengths = []
+    for spacing in (4, 5, 6, 7):
+        lengths += [rng.randint(60, 72)] + [spacing] * (4 if spacing == 4 else 3)
+    for spacing in range(8, longest + 1):
+        lengths += [rng.randint(60, 72), spacing]
+    return lengths
+
+
+def overload_flags(sc, until):
+    """Cycles that flag an overload in a single model pass up to cycle until."""
+    cycles = sc.cycles
+    sc.cycles = until
+    model = top.Top(sc)
+    model.overload_cycles = set()
+    model.run_control()
+    model.run_data()
+    sc.cycles = cycles
+    return sorted(model.overload_cycles)
+
+
+def overload_train(train, first, offsets, beats=150):
+    """Loads that come offset cycles after an overload flag, one for each offset.
+
+    Every epoch has the same load value, settings and full-scale burst, so the
+    loop overloads at the same distance from each load and one model run finds
+    it. The beat left over from the burst before is taken in the load cycle.
+    """
+    sc = train.sc
+    value = train.value
+    samples = [(int(0.999 * FULL * math.cos(0.05 * n)), int(0.999 * FULL * math.sin(0.05 * n)))
+               for n in range(beats)]
+    gaps = [0] + [3] * (beats - 1)
+
+    cut_stream(sc, first)
+    train.run(first, [], fresh_value=False)
+    sc.burst(first + 4, value + 176, samples, gaps)
+    flags = [cycle for cycle in overload_flags(sc, first + 4 * beats) if cycle >= first]
+    if not flags:
+        raise RuntimeError("no overload after the load at cycle %d" % first)
+    distance = flags[0] - first
+
+    load = first
+    meets = []
+    for offset in offsets:
+        following = load + distance + offset
+        if train.access(rg.CTRL, 0x1, load - 4, following - 6) is None:
+            raise ValueError("no room to arm the load at cycle %d" % following)
+        sc.sync(following - 5)
+        cut_stream(sc, following)
+        train.line.add(following, value)
+        train.loads.append(following)
+        sc.burst(following + 4, value + 176, samples, gaps)
+        meets.append((following, offset))
+        load = following
+    train.stream_free = sc.beats[-1].earliest + 1
+    sc.next_apb = max(sc.next_apb, train.apb)
+    return meets
+
+
+def epoch_stream(sc, rng, train, end_cycle, amplitude=0.45, cut=True):
+    """Bursts of the last epoch of a train up to end_cycle, ended there by the next load."""
+    cycle = max(train.stream_free, train.loads[-1] + 1)
+    load, value = train.line.epoch(cycle)
+    slot = slot_after(time_of(cycle, load, value), 100)
+    stream_after(sc, rng, cycle, slot, end_cycle, amplitude, load, value)
+    if cut:
+        cut_stream(sc, end_cycle)
+    train.stream_free = sc.beats[-1].earliest + 1
+
+
+REPEAT_READS = (rg.STATUS, rg.IRQ_STATUS, CNT_SYNC_LOAD, CNT_SYNC_UNARMED, CNT_CMD_FLUSH, CNT_ING_FLUSH,
+                CNT_LATE, CNT_UNDERFLOW, 0x090, 0x0A8)
+
+
+def tx4_sync_repeat(rng):
+    """Armed sync loads from four cycles apart to past the longest pipeline, under traffic.
+
+    Three trains run the load spacings from 4 to 44 cycles: on the zero set
+    while bank 1 is prepared, on the order-8 bank of bank 1 after an overload
+    episode while bank 0 is prepared, and with swaps at every distance from a
+    load. Every epoch of a train has a burst of its own, and a command whose
+    sample lands at a rotating distance from the next load.
+    """
+    center, bank_a = designed("butter", 8, bandwidth=0.04)
+    bank_b = bank_image(WIDE_BANK_FILE)
+    sc = top.Scenario(100)
+    line = Timeline()
+    sc.write(rg.IRQ_ENABLE, 0x3FF)
+    sc.write(rg.DITHER_SEED, 0x3A5A5A)
+    program_bank(sc, 1, bank_a)
+    prep = sc.write(rg.CTRL, 0x2)
+    start = slot_after(time_of(sc.next_apb), 600)
+    push_all(sc, [(start, sq.GAIN, 0x5000, 0), (start, sq.RETUNE, ftw(center), 1 << 16 | 0x4000),
+                  (start + 64, sq.MUTE, 0, 0), (start + 130, sq.DITHER, 0x51, 0)])
+
+    # zero set, while bank 1 is prepared
+    first = cycle_of(start + 200)
+    stream(sc, rng, 10, start, first, 0.45)
+    cut_stream(sc, first)
+    train = LoadTrain(sc, rng, line, 0x100000)
+    mix = CommandMix(rng, center, (sq.RETUNE, sq.GAIN, sq.DITHER, sq.MUTE))
+    train.run(first, sweep_lengths(rng), mix)
+    for addr in REPEAT_READS:
+        train.access(addr, 0, read=True)
+
+    # bank 1 swapped in at the first slot after a load
+    first = max(train.apb + 40, prep.cycle + top.PREP_CYCLES + 20)
+    epoch_stream(sc, rng, train, first)
+    swaps = []
+    train.run(first, [], lambda *_: Order(sq.SWAP, delta=1, at_load=True))
+    swaps.append(train.value + sq.MIN_LEAD + 1)
+
+    # bank 0 prepared, and the gain raised for the overload episode
+    sc.next_apb = max(train.apb, first + 40)
+    program_bank(sc, 0, bank_b)
+    prep = sc.write(rg.CTRL, 0x2)
+    gain = slot_after(line.time_of(sc.next_apb), 200)
+    sc.push(sq.GAIN, gain, 0x7FFF)
+    first = cycle_of(gain, *line.epoch(first)) + 20
+    epoch_stream(sc, rng, train, first)
+    train.apb = max(train.apb, sc.next_apb)
+    train.written = {}
+    meets = overload_train(train, first, (1, 2, 3, 4, 5, 6))
+
+    # recovery at the usual gain, then the second train
+    sc.next_apb = max(sc.next_apb, train.stream_free)
+    load, value = line.epoch(sc.next_apb)
+    gain = slot_after(line.time_of(sc.next_apb), 200)
+    sc.push(sq.GAIN, gain, 0x5000)
+    train.written = {}
+    first = cycle_of(gain, load, value) + 200
+    epoch_stream(sc, rng, train, first)
+    train.apb = max(train.apb, sc.next_apb)
+    mix = CommandMix(rng, center, (sq.RETUNE, sq.GAIN, sq.DITHER, sq.MUTE))
+    train.run(first, sweep_lengths(rng), mix)
+    for addr in REPEAT_READS:
+        train.access(addr, 0, read=True)
+
+    # swaps at every distance from a load, the last one taken in the old timebase
+    first = max(train.apb + 40, prep.cycle + top.PREP_CYCLES + 20)
+    epoch_stream(sc, rng, train, first)
+    swap_orders = [Order(sq.SWAP, delta=delta) for delta in (130, 60, 31, 28, 27, 12, 5, 4, 1)]
+    rounds = iter(swap_orders)
+    # The last epoch but one pushes nothing, so the accesses of the retune
+    # pushed in the last load cycle fit ahead of it.
+    quiet = 40
+
+    def swap_round(train, load, following):
+        if following is None:
+            return Order(sq.RETUNE, ftw(center), 1 << 16 | 0x2468, 3, at_load=True)
+        if following - load >= 48:
+            return next(rounds)
+        if following - load == quiet:
+            return None
+        return Order(sq.RETUNE, ftw(center + 0.0003), rng.randint(0, 1) << 16, 0)
+
+    lengths = []
+    for short in (4, 9, 13, 17, 22, 30, 37, 41, 6):
+        lengths += [rng.randint(64, 72), short]
+    train.run(first, lengths + [4, 5, quiet], swap_round)
+    swaps.append(swap_orders[-1].time)
+    sc.next_apb = max(sc.next_apb, train.apb + 200)
+    for addr in REPEAT_READS + (rg.CTRL,):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 200
+    epoch_stream(sc, rng, train, sc.cycles, cut=False)
+
+    sc.loads = list(train.loads)
+    sc.overload_meets = meets
+    sc.swaps = swaps
+    sc.pushes = train.pushes
+    sc.verify = repeat_checks
+    return sc
+
+
+def repeat_checks(sc, model):
+    """What the model run of tx4_sync_repeat shows of its plan, and where it misses it."""
+    messages = []
+    loads = [epoch.first_cycle for epoch in model.epochs if epoch.kind == "load"]
+    if loads != sc.loads:
+        messages.append("loads at %s, planned at %s" % (loads, sc.loads))
+    # The model runs no block past the last lane-port cycle of an epoch, so it
+    # holds no flag of the last two cycles before a load.
+    for load, offset in sc.overload_meets:
+        if offset > 2 and load - offset not in model.overloads:
+            messages.append("the load at cycle %d is not %d cycles after an overload" % (load, offset))
+    swaps = sorted(command.time for epoch in model.epochs for command in epoch.commands
+                   if command.kind == sq.SWAP and not command.undone)
+    if swaps != sorted(sc.swaps):
+        messages.append("swaps taken at %s, planned at %s" % (swaps, sc.swaps))
+    spacings = [b - a for a, b in zip(sc.loads, sc.loads[1:])]
+    print("sync loads: %d, spacings from %d cycles, %d of them below 45" % (
+        len(sc.loads), min(spacings), sum(1 for s in spacings if s < 45)))
+    for kind in sorted(sq.NAMES):
+        distances = [d for k, d in sc.pushes if k == kind and d is not None]
+        taken = sum(1 for d in distances if d <= 3)
+        counted = sum(1 for d in distances if d >= 4 * sq.STAGE[kind])
+        print("%s pushes: %d taken before a load, %d undone after their stage, %d flushed ahead of it" % (
+            sq.NAMES[kind], taken, len(distances) - taken - counted, counted))
+    return messages
+
+
+# Accesses and beats held through a reset
+
+CNT_CMD_LATE = 0x080
+RESET_LENGTH = 3
+
+
+def held_access(sc, kind, cycle, round_index):
+    """One access whose setup phase is at cycle, held by the master until pready."""
+    if kind == "read":
+        return sc.read(rg.TIME_LO, cycle=cycle, held=True)
+    if kind == "write":
+        pattern = (0x3, 0xA, 0xC, 0x6, 0x9, 0xE, 0x1, 0x7)[round_index % 8]
+        return sc.write(rg.MUTE_PATTERN, pattern, cycle=cycle, held=True)
+    # the command registers hold zero after reset, so the push is late
+    return sc.write(rg.CMD_PUSH, sq.MUTE, cycle=cycle, held=True, note="error late")
+
+
+def tx4_reset_access(rng):
+    """APB accesses and stream beats presented from the assertion of rst_n to the first cycle after reset.
+
+    Each round resets the block for three cycles from cycle A, so it is in
+    reset from A to A + 4 and leaves it at F = A + 5. The master holds one
+    access whose setup phase is at A + k, for k from -2 to 5, and the source
+    holds a burst head from A + k (from A for k < 0). The access is a read of
+    TIME_LO, which must return t_out of F, a write of MUTE_PATTERN, which
+    shows on the muted lanes from F + 1, or a push, which is late because the
+    command registers were reset. At k = -2 the read is cut in its wait cycle
+    and taken again at F, while the write has completed before the reset,
+    which clears it. A push may wait longer, so it starts at k = -1. The burst is a single
+    beat exactly at the horizon of t_out = 0, so it is dropped only when it is
+    taken at F, ahead of a tone, or the tone itself from its head on, or a
+    tone cut by the reset, whose rest is taken as a new burst with the
+    non-head start time 0. A carrier and an unmute after each reset put the
+    tone on the lanes.
+    """
+    sc = top.Scenario(100)
+    kinds = ("read", "write", "push")
+    rounds = [(kind, k) for kind in kinds for k in range(-1 if kind == "push" else -2, 6)]
+    cycle = 40
+    for index, (kind, k) in enumerate(rounds):
+        variant = index % 3
+        assertion = cycle
+        first = reset_at(sc, assertion, RESET_LENGTH)
+        held_access(sc, kind, assertion + k, index)
+        head = assertion + max(k, 0)
+        tone = slot_after(time_of(first + 140, first), 128)
+
+        # beats held through the reset
+        if variant == 0:
+            sc.burst(head, (1 << 22) + 128, tone_samples(rng, 1, 0.45), held=True)
+            sc.burst(first + 1, tone, tone_samples(rng, 60, 0.45))
+        elif variant == 1:
+            sc.burst(head, tone, tone_samples(rng, 60, 0.45), held=True)
+        else:
+            sc.burst(assertion - 6, tone, tone_samples(rng, 60, 0.45), held=True)
+
+        # carrier, unmute and a check of every outcome
+        sc.next_apb = first + 8
+        sc.write(rg.IRQ_ENABLE, 0x3FF)
+        carrier_on(sc, tone)
+        sc.next_apb = max(sc.next_apb, cycle_of(tone + 16 * 60 + 128, first))
+        for addr in (rg.MUTE_PATTERN, CNT_CMD_LATE, CNT_BURST_DROP, CNT_LATE, CNT_UNDERFLOW,
+                     rg.IRQ_STATUS, rg.STATUS):
+            sc.read(addr)
+        cycle = sc.next_apb + 20
+    sc.cycles = cycle + 20
+    return sc
+
+
+# Latency after a reset in the middle of traffic
+
+def latency_setup(sc, image, first):
+    """Designed bank, carrier, gain and unmute in the timebase that starts at cycle first."""
+    program_bank(sc, 1, image)
+    prepare(sc)
+    base = slot_after(time_of(sc.next_apb, first), 800)
+    sc.push(sq.SWAP, base)
+    sc.push(sq.GAIN, base + 1, 0x5000)
+    sc.push(sq.RETUNE, base + 2, ftw(CARRIER))
+    sc.push(sq.MUTE, base + 3, 0)
+
+
+def tx4_latency_reset(rng):
+    """Latency after the reset at the start and after a second reset that cuts a pulse train.
+
+    When the second reset comes, the sample memory is full with the rest of
+    one pulse and the start of the next, whose burst is still open, and a
+    retune and a gain change are queued. The source gives up the open burst.
+    After the reset the bank is prepared and swapped in again, and three new
+    pulses measure the latency.
+    """
+    image = bank_image(WIDE_BANK_FILE)
+    sc = top.Scenario(100)
+    windows = []
+
+    # after the reset at the start
+    first = 6
+    latency_setup(sc, image, first)
+    start = slot_after(time_of(sc.next_apb, first), 400)
+    beats, end = pulse_train(sc, rng, cycle_of(start, first) - 100, start, 3)
+    windows.append(("reset", first, start - 64, end - start + 128, CARRIER, beats, 58))
+
+    # a second pulse train, cut by the reset in its second pulse
+    start = end + 256
+    pulse_train(sc, rng, cycle_of(start, first) - 100, start, 2)
+    sc.next_apb = max(sc.next_apb, cycle_of(start, first) - 60)
+    sc.push(sq.RETUNE, start + 16 * 200, ftw(CARRIER + 0.001))
+    sc.push(sq.GAIN, start + 16 * 260, 0x4000)
+    middle = cycle_of(start, first) + 150 + 40
+    if sc.next_apb > middle - 10:
+        raise ValueError("pushes reach the second reset")
+    first = reset_at(sc, middle, 3)
+    sc.next_apb = first + 2
+
+    # after the second reset
+    latency_setup(sc, image, first)
+    start = slot_after(time_of(sc.next_apb, first), 400)
+    beats, end = pulse_train(sc, rng, cycle_of(start, first) - 100, start, 3)
+    windows.append(("second_reset", first, start - 64, end - start + 128, CARRIER, beats, 58))
+    sc.next_apb = max(sc.next_apb, cycle_of(end, first) + 20)
+    for addr in (rg.STATUS, rg.IRQ_STATUS, CNT_LATE, CNT_UNDERFLOW):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 100
+    sc.measure = windows
+    return sc
+
+
+# SYNC_ARM set again while a load is in flight
+
+REARM_READS = (rg.CTRL, CNT_SYNC_UNARMED, CNT_SYNC_LOAD, rg.IRQ_STATUS, rg.TIME_LO, rg.TIME_HI)
+
+
+def tx4_sync_rearm(rng):
+    """SYNC_ARM written again right after an armed pulse, and a second pulse 2 to 5 edges later.
+
+    A pulse at edge k + 2 or k + 3 of the armed pulse at k is counted as
+    unarmed, the load at k + 4 stays as it was, and SYNC_ARM stays set, so a
+    later pulse loads without a new write. A pulse at k + 4 or k + 5 loads
+    again, and the later pulse then finds SYNC_ARM clear.
+    """
+    sc = top.Scenario(100)
+    start, _, _ = bring_up(sc, rng, bank_image(), CARRIER, 0x5000, 1)
+    sc.write(rg.IRQ_ENABLE, 0x0C)
+    sc.wait(100)
+    line = Timeline()
+    value = 0x200000
+    for distance in (2, 3, 4, 5):
+        # armed pulse at k, and SYNC_ARM set again in the next access phase
+        sc.write(rg.SYNC_LOAD_LO, value)
+        arm = sc.write(rg.CTRL, 0x1)
+        k = arm.cycle + 12
+        sc.sync(k - 1)
+        sc.write(rg.CTRL, 0x1, cycle=k)
+        sc.read(rg.CTRL, cycle=k + 4)
+        sc.sync(k + distance - 1)
+        line.add(k + 4, value)
+        if distance >= 4:
+            line.add(k + distance + 4, value)
+        sc.next_apb = k + distance + 30
+        for addr in REARM_READS:
+            sc.read(addr)
+        sc.write(rg.IRQ_STATUS, 0x1C)
+
+        # a later pulse without another SYNC_ARM write
+        value += 0x100000
+        sc.write(rg.SYNC_LOAD_LO, value)
+        later = sc.next_apb + 12
+        sc.sync(later - 1)
+        if distance < 4:
+            line.add(later + 4, value)
+        sc.next_apb = later + 30
+        for addr in REARM_READS:
+            sc.read(addr)
+        sc.write(rg.IRQ_STATUS, 0x1C)
+        sc.wait(500)
+        value += 0x100000
+    sc.read(rg.STATUS)
+    sc.cycles = sc.next_apb + 200
+
+    # bursts in every epoch long enough to release samples
+    loads = line.loads[1:]
+    stream(sc, rng, 10, start, loads[0][0], 0.45)
+    cut_stream(sc, loads[0][0])
+    for (load, load_value), (end, _) in zip(loads, loads[1:] + [(sc.cycles, 0)]):
+        if end - load < 100:
+            continue
+        cycle = max(load + 2, sc.beats[-1].earliest + 1)
+        slot = slot_after(time_of(cycle, load, load_value), 100)
+        stream_after(sc, rng, cycle, slot, end, 0.45, load, load_value)
+        cut_stream(sc, end)
+    sc.loads = [load for load, _ in loads]
+    sc.verify = rearm_checks
+    return sc
+
+
+def rearm_checks(sc, model):
+    """The model's loads against the planned ones."""
+    loads = [epoch.first_cycle for epoch in model.epochs if epoch.kind == "load"]
+    if loads != sc.loads:
+        return ["loads at %s, planned at %s" % (loads, sc.loads)]
+    return []
+
+
+# CTRL written in the cycle of a sync pulse
+
+# (access phase of the CTRL write from the pulse, SYNC_ARM before it, data
+# written, PREPARE refused) and SYNC_ARM after the pulse
+ARM_WRITES = ((0, 1, 0x1, False, 1), (-1, 1, 0x1, False, 0), (1, 1, 0x1, False, 1),
+              (0, 0, 0x1, False, 1), (0, 1, 0x0, False, 0), (0, 1, 0x3, True, 0))
+
+
+def tx4_sync_arm_write(rng):
+    """CTRL written from one cycle before to one cycle after a pulse, then a later pulse.
+
+    The pulse sees SYNC_ARM as it was before the write, and from the next
+    cycle on SYNC_ARM holds the written value, also when the armed pulse
+    cleared it. A write refused for PREPARE changes nothing, so the armed
+    pulse clears SYNC_ARM. The later pulse loads only when SYNC_ARM is set.
+    """
+    sc = top.Scenario(100)
+    start, _, _ = bring_up(sc, rng, bank_image(), CARRIER, 0x5000, 1)
+    sc.write(rg.IRQ_ENABLE, 0x0C)
+    sc.wait(100)
+    line = Timeline()
+    value = 0x300000
+    sc.arm_reads = []
+    for offset, before, written, refused, after in ARM_WRITES:
+        if refused:
+            prep = sc.write(rg.CTRL, 0x2)
+
+        # pulse at k, with the CTRL write whose access phase is at k + offset
+        sc.write(rg.SYNC_LOAD_LO, value)
+        arm = sc.write(rg.CTRL, before)
+        k = arm.cycle + 12
+        sc.sync(k - 1)
+        sc.write(rg.CTRL, written, cycle=k - 1 + offset, note="error prepare" if refused else "")
+        if before:
+            line.add(k + 4, value)
+        sc.next_apb = k + 30
+        sc.arm_reads.append((sc.read(rg.CTRL), after))
+        for addr in REARM_READS[1:]:
+            sc.read(addr)
+        sc.write(rg.IRQ_STATUS, 0x1C)
+
+        # a later pulse, armed only by the write
+        value += 0x100000
+        sc.write(rg.SYNC_LOAD_LO, value)
+        later = sc.next_apb + 12
+        sc.sync(later - 1)
+        if after:
+            line.add(later + 4, value)
+        sc.next_apb = later + 30
+        for addr in REARM_READS:
+            sc.read(addr)
+        sc.write(rg.IRQ_STATUS, 0x1C)
+        sc.wait(500)
+        if refused:
+            sc.next_apb = max(sc.next_apb, prep.cycle + top.PREP_CYCLES + 40)
+        value += 0x100000
+    sc.read(rg.STATUS)
+    sc.cycles = sc.next_apb + 200
+
+    # bursts in every epoch long enough to release samples
+    loads = line.loads[1:]
+    stream(sc, rng, 10, start, loads[0][0], 0.45)
+    cut_stream(sc, loads[0][0])
+    for (load, load_value), (end, _) in zip(loads, loads[1:] + [(sc.cycles, 0)]):
+        if end - load < 100:
+            continue
+        cycle = max(load + 2, sc.beats[-1].earliest + 1)
+        slot = slot_after(time_of(cycle, load, load_value), 100)
+        stream_after(sc, rng, cycle, slot, end, 0.45, load, load_value)
+        cut_stream(sc, end)
+    sc.loads = [load for load, _ in loads]
+    sc.verify = arm_write_checks
+    return sc
+
+
+def arm_write_checks(sc, model):
+    """The model's loads and SYNC_ARM after each pulse against the planned ones."""
+    messages = rearm_checks(sc, model)
+    for read, after in sc.arm_reads:
+        if read.rmask & 1 == 0 or read.rdata & 1 != after:
+            messages.append("SYNC_ARM read at cycle %d is %d, planned %d" % (
+                read.cycle, read.rdata & 1, after))
+    return messages
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test", nargs="?")
@@ -1625,6 +2310,9 @@ def main():
                     print("swap at %d is not in the block of an overload restart" % time)
                     failed = True
         print("overload restarts:", len(model.overloads))
+        for message in getattr(scenario, "verify", lambda *_: [])(scenario, model):
+            print(message)
+            failed = True
         if getattr(scenario, "pair_from", None) is not None:
             (out / "pair.txt").write_text("%d\n" % scenario.pair_from)
     print("wrote", args.test)

@@ -111,6 +111,7 @@ come with the machine image, and the Python packages are listed in
 | `make snr-const-rounding` | the loop's block machine in floating point with exact and with rounded constants at the inverse-Chebyshev order-4 point (about 3 minutes, outside CI) |
 | `make snr-const-width` | the block machine with wider constant and state words and with other constant roundings, against the floating-point loop (about 9 minutes, outside CI) |
 | `make timing-loop`, `make synth`, `make synth-osc1` | OpenROAD flow synthesis and slow-corner timing of the loop slice, `hk_tx4` and `hk_osc1` (outside CI, see `doc/timing.rst`) |
+| `make timing-loop-closure`, `make pnr-hk_loop_closure` | synthesis and timing of the four-lane loop closure at one resonator, and its layout up to the global route (outside CI, see `doc/timing.rst`, section "Layout") |
 | `make pnr`, `make pnr-hk_reg` (one target per unit) | OpenROAD flow layouts of the units on ASAP7 at 600 MHz, then a table of their cells, area, slack at both corners, DRC violations and unrouted nets, failing on any miss (outside CI, see `doc/timing.rst`) |
 | `make netlist-sim`, `make netlist-xreset` | the `hk_tx4` netlist of `make synth` with the ASAP7 cells: `tx4_e2e_order2` against the model in Verilator, and the control outputs from unknown flip-flops through reset in Icarus (outside CI, see `doc/timing.rst`, section "Netlist simulation") |
 
@@ -287,12 +288,11 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   that of commits `47de401` and `3e210d1`. Later commits changed the RTL only
   where the logic stays the same (`hk_core`, the engine's pass registers, the
   cause priority), and were not synthesized again.
-* The restart copies bound the fanout per unit section, lane or channel, but
-  not to a small number: the largest copy drives 8,784 loads in the x-term
-  section, and copies in `hk_seq`, `hk_nco` and the loop core drive 567 to
-  1,015 (`doc/units.rst`, section "Restart copies"). Before placement the
-  builds meet with them, and what their buffer trees cost after placement is
-  not known.
+* A sync load now clears only the registers whose contents outlive it, and
+  no restart copy drives more than 446 loads in the generic netlist
+  (`make restart-loads`, `doc/timing.rst`, section "Restart clears at the
+  point of use"). What the copies and their buffer trees cost after placement
+  is known only for the units that were laid out.
 * In a unit run of the slot core (`syn/run_flow.sh hk_lf_slot synth`) the
   `stab_restart` input misses the unit's 500 ps input budget by 18.6 ps. In
   the build it starts at a flop of `hk_stab`, and the path meets.
