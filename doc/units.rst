@@ -218,7 +218,9 @@ Inputs: ``int_i``, ``int_q``, the early retune and gain taps
 The NCO registers the early taps and the lane words and gains of the next
 block, so the mixer and the phase adders start at a flop. A tap that meets a
 restart in the tap cycle can still be high in the registered copy, and that is
-harmless because the restart loads or clears every register the tap reaches.
+harmless. The restart loads the settings the tap reaches, and the phase pair
+stage, which it also reaches and which has no clear, only meets samples that
+the mixer holds at zero after the load.
 
 hk_lf
 -----
