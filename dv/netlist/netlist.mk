@@ -1,34 +1,67 @@
-# Netlist simulation of hk_tx4 with the ASAP7 cells (outside CI)
-NETLIST          ?= $(BUILD)/syn/hk_tx4/results/asap7/hk_tx4/base/1_2_yosys.v
-NETLIST_DIR      := $(BUILD)/netlist
+# Netlist simulation of hk_tx4 or hk_osc1 with the ASAP7 cells (outside CI)
+NETLIST_BUILD    ?= tx4
+
+ifeq ($(NETLIST_BUILD),osc1)
+NETLIST_TOP      := hk_osc1
+NETLIST_TEST     := osc1_tones_n1
+NETLIST_CASES     = $(OSC1_CASES)
+else ifeq ($(NETLIST_BUILD),tx4)
+NETLIST_TOP      := hk_tx4
 NETLIST_TEST     := tx4_e2e_order2
+NETLIST_CASES     = $(TX4_CASES)
+else
+$(error NETLIST_BUILD must be tx4 or osc1, not $(NETLIST_BUILD))
+endif
+
+NETLIST          ?= $(BUILD)/syn/$(NETLIST_TOP)/results/asap7/$(NETLIST_TOP)/base/1_2_yosys.v
+NETLIST_DIR      := $(BUILD)/netlist/$(NETLIST_TOP)
+NETLIST_TB       := tb_$(NETLIST_TOP)
 ASAP7_DIR         = $(FLOW_HOME)/platforms/asap7
 ASAP7_LIBS        = $(wildcard $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)
 ASAP7_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
 
 # Verilator runs the netlist with every cell written out from its Liberty
 # function (netlist_cells.py). Icarus takes the library's own cell models.
-NETLIST_CELLS    := $(NETLIST_DIR)/hk_tx4_cells.v
+NETLIST_CELLS    := $(NETLIST_DIR)/$(NETLIST_TOP)_cells.v
 NETLIST_SIM_SRC   = dv/tb/hk_tb_if.sv dv/tb/hk_tb_pkg.sv $(NETLIST_CELLS) dv/netlist/fakeregfile_128x64.v \
-                    dv/tb/tb_hk_tx4.sv
-NETLIST_IMAGE    := $(NETLIST_DIR)/image/Vtb_hk_tx4
+                    dv/tb/$(NETLIST_TB).sv
+NETLIST_IMAGE    := $(NETLIST_DIR)/image/V$(NETLIST_TB)
 
 # Larger files than the RTL image, because each one loads the precompiled
 # header of all the netlist's nets, and fewer files build about twice as fast
-NETLIST_VFLAGS   := $(TX4_VFLAGS) --output-split 50000 --output-split-cfuncs 2000
+NETLIST_JOBS     ?= 2
+NETLIST_VFLAGS    = $($(NETLIST_TEST)_VFLAGS) --output-split 50000 --output-split-cfuncs 2000 \
+                    --build-jobs $(NETLIST_JOBS)
 
 # Icarus needs about 14 KB per cell to compile the library's models, so the
-# whole netlist would take about 14 GB. The X check runs with the loop core
-# and the x-term section taken from the RTL instead, the two sections of
-# hk_lf that synthesis keeps as modules (hk_lf itself is flattened). An
+# whole TX4 netlist would take about 14 GB. The X check therefore takes the
+# largest sections of the loop filter from the RTL. In TX4 these are the loop
+# core and the x-term section, the two sections of hk_lf that synthesis keeps
+# as modules (hk_lf itself is flattened). In OSC1 it is the slot core. An
 # instance listed here must have the default parameters of its RTL module,
-# because the netlist has no parameters left. The paths are those of the
-# current RTL, where both builds sit in u_core.
+# because the netlist has no parameters left. An empty list runs the whole
+# netlist.
+ifeq ($(NETLIST_BUILD),osc1)
+NETLIST_RTL_PATH ?= hk_osc1.u_core.u_loop.u_lf.g_one.u_slot
+else
 NETLIST_RTL_PATH ?= hk_tx4.u_core.u_loop.u_lf.g_four.u_core hk_tx4.u_core.u_loop.u_lf.g_four.u_xterm
+endif
 NETLIST_RTL_SRC  ?= $(sort $(wildcard rtl/hk_lf*.v)) rtl/hk_copy_reg.v
 NETLIST_PIECE    := $(NETLIST_DIR)/xreset/piece.v
 
-.PHONY: netlist-sim netlist-xreset netlist-platform
+.PHONY: netlist-sim netlist-xreset netlist-platform netlist-force
+
+# The work files are redone when NETLIST or the RTL paths change, since an
+# older netlist file would not be newer than them
+NETLIST_STAMP    := $(NETLIST_DIR)/netlist.txt
+NETLIST_PATHS    := $(NETLIST_DIR)/xreset/paths.txt
+update_stamp = mkdir -p $(dir $(1)) && { echo '$(2)' | cmp -s - $(1) || echo '$(2)' > $(1); }
+
+$(NETLIST_STAMP): netlist-force
+	@$(call update_stamp,$@,$(abspath $(NETLIST)))
+
+$(NETLIST_PATHS): netlist-force
+	@$(call update_stamp,$@,$(abspath $(NETLIST)) $(NETLIST_RTL_PATH))
 
 netlist-platform:
 	@test -d "$(ASAP7_DIR)/verilog/stdcell" || { echo "no ASAP7 platform under FLOW_HOME=$(FLOW_HOME)"; exit 1; }
@@ -37,7 +70,7 @@ $(NETLIST):
 	@echo "no netlist $(NETLIST), run make synth first"
 	@exit 1
 
-$(NETLIST_CELLS): $(NETLIST) dv/netlist/netlist_cells.py | netlist-platform
+$(NETLIST_CELLS): $(NETLIST) $(NETLIST_STAMP) dv/netlist/netlist_cells.py | netlist-platform
 	@mkdir -p $(NETLIST_DIR)
 	$(PYTHON) dv/netlist/netlist_cells.py --netlist $(NETLIST) --out $@.part $(ASAP7_LIBS)
 	mv -f $@.part $@
@@ -47,8 +80,8 @@ $(NETLIST_CELLS): $(NETLIST) dv/netlist/netlist_cells.py | netlist-platform
 $(NETLIST_IMAGE): $(NETLIST_SIM_SRC)
 	@mkdir -p $(NETLIST_DIR)/image
 	/usr/bin/time -v -o $(NETLIST_DIR)/image/time.txt \
-	  $(VERILATOR) $(filter-out $(VFLAGS_COV),$(VFLAGS_SIM)) $(NETLIST_VFLAGS) --top-module tb_hk_tx4 \
-	  --Mdir $(NETLIST_DIR)/image/obj -o ../Vtb_hk_tx4.part $(NETLIST_SIM_SRC) \
+	  $(VERILATOR) $(filter-out $(VFLAGS_COV),$(VFLAGS_SIM)) $(NETLIST_VFLAGS) --top-module $(NETLIST_TB) \
+	  --Mdir $(NETLIST_DIR)/image/obj -o ../V$(NETLIST_TB).part $(NETLIST_SIM_SRC) \
 	  > $(NETLIST_DIR)/image/build.log 2>&1 || { tail -40 $(NETLIST_DIR)/image/build.log; exit 1; }
 	mv -f $@.part $@
 	@grep -E "Elapsed|Maximum resident" $(NETLIST_DIR)/image/time.txt
@@ -57,21 +90,22 @@ $(NETLIST_IMAGE): $(NETLIST_SIM_SRC)
 netlist-sim: $(NETLIST_IMAGE)
 	@mkdir -p $(NETLIST_DIR)/$(NETLIST_TEST)
 	@cd $(NETLIST_DIR)/$(NETLIST_TEST) && \
-	  $(PYTHON) $(TX4_CASES) $(NETLIST_TEST) --seed $(lastword $($(NETLIST_TEST)_PRE)) > pre.log 2>&1 && \
+	  $(PYTHON) $(NETLIST_CASES) $(NETLIST_TEST) --seed $(lastword $($(NETLIST_TEST)_PRE)) > pre.log 2>&1 && \
 	  /usr/bin/time -v -o time.txt $(abspath $(NETLIST_IMAGE)) $(SIM_PLUS) $($(NETLIST_TEST)_ARGS) > run.log 2>&1; \
 	  rc=$$?; tail -5 run.log; grep -E "Elapsed|Maximum resident" time.txt; \
 	  grep -q "TEST PASSED" run.log && [ $$rc -eq 0 ]
 
-$(NETLIST_PIECE): $(NETLIST) dv/netlist/netlist_piece.py
+$(NETLIST_PIECE): $(NETLIST) $(NETLIST_PATHS) dv/netlist/netlist_piece.py
 	@mkdir -p $(dir $@)
 	$(PYTHON) dv/netlist/netlist_piece.py --netlist $(NETLIST) $(addprefix --path ,$(NETLIST_RTL_PATH)) --out $@.part
 	mv -f $@.part $@
 
 netlist-xreset: $(NETLIST_PIECE) | netlist-platform
 	@cd $(NETLIST_DIR)/xreset && \
-	  /usr/bin/time -v -o compile_time.txt iverilog -g2012 -I$(CURDIR)/$(RTL_INC) -s tb_hk_tx4_xreset -o xreset.vvp \
-	    $(CURDIR)/dv/netlist/tb_hk_tx4_xreset.v piece.v $(CURDIR)/dv/netlist/fakeregfile_128x64.v \
-	    $(addprefix $(CURDIR)/,$(NETLIST_RTL_SRC)) $(ASAP7_CELL_MODELS) > compile.log 2>&1 || { tail -20 compile.log; exit 1; }
+	  /usr/bin/time -v -o compile_time.txt iverilog -g2012 -I$(CURDIR)/$(RTL_INC) -s $(NETLIST_TB)_xreset -o xreset.vvp \
+	    $(CURDIR)/dv/netlist/$(NETLIST_TB)_xreset.v piece.v $(CURDIR)/dv/netlist/fakeregfile_128x64.v \
+	    $(addprefix $(CURDIR)/,$(if $(NETLIST_RTL_PATH),$(NETLIST_RTL_SRC))) $(ASAP7_CELL_MODELS) \
+	    > compile.log 2>&1 || { tail -20 compile.log; exit 1; }
 	@cd $(NETLIST_DIR)/xreset && \
 	  /usr/bin/time -v -o run_time.txt vvp -n xreset.vvp > run.log 2>&1; rc=$$?; \
 	  tail -5 run.log; grep -E "Elapsed|Maximum resident" compile_time.txt run_time.txt; \

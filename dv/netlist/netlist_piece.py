@@ -11,8 +11,9 @@ CELL = re.compile(r"^\s+\S+_ASAP7_75t_R\s")
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True)
-    parser.add_argument("--path", required=True, action="append",
-                        help="instance path, for example hk_tx4.u_loop.u_lf, once per instance")
+    parser.add_argument("--path", action="append", default=[],
+                        help="instance path, for example hk_tx4.u_loop.u_lf, once per instance "
+                        "(none copies the whole netlist)")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
@@ -23,7 +24,8 @@ def main():
         path = name.split("$", 1)[1]
         return any(path == top or path.startswith(top + ".") for top in args.path)
 
-    paths = "|".join(re.escape(path) for path in args.path)
+    # An empty pattern would match every kept module, so no paths match nothing
+    paths = "|".join(re.escape(path) for path in args.path) or "(?!)"
     instance = re.compile(r"^(\s+)\\(\w+)\$(" + paths + r")(\s)")
 
     kept_cells = 0
@@ -65,7 +67,7 @@ def main():
     if swapped != len(args.path) or dropped_modules < len(args.path):
         sys.exit(f"{' '.join(args.path)}: {swapped} instances and {dropped_modules} modules "
                  "found, expected each instance and its modules")
-    print(f"{' '.join(args.path)} taken from the RTL: {dropped_modules} netlist modules with "
+    print(f"{' '.join(args.path) or 'nothing'} taken from the RTL: {dropped_modules} netlist modules with "
           f"{dropped_cells} cells left out, {kept_cells} cells kept")
 
 
