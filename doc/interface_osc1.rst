@@ -547,8 +547,8 @@ and clears ``READY``.
    * - 0x004
      - ``BUILD``
      - RO
-     - 0x00010101
-     - [7:0] lanes (1), [15:8] build (1 OSC1), [31:16] version
+     - 0x01000101
+     - [7:0] lanes (1), [15:8] build (1 OSC1), [23:16] minor and [31:24] major release number (release 1.0)
    * - 0x0B4
      - ``CNT_OSC_SLOT``
      - RO

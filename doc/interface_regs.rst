@@ -32,8 +32,8 @@ write-only, W1S write one to start (reads zero).
    * - 0x004
      - ``BUILD``
      - RO
-     - 0x00010004
-     - [7:0] lanes (4), [15:8] build (0 TX4, 1 OSC1), [31:16] version
+     - 0x01000004
+     - [7:0] lanes (4), [15:8] build (0 TX4, 1 OSC1), [23:16] minor and [31:24] major release number (release 1.0)
    * - 0x008
      - ``CTRL``
      - RW

@@ -75,8 +75,8 @@
 
 /* Constant and reset values */
 #define HK_ID_VALUE           0x484B4453u
-#define HK_BUILD_VALUE        0x00010004u
-#define HK_BUILD_OSC1_VALUE   0x00010101u
+#define HK_BUILD_VALUE        0x01000004u
+#define HK_BUILD_OSC1_VALUE   0x01000101u
 #define HK_OSC_SLOTS_RESET    0x00000001u
 #define HK_DITHER_SEED_RESET  0x00000001u
 #define HK_MUTE_PATTERN_RESET 0x00000005u
@@ -88,10 +88,16 @@
 #define HK_BUILD_LANES_MASK    0x000000FFu
 #define HK_BUILD_TYPE_SHIFT    8u
 #define HK_BUILD_TYPE_MASK     0x0000FF00u
-#define HK_BUILD_VERSION_SHIFT 16u
-#define HK_BUILD_VERSION_MASK  0xFFFF0000u
+#define HK_BUILD_MINOR_SHIFT   16u
+#define HK_BUILD_MINOR_MASK    0x00FF0000u
+#define HK_BUILD_MAJOR_SHIFT   24u
+#define HK_BUILD_MAJOR_MASK    0xFF000000u
 #define HK_BUILD_TYPE_TX4      0u
 #define HK_BUILD_TYPE_OSC1     1u
+
+/* Release of this block, as in BUILD */
+#define HK_RELEASE_MAJOR       1u
+#define HK_RELEASE_MINOR       0u
 
 /* CTRL fields */
 #define HK_CTRL_SYNC_ARM       (1u << 0)

@@ -1,7 +1,7 @@
 """Register map behaviour as seen at APB."""
 
 ID_VALUE = 0x484B4453
-BUILD_VALUE = 0x00010004
+BUILD_VALUE = 0x01000004
 MASK32 = 0xFFFFFFFF
 
 ID, BUILD = 0x000, 0x004

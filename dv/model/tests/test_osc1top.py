@@ -74,7 +74,7 @@ def test_build_and_oscillator_rows_after_reset():
     regs = ot.Registers()
     view = {"t_out": 0, "swap_pending": 0, "level": 0, "muted": 1, "running": 0,
             "pending": 0, "cycle": 0}
-    assert regs.read(rg.BUILD, view) == (0x00010101, False)
+    assert regs.read(rg.BUILD, view) == (0x01000101, False)
     assert regs.read(ot.OSC_SLOTS, view) == (1, False)
     assert regs.read(ot.OSC_STATUS, view) == (0, False)
     assert regs.read(ot.CNT_OSC_SLOT, view) == (0, False)

@@ -9,7 +9,7 @@ module tb_hk_reg;
 
   localparam bit OSC1 = BUILD_TYPE == HK_BUILD_OSC1;
   localparam int NCNT = OSC1 ? HK_CNT_NUM_OSC1 : HK_CNT_NUM;
-  localparam bit [31:0] BUILD_WORD = OSC1 ? 32'h00010101 : 32'h00010004;
+  localparam bit [31:0] BUILD_WORD = OSC1 ? 32'h01000101 : 32'h01000004;
   localparam int MAX_CYCLES = 200_000;
   localparam int PERIOD = 10;
 

@@ -86,7 +86,7 @@ top level, the loop testbenches and the timing slice all use it.
   starts on their exact sample, restarts that reload the initial conditions
   of every running slot, one constant set per slot from the expansion engine,
   the one-lane `hk_lf`, `hk_qz`, `hk_stab`, `hk_out` and `hk_obs`, and
-  `hk_reg` in its OSC1 map (`BUILD` 0x00010101, the oscillator registers at
+  `hk_reg` in its OSC1 map (`BUILD` 0x01000101, the oscillator registers at
   0x300 to 0x3FC, `CNT_OSC_SLOT`), with the OSC1 rows in `sw/hk_regs.h`. The
   floating-point and bit-exact models cover the oscillators, the slots, the
   restart rules and the linear prediction of the oscillator noise.
