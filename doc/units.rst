@@ -673,10 +673,10 @@ that the reduced sets hold. For example, at RES = 1 an order-6 bank runs as
 the order-2 loop of ``KC0``, ``KC1``, ``D0``, ``A0``, ``B0`` and scale 0. The
 loop model does the same with its ``resonators`` argument.
 
-Both expansion engines keep four resonators at every RES. At one lane the
-slot engine still writes the oscillator columns at 8 and 9, so the F and R
-words of a reduced slot set move them down to 2 RES and 2 RES + 1
-(``COL_SPLIT`` and ``COL_JUMP`` of ``hk_lf_eng_words``).
+At one lane the slot engine also keeps four resonators and still writes the
+oscillator columns at 8 and 9, so the F and R words of a reduced slot set
+move them down to 2 RES and 2 RES + 1 (``COL_SPLIT`` and ``COL_JUMP`` of
+``hk_lf_eng_words``).
 
 OSC1
 ----
@@ -698,7 +698,7 @@ of the retune tap of ``hk_seq`` have no reader, the ingress inputs of
   ``osc_bank_write`` clears ``READY`` like a bank write. ``CNT_OSC_SLOT`` counts
   ``osc_rej_slot`` and raises ``IRQ.CMD_REJECT``. ``CNT_CMD_FLUSH`` counts
   ``osc_flush`` on top of ``seq_flush_inc``, and ``osc_flush`` also raises
-  ``IRQ.SYNC_FLUSH``. ``BUILD`` reads 0x00010101.
+  ``IRQ.SYNC_FLUSH``. ``BUILD`` reads 0x01000101.
   For ``hk_osc`` it drives ``reg_active`` (``STATUS.ACTIVE``) and
   ``reg_prep_busy`` (``STATUS.PREP_BUSY``). In TX4 the ``osc_*`` inputs are
   tied low and ignored, 0x300 to 0x3FC and 0x0B4 complete with PSLVERR, and
