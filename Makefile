@@ -119,11 +119,13 @@ coverage:
 	  --known-misses dv/coverage_known_misses.txt --min-line $(COV_MIN) --min-branch $(COV_MIN) \
 	  $(TESTS)
 
-# Both builds are checked whole, and the OSC1 build is checked even when TX4 fails
+# Both builds are checked whole, and the OSC1 build is checked even when TX4 fails.
+# Every Verilog file of the tree must be as Verible formats it.
 lint:
 	@status=0; \
 	$(PYTHON) dv/scripts/lint.py --filelist $(TX4_F) --top $(TX4_TOP) --include $(RTL_INC) --build $(BUILD)/lint || status=1; \
 	$(PYTHON) dv/scripts/lint.py --filelist $(OSC1_F) --top $(OSC1_TOP) --include $(RTL_INC) --build $(BUILD)/lint_osc1 || status=1; \
+	$(PYTHON) dv/scripts/format_check.py || status=1; \
 	exit $$status
 
 elab:
@@ -173,8 +175,10 @@ LOOP_CLOSURE_F := syn/hk_loop_closure.f
 timing-loop-closure:
 	syn/run_flow.sh hk_loop_closure synth $(abspath $(shell grep -v '^#' $(LOOP_CLOSURE_F)))
 
+LOOP_CLOSURE_STAGE ?= grt
+
 pnr-hk_loop_closure:
-	syn/run_layout.sh hk_loop_closure $(LOOP_CLOSURE_F) grt
+	syn/run_layout.sh hk_loop_closure $(LOOP_CLOSURE_F) $(LOOP_CLOSURE_STAGE)
 
 # Restart copy loads and synchronous clears of every unit, generic netlist
 restart-loads:

@@ -152,7 +152,8 @@ module tb_hk_lf_cset;
       end
       u_host.check_mask(number, target, expect_mask);
       if (lf_prep_cause !== expect_cause[HK_PREP_CAUSE_W-1:0])
-        u_host.fail($sformatf("case %0d cause %0d, expected %0d", number, lf_prep_cause, expect_cause));
+        u_host.fail($sformatf(
+                    "case %0d cause %0d, expected %0d", number, lf_prep_cause, expect_cause));
 
       // Other set untouched
       for (int index = 0; index < WORDS; index++) begin

@@ -99,7 +99,7 @@ come with the machine image, and the Python packages are listed in
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each build, `hk_tx4` from `rtl/hk_tx4.f` and `hk_osc1` from `rtl/hk_osc1.f`, waivers with reasons in `rtl/lint_waivers.vlt` |
+| `make lint` | Verilator `-Wall` and slang on each build, `hk_tx4` from `rtl/hk_tx4.f` and `hk_osc1` from `rtl/hk_osc1.f`, waivers with reasons in `rtl/lint_waivers.vlt`, and `verible-verilog-format --verify` on every Verilog and SystemVerilog file of the tree |
 | `make test` | every unit and top-level test and the Python model tests, ending with a line `N passed, N failed` |
 | `make coverage` | line and branch coverage of the RTL of both builds and the cover points of the checkers, merged from the data that every Verilator test leaves (tests without data are run first). Fails below 90 % of lines or of branches and on a missed cover point that is not a known miss (`doc/verification.rst`, section "Coverage") |
 | `make elab` | Yosys reads each build (`hk_tx4` and `hk_osc1`) and fails on latches, combinational loops, undriven or multiply driven nets |
