@@ -34,7 +34,7 @@ separate review round. They are kept here in the same form.
      - Three-digit ``K = -2cos(w)`` cannot place resonator zeros: near 1.618 only 1.5625, 1.625 and 1.6875 exist (zeros at 0.393, 0.401, 0.410), so the spread zeros of the inverse-Chebyshev (0.4) and elliptic (0.1) points collapse and in-band noise rises about 15 dB.
      - breaks the SNR target
      - ``K_i = K_c + D_i`` with the center as the sum of two three-digit words and one offset word per resonator. The floating-point model and the linear prediction use the quantized bank.
-     - ``py:dv/model/tests/test_coef.py``: realized zeros of the inverse-Chebyshev 0.4 and elliptic 0.1 banks at orders 4, 6 and 8 within 0.0005 of the design (largest difference 4e-5). SNR at both points in ``snr_points``
+     - ``py:dv/model/tests/test_coef.py``: realized zeros of the inverse-Chebyshev 0.4 and elliptic 0.1 banks at orders 4, 6 and 8 within 0.0005 of the design (largest difference 4e-5). SNR at both points in ``snr_points``, at orders 4 and 8 for the inverse-Chebyshev point, whose order-6 bank is refused (row R3)
    * - R3
      - The inverse-Chebyshev point (0.4, 0.01, 80 dB) is reported unstable at order 6 and at order 8 for two and four paths (*Time-interleaved variable bandpass sigma-delta modulators*, Table 8), so the 1 dB target may be undefined there.
      - target may be unmeasurable
@@ -74,7 +74,7 @@ separate review round. They are kept here in the same form.
      - hk_lf is about 2.5 times the first estimate, and a reduced-order layout would not contain the real critical loop.
      - misses the layout budget
      - Re-estimated at about 250,000 cells. Layout unit by unit, with a timing slice of hk_lf, hk_qz and hk_stab at full order 8.
-     - ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``: 714,961 cells and +134.5 ps of setup slack at the slow corner before placement, with every loop path at +182.6 ps or more (747,115 cells and -1054.4 ps before the loop timing changes), so the clock is met before placement and the cell budget is missed (see *Synthesis and timing*). Missing: the loop has not been laid out, so its margin after placement is not known. Only ``hk_reg``, ``hk_time``, ``hk_out``, ``hk_osc`` and ``hk_ing`` have layouts (``make pnr``)
+     - ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``: 714,961 cells and +134.5 ps of setup slack at the slow corner before placement, with every loop path at +182.6 ps or more (747,115 cells and -1054.4 ps before the loop timing changes), so the clock is met before placement and the cell budget is missed (see *Synthesis and timing*). ``NUM_CORES=1 make timing-loop-closure``: the four-lane closure at one resonator and full word widths before placement, every loop path group at +230.6 ps or more. Missing: the loop has not been laid out, so its margin after placement is not known, and the layout of the closure (``make pnr-hk_loop_closure``) stops after the global route with no recorded result. Only ``hk_int``, ``hk_reg``, ``hk_time``, ``hk_out``, ``hk_osc`` and ``hk_ing`` have layouts (``make pnr-hk_int`` and the other unit targets of ``make pnr``). ``hk_seq`` has not been laid out, and ``hk_nco``, ``hk_obs`` and the whole builds are too large to lay out here
    * - R11
      - Spacing was per unit, so a retune and a gain change on one sample were refused. Order and spacing looked only at queued entries.
      - wrong result in a common case
@@ -84,12 +84,12 @@ separate review round. They are kept here in the same form.
      - Floor truncation repeated every block leaves a bias in the block domain, which becomes tones at multiples of a quarter of the output rate, in band for a center of 0.25.
      - costs SNR at one center
      - Rounding with a half-LSB constant on every rounded word.
-     - ``snr_quarter`` (Butterworth order 6 at center 0.25, with and without dither, no tone at multiples of a quarter of the output rate)
+     - ``snr_quarter`` (Butterworth order 6 at center 0.25, with and without dither, the fs/4 spur at most 10 dB over the in-band floor, SNR within 1 dB of the floating-point model). DC and fs/2 lie out of band and are only reported, with no limit
    * - C1
      - With two interleaved state chains, the difference between the chains is not reached by any decision, and A's eigenvalues lie on the unit circle, so rounding errors between the chains grow without limit (as n^3 at order 8 with four equal resonators) until the loop overloads at any input.
      - breaks the SNR target at high order
      - Only the even-block state chain is kept. The base values of blocks m+2 and m+3 are both computed from S(m), with R_4 to R_7 and h up to h_14.
-     - ``loop_random_1``, ``loop_random_2`` and ``lf_core_o8`` (order 8 bit-exact over thousands of cycles), ``snr_points`` (orders 4 to 8 with no overload restart at the test amplitudes)
+     - ``loop_random_1``, ``loop_random_2`` and ``lf_core_o8`` (order 8 bit-exact over thousands of cycles), ``snr_points`` (orders 4 to 8, with one overload restart in all its runs, at the inverse-Chebyshev point of order 4 at -10 dBFS, in the RTL and the bit-exact model alike, see the known issues)
    * - C2
      - After a sync to an earlier time the last accepted times stay, so every new command is refused as out of order, and two chips with different histories diverge.
      - breaks target 1

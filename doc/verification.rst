@@ -56,6 +56,8 @@ How a row is checked
      - a measured figure against its limit
    * - A
      - a concurrent assertion in a bound checker
+   * - S
+     - a tool run outside the testbench (lint, elaboration, coverage, mutants, synthesis, layout, netlist) with its own pass rule
 
 Note that the model compares the reads of ``CTRL``, ``STATUS``,
 ``IRQ_STATUS`` and the counters only in the bits that are stable for three
@@ -72,7 +74,8 @@ The cover points name what a coverage run must see at least once. Ids
 starting with T, I, C and RS are the customer's targets, invariants, corner
 cases and reset rules. C6 and C7 are corner cases that the specification adds
 to the customer's five. V rows are the other rules of the customer's
-verification and sign-off text, M rows are the "Requests that meet" tables of
+verification and sign-off text, P rows are the methods that the requirements
+take from the reference documents, M rows are the "Requests that meet" tables of
 *Hakodate-DSM interface specification* (sections "Registers" and "OSC1
 build") and its table of events during a measurement, and F rows are the
 features of each unit as the requirements list them. The tests and runs of
@@ -99,9 +102,9 @@ each design review finding are named in the last column of *Design review*.
      - each of retune, gain, swap, mute and dither on each lane (20 points). Retune with phase reset. Two types on one sample. An OSC1 start on each slot, with ``OSC_STATUS`` read in the cycle of its sample
    * - T3
      - Hann-windowed in-band SNR within 1 dB of the floating-point model at the test points, orders 4 to 8
-     - ``snr_points`` (known failure at inverse Chebyshev order 4, -10 dBFS), ``make loop-snr``
+     - ``snr_points`` (known failure at inverse Chebyshev order 4, -10 dBFS), ``make snr-points-long`` (eight tone phases, outside CI), ``make loop-snr`` (floating-point model only). No test at the inverse-Chebyshev point of order 6, which is unstable and whose bank is refused at preparation (cause 6)
      - M
-     - each family at each order of the test points, the peak-SNR level of each. Measured on ``hk_loop`` only, see Gaps
+     - each family at each order of the test points, at the peak-SNR level of each and 10 dB below. Measured on ``hk_loop`` only, see Gaps
    * - T4
      - output equal to the model again within 64 samples of an overload
      - ``snr_recovery``, ``loop_recovery``, ``tx4_overload_fullscale``, ``loop_overload``, ``osc1_overload_tone``
@@ -149,9 +152,9 @@ each design review finding are named in the last column of *Design review*.
      - load with a command queued, staged and in flight, with a swap pending. Loads from 4 cycles apart to past the longest pipeline, each with a command at a rotating distance, and an overload flag in the two cycles before a load cycle, which is not counted
    * - C6
      - times compare by their difference modulo 2^64 across the wrap of the timebase, in the command checks, the execution rule, the ingress horizon and late rules and the dither origin
-     - ``tx4_wrap``, ``seq_wrap``, ``ing_*_wrap``, ``osc_wrap``, ``py:dv/model/tests/test_top_model.py``
+     - ``tx4_wrap``, ``seq_wrap``, ``seq_wrap_p1``, ``ing_*_wrap``, ``osc_wrap``, ``osc1_start_slots``, ``py:dv/model/tests/test_top_model.py``, ``py:dv/model/tests/test_osc1top.py``
      - B, R
-     - a push made before the wrap for a time after it, exactly 128 ahead, a push made after the wrap for a time before it (late), order and spacing refusals across the wrap, a swap, a retune with phase reset, a gain change and an unmute applied after the wrap from pushes made before it, a burst across the wrap whose slots underflow on both sides, late samples on both sides, a start after the wrap beyond the horizon, dither on across the wrap
+     - a push made before the wrap for a time after it, exactly 128 ahead, a push made after the wrap for a time before it (late), order and spacing refusals across the wrap, a swap, a retune with phase reset, a gain change and an unmute applied after the wrap from pushes made before it, a burst across the wrap whose slots underflow on both sides, late samples on both sides, a start after the wrap beyond the horizon, dither on across the wrap, OSC1 starts on every slot after a load 240 samples before the wrap at N = 3. A command time from 2^63 to 2^63 + 127 samples after ``t_out`` has no outcome in the specification, so no test writes one
    * - C7
      - preparation refuses a bank with ``SG > THR`` (cause 6), and ``STATUS.PREP_CAUSE`` names the first error condition
      - ``tx4_bank_refuse``, ``osc1_bank_refuse``, ``tx4_center_edges``, ``tx4_swap_overload``, ``tx4_swap_overload_lanes``, ``eng_refuse``, ``eng_causes``, ``eng_edge_causes``, ``eng1_slot_causes``, ``eng_edge_banks``, ``eng_format``, ``loop_random_2``, ``loop_overload``, ``py:dv/model/tests/test_coef_edges.py``, ``py:dv/model/tests/test_loop.py``
@@ -197,6 +200,61 @@ each design review finding are named in the last column of *Design review*.
      - every Verilator image (``--x-initial unique``, ``--x-assign unique``, run with ``+verilator+rand+reset+2``), ``make netlist-xreset`` (in part, see *Synthesis and timing*)
      - B
      - \-
+   * - V6
+     - directed and random tests on fixed seeds
+     - the directed tests of the rows above, and the random tests ``seq_random_1``, ``seq_random_2``, ``seq_random_1_p1``, ``seq_random_2_p1``, ``ing_random_a``, ``ing_random_b``, ``ing_random_wrap``, ``int_random``, ``nco_random``, ``qz_random_s1``, ``qz_random_s2``, ``loop_random_1``, ``loop_random_2``, ``loop1_random_1`` to ``loop1_random_6``, ``loop1_random_slots_1``, ``loop1_random_slots_2``, ``eng_cset_seed3``, ``eng_cset_seed8``, ``eng_cset_seed21``, ``obs_random_1``, ``obs_random_2``, ``osc_random``, ``out_random``, ``out_random_p1``, ``reg_random``, ``reg_osc1_random``, ``time_random``, ``time_random_p1``, ``osc1_random_1``, ``osc1_random_2``
+     - B, R
+     - the seed of each test is fixed in its line of the test list, and ``SEED`` (1 unless set) seeds the random initial state
+   * - V7
+     - a bit-exact fixed-point model and a floating-point model in Python, SciPy for the NTF designs and the spectra, expected values from a model or an independent implementation
+     - ``py:dv/model/tests/test_loop.py`` (the block machine against the floating-point loop, the engine against matrix powers), ``py:dv/model/tests/test_coef.py`` (the designs against the SciPy NTF), ``py:dv/model/tests/test_top_model.py``, ``py:dv/model/tests/test_obs.py``, ``py:dv/model/tests/test_osc.py``, ``py:dv/model/tests/test_osc1top.py``, ``py:dv/unit/eng/test_eng_ref.py`` (the independent engine of ``eng_ref.py`` against the model's), ``py:dv/unit/snr/test_snr_run.py``
+     - M
+     - \-
+   * - V8
+     - lint with Verilator ``-Wall`` and slang on each build, every waiver with a reason
+     - ``make lint`` (waivers in ``rtl/lint_waivers.vlt``). No target checks the Verible formatting of the RTL
+     - S
+     - \-
+   * - V9
+     - Yosys finds no unintended latch, combinational loop, undriven or multiply driven net
+     - ``make elab`` on ``hk_tx4`` and ``hk_osc1``
+     - S
+     - \-
+   * - V10
+     - 90 % of the RTL's lines and branches, every exclusion with a reason, and the test plan's cover points
+     - ``make coverage`` (exclusions in ``dv/coverage_exclusions.txt``, see section "Coverage")
+     - S
+     - the cover points of section "Coverage"
+   * - V11
+     - one-line RTL faults, each caught by its test, proved equivalent or one of at most two waivers
+     - ``make mutants``, ``make mutants-ci`` (rows in ``dv/mutants.tsv``, proofs in ``dv/mutants_equivalent.txt``, waivers in ``dv/mutants_waived.txt``)
+     - S
+     - \-
+   * - V12
+     - 600 MHz on ASAP7: the full design synthesized and timed, and each block laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners
+     - ``make synth`` and ``make synth-osc1`` (met before placement with the synchronized reset left out of timing), ``make timing-loop`` and ``make timing-loop-closure`` (before placement), ``make pnr-hk_int``, ``make pnr-hk_reg``, ``make pnr-hk_ing``, ``make pnr-hk_time``, ``make pnr-hk_out``, ``make pnr-hk_osc``. No layout run for ``hk_seq`` (a unit of ``make pnr`` that has not been run), ``hk_nco``, ``hk_obs``, the loop or either whole build, and the layout of the loop closure (``make pnr-hk_loop_closure``) stops after the global route with no recorded result, so their slack after routing is not known
+     - S
+     - *Synthesis and timing*, sections "Layout" and "What was not laid out"
+   * - V13
+     - the synthesized netlist passes one top-level test, and started from X in Icarus it leaves reset with every control output known
+     - ``make netlist-xreset`` (passed on the ``hk_tx4`` netlist with the loop core and the x-term section taken from the RTL). No result for ``make netlist-sim`` (``tx4_e2e_order2`` on the netlist), whose Verilator build was stopped for memory on the shared machine, and none for either target with ``NETLIST_BUILD=osc1``
+     - S, B
+     - \-
+   * - V14
+     - handshakes, FIFOs and invariants carry concurrent assertions in bound checkers
+     - the checkers of ``dv/checkers``, bound in every top-level image and in the unit images of their units, among them the AXI4-Stream and sample memory assertions of the ``hk_ing`` checker, the APB assertions of the ``hk_reg`` checker and the queue assertions of the ``hk_seq`` checker. The ``snr_*`` images are built without them
+     - A
+     - \-
+   * - P1
+     - the NTF families (Butterworth, Chebyshev, inverse Chebyshev, elliptic), the chain of resonators with local feedback in the unity-STF structure realized four lanes at a time, three-digit coefficient words and state scales from the observed maxima
+     - ``py:dv/model/tests/test_coef.py`` (each family against the SciPy NTF, realized zeros, scaling keeps the response), ``py:dv/model/tests/test_loop.py``, ``py:dv/unit/eng/test_eng_ref.py``, ``eng_cset_seed3``, ``eng_cset_seed8``, ``eng_cset_seed21``, ``loop_random_1``, ``loop_random_2``, ``snr_points``
+     - B, M
+     - as F7
+   * - P2
+     - quantization tones, and dither against them
+     - ``snr_shape`` (each stable test point with and without dither, printing for the floating-point run the share of the quantization error in the carrier harmonics and its in-band density), ``snr_quarter`` (the fs/4 spur at most 10 dB over the in-band floor, with and without dither), ``qz_random_s1``, ``qz_random_s2``, ``tx4_meet_cycle`` (dither bits). No test sets a limit on the tones at the carrier harmonics, so what dither does to them is reported and not checked
+     - M, B
+     - dither levels 0 to 11, reseed at a load
    * - M1
      - push and the head leaving the queue in one cycle
      - ``seq_full``, ``tx4_meet_cycle``
@@ -204,7 +262,7 @@ each design review finding are named in the last column of *Design review*.
      - push to a full queue as the head leaves (refused), push to a queue that is not full as the head leaves
    * - M2
      - ``PREPARE`` and a swap at the command stage cannot meet
-     - ``tx4_apb_errors``, ``reg_bank``
+     - ``tx4_apb_errors``, ``reg_refused``, ``reg_bank``, ``osc1_apb_regs``
      - R
      - ``PREPARE`` refused while a swap is pending
    * - M3
@@ -328,8 +386,8 @@ each design review finding are named in the last column of *Design review*.
      - B, M
      - phase-continuous hop, phase-reset hop, gain change, retune undone by a load
    * - F7
-     - ``hk_lf``: loop state of orders 2, 4, 6 and 8 in each family, three-digit words, carry-save state, scale per resonator, preparation of the constant sets
-     - ``loop_basic``, ``loop_swap_lanes``, ``loop_random_1``, ``loop_random_2``, ``lf_core_*``, ``eng_*``, ``tx4_e2e_order2`` to ``tx4_e2e_order8``, ``snr_points``, ``snr_quarter``, the load assertions of the ``hk_lf_core`` and ``hk_lf`` checkers
+     - ``hk_lf``: loop state of orders 2, 4, 6 and 8 in each family, selected at run time by a bank swap, three-digit words, carry-save state, scale per resonator, preparation of the constant sets
+     - ``loop_basic``, ``loop_swap_lanes``, ``loop_random_1``, ``loop_random_2``, ``lf_core_*``, ``eng_*``, ``tx4_e2e_order2`` to ``tx4_e2e_order8``, ``tx4_latency_swap``, ``snr_points``, ``snr_quarter``, ``py:dv/model/tests/test_coef.py``, the load assertions of the ``hk_lf_core`` and ``hk_lf`` checkers, and ``a_prep_time`` of the ``hk_lf_cset`` checker (preparation within 4096 cycles)
      - B, M, A
      - orders 2, 4, 6 and 8, each family, swap to another order and family, carry-save halves of opposite sign, each reachable preparation cause
    * - F8
@@ -354,7 +412,7 @@ each design review finding are named in the last column of *Design review*.
      - mute and unmute on each lane, pattern change while muted, the 12 samples after a load, marker period change
    * - F12
      - ``hk_osc`` (OSC1): slots, starts and stops on their sample, the decision-selected ``k0`` and the second loop ``k1``, tones
-     - ``osc1_*`` (27 tests), ``osc_*`` (8 tests), ``loop1_*`` (18 tests), ``eng1_slot_sets``, ``eng1_slot_extremes``, ``eng1_slot_errors``, ``eng1_slot_causes``, ``reg_osc1_*``
+     - ``osc1_*`` (27 tests), ``osc_*`` (8 tests), ``loop1_*`` (19 tests), ``eng1_slot_sets``, ``eng1_slot_extremes``, ``eng1_slot_errors``, ``eng1_slot_causes``, ``reg_osc1_*``
      - B, R, M
      - start on each slot for N = 1 to 3, off-slot start, stop of a stopped slot, ``OSC_SLOTS`` write rules, tone frequency, amplitude and phase. Nonzero ``k0`` of both signs up to 5e-5 at orders 4 and 6, across a swap and a stop and start of one slot (``osc1_k0``)
 
@@ -542,6 +600,17 @@ the first reset (``tx4_latency_reset``), and the overload bursts of
 * Target 3 is measured on ``hk_loop`` with its input from a file. At the top
   the front end is covered by the bit-exact tests and by its own error figure,
   and no SNR is taken from the bitstream of ``hk_tx4``.
+* Target 3 has no test at the inverse-Chebyshev point of order 6. Its loop is
+  unstable and preparation refuses its bank, so there is no SNR to compare.
+* Quantization tones at the carrier harmonics are only reported, by
+  ``snr_shape`` for the floating-point run with and without dither. No test
+  sets a limit on them (row P2).
+* No layout has been run for ``hk_seq``, ``hk_nco``, ``hk_obs``, the loop or
+  either whole build, and the loop closure has no recorded result after its
+  global route, so their slack after routing is unknown (row V12).
+* The synthesized netlist has not passed a top-level test. ``make
+  netlist-sim`` has no result, and neither target has a recorded run on the
+  OSC1 netlist (row V13).
 * ``OBSc_POWER_LO`` read in the cycle that ends a measurement is checked only
   at unit level.
 * That no state register wraps (I2) rests on assertions in simulation. The
