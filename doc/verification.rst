@@ -211,8 +211,8 @@ each design review finding are named in the last column of *Design review*.
      - M
      - \-
    * - V8
-     - lint with Verilator ``-Wall`` and slang on each build, every waiver with a reason
-     - ``make lint`` (waivers in ``rtl/lint_waivers.vlt``). No target checks the Verible formatting of the RTL
+     - lint with Verilator ``-Wall`` and slang on each build, every waiver with a reason, and the files formatted with Verible
+     - ``make lint`` (waivers in ``rtl/lint_waivers.vlt``), which also runs ``verible-verilog-format --verify`` on every Verilog and SystemVerilog file of the tree
      - S
      - \-
    * - V9
