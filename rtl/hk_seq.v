@@ -662,10 +662,13 @@ module hk_seq (
     end
   end
 
-  // The push term arrives last, so it is added last.
+  // The push term comes from the APB decode of this cycle, so both counts are
+  // formed ahead of it and it only selects one. That keeps the path from
+  // paddr into the flush interrupt of hk_reg short.
   wire [HK_QLEVEL_W-1:0] flush_held = seq_level + flush_other;
+  wire [HK_QLEVEL_W-1:0] flush_held_push = flush_held + {{(HK_QLEVEL_W - 1) {1'b0}}, 1'b1};
+  wire [HK_QLEVEL_W-1:0] flush_count = push_fast_accept ? flush_held_push : flush_held;
 
-  assign seq_flush_inc = time_restart ?
-      flush_held + {{(HK_QLEVEL_W - 1) {1'b0}}, push_fast_accept} : {HK_QLEVEL_W{1'b0}};
+  assign seq_flush_inc = time_restart ? flush_count : {HK_QLEVEL_W{1'b0}};
 
 endmodule
