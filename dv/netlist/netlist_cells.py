@@ -16,6 +16,7 @@ INSTANCE = re.compile(r"^\s+(\S+)\s+(\S+|\\\S+ )\s*\($")
 CONNECTION = re.compile(r"^\s+\.(\w+)\((.*)\),?$")
 TOKEN = re.compile(r"\s*([A-Za-z_]\w*|[01]|[!*+()])")
 OPERATORS = {"!": "~", "*": " & ", "+": " | ", "(": "(", ")": ")"}
+LONG_LINE = 10000
 
 
 def read_liberty(path):
@@ -150,6 +151,13 @@ def convert(cell, name, nets, library):
     return lines
 
 
+def split_long(line):
+    """Break a long concatenation after its commas, since Verilator reads at most 40,000 tokens a line."""
+    if len(line) <= LONG_LINE:
+        return line
+    return line.replace(" , ", " ,\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True)
@@ -172,7 +180,7 @@ def main():
                     sys.exit(f"{instance.group(1)}: not in the Liberty files")
                 if instance and not instance.group(1).startswith("\\"):
                     kept[instance.group(1)] = kept.get(instance.group(1), 0) + 1
-                out.write(line)
+                out.write(split_long(line))
                 continue
 
             # One connection per line, up to the closing bracket
