@@ -167,9 +167,10 @@ timing-loop:
 	syn/run_flow.sh hk_loop_slice synth $(abspath $(LOOP_SRC))
 
 # The four-lane loop closure at one resonator (syn/hk_loop_closure.v). With
-# about 81,000 cells it is past what the detailed router fits in the memory of
-# our machines, so its layout stops after the global route. It is not part of
-# make pnr.
+# about 80,000 cells it is past what the detailed router fits in the memory of
+# our machines, so its layout stops after the global route, and
+# LOOP_CLOSURE_STAGE=finish with RESUME=1 goes on from there. It is not part
+# of make pnr.
 LOOP_CLOSURE_F := syn/hk_loop_closure.f
 
 timing-loop-closure:

@@ -1308,6 +1308,10 @@ instantiates, wrappers included.
      - lays out one unit and prints its row (one target per unit)
    * - ``make pnr-report``
      - prints the table again from the finished work folders
+   * - ``RESUME=1 make pnr-hk_reg``
+     - goes on in the existing work folder from the last stage the flow
+       finished, for example after a change of a setting that acts only
+       from the clock tree on
 
 The layout settings that differ from the platform defaults are few:
 
@@ -1469,6 +1473,19 @@ in ps, and the total negative slack is zero wherever it is positive.
      - 0
      - 0
      - placement of the first attempt, then CTS to the end
+   * - ``hk_ing``, fresh run (commit ``2691674``)
+     - 9,004
+     - 1355.3
+     - 44.5
+     - 65.7
+     - 9.1
+     - 395.5
+     - 38.2
+     - 811.0
+     - 51.0
+     - 0
+     - 0
+     - ``make pnr-hk_ing``
    * - ``hk_osc``
      - 7,927
      - 920.6
@@ -1533,9 +1550,11 @@ The second attempt repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN``,
 a block for ``hk_ing`` in ``syn/config.mk``). It was resumed from the
 placement of the first attempt, because the margin acts only from the clock
 tree on, and it meets with +10.4 ps of hold at BC. A fresh
-``make pnr-hk_ing`` with the margin has not been run. The worst setup path of
-the first attempt is the in2out path from ``time_ing`` to
-``s_axis_tready``, which met by 89.7 ps. In ``hk_tx4``
+``make pnr-hk_ing`` with the margin, on the RTL with the shared wrapped time
+compare (commit ``2691674``), meets from start to end with +65.7 ps of setup
+slack at WC and +9.1 ps of hold at BC. The worst setup path of
+the first attempt and of the fresh run is the in2out path from ``time_ing``
+to ``s_axis_tready``, which met by 89.7 and 65.7 ps. In ``hk_tx4``
 ``time_ing`` comes from a register of ``hk_time``, so the block gives that
 path more than the unit's input budget.
 
@@ -1628,7 +1647,59 @@ before placement (setup at WC, hold at BC):
    * - reg2reg, in2reg, reg2out (hold)
      - 230.6, 882.9, 857.9 (32.6, 73.4, 121.8)
 
-GLOBAL_ROUTE_RESULTS
+The layout of the closure (``NUM_CORES=2 make pnr-hk_loop_closure``) runs
+the stock flow up to the global route (``grt``) and stops there, because the
+detailed router needs more memory than these machines have at this size. In
+``make pnr-hk_seq`` it held 9.6 GB for 24,373 cells. It was run twice. The
+first run (RTL of commit ``7ad36e8``) reached the clock tree, and its global
+route was stopped before it reported. The second run (RTL of commit
+``2691674``) went to the end of the global route and failed there with
+congestion. Worst slack in ps at each stage of the second run, from the
+flow's own reports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - instances
+     - setup WC
+     - hold BC
+     - worst setup path
+   * - synthesis, no wires, ideal clock
+     - 79,024 cells, 10,768 um2
+     - 230.6 (``make timing-loop-closure``)
+     - 32.6
+     - stage B into ``lf_base_sum``
+   * - floorplan, 41 % utilization of a 26,878 um2 core
+     - 85,460
+     - 245.7
+     - 32.6
+     - \-
+   * - detailed placement, estimated wires, ideal clock
+     - 86,337
+     - 9.7
+     - 33.0
+     - ``swap_lane`` of ``hk_lf_seg``
+   * - clock tree, propagated clock (setup skew 59.9 ps)
+     - 100,340, with 13,224 hold buffers
+     - 4.8
+     - 0.0
+     - ``rst_n`` recovery through the hold buffers on the reset input. The worst
+       data path is ``lf_base_sum`` to ``lf_base_carry`` (the quantizer loop)
+   * - global route
+     - 97,673 nets routed
+     - not reported
+     - not reported
+     - failed with a total overflow of 13,070 (M2 to M7, at most 7 per cell
+       of the routing grid), at 27 % of the routing resources
+
+The first run had +49.1 ps after placement and +37.5 ps after the clock tree
+(skew 56.1 ps, 13,990 hold buffers), with the quantizer loop from
+``lf_base_carry`` to ``lf_base_sum`` as its worst path. The overflow is
+local, since the design uses 27 % of the routing resources in all, but where
+it sits was not examined, and no run with a lower utilization was made. So
+the routed margin of the loop closure is not known, and the loop is recorded
+as not laid out.
 
 What was not laid out
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1653,6 +1724,13 @@ RTL of commit ``a89d256``, before the restart copies, unless noted).
    * - loop slice (``hk_loop`` with ``hk_lf``, ``hk_qz`` and ``hk_stab``)
      - 714,961 (earlier run)
      - too large, and the slice is not a unit of the block
+   * - loop closure at one resonator (``hk_loop_closure``)
+     - 80,864
+     - taken to the global route only, see above
+   * - slot core at one resonator (``hk_lf_slot`` with ``RES = 1``)
+     - 206,918 generic gates (Yosys ``synth`` with the hierarchy kept, RTL of commit ``5f52449``, not mapped)
+     - too large at any order, because the two 62-bit oscillator rows (about
+       106,000 of those gates) do not shrink with ``RES``
    * - ``hk_tx4`` and ``hk_osc1``
      - 988,270 and 656,686 (earlier runs)
      - whole builds, far too large for this flow on two cores

@@ -9,8 +9,19 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 work="$root/build/pnr/$design"
 
 # Every layout starts from an empty work folder, because the flow's make
-# rules do not see a change of the constraints or of config.mk.
-rm -rf "$work"
+# rules do not see a change of the constraints or of config.mk. RESUME=1
+# goes on in the existing folder from the last stage the flow finished.
+if [ "${RESUME:-0}" = 1 ]; then
+  [ -d "$work/results" ] || {
+    echo "$design: no earlier layout in build/pnr/$design to resume"
+    exit 1
+  }
+  if [ -f "$work/flow.log" ]; then
+    mv -f "$work/flow.log" "$work/flow_before_resume.log"
+  fi
+else
+  rm -rf "$work"
+fi
 mkdir -p "$work/tmp"
 
 # Sources
@@ -33,8 +44,10 @@ export NUM_CORES="${NUM_CORES:-2}"
 flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk")
 
 # Layout, metrics and corner checks
-git -C "$root" rev-parse --short HEAD >"$work/commit.txt"
-git -C "$root" status --porcelain -- rtl syn >>"$work/commit.txt"
+if [ "${RESUME:-0}" != 1 ]; then
+  git -C "$root" rev-parse --short HEAD >"$work/commit.txt"
+  git -C "$root" status --porcelain -- rtl syn >>"$work/commit.txt"
+fi
 echo "$design: layout from $filelist to $stage, log in build/pnr/$design/flow.log"
 {
   if [ "$stage" = finish ]; then
