@@ -1267,6 +1267,83 @@ pipeline.
 In ``make synth`` on commit ``a43c4ee`` the x-term section had 337,047 cells
 and 44,264 um2 of the 131,760 um2 of ``hk_tx4``.
 
+Runs after the restart clears moved to the point of use
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both builds were synthesized again after the restart clears moved to the
+point of use, first on the RTL of commit ``2691674`` and then on commit
+``93d44e9``, with ``SYNTH_HIERARCHICAL=1`` and three cores for TX4 and two
+for OSC1. The second commit changes one thing, the flush count of
+``hk_seq``, because the first TX4 run missed by 45.5 ps on this path:
+
+* ``paddr`` is decoded in ``hk_reg`` into the push of ``CMD_PUSH``, and
+  ``hk_seq`` added the accepted push to its flush count and returned the count
+  to the ``SYNC_FLUSH`` bit of ``IRQ_STATUS`` in the same cycle. The push
+  reached ``hk_seq`` 372 ps after the input budget and then went through the
+  six-bit add.
+* ``hk_seq`` now forms the count with and without the push ahead of it, and
+  the push only selects one.
+
+The OSC1 run on ``2691674`` had the same path at +84.3 ps. Figures in ps at
+600 MHz, with the driver of the synchronized reset left out of timing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``hk_tx4``, ``2691674``
+     - ``hk_tx4``, ``93d44e9``
+     - ``hk_osc1``, ``2691674``
+     - ``hk_osc1``, ``93d44e9``
+   * - cells
+     - 976,721
+     - TX4B_CELLS
+     - 661,976
+     - 664,135
+   * - area, um2
+     - 129,990
+     - TX4B_AREA
+     - 88,668
+     - 88,760
+   * - reg2reg setup WC, hold BC
+     - 64.5, 2.4
+     - TX4B_R2R
+     - 94.4, 28.3
+     - 94.4, 28.3
+   * - in2reg setup WC, hold BC
+     - -45.5, 73.4
+     - TX4B_I2R
+     - 84.3, 73.4
+     - 220.8, 73.4
+   * - reg2out setup WC, hold BC
+     - 339.6, 121.8
+     - TX4B_R2O
+     - 664.0, 121.8
+     - 644.3, 121.8
+   * - in2out setup WC, hold BC
+     - 263.9, 188.0
+     - TX4B_I2O
+     - 192.4, 206.4
+     - 168.6, 194.9
+   * - synthesis time and memory
+     - 52 min, 2.5 GB
+     - TX4B_TIME
+     - 33 min, 1.6 GB
+     - 37 min, 1.6 GB
+
+TX4B_TEXT
+
+The worst setup path into each unit of OSC1 on ``93d44e9``: ``u_lf.u_slot``
++94.4 (its tree cycle, from ``sel_r1_digits`` to ``part_sum``), ``u_reg``
++220.8 (``paddr`` into a counter increment), ``u_seq`` +306.5, ``u_obs``
++507.7, ``u_lf.u_cset`` +533.9, ``u_osc`` +640.1, ``u_stab`` +716.6, ``u_out``
++913.4, ``u_qz`` +1,074.6 and ``u_time`` +1,087.5 ps.
+
+In ``make synth`` on ``2691674`` the x-term section has 324,163 cells and
+43,133 um2, counted over the modules of ``u_xterm`` in ``synth_stat.txt``,
+against 337,047 cells and 44,264 um2 on ``a43c4ee``. Its worst path,
++111.3 ps, runs from ``ag_carry_d4`` to ``xt_st_d3``.
+
 Next steps
 ----------
 
@@ -1473,6 +1550,19 @@ in ps, and the total negative slack is zero wherever it is positive.
      - 0
      - 0
      - placement of the first attempt, then CTS to the end
+   * - ``hk_seq``, first run (commit ``2691674``)
+     - 32,131
+     - 4284.8
+     - 45.7
+     - -76.0 (TNS -254.6)
+     - 36.5
+     - 323.0
+     - 83.5
+     - 698.1
+     - 56.1
+     - 0
+     - 0
+     - ``make pnr-hk_seq``
    * - ``hk_ing``, fresh run (commit ``2691674``)
      - 9,004
      - 1355.3
@@ -1540,6 +1630,14 @@ schedule and the valid flags of the delay lines, and the output is held at
 zero while older words drain. Its worst setup path runs from the four-phase delay line through the sum of lane 0 to
 ``int_lanes[17]`` and met by 136.8 ps. The worst hold path at BC is the copy
 word of half-band 2 from ``copy_s1`` to ``copy_s2``, with 24.1 ps.
+
+The first layout of ``hk_seq`` missed setup at WC by 76.0 ps on the in2out
+path from ``reg_cmd_type`` to ``seq_flush_inc``, which the unit's two port
+budgets leave 667 ps for. It is the path of the accepted push into the flush
+count that missed in ``make synth`` on the same commit (section "Runs after
+the restart clears moved to the point of use"). Its detailed route took
+1 h 44 min on two cores and peaked at 9.8 GB, and it ended with no DRC
+violation. SEQ_SECOND
 
 The first layout of ``hk_ing`` missed hold at BC by 0.5 ps (-1.4 ps in all),
 from the write data register to ``wdata_in`` of the sample memory macro,
@@ -1649,8 +1747,8 @@ before placement (setup at WC, hold at BC):
 
 The layout of the closure (``NUM_CORES=2 make pnr-hk_loop_closure``) runs
 the stock flow up to the global route (``grt``) and stops there, because the
-detailed router needs more memory than these machines have at this size. In
-``make pnr-hk_seq`` it held 9.6 GB for 24,373 cells. It was run twice. The
+detailed router needs more memory than these machines have at this size. The
+detailed route of ``make pnr-hk_seq`` peaked at 9.8 GB for 32,131 cells. It was run twice. The
 first run (RTL of commit ``7ad36e8``) reached the clock tree, and its global
 route was stopped before it reported. The second run (RTL of commit
 ``2691674``) went to the end of the global route and failed there with
@@ -1763,6 +1861,9 @@ state in which every flip-flop is unknown.
 
 Both read ``build/syn/hk_tx4/results/asap7/hk_tx4/base/1_2_yosys.v`` unless
 ``NETLIST`` names another file, and they take the cells from ``$FLOW_HOME``.
+With ``NETLIST_BUILD=osc1`` they run on the netlist of ``make synth-osc1``
+instead, with ``osc1_tones_n1`` as the test and ``tb_hk_osc1_xreset`` as the
+X check, which checks the same outputs and rules.
 The sample memory is a black box in the netlist. Its model in
 ``dv/netlist/fakeregfile_128x64.v`` follows the pin list of the macro's Liberty
 and LEF files. It has one write port with a bit mask and one read port, and
@@ -1826,6 +1927,14 @@ passed. The other runs are on unit netlists and on the RTL.
      - design
      - result
      - time and memory
+   * - ``NETLIST_BUILD=osc1 make netlist-sim``, Verilator, converted cells
+     - whole ``hk_osc1`` netlist of ``2691674``, 661,976 cells and the macro
+     - ``osc1_tones_n1`` passes, every output bit, marker, irq and read equal to the model
+     - build 18 min, 6.2 GB; run 64 s
+   * - ``NETLIST_BUILD=osc1 NETLIST_RTL_PATH= make netlist-xreset``, Icarus, library models
+     - whole ``hk_osc1`` netlist of ``2691674``, 661,976 cells at the gate level
+     - pass, 339 cycles checked, no unknown bit, reset values, ``ID`` read and refused write
+     - compile 1.9 min, 8.6 GB; run 4.5 min, 3.2 GB
    * - ``make netlist-xreset``, Icarus, library models
      - ``hk_tx4`` netlist of ``47de401``, 359,336 cells at the gate level, ``u_core`` and ``u_xterm`` from the RTL
      - pass, 339 cycles checked, no unknown bit, reset values, ``ID`` read and refused write

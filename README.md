@@ -21,6 +21,28 @@ model and the tests. The test plan, which maps every requirement and feature
 to its tests, is `doc/verification.rst`, and the formal proofs are described
 in `doc/formal.rst`.
 
+## Release 1.0
+
+This is release 1.0 of the block. It contains the TX4 and OSC1 builds
+(`rtl/hk_tx4.f` and `rtl/hk_osc1.f`), the specification and design documents
+in `doc/`, the C header `sw/hk_regs.h`, the bit-exact and floating-point
+models, the testbenches with their bound checkers, the formal proofs, and the
+synthesis and layout scripts. `BUILD` reads 0x01000004 in TX4 and 0x01000101
+in OSC1, with the release number in bits 31 to 16 (major 1, minor 0). Every
+feature below is in the release, and no known issue corrupts data or hangs
+the block.
+
+The release misses some targets of the requirements. Each is listed with its
+reason under Known issues:
+
+* the SNR target at the inverse-Chebyshev order-4 point at -10 dBFS (-4.77 dB
+  against 1 dB) and the noise-shape target at three order-4 points
+* 600 MHz after placement and routing, which is shown only for the units in
+  the layout table, because the loop, `hk_nco`, `hk_obs` and the whole builds
+  are too large to lay out on our machines, and the reduced loop closure
+  fails its global route with congestion
+* the cell estimate of the loop (714,961 cells against 250,000)
+
 ## Block diagram
 
 ```
@@ -47,7 +69,7 @@ a three-digit format and expanded into the block constants by a sequential
 engine in hardware. `hk_loop` holds `hk_lf`, `hk_qz` and `hk_stab`, and the
 top level, the loop testbenches and the timing slice all use it.
 
-## Features in this release
+## Features in release 1.0
 
 * TX4 build (`hk_tx4`, file list `rtl/hk_tx4.f`) with every unit connected:
   timestamped ingress with a 128-entry memory, 16x interpolator, four-phase NCO
@@ -237,6 +259,33 @@ key is taken from trimmed text, so the observation tests no longer build a
 copy of the top-level image. The tests run once, on images with coverage, and
 `make coverage` only merges their data.
 
+## Layouts
+
+Every design or piece in the table was laid out with the stock OpenROAD flow
+on ASAP7 at 600 MHz, from `syn/config.mk` and `syn/constraint.sdc`, with its
+own 500 ps port budgets (`doc/timing.rst`, section "Layout"). A reduced size
+is a parameter value of the shipped RTL, and the reduced configuration has its
+own bit-exact test against the model. Slack is in ps, setup at the slow corner
+and hold at the worse of the two corners. A design passes with no negative
+slack, no DRC violation and no unrouted net.
+
+| design | size parameters | what it leaves out | cells | setup, hold | DRC, unrouted | result | RTL commit | make target |
+|---|---|---|---|---|---|---|---|---|
+| `hk_int` | as shipped, four lanes | nothing | 21,113 | +136.8, +24.1 | 0, 0 | pass | `4adac45` | `make pnr-hk_int` |
+| `hk_seq` | as shipped, four lanes, 32 entries | nothing | SEQ_CELLS | SEQ_SLACK | SEQ_DRC | SEQ_RESULT | `2691674` | `make pnr-hk_seq` |
+| `hk_reg` | as shipped, TX4 map | nothing | 14,700 | +66.9, +23.8 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_reg` |
+| `hk_ing` | as shipped, 128-entry sample memory macro | nothing | 9,004 | +65.7, +9.1 | 0, 0 | pass | `2691674` | `make pnr-hk_ing` |
+| `hk_osc` | as shipped, three slots | nothing | 7,927 | +19.9, +13.7 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_osc` |
+| `hk_time` | as shipped | nothing | 3,431 | +325.4, +8.2 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_time` |
+| `hk_out` | as shipped, four lanes | nothing | 238 | +545.1, +23.2 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_out` |
+| loop closure (`hk_loop_closure`) | `LANES = 4`, `RES = 1`, every word at full width (bit-exact test `loop_res1`) | the x-term section, the constant sets and the engine (registers drive their outputs), and resonators 2 to 4 | 79,024 after synthesis, 100,340 instances after the clock tree | +4.8, +0.0 after the clock tree | global route failed with congestion (overflow 13,070), not detail-routed | miss | `2691674` | `make pnr-hk_loop_closure` |
+
+Later commits changed `hk_reg` only in the release number that `BUILD`
+reads. `hk_nco` (84,619 cells), `hk_obs` (96,979 cells), the whole loop, the
+one-lane slot core of OSC1 (206,918 generic gates at `RES = 1`) and the two
+whole builds were not laid out, because they are past what the flow routes
+in the memory of our machines.
+
 ## Known issues
 
 Each line is also in `dv/known_failures.txt` when it is a failing test.
@@ -273,14 +322,22 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   -10 dBFS in the floating-point model), with the miss above at its peak. At
   order 8 the point is stable at every tone phase up to -14 dBFS, where the
   same table reports instability for two and four paths.
-* The loop slice meets 600 MHz at the slow corner only before placement
-  (+134.5 ps, `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop`). The loop
-  has not been laid out. A reduced layout that keeps the four-lane closure
-  path at full word widths needs the resonator count as a parameter of the
-  loop units, which has not been built, so the margin of the loop with wires,
-  the clock tree and the reset tree is not known. The slice has 714,961
-  cells, about three times the estimate of 250,000 cells, and its x-term
-  section is 44 % of the area.
+* The loop has not been laid out, so its margin with wires, the clock tree
+  and the reset tree is not known. The loop slice meets 600 MHz at the slow
+  corner before placement (+134.5 ps, `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make
+  timing-loop`). Its reduced layout, the four-lane closure at one resonator
+  and full word widths (`make pnr-hk_loop_closure`, 79,024 cells), was run
+  twice. It kept +4.8 ps of setup slack at the slow corner after the clock
+  tree, and its global route failed with congestion (total overflow 13,070),
+  so it was never detail-routed. At this size the detailed router would also
+  need more memory than our machines have. No four-lane closure is smaller,
+  because the base trees do not shrink below one resonator. The slice has
+  714,961 cells, about three times the estimate of 250,000 cells, and its
+  x-term section is 44 % of the area.
+* The one-lane slot core cannot be laid out at any order here. Its two
+  62-bit oscillator rows do not shrink with `RES`, and at `RES = 1` the core
+  is still 206,918 generic gates in Yosys (about 106,000 of them in the
+  oscillator rows).
 * Both builds meet 600 MHz at the slow corner only before placement and with
   the synchronized reset left out of timing (`doc/timing.rst`, section "Runs
   with the restart copies and the earlier slot"): `hk_tx4` +112.6 ps and
@@ -332,10 +389,8 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   and `?:` in the RTL. A continuous assignment without `?:` has no point, and
   no toggle or expression coverage is collected, so its 100 % does not show
   that every bit of a datapath has moved.
-* Only the small units are laid out (`make pnr`, `doc/timing.rst`, section
-  "Layout"). `hk_nco` (84,619 cells), `hk_obs`, the loop and the whole builds
-  are too large to lay out whole here, and `hk_seq` fits but has not been
-  run. Every layout uses the unit's own 500 ps port budgets, so the
-  in2out paths of `hk_reg`, `hk_ing` and `hk_osc` are tighter than in the
-  block. The `hk_ing` layout that meets was resumed from the placement of a
-  first attempt, and a fresh `make pnr-hk_ing` has not been run.
+* Only the units in the layout table are laid out (`make pnr`,
+  `doc/timing.rst`, section "Layout"). `hk_nco` (84,619 cells), `hk_obs`,
+  the loop and the whole builds are too large to lay out whole here. Every
+  layout uses the unit's own 500 ps port budgets, so the in2out paths of
+  `hk_reg`, `hk_ing` and `hk_osc` are tighter than in the block.
