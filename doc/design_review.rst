@@ -74,7 +74,7 @@ separate review round. They are kept here in the same form.
      - hk_lf is about 2.5 times the first estimate, and a reduced-order layout would not contain the real critical loop.
      - misses the layout budget
      - Re-estimated at about 250,000 cells. Layout unit by unit, with a timing slice of hk_lf, hk_qz and hk_stab at full order 8.
-     - ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``: 714,961 cells and +134.5 ps of setup slack at the slow corner before placement, with every loop path at +182.6 ps or more (747,115 cells and -1054.4 ps before the loop timing changes), so the clock is met before placement and the cell budget is missed (see *Synthesis and timing*). ``NUM_CORES=1 make timing-loop-closure``: the four-lane closure at one resonator and full word widths before placement, every loop path group at +230.6 ps or more. Missing: the loop has not been laid out, so its margin after placement is not known, and the layout of the closure (``make pnr-hk_loop_closure``) stops after the global route with no recorded result. Only ``hk_int``, ``hk_reg``, ``hk_time``, ``hk_out``, ``hk_osc`` and ``hk_ing`` have layouts (``make pnr-hk_int`` and the other unit targets of ``make pnr``). ``hk_seq`` has not been laid out, and ``hk_nco``, ``hk_obs`` and the whole builds are too large to lay out here
+     - ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``: 714,961 cells and +134.5 ps of setup slack at the slow corner before placement, with every loop path at +182.6 ps or more (747,115 cells and -1054.4 ps before the loop timing changes), so the clock is met before placement and the cell budget is missed (see *Synthesis and timing*). ``NUM_CORES=1 make timing-loop-closure``: the four-lane closure at one resonator and full word widths before placement, every loop path group at +230.6 ps or more. ``make pnr-hk_loop_closure``, run twice: +4.8 ps of setup slack after the clock tree in the second run, and the global route failed with congestion (total overflow 13,070), so the closure was never detail-routed. Missing: the loop has not been laid out, so its margin after placement is not known. The units in the layout table of *Synthesis and timing* have layouts (``make pnr-hk_int`` and the other unit targets of ``make pnr``), and ``hk_nco``, ``hk_obs`` and the whole builds are too large to lay out here
    * - R11
      - Spacing was per unit, so a retune and a gain change on one sample were refused. Order and spacing looked only at queued entries.
      - wrong result in a common case
@@ -199,7 +199,7 @@ separate review round. They are kept here in the same form.
      - With one copy per section, a sync load still cleared every data register of every pipeline. One copy of the x-term section drove 8,784 loads, and 14,018 flop bits of that section (22,139 in all units) carried a clear from a restart copy, each with a gate in front of it and a buffer tree behind the copy after placement.
      - costs area and risks the clock after placement
      - A register keeps its clear only where its contents reach state that outlives the load. A flush register beside the pipeline zeroes the x-term section outputs in the cycles that still carry blocks from before the load, and the interpolator taps and NCO mixer inputs are selected away in the same way. The stages in between run without a clear.
-     - every ``tx4_*``, ``osc1_*`` and ``loop*`` test bit-exact, ``tx4_sync_repeat`` and ``osc1_sync_repeat`` (loads from 4 cycles apart to past the longest pipeline), ``make restart-loads`` before and after (largest copy 446 loads, see *Synthesis and timing*, section "Restart clears at the point of use"), the load assertions of the ``hk_lf`` and ``hk_lf_core`` checkers. Missing: ``make synth`` and ``make synth-osc1`` on one commit with the new clears, whose results are not yet recorded
+     - every ``tx4_*``, ``osc1_*`` and ``loop*`` test bit-exact, ``tx4_sync_repeat`` and ``osc1_sync_repeat`` (loads from 4 cycles apart to past the longest pipeline), ``make restart-loads`` before and after (largest copy 446 loads, see *Synthesis and timing*, section "Restart clears at the point of use"), the load assertions of the ``hk_lf`` and ``hk_lf_core`` checkers, and ``SYNTH_HIERARCHICAL=1 make synth`` and ``make synth-osc1`` on one commit (``93d44e9``), which meet 600 MHz before placement at +64.5 and +94.4 ps with the x-term section at 324,163 cells and 43,133 um2 (337,047 and 44,264 before, see *Synthesis and timing*, section "Runs after the restart clears moved to the point of use")
    * - T6
      - An overload flag in the two cycles before a load cycle was counted in ``CNT_OVERLOAD`` and raised ``IRQ.OVERLOAD``, although the blocks it tests are dropped by the load and never reach the lane port. ``tx4_sync_repeat`` and ``osc1_sync_repeat`` found it.
      - wrong counter and interrupt

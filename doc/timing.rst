@@ -1297,41 +1297,78 @@ The OSC1 run on ``2691674`` had the same path at +84.3 ps. Figures in ps at
      - ``hk_osc1``, ``93d44e9``
    * - cells
      - 976,721
-     - TX4B_CELLS
+     - 976,399
      - 661,976
      - 664,135
    * - area, um2
      - 129,990
-     - TX4B_AREA
+     - 129,992
      - 88,668
      - 88,760
    * - reg2reg setup WC, hold BC
      - 64.5, 2.4
-     - TX4B_R2R
+     - 64.5, 2.4
      - 94.4, 28.3
      - 94.4, 28.3
    * - in2reg setup WC, hold BC
      - -45.5, 73.4
-     - TX4B_I2R
+     - 285.2, 73.4
      - 84.3, 73.4
      - 220.8, 73.4
    * - reg2out setup WC, hold BC
      - 339.6, 121.8
-     - TX4B_R2O
+     - 339.6, 121.8
      - 664.0, 121.8
      - 644.3, 121.8
    * - in2out setup WC, hold BC
      - 263.9, 188.0
-     - TX4B_I2O
+     - 244.2, 193.6
      - 192.4, 206.4
      - 168.6, 194.9
    * - synthesis time and memory
      - 52 min, 2.5 GB
-     - TX4B_TIME
+     - 53 min, 2.5 GB
      - 33 min, 1.6 GB
      - 37 min, 1.6 GB
 
-TX4B_TEXT
+On ``93d44e9`` both builds meet 600 MHz at the slow corner before placement,
+with no negative setup slack at WC and no negative hold slack at BC, and the
+SDC has no timing exception. The path from ``paddr`` into the flush interrupt
+now has +285.2 ps in TX4. With the reset net the figures are still those of
+one unbuffered net (-335,033.4 ps in TX4). The worst setup path into each
+unit of TX4 on ``93d44e9``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - slack
+     - worst path
+   * - ``u_nco``
+     - 64.5
+     - the mixer of lane 1, ``delta_s3`` to ``i_err_s4`` (+247.7 on ``47de401``,
+       before the mixer selected away the words from before a load)
+   * - ``u_lf.u_xterm``
+     - 111.3
+     - ``ag_carry_d4`` to ``xt_st_d3``
+   * - ``u_lf.u_core``
+     - 193.0
+     - ``state_dec_inc`` to ``lf_base_sum``, the quantizer loop into the base
+   * - ``u_reg``
+     - 285.2
+     - ``paddr`` to the flush bit of ``irq_status_q``
+   * - ``u_int``
+     - 370.3
+     - the polyphase sum into ``int_lanes``
+   * - ``u_seq``
+     - 448.6
+     - \-
+   * - ``u_obs``, ``u_ing``, ``u_stab``, ``u_lf.u_cset``
+     - 507.7, 552.7, 691.8, 712.9
+     - \-
+   * - ``u_out``, ``u_qz``, ``u_time``, ``u_lf.u_seg``
+     - 857.6, 923.0, 1,040.1, 1,296.2
+     - \-
 
 The worst setup path into each unit of OSC1 on ``93d44e9``: ``u_lf.u_slot``
 +94.4 (its tree cycle, from ``sel_r1_digits`` to ``part_sum``), ``u_reg``
@@ -1339,8 +1376,8 @@ The worst setup path into each unit of OSC1 on ``93d44e9``: ``u_lf.u_slot``
 +507.7, ``u_lf.u_cset`` +533.9, ``u_osc`` +640.1, ``u_stab`` +716.6, ``u_out``
 +913.4, ``u_qz`` +1,074.6 and ``u_time`` +1,087.5 ps.
 
-In ``make synth`` on ``2691674`` the x-term section has 324,163 cells and
-43,133 um2, counted over the modules of ``u_xterm`` in ``synth_stat.txt``,
+In ``make synth`` on ``2691674`` and on ``93d44e9`` the x-term section has
+324,163 cells and 43,133 um2, counted over the modules of ``u_xterm`` in ``synth_stat.txt``,
 against 337,047 cells and 44,264 um2 on ``a43c4ee``. Its worst path,
 +111.3 ps, runs from ``ag_carry_d4`` to ``xt_st_d3``.
 
@@ -1348,10 +1385,10 @@ Next steps
 ----------
 
 Both builds and the loop slice meet the clock before placement, TX4 by
-112.6 ps and OSC1 by 77.1 ps with the reset net left out, before the restart
-clears moved to the point of use. No restart copy now drives more than 446
-loads (see Restart clears at the point of use), and the resizer's buffering
-after placement decides what those nets cost. The whole
+64.5 ps and OSC1 by 94.4 ps with the reset net left out, on the RTL with the
+restart clears at the point of use (commit ``93d44e9``). No restart copy
+drives more than 446 loads (see Restart clears at the point of use), and the
+resizer's buffering after placement decides what those nets cost. The whole
 builds have not been placed, so the margin with wires, the clock tree and the
 reset tree is known only for the units of the layout section below. The
 x-term section is where area has to come from first.

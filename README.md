@@ -227,8 +227,8 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | unit layouts on ASAP7 at 600 MHz, RTL of commit `b7f53a1` (`hk_int` at `4adac45`) | worst setup slack at WC and worst hold slack at either corner: `hk_int` (21,113 cells) +136.8 and +24.1 ps, `hk_reg` (14,700 cells) +66.9 and +23.8 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +19.9 and +13.7 ps. `hk_ing` missed hold into the sample memory macro by 0.5 ps at BC in its first attempt, and the second attempt (a 20 ps hold margin, resumed from the first one's placement) meets with +89.4 ps setup and +10.4 ps hold. No DRC violation, global route overflow or unrouted net in any of them | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_int`, `make pnr-hk_reg`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_ing` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
-| whole block (`hk_tx4`), before placement | 996,047 cells, 131,731 um2 (RTL of commit `47de401`, with the restart copies). With the unbuffered synchronized reset left out of timing, worst setup slack at WC +199.5 ps reg2reg (x-term section) and +112.6 ps in2reg (`paddr` into an interrupt status flop), the loop core's base pair register +213.1 ps (was -109.2 ps on the shared restart net). Worst hold slack at BC +2.4 ps. With the reset net, -332,379.0 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` |
-| OSC1 build (`hk_osc1`), before placement | 657,595 cells, 88,491 um2 (RTL of commit `3e210d1`, with the restart copies and the earlier slot of the slot core). With the reset net left out, worst setup slack at WC +77.1 ps reg2reg (the slot core's tree cycle) and +198.9 ps in2reg (was -152.7 ps from `osc_slot` into the slot core). Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1` |
+| whole block (`hk_tx4`), before placement | 976,399 cells, 129,992 um2 (RTL of commit `93d44e9`, restart clears at the point of use). With the unbuffered synchronized reset left out of timing, worst setup slack at WC +64.5 ps reg2reg (the NCO mixer), +285.2 ps in2reg, +339.6 ps reg2out and +244.2 ps in2out, the loop core +193.0 ps and the x-term section +111.3 ps. Worst hold slack at BC +2.4 ps. The first run, on commit `2691674`, missed by 45.5 ps from `paddr` through the push into the flush interrupt, which `hk_seq` now selects after its add. With the reset net, -335,033.4 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` |
+| OSC1 build (`hk_osc1`), before placement | 664,135 cells, 88,760 um2 (RTL of commit `93d44e9`, the same commit as TX4). With the reset net left out, worst setup slack at WC +94.4 ps reg2reg (the slot core's tree cycle), +220.8 ps in2reg, +644.3 ps reg2out and +168.6 ps in2out. Worst hold slack at BC +28.3 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1` |
 
 A fresh clone with an empty HOME ran all of `.ci/run` on commit `e5d8f20`
 in 36 minutes 28 seconds on 8 cores, with 6,445 s of CPU time, while two
@@ -281,7 +281,7 @@ slack, no DRC violation and no unrouted net.
 | loop closure (`hk_loop_closure`) | `LANES = 4`, `RES = 1`, every word at full width (bit-exact test `loop_res1`) | the x-term section, the constant sets and the engine (registers drive their outputs), and resonators 2 to 4 | 79,024 after synthesis, 100,340 instances after the clock tree | +4.8, +0.0 after the clock tree | global route failed with congestion (overflow 13,070), not detail-routed | miss | `2691674` | `make pnr-hk_loop_closure` |
 
 Later commits changed `hk_reg` only in the release number that `BUILD`
-reads. `hk_nco` (84,619 cells), `hk_obs` (96,979 cells), the whole loop, the
+reads, and `hk_seq` only in its flush count. `hk_nco` (84,619 cells), `hk_obs` (96,979 cells), the whole loop, the
 one-lane slot core of OSC1 (206,918 generic gates at `RES = 1`) and the two
 whole builds were not laid out, because they are past what the flow routes
 in the memory of our machines.
@@ -340,11 +340,9 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   oscillator rows).
 * Both builds meet 600 MHz at the slow corner only before placement and with
   the synchronized reset left out of timing (`doc/timing.rst`, section "Runs
-  with the restart copies and the earlier slot"): `hk_tx4` +112.6 ps and
-  `hk_osc1` +77.1 ps. Neither build has been placed. The synthesized RTL is
-  that of commits `47de401` and `3e210d1`. Later commits changed the RTL only
-  where the logic stays the same (`hk_core`, the engine's pass registers, the
-  cause priority), and were not synthesized again.
+  after the restart clears moved to the point of use"): `hk_tx4` +64.5 ps and
+  `hk_osc1` +94.4 ps, on the RTL of commit `93d44e9`. Neither build has been
+  placed.
 * A sync load now clears only the registers whose contents outlive it, and
   no restart copy drives more than 446 loads in the generic netlist
   (`make restart-loads`, `doc/timing.rst`, section "Restart clears at the
