@@ -1925,10 +1925,12 @@ own models, and four of the ``hk_ing`` unit tests passed with them as well,
 but they ran about 16 times slower than models written from the Liberty functions.
 
 Icarus takes the library's own models (``*RVT*.v`` and ``empty.v``), so
-unknown values propagate as the library defines. It needs about 14 KB of
-memory per cell to compile them (3.4 GB for 245,000 cells), about 14 GB for the
-whole netlist, which this machine cannot give while it is shared. The X check
-therefore runs on the netlist with the loop core (``u_core``) and the x-term
+unknown values propagate as the library defines. It needs about 13 KB of
+memory per cell to compile them (8.6 GB for the 661,976 cells of
+``hk_osc1``), about 13 GB for the whole ``hk_tx4`` netlist, which this machine
+cannot give while it is shared. With ``NETLIST_RTL_PATH`` empty the check runs
+on the whole netlist, as it did for ``hk_osc1``. By default it runs on the
+``hk_tx4`` netlist with the loop core (``u_core``) and the x-term
 section (``u_xterm``) of ``hk_lf`` taken from the RTL
 (``dv/netlist/netlist_piece.py``, ``NETLIST_RTL_PATH``, whose default names
 the paths under ``u_core`` of the current RTL; the run below on the netlist of
@@ -1951,11 +1953,15 @@ the hierarchical ``hk_obs`` netlist (108,610 cells) passed ``obs_ratios``.
 Results
 ~~~~~~~
 
-The netlist of the whole block (RTL of commit ``47de401``, 996,046 cells and
-the macro) was converted for Verilator without error. Its Verilator build
-was stopped after about 4 minutes, when it held 7.3 GB and the shared machine
-had 4 GB left, so ``make netlist-sim`` has not run on it. The X check
-passed. The other runs are on unit netlists and on the RTL.
+Both whole netlists pass their short top-level test on the machine when it
+is not shared with other large runs: ``hk_tx4`` and ``hk_osc1`` of commit
+``2691674``, which differs from the synthesized RTL of ``93d44e9`` only in
+the flush count of ``hk_seq``. The whole ``hk_osc1`` netlist also passes the X
+check. A first Verilator build of the ``hk_tx4`` netlist of ``47de401`` was
+stopped at 7.3 GB when the shared machine had 4 GB left, and one of
+``2691674`` was stopped at 8.7 GB while two syntheses and a layout were
+running. The X check has run on the whole ``hk_tx4`` netlist only in part
+(``47de401``, with the loop core and the x-term section from the RTL).
 
 .. list-table::
    :header-rows: 1
@@ -1964,6 +1970,10 @@ passed. The other runs are on unit netlists and on the RTL.
      - design
      - result
      - time and memory
+   * - ``make netlist-sim``, Verilator, converted cells
+     - whole ``hk_tx4`` netlist of ``2691674``, 976,721 cells and the macro
+     - ``tx4_e2e_order2`` passes, 44,076 checks of output bits, reads and ``irq`` against the model, 0 errors
+     - build 23 min, 9.0 GB; run 2.4 min, 0.1 GB
    * - ``NETLIST_BUILD=osc1 make netlist-sim``, Verilator, converted cells
      - whole ``hk_osc1`` netlist of ``2691674``, 661,976 cells and the macro
      - ``osc1_tones_n1`` passes, every output bit, marker, irq and read equal to the model
@@ -1993,6 +2003,7 @@ passed. The other runs are on unit netlists and on the RTL.
      - pass, 339 cycles, reset values, ``ID`` read and refused write
      - (two-state, so the X checks cannot fail here)
 
-Scaled by cell count from the ``hk_obs`` run, the Verilator image of the
-whole netlist needs 35 to 40 minutes on the shared machine, and its memory
-had already reached 7.3 GB before the build was stopped.
+The Verilator images of the whole netlists took 18 and 23 minutes and 6.2
+and 9.0 GB, with the long port concatenations of the netlist broken over
+several lines by ``netlist_cells.py``, since Verilator reads at most 40,000
+tokens a line.

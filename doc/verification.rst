@@ -232,12 +232,12 @@ each design review finding are named in the last column of *Design review*.
      - \-
    * - V12
      - 600 MHz on ASAP7: the full design synthesized and timed, and each block laid out with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners
-     - ``make synth`` and ``make synth-osc1`` (met before placement with the synchronized reset left out of timing), ``make timing-loop`` and ``make timing-loop-closure`` (before placement), ``make pnr-hk_int``, ``make pnr-hk_reg``, ``make pnr-hk_ing``, ``make pnr-hk_time``, ``make pnr-hk_out``, ``make pnr-hk_osc``. No layout run for ``hk_seq`` (a unit of ``make pnr`` that has not been run), ``hk_nco``, ``hk_obs``, the loop or either whole build, and the layout of the loop closure (``make pnr-hk_loop_closure``) stops after the global route with no recorded result, so their slack after routing is not known
+     - ``make synth`` and ``make synth-osc1`` on one commit (met before placement with the synchronized reset left out of timing), ``make timing-loop`` and ``make timing-loop-closure`` (before placement), ``make pnr-hk_int``, ``make pnr-hk_reg``, ``make pnr-hk_ing``, ``make pnr-hk_time``, ``make pnr-hk_out``, ``make pnr-hk_osc`` and ``make pnr-hk_seq`` (see the layout table). The layout of the loop closure (``make pnr-hk_loop_closure``) fails its global route with congestion, and ``hk_nco``, ``hk_obs``, the loop and either whole build have no layout, so their slack after routing is not known
      - S
      - *Synthesis and timing*, sections "Layout" and "What was not laid out"
    * - V13
      - the synthesized netlist passes one top-level test, and started from X in Icarus it leaves reset with every control output known
-     - ``make netlist-xreset`` (passed on the ``hk_tx4`` netlist with the loop core and the x-term section taken from the RTL). No result for ``make netlist-sim`` (``tx4_e2e_order2`` on the netlist), whose Verilator build was stopped for memory on the shared machine, and none for either target with ``NETLIST_BUILD=osc1``
+     - ``make netlist-sim`` (``tx4_e2e_order2`` on the whole ``hk_tx4`` netlist) and ``NETLIST_BUILD=osc1 make netlist-sim`` (``osc1_tones_n1`` on the whole ``hk_osc1`` netlist), both passed. ``NETLIST_BUILD=osc1 NETLIST_RTL_PATH= make netlist-xreset`` passed on the whole ``hk_osc1`` netlist, and ``make netlist-xreset`` on the ``hk_tx4`` netlist with the loop core and the x-term section taken from the RTL
      - S, B
      - \-
    * - V14
@@ -605,12 +605,12 @@ the first reset (``tx4_latency_reset``), and the overload bursts of
 * Quantization tones at the carrier harmonics are only reported, by
   ``snr_shape`` for the floating-point run with and without dither. No test
   sets a limit on them (row P2).
-* No layout has been run for ``hk_seq``, ``hk_nco``, ``hk_obs``, the loop or
-  either whole build, and the loop closure has no recorded result after its
-  global route, so their slack after routing is unknown (row V12).
-* The synthesized netlist has not passed a top-level test. ``make
-  netlist-sim`` has no result, and neither target has a recorded run on the
-  OSC1 netlist (row V13).
+* No layout has been run for ``hk_nco``, ``hk_obs``, the loop or either
+  whole build, and the loop closure fails its global route with congestion,
+  so their slack after routing is unknown (row V12).
+* The X check has run on the whole ``hk_osc1`` netlist but on the
+  ``hk_tx4`` netlist only with the loop core and the x-term section from the
+  RTL (row V13).
 * ``OBSc_POWER_LO`` read in the cycle that ends a measurement is checked only
   at unit level.
 * That no state register wraps (I2) rests on assertions in simulation. The
