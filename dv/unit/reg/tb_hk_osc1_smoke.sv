@@ -134,7 +134,7 @@ module tb_hk_osc1_smoke;
     @(posedge clk) #1 rst_n = 1;
     @(negedge clk) penable = 1;
     do @(posedge clk); while (!pready);
-    if (pslverr || prdata !== 32'h0001_0101) fail("BUILD in the first cycle after reset");
+    if (pslverr || prdata !== 32'h0100_0101) fail("BUILD in the first cycle after reset");
     @(negedge clk) begin
       psel = 0;
       penable = 0;
@@ -142,7 +142,7 @@ module tb_hk_osc1_smoke;
 
     // Identification and the slot count after reset
     rd_expect(ID, 32'h484B_4453);
-    rd_expect(BUILD, 32'h0001_0101);
+    rd_expect(BUILD, 32'h0100_0101);
     rd_expect(OSC_SLOTS, 32'd1);
     rd_expect(OSC_STATUS, 32'd0);
     wr(NCO_PHASE0, 32'h1234_5678);
