@@ -1860,18 +1860,15 @@ RTL of commit ``a89d256``, before the restart copies, unless noted).
      - 714,961 (earlier run)
      - too large, and the slice is not a unit of the block
    * - loop closure at one resonator (``hk_loop_closure``)
-     - 80,864
-     - taken to the global route only, see above
+     - 79,024
+     - its global route fails with congestion, see above
    * - slot core at one resonator (``hk_lf_slot`` with ``RES = 1``)
      - 206,918 generic gates (Yosys ``synth`` with the hierarchy kept, RTL of commit ``5f52449``, not mapped)
      - too large at any order, because the two 62-bit oscillator rows (about
        106,000 of those gates) do not shrink with ``RES``
    * - ``hk_tx4`` and ``hk_osc1``
-     - 988,270 and 656,686 (earlier runs)
+     - 976,399 and 664,135 (commit ``93d44e9``)
      - whole builds, far too large for this flow on two cores
-   * - ``hk_seq``
-     - 24,126
-     - fits, but was not run in the time we had, after ``hk_reg``
 
 Netlist simulation
 ------------------

@@ -174,8 +174,8 @@ unit drawn after the first 30 rows gets four rows, two in control and two in
 data, as `hk_obs`, `hk_osc`, `hk_lf_slot` and `hk_lf_eng_slot` did. Its rows
 join `make mutants-ci` through `dv/mutants_ci.txt` in the landing where its
 own tests first pass. A survivor needs a new test, an eqy proof
-(`dv/scripts/mutant_eqy.py`, listed in `dv/mutants_equivalent.txt`) or one of
-the two waivers in `dv/mutants_waived.txt`. A row leaves the table only when it
+(`dv/scripts/mutant_eqy.py`, listed in `dv/mutants_equivalent.txt`) or a
+waiver in `dv/mutants_waived.txt`, which holds at most two. A row leaves the table only when it
 does not build or its line is gone, and a row whose line has moved follows its
 text.
 
@@ -220,8 +220,8 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | front-end arithmetic error | -120.4 dBFS in 20 MHz, largest spur -116.0 dBc. In the 24 MHz band of the tightest test point (inverse Chebyshev order 8) the error is 17.9 dB below the modulator's in-band noise, taken from its peak SNR in `run-snr_points` | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
 | OSC1 bank preparation time, three slot sets | 2,969 cycles at order 8 | at most 4,096 cycles | `run-eng1_slot_sets`, `run-eng1_slot_extremes`, `run-eng1_slot_errors` |
-| line and branch coverage of the RTL of both builds, cover points of the checkers | over the 197 Verilator tests of the CI run of commit `e5d8f20`, on instrumented images: 2,357 of 2,357 line points and 2,046 of 2,046 branch points, with the points of 6 exclusions with reasons left out, and 17 of 17 cover points hit. The instrumented images take about 60 % more CPU time to build at the top and 60 to 100 % more to simulate | 90 % of lines and of branches, every cover point | `make coverage` |
-| mutants | 42 rows, all run in CI. 35 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43 and the `hk_lf_eng_slot` rows M44 to M46 and M48, 5 proved equivalent with eqy, 2 waived with reasons (M16, M19). Rows that left the table: three that slang refuses, and M01, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
+| line and branch coverage of the RTL of both builds, cover points of the checkers | over the 210 Verilator tests of the CI run of commit `bb9f33d`, on instrumented images: 2,419 of 2,419 line points and 2,092 of 2,092 branch points, with the points of 6 exclusions with reasons left out, and 17 of 17 cover points hit. The instrumented images take about 60 % more CPU time to build at the top and 60 to 100 % more to simulate | 90 % of lines and of branches, every cover point | `make coverage` |
+| mutants | 43 rows, all run in CI. 37 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43, the `hk_lf_eng_slot` rows M44 to M46 and M48, and the x-term and loop core rows M49 and M50, 5 proved equivalent with eqy, 1 waived with its reason (M19). Rows that left the table: three that slang refuses, and M01, M16, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
 | formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction) in about 20 s each, every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes and one lane: push outcomes, level, every command on its sample with its arguments or rejected, flush, proved without bound (k-induction, 4 steps) in 201 s and 235 s of CPU time, 10 of 10 covers reached. All seven tasks in 4 min 9 s | proofs at small sizes | `make formal` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | unit layouts on ASAP7 at 600 MHz, RTL of commit `b7f53a1` (`hk_int` at `4adac45`) | worst setup slack at WC and worst hold slack at either corner: `hk_int` (21,113 cells) +136.8 and +24.1 ps, `hk_reg` (14,700 cells) +66.9 and +23.8 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +19.9 and +13.7 ps. `hk_ing` missed hold into the sample memory macro by 0.5 ps at BC in its first attempt, and the second attempt (a 20 ps hold margin, resumed from the first one's placement) meets with +89.4 ps setup and +10.4 ps hold. No DRC violation, global route overflow or unrouted net in any of them | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_int`, `make pnr-hk_reg`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_ing` |
@@ -231,16 +231,15 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | whole block (`hk_tx4`), before placement | 976,399 cells, 129,992 um2 (RTL of commit `93d44e9`, restart clears at the point of use). With the unbuffered synchronized reset left out of timing, worst setup slack at WC +64.5 ps reg2reg (the NCO mixer), +285.2 ps in2reg, +339.6 ps reg2out and +244.2 ps in2out, the loop core +193.0 ps and the x-term section +111.3 ps. Worst hold slack at BC +2.4 ps. The first run, on commit `2691674`, missed by 45.5 ps from `paddr` through the push into the flush interrupt, which `hk_seq` now selects after its add. With the reset net, -335,033.4 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` |
 | OSC1 build (`hk_osc1`), before placement | 664,135 cells, 88,760 um2 (RTL of commit `93d44e9`, the same commit as TX4). With the reset net left out, worst setup slack at WC +94.4 ps reg2reg (the slot core's tree cycle), +220.8 ps in2reg, +644.3 ps reg2out and +168.6 ps in2out. Worst hold slack at BC +28.3 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1` |
 
-A fresh clone with an empty HOME ran all of `.ci/run` on commit `e5d8f20`
-in 36 minutes 28 seconds on 8 cores, with 6,445 s of CPU time, while two
-syntheses, unit layouts and a second CI run shared the machine (load average
-20 to 30). Lint, elab and the formal proofs passed (7 of 7 tasks, the queue
-proofs about 6 minutes each), `make test` ran 215 entries, 213 passed and
-the 2 known failures below failed as listed, `make coverage` passed (lines
-and branches 100 %, 17 of 17 cover points, 197 tests), and the mutants gave
-35 killed, 5 proved equivalent and 2 waived. The half hour we aim at on
-8 cores is missed on that machine, and the run has not been timed on a quiet
-one.
+A fresh clone with an empty HOME ran all of `.ci/run` on commit `bb9f33d`
+in 18 minutes 60 seconds on 8 cores, with 7,160 s of CPU time, while a unit
+layout shared the machine. Lint (with the Verible format check), elab and the
+formal proofs passed (7 of 7 tasks), `make test` ran 228 entries, 226 passed
+and the 2 known failures below failed as listed, `make coverage` passed
+(lines and branches 100 %, 17 of 17 cover points, 210 tests), and the mutants
+gave 37 killed, 5 proved equivalent and 1 waived. A run of the commit before
+it failed in `reg_osc1_top`, whose expected `BUILD` value had not followed the
+release number, and in `make coverage`, which then lacked that test's data.
 
 On two cores of the same shared machine (`taskset -c 4,5`, so `make test`
 runs two jobs), a fresh clone with an empty HOME ran all of `.ci/run` on
