@@ -1924,9 +1924,10 @@ but they ran about 16 times slower than models written from the Liberty function
 Icarus takes the library's own models (``*RVT*.v`` and ``empty.v``), so
 unknown values propagate as the library defines. It needs about 13 KB of
 memory per cell to compile them (8.6 GB for the 661,976 cells of
-``hk_osc1``), about 13 GB for the whole ``hk_tx4`` netlist, which this machine
-cannot give while it is shared. With ``NETLIST_RTL_PATH`` empty the check runs
-on the whole netlist, as it did for ``hk_osc1``. By default it runs on the
+``hk_osc1`` and 12.4 GB for the 976,720 cells of ``hk_tx4``), which this
+machine can give only when it is not shared. With ``NETLIST_RTL_PATH`` empty
+the check runs on the whole netlist, as it did for both builds. By default it
+runs on the
 ``hk_tx4`` netlist with the loop core (``u_core``) and the x-term
 section (``u_xterm``) of ``hk_lf`` taken from the RTL
 (``dv/netlist/netlist_piece.py``, ``NETLIST_RTL_PATH``, whose default names
@@ -1953,12 +1954,11 @@ Results
 Both whole netlists pass their short top-level test on the machine when it
 is not shared with other large runs: ``hk_tx4`` and ``hk_osc1`` of commit
 ``2691674``, which differs from the synthesized RTL of ``93d44e9`` only in
-the flush count of ``hk_seq``. The whole ``hk_osc1`` netlist also passes the X
-check. A first Verilator build of the ``hk_tx4`` netlist of ``47de401`` was
+the flush count of ``hk_seq``. Both whole netlists also pass the X check. A first Verilator build of the ``hk_tx4`` netlist of ``47de401`` was
 stopped at 7.3 GB when the shared machine had 4 GB left, and one of
 ``2691674`` was stopped at 8.7 GB while two syntheses and a layout were
-running. The X check has run on the whole ``hk_tx4`` netlist only in part
-(``47de401``, with the loop core and the x-term section from the RTL).
+running. The whole ``hk_tx4`` netlist took 12.4 GB in Icarus, so its X
+check needs a machine with no other large run.
 
 .. list-table::
    :header-rows: 1
@@ -1971,6 +1971,10 @@ running. The X check has run on the whole ``hk_tx4`` netlist only in part
      - whole ``hk_tx4`` netlist of ``2691674``, 976,721 cells and the macro
      - ``tx4_e2e_order2`` passes, 44,076 checks of output bits, reads and ``irq`` against the model, 0 errors
      - build 23 min, 9.0 GB; run 2.4 min, 0.1 GB
+   * - ``NETLIST_RTL_PATH= make netlist-xreset``, Icarus, library models
+     - whole ``hk_tx4`` netlist of ``2691674``, 976,720 cells at the gate level
+     - pass, 339 cycles checked, no unknown bit, reset values, ``ID`` read and refused write
+     - compile 2.6 min, 12.4 GB; run 7.5 min, 4.6 GB
    * - ``NETLIST_BUILD=osc1 make netlist-sim``, Verilator, converted cells
      - whole ``hk_osc1`` netlist of ``2691674``, 661,976 cells and the macro
      - ``osc1_tones_n1`` passes, every output bit, marker, irq and read equal to the model

@@ -237,7 +237,7 @@ each design review finding are named in the last column of *Design review*.
      - *Synthesis and timing*, sections "Layout" and "What was not laid out"
    * - V13
      - the synthesized netlist passes one top-level test, and started from X in Icarus it leaves reset with every control output known
-     - ``make netlist-sim`` (``tx4_e2e_order2`` on the whole ``hk_tx4`` netlist) and ``NETLIST_BUILD=osc1 make netlist-sim`` (``osc1_tones_n1`` on the whole ``hk_osc1`` netlist), both passed. ``NETLIST_BUILD=osc1 NETLIST_RTL_PATH= make netlist-xreset`` passed on the whole ``hk_osc1`` netlist, and ``make netlist-xreset`` on the ``hk_tx4`` netlist with the loop core and the x-term section taken from the RTL
+     - ``make netlist-sim`` (``tx4_e2e_order2`` on the whole ``hk_tx4`` netlist) and ``NETLIST_BUILD=osc1 make netlist-sim`` (``osc1_tones_n1`` on the whole ``hk_osc1`` netlist), both passed. ``NETLIST_RTL_PATH= make netlist-xreset`` and ``NETLIST_BUILD=osc1 NETLIST_RTL_PATH= make netlist-xreset`` passed on the whole ``hk_tx4`` and ``hk_osc1`` netlists
      - S, B
      - \-
    * - V14
@@ -608,9 +608,9 @@ the first reset (``tx4_latency_reset``), and the overload bursts of
 * No layout has been run for ``hk_nco``, ``hk_obs``, the loop or either
   whole build, and the loop closure fails its global route with congestion,
   so their slack after routing is unknown (row V12).
-* The X check has run on the whole ``hk_osc1`` netlist but on the
-  ``hk_tx4`` netlist only with the loop core and the x-term section from the
-  RTL (row V13).
+* The netlist runs are on the netlists of a commit that differs from the
+  synthesized RTL of the timing figures only in the flush count of
+  ``hk_seq`` (row V13).
 * ``OBSc_POWER_LO`` read in the cycle that ends a measurement is checked only
   at unit level.
 * That no state register wraps (I2) rests on assertions in simulation. The
