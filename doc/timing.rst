@@ -1513,10 +1513,11 @@ any unrouted net. Hold counts at WC too, because the worst hold path of
 Results
 ~~~~~~~
 
-Every row was made by the make target named in it on the RTL of commit
-``b7f53a1`` (the restart copies and ``hk_copy_reg`` merged; ``hk_osc`` ran at
-``87255b5``, which differs only in this document), with
-``NUM_CORES=2`` and at most two layouts at a time. Slack is the worst slack
+Every row was made by the make target named in it, on the RTL of commit
+``b7f53a1`` (the restart copies and ``hk_copy_reg`` merged) unless the row
+names another commit. ``hk_osc`` ran at ``87255b5``, which differs only in
+this document. The runs used ``NUM_CORES=2``, except the second ``hk_seq`` run
+with three, and at most three layouts at a time. Slack is the worst slack
 in ps, and the total negative slack is zero wherever it is positive.
 
 .. list-table::
@@ -1600,6 +1601,19 @@ in ps, and the total negative slack is zero wherever it is positive.
      - 0
      - 0
      - ``make pnr-hk_seq``
+   * - ``hk_seq``, second run (commit ``93d44e9``)
+     - 30,718
+     - 4209.9
+     - 45.3
+     - 12.4
+     - 34.0
+     - 363.1
+     - 50.9
+     - 745.2
+     - 51.5
+     - 0
+     - 0
+     - ``make pnr-hk_seq``
    * - ``hk_ing``, fresh run (commit ``2691674``)
      - 9,004
      - 1355.3
@@ -1674,7 +1688,11 @@ budgets leave 667 ps for. It is the path of the accepted push into the flush
 count that missed in ``make synth`` on the same commit (section "Runs after
 the restart clears moved to the point of use"). Its detailed route took
 1 h 44 min on two cores and peaked at 9.8 GB, and it ended with no DRC
-violation. SEQ_SECOND
+violation. The second run, on the RTL in which ``hk_seq`` forms the flush
+count with and without the push ahead of it (commit ``93d44e9``), meets with
++12.4 ps of setup slack at WC, on the in2out path from ``reg_ready`` to
+``seq_flush_inc``, and +34.0 ps of hold at BC. Its detailed route took
+1 h 10 min on three cores and peaked at 9.7 GB.
 
 The first layout of ``hk_ing`` missed hold at BC by 0.5 ps (-1.4 ps in all),
 from the write data register to ``wdata_in`` of the sample memory macro,

@@ -224,7 +224,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | mutants | 43 rows, all run in CI. 37 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43, the `hk_lf_eng_slot` rows M44 to M46 and M48, and the x-term and loop core rows M49 and M50, 5 proved equivalent with eqy, 1 waived with its reason (M19). Rows that left the table: three that slang refuses, and M01, M16, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
 | formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction) in about 20 s each, every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes and one lane: push outcomes, level, every command on its sample with its arguments or rejected, flush, proved without bound (k-induction, 4 steps) in 201 s and 235 s of CPU time, 10 of 10 covers reached. All seven tasks in 4 min 9 s | proofs at small sizes | `make formal` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
-| unit layouts on ASAP7 at 600 MHz, RTL of commit `b7f53a1` (`hk_int` at `4adac45`) | worst setup slack at WC and worst hold slack at either corner: `hk_int` (21,113 cells) +136.8 and +24.1 ps, `hk_reg` (14,700 cells) +66.9 and +23.8 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +19.9 and +13.7 ps. `hk_ing` missed hold into the sample memory macro by 0.5 ps at BC in its first attempt, and the second attempt (a 20 ps hold margin, resumed from the first one's placement) meets with +89.4 ps setup and +10.4 ps hold. No DRC violation, global route overflow or unrouted net in any of them | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_int`, `make pnr-hk_reg`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_ing` |
+| unit layouts on ASAP7 at 600 MHz (RTL commits in the layout table below) | worst setup slack at WC and worst hold slack at either corner: `hk_int` (21,113 cells) +136.8 and +24.1 ps, `hk_reg` (14,700 cells) +66.9 and +23.8 ps, `hk_ing` (9,004 cells, fresh run) +65.7 and +9.1 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +19.9 and +13.7 ps. `hk_seq` (30,718 cells) +12.4 and +34.0 ps in its second run, after the first missed setup by 76.0 ps on the push into the flush count. No DRC violation, global route overflow or unrouted net in any of them. The loop closure at one resonator fails its global route with congestion | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_int`, `make pnr-hk_reg`, `make pnr-hk_ing`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_seq`, `make pnr-hk_loop_closure` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
 | synthesized netlists against the model | `tx4_e2e_order2` on the whole `hk_tx4` netlist (976,721 cells, commit `2691674`): 44,076 checks, 0 errors. `osc1_tones_n1` on the whole `hk_osc1` netlist (661,976 cells): pass. From unknown flip-flops through reset, the whole `hk_tx4` and `hk_osc1` netlists in Icarus: every control output known in all 339 cycles, reset values, `ID` read and refused write | every bit, every control output known | `make netlist-sim`, `NETLIST_BUILD=osc1 make netlist-sim`, `NETLIST_RTL_PATH= make netlist-xreset`, `NETLIST_BUILD=osc1 NETLIST_RTL_PATH= make netlist-xreset` |
@@ -272,7 +272,7 @@ slack, no DRC violation and no unrouted net.
 | design | size parameters | what it leaves out | cells | setup, hold | DRC, unrouted | result | RTL commit | make target |
 |---|---|---|---|---|---|---|---|---|
 | `hk_int` | as shipped, four lanes | nothing | 21,113 | +136.8, +24.1 | 0, 0 | pass | `4adac45` | `make pnr-hk_int` |
-| `hk_seq` | as shipped, four lanes, 32 entries | nothing | SEQ_CELLS | SEQ_SLACK | SEQ_DRC | SEQ_RESULT | `2691674` | `make pnr-hk_seq` |
+| `hk_seq` | as shipped, four lanes, 32 entries | nothing | 30,718 | +12.4, +34.0 | 0, 0 | pass (the first run, on `2691674`, missed setup by 76.0 ps) | `93d44e9` | `make pnr-hk_seq` |
 | `hk_reg` | as shipped, TX4 map | nothing | 14,700 | +66.9, +23.8 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_reg` |
 | `hk_ing` | as shipped, 128-entry sample memory macro | nothing | 9,004 | +65.7, +9.1 | 0, 0 | pass | `2691674` | `make pnr-hk_ing` |
 | `hk_osc` | as shipped, three slots | nothing | 7,927 | +19.9, +13.7 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_osc` |
@@ -281,7 +281,7 @@ slack, no DRC violation and no unrouted net.
 | loop closure (`hk_loop_closure`) | `LANES = 4`, `RES = 1`, every word at full width (bit-exact test `loop_res1`) | the x-term section, the constant sets and the engine (registers drive their outputs), and resonators 2 to 4 | 79,024 after synthesis, 100,340 instances after the clock tree | +4.8, +0.0 after the clock tree | global route failed with congestion (overflow 13,070), not detail-routed | miss | `2691674` | `make pnr-hk_loop_closure` |
 
 Later commits changed `hk_reg` only in the release number that `BUILD`
-reads, and `hk_seq` only in its flush count. `hk_nco` (84,619 cells), `hk_obs` (96,979 cells), the whole loop, the
+reads. `hk_nco` (84,619 cells), `hk_obs` (96,979 cells), the whole loop, the
 one-lane slot core of OSC1 (206,918 generic gates at `RES = 1`) and the two
 whole builds were not laid out, because they are past what the flow routes
 in the memory of our machines.
@@ -327,10 +327,11 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   corner before placement (+134.5 ps, `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make
   timing-loop`). Its reduced layout, the four-lane closure at one resonator
   and full word widths (`make pnr-hk_loop_closure`, 79,024 cells), was run
-  twice. It kept +4.8 ps of setup slack at the slow corner after the clock
-  tree, and its global route failed with congestion (total overflow 13,070),
-  so it was never detail-routed. At this size the detailed router would also
-  need more memory than our machines have. No four-lane closure is smaller,
+  twice. In the second run it kept +4.8 ps of setup slack at the slow corner
+  after the clock tree, and its global route failed with congestion (total
+  overflow 13,070), so it was never detail-routed. The first run was stopped
+  in its global route. At this size the detailed router would also need more
+  memory than our machines have. A run at a lower utilization was not made. No four-lane closure is smaller,
   because the base trees do not shrink below one resonator. The slice has
   714,961 cells, about three times the estimate of 250,000 cells, and its
   x-term section is 44 % of the area.
