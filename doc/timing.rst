@@ -1969,11 +1969,12 @@ the hierarchical ``hk_obs`` netlist (108,610 cells) passed ``obs_ratios``.
 Results
 ~~~~~~~
 
-Both whole netlists pass their short top-level test on the machine when it
-is not shared with other large runs: ``hk_tx4`` and ``hk_osc1`` of commit
-``2691674``, which differs from the synthesized RTL of ``93d44e9`` only in
-the flush count of ``hk_seq``. Both whole netlists also pass the X check. A first Verilator build of the ``hk_tx4`` netlist of ``47de401`` was
-stopped at 7.3 GB when the shared machine had 4 GB left, and one of
+Both whole netlists of ``make synth`` and ``make synth-osc1`` on commit
+``93d44e9``, the commit of the timing figures, pass their short top-level
+test and the X check. The same four runs passed first on the netlists of
+commit ``2691674``, which differs only in the flush count of ``hk_seq``. A
+first Verilator build of the ``hk_tx4`` netlist of ``47de401`` was stopped at
+7.3 GB when the shared machine had 4 GB left, and one of
 ``2691674`` was stopped at 8.7 GB while two syntheses and a layout were
 running. The whole ``hk_tx4`` netlist took 12.4 GB in Icarus, so its X
 check needs a machine with no other large run.
@@ -1986,21 +1987,21 @@ check needs a machine with no other large run.
      - result
      - time and memory
    * - ``make netlist-sim``, Verilator, converted cells
-     - whole ``hk_tx4`` netlist of ``2691674``, 976,721 cells and the macro
+     - whole ``hk_tx4`` netlist of ``93d44e9``, 976,399 cells and the macro
      - ``tx4_e2e_order2`` passes, 44,076 checks of output bits, reads and ``irq`` against the model, 0 errors
-     - build 23 min, 9.0 GB; run 2.4 min, 0.1 GB
+     - build 25 min, 9.0 GB; run 1.8 min, 0.1 GB
    * - ``NETLIST_RTL_PATH= make netlist-xreset``, Icarus, library models
-     - whole ``hk_tx4`` netlist of ``2691674``, 976,720 cells at the gate level
+     - whole ``hk_tx4`` netlist of ``93d44e9``, 976,398 cells at the gate level
      - pass, 339 cycles checked, no unknown bit, reset values, ``ID`` read and refused write
-     - compile 2.6 min, 12.4 GB; run 7.5 min, 4.6 GB
+     - compile 2.5 min, 12.4 GB; run 7.3 min, 4.6 GB
    * - ``NETLIST_BUILD=osc1 make netlist-sim``, Verilator, converted cells
-     - whole ``hk_osc1`` netlist of ``2691674``, 661,976 cells and the macro
+     - whole ``hk_osc1`` netlist of ``93d44e9``, 664,135 cells
      - ``osc1_tones_n1`` passes, every output bit, marker, irq and read equal to the model
-     - build 18 min, 6.2 GB; run 64 s
+     - build 22 min, 6.2 GB; run 50 s
    * - ``NETLIST_BUILD=osc1 NETLIST_RTL_PATH= make netlist-xreset``, Icarus, library models
-     - whole ``hk_osc1`` netlist of ``2691674``, 661,976 cells at the gate level
+     - whole ``hk_osc1`` netlist of ``93d44e9``, 664,135 cells at the gate level
      - pass, 339 cycles checked, no unknown bit, reset values, ``ID`` read and refused write
-     - compile 1.9 min, 8.6 GB; run 4.5 min, 3.2 GB
+     - compile 2.0 min, 8.6 GB; run 5.0 min, 3.2 GB
    * - ``make netlist-xreset``, Icarus, library models
      - ``hk_tx4`` netlist of ``47de401``, 359,336 cells at the gate level, ``u_core`` and ``u_xterm`` from the RTL
      - pass, 339 cycles checked, no unknown bit, reset values, ``ID`` read and refused write

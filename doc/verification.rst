@@ -608,9 +608,6 @@ the first reset (``tx4_latency_reset``), and the overload bursts of
 * No layout has been run for ``hk_nco``, ``hk_obs``, the loop or either
   whole build, and the loop closure fails its global route with congestion,
   so their slack after routing is unknown (row V12).
-* The netlist runs are on the netlists of a commit that differs from the
-  synthesized RTL of the timing figures only in the flush count of
-  ``hk_seq`` (row V13).
 * ``OBSc_POWER_LO`` read in the cycle that ends a measurement is checked only
   at unit level.
 * That no state register wraps (I2) rests on assertions in simulation. The

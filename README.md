@@ -227,7 +227,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | unit layouts on ASAP7 at 600 MHz (RTL commits in the layout table below) | worst setup slack at WC and worst hold slack at either corner: `hk_int` (21,113 cells) +136.8 and +24.1 ps, `hk_reg` (14,700 cells) +66.9 and +23.8 ps, `hk_ing` (9,004 cells, fresh run) +65.7 and +9.1 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +19.9 and +13.7 ps. `hk_seq` (30,718 cells) +12.4 and +34.0 ps in its second run, after the first missed setup by 76.0 ps on the push into the flush count. No DRC violation, global route overflow or unrouted net in any of them. The loop closure at one resonator fails its global route with congestion | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_int`, `make pnr-hk_reg`, `make pnr-hk_ing`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_seq`, `make pnr-hk_loop_closure` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
-| synthesized netlists against the model | `tx4_e2e_order2` on the whole `hk_tx4` netlist (976,721 cells, commit `2691674`): 44,076 checks, 0 errors. `osc1_tones_n1` on the whole `hk_osc1` netlist (661,976 cells): pass. From unknown flip-flops through reset, the whole `hk_tx4` and `hk_osc1` netlists in Icarus: every control output known in all 339 cycles, reset values, `ID` read and refused write | every bit, every control output known | `make netlist-sim`, `NETLIST_BUILD=osc1 make netlist-sim`, `NETLIST_RTL_PATH= make netlist-xreset`, `NETLIST_BUILD=osc1 NETLIST_RTL_PATH= make netlist-xreset` |
+| synthesized netlists against the model | `tx4_e2e_order2` on the whole `hk_tx4` netlist (976,399 cells, commit `93d44e9`): 44,076 checks, 0 errors. `osc1_tones_n1` on the whole `hk_osc1` netlist (664,135 cells, same commit): pass. From unknown flip-flops through reset, the whole `hk_tx4` and `hk_osc1` netlists in Icarus: every control output known in all 339 cycles, reset values, `ID` read and refused write | every bit, every control output known | `make netlist-sim`, `NETLIST_BUILD=osc1 make netlist-sim`, `NETLIST_RTL_PATH= make netlist-xreset`, `NETLIST_BUILD=osc1 NETLIST_RTL_PATH= make netlist-xreset` |
 | whole block (`hk_tx4`), before placement | 976,399 cells, 129,992 um2 (RTL of commit `93d44e9`, restart clears at the point of use). With the unbuffered synchronized reset left out of timing, worst setup slack at WC +64.5 ps reg2reg (the NCO mixer), +285.2 ps in2reg, +339.6 ps reg2out and +244.2 ps in2out, the loop core +193.0 ps and the x-term section +111.3 ps. Worst hold slack at BC +2.4 ps. The first run, on commit `2691674`, missed by 45.5 ps from `paddr` through the push into the flush interrupt, which `hk_seq` now selects after its add. With the reset net, -335,033.4 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` |
 | OSC1 build (`hk_osc1`), before placement | 664,135 cells, 88,760 um2 (RTL of commit `93d44e9`, the same commit as TX4). With the reset net left out, worst setup slack at WC +94.4 ps reg2reg (the slot core's tree cycle), +220.8 ps in2reg, +644.3 ps reg2out and +168.6 ps in2out. Worst hold slack at BC +28.3 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1` |
 
@@ -375,12 +375,10 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
 * Mutant M31 in `hk_obs_power` changes only an internal settled flag that no
   port of `hk_obs` reads. It is killed by the bound checker's assertion that
   the power sum holds while that flag is up, not by a difference at the ports.
-* The netlist simulations ran on the whole netlists of commit `2691674`,
-  which differs from the synthesized RTL of `93d44e9` only in the flush count
-  of `hk_seq` (`doc/timing.rst`, section "Netlist simulation"). The X check
-  of the whole TX4 netlist takes 12.4 GB in Icarus, so it runs only on a
-  machine with no other large run, and by default `make netlist-xreset` takes
-  the loop core and the x-term section from the RTL.
+* The X check of the whole TX4 netlist takes 12.4 GB in Icarus, so it runs
+  only on a machine with no other large run, and by default `make
+  netlist-xreset` takes the loop core and the x-term section from the RTL
+  (`doc/timing.rst`, section "Netlist simulation").
 * `make coverage` counts the statement blocks and the arms of `if`, `case`
   and `?:` in the RTL. A continuous assignment without `?:` has no point, and
   no toggle or expression coverage is collected, so its 100 % does not show
