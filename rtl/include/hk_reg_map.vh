@@ -76,9 +76,11 @@ localparam [HK_ADDR_W-1:0] HK_REG_OSC_BASE = 12'h300;
 
 // Constant and reset values
 localparam [HK_DATA_W-1:0] HK_ID_VALUE = 32'h484B_4453;
-// Release 1.0 in BUILD[31:24] (major) and BUILD[23:16] (minor)
-localparam [HK_DATA_W-1:0] HK_BUILD_VALUE = 32'h0100_0004;
-localparam [HK_DATA_W-1:0] HK_BUILD_OSC1_VALUE = 32'h0100_0101;
+// BUILD fields: release major and minor, build, lanes
+localparam [7:0] HK_RELEASE_MAJOR = 8'd1;
+localparam [7:0] HK_RELEASE_MINOR = 8'd0;
+localparam [HK_DATA_W-1:0] HK_BUILD_VALUE = {HK_RELEASE_MAJOR, HK_RELEASE_MINOR, 8'd0, 8'd4};
+localparam [HK_DATA_W-1:0] HK_BUILD_OSC1_VALUE = {HK_RELEASE_MAJOR, HK_RELEASE_MINOR, 8'd1, 8'd1};
 localparam [HK_DATA_W-1:0] HK_DITHER_SEED_RESET = 32'h0000_0001;
 localparam [HK_DATA_W-1:0] HK_MUTE_PATTERN_RESET = 32'h0000_0005;
 localparam [HK_DATA_W-1:0] HK_MARKER_RESET = 32'h0000_0008;
