@@ -5,8 +5,8 @@ Hakodate-DSM turns complex baseband into a one-bit bandpass bitstream centered
 on a programmable carrier. Each cycle of ``clk`` carries four output samples
 (lanes 0 to 3, lane 0 earliest), so at 600 MHz the bitstream runs at
 2.4 GS/s. This document is the specification of the TX4 build (``hk_tx4``),
-and its last section specifies the one-lane OSC1 build (``hk_osc1``) by its
-differences from TX4. It decides every disagreement between the RTL, the
+and its last two sections specify the one-lane OSC1 build (``hk_osc1``) and
+the dual-band TX4D build (``hk_tx4d``) by their differences from TX4. It decides every disagreement between the RTL, the
 reference model and the tests. Numbers that verification needs are given here
 once.
 
@@ -447,3 +447,5 @@ Registers
 .. include:: interface_regs.rst
 
 .. include:: interface_osc1.rst
+
+.. include:: interface_tx4d.rst

@@ -86,7 +86,9 @@ can grow with ``sigma_i``.
    * - ``KC0``, ``KC1``
      - center coefficient, ``K_c = KC0 + KC1``
    * - ``D_i``
-     - resonator offset, ``K_i = K_c + D_i``
+     - resonator offset, ``K_i = K_c + D_i``. Bit 24 of the register word is
+       the band bit of a dual-band bank, which selects the second center
+       ``KC2 + KC3`` for the resonator (see TX4D build, Dual-band banks)
    * - ``A_i``, ``B_i``
      - scaled feedforward coefficients ``a_i``, ``b_i``
 

@@ -33,7 +33,7 @@ write-only, W1S write one to start (reads zero).
      - ``BUILD``
      - RO
      - 0x01000004
-     - [7:0] lanes (4), [15:8] build (0 TX4, 1 OSC1), [23:16] minor and [31:24] major release number (release 1.0)
+     - [7:0] lanes (4), [15:8] build (0 TX4, 1 OSC1, 2 TX4D), [23:16] minor and [31:24] major release number (release 1.0)
    * - 0x008
      - ``CTRL``
      - RW
@@ -198,7 +198,7 @@ write-only, W1S write one to start (reads zero).
      - ``BANK0_D``\ i
      - RW
      - 0
-     - [23:0] offset word of resonator i+1, i = 0 to 3
+     - [23:0] offset word of resonator i+1, i = 0 to 3. [24] band bit of the resonator (see TX4D build, Dual-band banks), not stored in OSC1
    * - 0x11C + 4i
      - ``BANK0_A``\ i
      - RW
@@ -214,6 +214,16 @@ write-only, W1S write one to start (reads zero).
      - RW
      - 0
      - bank 1, same layout at offset 0x40
+   * - 0x180, 0x184
+     - ``BANK0_KC2``, ``BANK0_KC3``
+     - RW
+     - 0
+     - [23:0] second center words (see TX4D build, Dual-band banks). Unmapped in OSC1
+   * - 0x1C0, 0x1C4
+     - ``BANK1_KC2``, ``BANK1_KC3``
+     - RW
+     - 0
+     - bank 1, as bank 0
    * - 0x200 + 0x40c
      - ``OBSc_CTRL``
      - W1S

@@ -64,6 +64,13 @@ localparam integer HK_CMD_SWAP = 2;
 localparam integer HK_CMD_MUTE = 3;
 localparam integer HK_CMD_DITHER = 4;
 localparam integer HK_CMD_OSC = 5;
+// Accepted command types as a mask over the codes above
+localparam integer HK_CMD_CODES = 5;
+localparam [HK_CMD_CODES-1:0] HK_CMD_TYPES_ALL = 5'b11111;
+localparam [HK_CMD_CODES-1:0] HK_CMD_TYPES_BAND_B = 5'b00011;
+
+// Stream bands of a build
+localparam integer HK_BANDS_TX4D = 2;
 
 // Ingress memory
 localparam integer HK_FIFO_DEPTH = 128;

@@ -74,6 +74,30 @@ localparam integer HK_OBS_POWER_HI = 5;
 // Oscillator range, handed to hk_osc in OSC1 and reserved in TX4
 localparam [HK_ADDR_W-1:0] HK_REG_OSC_BASE = 12'h300;
 
+// Second center words of each bank, bank 1 one stride above bank 0 (TX4, TX4D)
+localparam [HK_ADDR_W-1:0] HK_REG_BANK0_KC2 = 12'h180;
+localparam [HK_ADDR_W-1:0] HK_REG_BANK1_KC2 = 12'h1C0;
+localparam integer HK_BANK_KC_B_REGS = 2;
+localparam integer HK_BANK_D_BAND = 24;
+
+// TX4D band B rows, 0x400 above the band A rows they mirror
+localparam [HK_ADDR_W-1:0] HK_REG_BAND_B = 12'h400;
+localparam [HK_ADDR_W-1:0] HK_REG_STATUS_B = 12'h40C;
+localparam [HK_ADDR_W-1:0] HK_REG_NCO_PHASE0_B = 12'h428;
+localparam [HK_ADDR_W-1:0] HK_REG_CMD_B_TIME_LO = 12'h440;
+localparam [HK_ADDR_W-1:0] HK_REG_CMD_B_TIME_HI = 12'h444;
+localparam [HK_ADDR_W-1:0] HK_REG_CMD_B_ARG0 = 12'h448;
+localparam [HK_ADDR_W-1:0] HK_REG_CMD_B_ARG1 = 12'h44C;
+localparam [HK_ADDR_W-1:0] HK_REG_CMD_B_PUSH = 12'h450;
+localparam [HK_ADDR_W-1:0] HK_REG_CNT_B_BASE = 12'h480;
+// Band B counters by their index from HK_REG_CNT_B_BASE, index 4 is unmapped
+localparam integer HK_CNT_B_END = 10;
+localparam integer HK_CNT_B_HOLE = 4;
+
+// TX4D adds the clamp counter at 0x0B4
+localparam integer HK_CNT_NUM_TX4D = 14;
+localparam integer HK_CNT_CLAMP = 13;
+
 // Constant and reset values
 localparam [HK_DATA_W-1:0] HK_ID_VALUE = 32'h484B_4453;
 // BUILD fields: release major and minor, build, lanes
@@ -81,6 +105,7 @@ localparam [7:0] HK_RELEASE_MAJOR = 8'd1;
 localparam [7:0] HK_RELEASE_MINOR = 8'd0;
 localparam [HK_DATA_W-1:0] HK_BUILD_VALUE = {HK_RELEASE_MAJOR, HK_RELEASE_MINOR, 8'd0, 8'd4};
 localparam [HK_DATA_W-1:0] HK_BUILD_OSC1_VALUE = {HK_RELEASE_MAJOR, HK_RELEASE_MINOR, 8'd1, 8'd1};
+localparam [HK_DATA_W-1:0] HK_BUILD_TX4D_VALUE = {HK_RELEASE_MAJOR, HK_RELEASE_MINOR, 8'd2, 8'd4};
 localparam [HK_DATA_W-1:0] HK_DITHER_SEED_RESET = 32'h0000_0001;
 localparam [HK_DATA_W-1:0] HK_MUTE_PATTERN_RESET = 32'h0000_0005;
 localparam [HK_DATA_W-1:0] HK_MARKER_RESET = 32'h0000_0008;
@@ -90,6 +115,7 @@ localparam [HK_DATA_W-1:0] HK_OBS_SETUP_RESET = 32'h0000_0004;
 // Builds, as in BUILD[15:8]
 localparam integer HK_BUILD_TX4 = 0;
 localparam integer HK_BUILD_OSC1 = 1;
+localparam integer HK_BUILD_TX4D = 2;
 
 // CTRL fields
 localparam integer HK_CTRL_SYNC_ARM = 0;
@@ -127,6 +153,15 @@ localparam integer HK_IRQ_UNDERFLOW = 7;
 localparam integer HK_IRQ_OVERLOAD = 8;
 localparam integer HK_IRQ_PREP_DONE = 9;
 localparam integer HK_IRQ_OBS_DONE = 10;
+
+// TX4D adds band B and the clamp
+localparam integer HK_IRQ_NUM_TX4D = 17;
+localparam integer HK_IRQ_B_CMD_REJECT = 11;
+localparam integer HK_IRQ_B_SYNC_FLUSH = 12;
+localparam integer HK_IRQ_B_BURST_DROP = 13;
+localparam integer HK_IRQ_B_LATE = 14;
+localparam integer HK_IRQ_B_UNDERFLOW = 15;
+localparam integer HK_IRQ_CLAMP = 16;
 
 // Field widths and masks
 localparam integer HK_SYNC_LOAD_ALIGN = 4;
