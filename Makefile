@@ -38,6 +38,7 @@ PY_TESTS := py:dv/unit/eng/test_eng_ref.py py:dv/model/tests/test_coef.py \
 include $(sort $(wildcard dv/unit/*/tests.mk))
 include $(wildcard dv/tb/tests.mk)
 include dv/tb/tests_osc1.mk
+include dv/tb/tests_tx4d.mk
 
 .PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 timing-loop restart-loads \
         timing-loop-closure pnr pnr-report pnr-hk_loop_closure

@@ -237,9 +237,10 @@ package hk_tb_pkg;
 
   // Baseband source: plays the scripted beats, each no earlier than its
   // scripted cycle and held until the DUT takes it, in reset too, and keeps
-  // every accepted beat with its slot
+  // every accepted beat with its slot. Band 1 drives the s_axis_b port
   class stream_source;
     virtual hk_tb_if vif;
+    bit band;
     bit [31:0] beat_data[$];
     bit beat_last[$];
     bit [63:0] beat_user[$];
@@ -253,8 +254,9 @@ package hk_tb_pkg;
     int beat;
     int accepted;
 
-    function new(virtual hk_tb_if vif);
-      this.vif = vif;
+    function new(virtual hk_tb_if vif, bit band = 0);
+      this.vif  = vif;
+      this.band = band;
     endfunction
 
     function void add(bit [31:0] data, bit last, bit [63:0] user, int earliest);
@@ -270,26 +272,41 @@ package hk_tb_pkg;
 
     function void drive(int cycle);
       bit present = next < beat_data.size() && beat_earliest[next] <= cycle;
-      vif.s_axis_tvalid = present;
-      vif.s_axis_tdata  = present ? beat_data[next] : 32'h0;
-      vif.s_axis_tlast  = present ? beat_last[next] : 1'b0;
-      vif.s_axis_tuser  = present ? beat_user[next] : 64'h0;
+      bit [31:0] data = present ? beat_data[next] : 32'h0;
+      bit last = present ? beat_last[next] : 1'b0;
+      bit [63:0] user = present ? beat_user[next] : 64'h0;
+      if (band) begin
+        vif.s_axis_b_tvalid = present;
+        vif.s_axis_b_tdata  = data;
+        vif.s_axis_b_tlast  = last;
+        vif.s_axis_b_tuser  = user;
+      end else begin
+        vif.s_axis_tvalid = present;
+        vif.s_axis_tdata  = data;
+        vif.s_axis_tlast  = last;
+        vif.s_axis_tuser  = user;
+      end
     endfunction
 
     function void sample ();
-      if (!(vif.s_axis_tvalid && vif.s_axis_tready)) return;
+      bit [31:0] data = band ? vif.s_axis_b_tdata : vif.s_axis_tdata;
+      bit [63:0] user = band ? vif.s_axis_b_tuser : vif.s_axis_tuser;
+      bit last = band ? vif.s_axis_b_tlast : vif.s_axis_tlast;
+      bit taken = band ? vif.s_axis_b_tvalid && vif.s_axis_b_tready
+                       : vif.s_axis_tvalid && vif.s_axis_tready;
+      if (!taken) return;
       accepted++;
       next++;
       if (!in_burst) begin
-        start = longint'(vif.s_axis_tuser);
+        start = longint'(user);
         beat = 0;
         in_burst = 1;
       end
       slot.push_back(start + 16 * beat);
-      i_value.push_back(int'($signed(vif.s_axis_tdata[15:0])));
-      q_value.push_back(int'($signed(vif.s_axis_tdata[31:16])));
+      i_value.push_back(int'($signed(data[15:0])));
+      q_value.push_back(int'($signed(data[31:16])));
       beat++;
-      if (vif.s_axis_tlast) in_burst = 0;
+      if (last) in_burst = 0;
     endfunction
   endclass
 

@@ -16,6 +16,10 @@ PREWINDOW = 88
 SYNC_LAT = 4
 MASK64 = (1 << 64) - 1
 
+# types each queue takes
+TYPES_ALL = frozenset((RETUNE, GAIN, SWAP, MUTE, DITHER))
+TYPES_BAND_B = frozenset((RETUNE, GAIN))
+
 
 # Time order
 
@@ -49,9 +53,9 @@ class Command:
         return "%s@%d" % (NAMES.get(self.kind, self.kind), self.time)
 
 
-def check_push(kind, time, arg0, t_out, last_any, last_same, level):
+def check_push(kind, time, arg0, t_out, last_any, last_same, level, types=TYPES_ALL):
     """Write-time checks, returns None or the refusal reason."""
-    if kind > DITHER or (kind == DITHER and ((arg0 >> 4) & 0xF) > 11):
+    if kind not in types or (kind == DITHER and ((arg0 >> 4) & 0xF) > 11):
         return "type"
     if before(time, time_add(t_out, MIN_LEAD)):
         return "late"
@@ -107,7 +111,8 @@ class Timebase:
 class Sequencer:
     """Command queue, staging and application at the command stage."""
 
-    def __init__(self):
+    def __init__(self, types=TYPES_ALL):
+        self.types = types
         self.queue = deque()
         self.staged = {}
         self.inflight = []          # applied at D = 14, sample not yet at the lane port
@@ -121,7 +126,8 @@ class Sequencer:
         return len(self.queue)
 
     def push(self, kind, time, arg0, arg1, t_out, cycle):
-        reason = check_push(kind, time, arg0, t_out, self.last_any, self.last_same, self.level)
+        reason = check_push(kind, time, arg0, t_out, self.last_any, self.last_same, self.level,
+                            self.types)
         if reason is not None:
             return reason
         command = Command(kind, time, arg0, arg1, cycle)

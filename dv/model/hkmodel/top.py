@@ -36,7 +36,8 @@ class Access:
 
 
 class Beat:
-    def __init__(self, burst, data, last, user, earliest, held=False):
+    def __init__(self, burst, data, last, user, earliest, held=False, band=0):
+        self.band = band
         self.burst = burst
         self.data = data
         self.last = last
@@ -63,6 +64,7 @@ class Scenario:
         self.resets = [(0, reset_cycles)]
         self.accesses = []
         self.beats = []
+        self.beats_b = []
         self.sync_high = set()
         self.bursts = 0
         self.next_apb = reset_cycles + 2
@@ -85,33 +87,36 @@ class Scenario:
         self.accesses.append(access)
         return access
 
-    def push(self, kind, time, arg0=0, arg1=0, cycle=None, note=""):
-        """Command registers then CMD_PUSH, returns the push access."""
-        self.write(rg.CMD_TIME_LO, time & MASK32, cycle)
-        self.write(rg.CMD_TIME_HI, time >> 32)
-        self.write(rg.CMD_ARG0, arg0)
-        self.write(rg.CMD_ARG1, arg1)
-        return self.write(rg.CMD_PUSH, kind, note=note)
+    def push(self, kind, time, arg0=0, arg1=0, cycle=None, note="", band=0):
+        """Command registers then CMD_PUSH (CMD_B_* of band 1), returns the push access."""
+        offset = rg.CMD_B_TIME_LO - rg.CMD_TIME_LO if band else 0
+        self.write(rg.CMD_TIME_LO + offset, time & MASK32, cycle)
+        self.write(rg.CMD_TIME_HI + offset, time >> 32)
+        self.write(rg.CMD_ARG0 + offset, arg0)
+        self.write(rg.CMD_ARG1 + offset, arg1)
+        return self.write(rg.CMD_PUSH + offset, kind, note=note)
 
     def wait(self, cycles):
         self.next_apb += cycles
 
     # stream and sync
 
-    def burst(self, cycle, start, samples, gaps=None, held=False):
+    def burst(self, cycle, start, samples, gaps=None, held=False, band=0):
         """Beats of one burst, sample n no earlier than cycle + n + gaps[n].
 
         The source gives up a burst that a reset cuts, unless it is held, in
         which case it presents every beat through the reset and on after it.
+        Band 1 bursts go to the second stream port of TX4D.
         """
         self.bursts += 1
         offset = 0
+        beats = self.beats_b if band else self.beats
         for n, (i, q) in enumerate(samples):
             if gaps is not None:
                 offset += gaps[n]
             data = (i & 0xFFFF) | ((q & 0xFFFF) << 16)
-            self.beats.append(Beat(self.bursts, data, n == len(samples) - 1,
-                                   start if n == 0 else 0, cycle + n + offset, held))
+            beats.append(Beat(self.bursts, data, n == len(samples) - 1,
+                              start if n == 0 else 0, cycle + n + offset, held, band))
 
     def sync(self, cycle, width=1):
         for c in range(cycle, cycle + width):
@@ -134,6 +139,9 @@ class Epoch:
         self.seed = 1
         self.commands = []
         self.prepares = []          # (cycle, set index, image)
+        self.releases_b = {}
+        self.phase0_b = 0
+        self.commands_b = []
 
 
 class Control:
@@ -143,7 +151,7 @@ class Control:
         self.time = sq.Timebase()
         self.seq = sq.Sequencer()
         self.ingress = ing.Ingress()
-        self.regs = rg.Registers()
+        self.regs = rg.Registers(top.BUILD)
         self.prep_end = None
         self.prep_cause = 0
         self.load_next = False
@@ -167,8 +175,11 @@ class TopModel:
     differently: command pushes, swaps, preparation, sync loads and the data path.
     """
 
+    BUILD = rg.BUILD_TX4
     COUNTERS = rg.COUNTERS
     STABLE = {rg.CTRL, rg.STATUS, rg.IRQ_STATUS}
+    # push registers and the band whose queue each feeds
+    PUSH_BANDS = {rg.CMD_PUSH: 0}
     # Refused pushes that have a counter of their own
     REFUSALS = {"late": "cmd_late", "order": "cmd_order", "spacing": "cmd_spacing",
                 "full": "cmd_full"}
@@ -244,7 +255,7 @@ class TopModel:
             if begin >= n:
                 continue
             if not self.in_reset[begin]:
-                push = access.write and access.addr & 0xFFC == rg.CMD_PUSH
+                push = access.write and access.addr & 0xFFC in self.PUSH_BANDS
                 if push and any(self.in_reset[c] for c in range(begin + 1, min(n, begin + 3))):
                     raise ValueError("push at cycle %d may still wait when a reset begins" % setup)
                 if access.write or begin + 1 >= n or not self.in_reset[begin + 1]:
@@ -279,16 +290,21 @@ class TopModel:
         for access in accesses:
             if obs.owns(access.addr):
                 access.error = ctl.obs.access(access, c)
-            elif access.write and access.addr & 0xFFC == rg.CMD_PUSH:
+            elif access.write and access.addr & 0xFFC in self.PUSH_BANDS:
                 if access.strobe != 0xF:
                     access.error = True
                     access.reason = "strobe"
                     continue
-                reason = self._push(ctl, access.data & 0x7, t, c)
+                if self.PUSH_BANDS[access.addr & 0xFFC]:
+                    reason = self._push_b(ctl, access.data & 0x7, t, c)
+                    refusals = {key: "b_" + name for key, name in self.REFUSALS.items()}
+                else:
+                    reason = self._push(ctl, access.data & 0x7, t, c)
+                    refusals = self.REFUSALS
                 access.error = reason is not None
                 access.reason = reason
-                if reason in self.REFUSALS:
-                    count(self.REFUSALS[reason])
+                if reason in refusals:
+                    count(refusals[reason])
             elif access.write:
                 reason = regs.write_error(access.addr, access.data, access.strobe, view)
                 access.error = reason is not None
@@ -431,6 +447,9 @@ class TopModel:
     def _finish_reads(self):
         stable = set(self.STABLE)
         stable.update(range(rg.COUNTER_BASE, rg.COUNTER_BASE + 4 * len(self.COUNTERS), 4))
+        if self.BUILD == rg.BUILD_TX4D:
+            stable.update(rg.COUNTERS_TX4D)
+            stable.add(rg.STATUS_B)
         for access in self.sc.accesses:
             if access.aborted or access.write or obs.owns(access.addr):
                 continue
@@ -480,6 +499,37 @@ class TopModel:
                     access.cycle, int(access.write), access.addr, access.data,
                     access.strobe, access.rdata, access.rmask if not access.write else 0,
                     int(access.error), int(access.aborted)))
+
+
+def band_x(releases, commands, start, count, ftw, gain, phase, end=None):
+    """Front end of one band: x of samples start to start + count - 1.
+
+    Also returns the word and gain in effect at sample start + end - 1 (the
+    last sample by default).
+    """
+    int_i, int_q = frontend.interpolate(releases, start, count)
+    retunes = {c.time: c for c in commands if c.kind == sq.RETUNE}
+    gains = {c.time: c for c in commands if c.kind == sq.GAIN}
+    end = count if end is None else end
+    settled = (ftw, gain)
+    x = []
+    for n in range(count):
+        t = start + n
+        if t in retunes:
+            command = retunes[t]
+            ftw = command.arg0 & MASK32
+            if command.arg1 >> 16 & 1:
+                phase = (command.arg1 & 0xFFFF) << 16
+            elif n > 0:
+                phase = (phase + ftw) & MASK32
+        elif n > 0:
+            phase = (phase + ftw) & MASK32
+        if t in gains:
+            gain = gains[t].arg0 & 0xFFFF
+        if n == end - 1:
+            settled = (ftw, gain)
+        x.append(frontend.upconvert(int_i[n], int_q[n], phase, gain))
+    return (x,) + settled
 
 
 class Top(TopModel):
@@ -561,8 +611,7 @@ class Top(TopModel):
                    if getattr(command, "done_cycle", None) == c and not command.undone)
 
     def _prepare(self, regs):
-        image = {name: regs.banks[1 - regs.active][index]
-                 for index, name in enumerate(loop.BANK_FIELDS)}
+        image = regs.bank_image(1 - regs.active)
         return image, loop.prepare(image).cause
 
     def _flush(self, ctl, t):
@@ -607,28 +656,7 @@ class Top(TopModel):
         commands = sorted([Unwrapped(c, unwrap(c.time)) for c in epoch.commands if not c.undone],
                           key=lambda c: (c.time, c.cycle))
         commands = [c for c in commands if c.time < start + count]
-        releases = {unwrap(slot): pair for slot, pair in epoch.releases.items()}
-        int_i, int_q = frontend.interpolate(releases, start, count)
-        ftw = carried["ftw"]
-        gain = carried["gain"]
-        phase = epoch.phase0 if epoch.kind == "load" else 0
-        retunes = {c.time: c for c in commands if c.kind == sq.RETUNE}
-        gains = {c.time: c for c in commands if c.kind == sq.GAIN}
-        x = []
-        for n in range(count):
-            t = start + n
-            if t in retunes:
-                command = retunes[t]
-                ftw = command.arg0 & MASK32
-                if command.arg1 >> 16 & 1:
-                    phase = (command.arg1 & 0xFFFF) << 16
-                elif n > 0:
-                    phase = (phase + ftw) & MASK32
-            elif n > 0:
-                phase = (phase + ftw) & MASK32
-            if t in gains:
-                gain = gains[t].arg0 & 0xFFFF
-            x.append(frontend.upconvert(int_i[n], int_q[n], phase, gain))
+        x, settings = self._nco_x(epoch, carried, commands, unwrap, count)
         self.x_of = getattr(self, "x_of", {})
         self.x_of[id(epoch)] = x
 
@@ -686,7 +714,16 @@ class Top(TopModel):
                 bits |= bit << k
             self.lanes[cycle] = bits
             self.muted_cycle[cycle] = int(mute or (epoch.kind == "load" and start + 4 * block + 3 < start + 12))
-        return {"ftw": ftw, "gain": gain, "mute": mute, "loop": model}
+        settings.update(mute=mute, loop=model)
+        return settings
+
+    def _nco_x(self, epoch, carried, commands, unwrap, count):
+        """x of the epoch's samples and the word and gain it ends with."""
+        releases = {unwrap(slot): pair for slot, pair in epoch.releases.items()}
+        phase = epoch.phase0 if epoch.kind == "load" else 0
+        x, ftw, gain = band_x(releases, commands, epoch.start, count, carried["ftw"],
+                              carried["gain"], phase)
+        return x, {"ftw": ftw, "gain": gain}
 
     def _pattern(self, cycle):
         return self.patterns.get(cycle, 0x5)
@@ -740,4 +777,224 @@ class Top(TopModel):
                 out.write("%d %d %d %d %08x %016x %x %d %d %d %x %d %d\n" % (
                     self.rst[c], int(c in self.sc.sync_high), valid, last, data, user,
                     lane, marker, tready, irq, check, restart, accept))
+        self._write_apb(apb_path)
+
+
+# TX4D
+
+SUM_LEAD = 6            # blocks from the lane port back to the cycle that counts a clamp
+
+
+class Control4D(Control):
+    """Control of TX4D, with band B's queue and sample memory."""
+
+    def __init__(self, top, first_cycle):
+        super().__init__(top, first_cycle)
+        self.seq_b = sq.Sequencer(sq.TYPES_BAND_B)
+        self.ingress_b = ing.Ingress()
+
+    def view(self, cycle):
+        view = super().view(cycle)
+        view["level_b"] = self.seq_b.level
+        return view
+
+
+class Port:
+    """Scripted beats of one stream port and the handshake of every cycle."""
+
+    def __init__(self, beats, cycles):
+        self.beats = beats
+        self.index = 0
+        self.aborted = set()
+        self.stream = [(0, 0, 0, 0)] * cycles
+        self.tready = [0] * cycles
+
+    def reset_cycle(self, c):
+        # the source gives up the burst it was in the middle of, unless it holds it
+        beats = self.beats
+        index = self.index
+        if (0 < index < len(beats) and beats[index - 1].burst == beats[index].burst
+                and not beats[index].held):
+            self.aborted.add(beats[index].burst)
+        while self.index < len(beats) and beats[self.index].burst in self.aborted:
+            self.index += 1
+        index = self.index
+        if index < len(beats) and beats[index].held and beats[index].earliest <= c:
+            beat = beats[index]
+            self.stream[c] = (1, beat.last, beat.data, beat.user)
+
+    def offer(self, c):
+        if self.index < len(self.beats) and self.beats[self.index].earliest <= c:
+            beat = self.beats[self.index]
+            self.stream[c] = (1, beat.last, beat.data, beat.user)
+            return beat
+        return None
+
+    def advance(self, c):
+        if self.stream[c][0] and self.tready[c]:
+            self.index += 1
+
+
+def timeline(commands, unwrap, end):
+    """Commands before sample end with their times unwrapped, in time order."""
+    ordered = sorted([Unwrapped(c, unwrap(c.time)) for c in commands],
+                     key=lambda c: (c.time, c.cycle))
+    return [c for c in ordered if c.time < end]
+
+
+class Top4D(Top):
+    """hk_tx4d: two stream ports, two NCOs, their clamped sum and band B's queue."""
+
+    BUILD = rg.BUILD_TX4D
+    PUSH_BANDS = {rg.CMD_PUSH: 0, rg.CMD_B_PUSH: 1}
+
+    def run(self):
+        # Clamps come from the data path and overloads from the loop, so a
+        # first pass finds both and a second one counts them.
+        self.clamp_counts = {}
+        self.clamps = {}
+        self.overload_cycles = set()
+        self.run_control()
+        self.run_data()
+        first = set(self.overload_cycles)
+        self.overloads = set(first)
+        self.clamp_counts = dict(self.clamps)
+        self.epochs = []
+        self.overload_cycles = set()
+        self.clamps = {}
+        self.run_control()
+        self.run_data()
+        if self.overload_cycles != first or self.clamps != self.clamp_counts:
+            self.log.append("overload or clamp cycles moved between passes")
+        for unit in self.obs_units:
+            unit.resolve(self._decision_word)
+        self._finish_reads()
+        return self
+
+    # control pass
+
+    def run_control(self):
+        run_start, by_begin, wanted = self._start_control()
+        n = self.sc.cycles
+        self.ports = [Port(self.sc.beats, n), Port(self.sc.beats_b, n)]
+        self.stream = self.ports[0].stream
+        self.tready = self.ports[0].tready
+        self.beats = self.sc.beats
+        ctl = None
+        for c in range(n):
+            if self.in_reset[c]:
+                ctl = None
+                for port in self.ports:
+                    port.reset_cycle(c)
+                continue
+            if c in run_start or ctl is None:
+                ctl = Control4D(self, c)
+            self._cycle(ctl, c, by_begin.get(c, []), wanted)
+            for port in self.ports:
+                port.advance(c)
+
+    def _cycle_start(self, ctl, c, t, count):
+        count("clamp", self.clamp_counts.get(c, 0))
+
+    def _stream(self, ctl, c, t, count):
+        # load cycle
+        if ctl.load_next:
+            ctl.load_next = False
+            count("ing_flush", ctl.ingress.flush())
+            count("b_ing_flush", ctl.ingress_b.flush())
+
+        bands = ((self.ports[0], ctl.ingress, "", ctl.epoch.releases),
+                 (self.ports[1], ctl.ingress_b, "b_", ctl.epoch.releases_b))
+        for port, ingress, prefix, releases in bands:
+            tready = int(ingress.tready())
+            port.tready[c] = tready
+            beat = port.offer(c)
+            if t % ing.SLOT == 0:
+                slot = sq.time_add(t, ing.LEAD)
+                i, q, late, underflow = ingress.release(slot, c)
+                count(prefix + "late", late)
+                count(prefix + "underflow", int(underflow))
+                if i or q:
+                    releases[slot] = (i, q)
+            if beat is not None and tready:
+                beat.cycle = c
+                dropped, flushed = ingress.accept(t, beat.data, beat.last, beat.user, c)
+                count(prefix + "burst_drop", int(dropped))
+                count(prefix + "ing_flush", flushed)
+
+        # band B command stage, after this cycle's push as in band A
+        ctl.epoch.commands_b.extend(ctl.seq_b.step(c, t, True))
+
+    def _push_b(self, ctl, kind, t, c):
+        regs = ctl.regs
+        reason = ctl.seq_b.push(kind, regs.cmd_b_time, regs.rw[rg.CMD_B_ARG0],
+                                regs.rw[rg.CMD_B_ARG1], t, c)
+        if reason == "full" or ctl.seq_b.level >= sq.QDEPTH - 1:
+            self.log.append("band B push near a full queue at cycle %d" % c)
+        return reason
+
+    def _flush(self, ctl, t):
+        counted = super()._flush(ctl, t)
+        counted_b = ctl.seq_b.flush(t)
+        if counted_b:
+            ctl.regs.end_cycle({"b_cmd_flush": counted_b}, set())
+        return counted
+
+    def _load(self, ctl, c):
+        epoch = super()._load(ctl, c)
+        epoch.phase0_b = ctl.regs.rw[rg.NCO_PHASE0_B]
+        return epoch
+
+    # data path
+
+    def _nco_x(self, epoch, carried, commands, unwrap, count):
+        """Clamped sum of both bands, and the clamp count of every cycle.
+
+        The block on nco_x in the last cycles before a load or the end is
+        still counted, so both bands run SUM_LEAD blocks past the epoch with
+        every command that had reached the command stage.
+        """
+        start = epoch.start
+        extended = count + 4 * SUM_LEAD
+        reset = epoch.kind != "load"
+        a = band_x({unwrap(slot): pair for slot, pair in epoch.releases.items()},
+                   timeline(epoch.commands, unwrap, start + extended), start, extended,
+                   carried["ftw"], carried["gain"], 0 if reset else epoch.phase0, count)
+        b = band_x({unwrap(slot): pair for slot, pair in epoch.releases_b.items()},
+                   timeline(epoch.commands_b, unwrap, start + extended), start, extended,
+                   carried.get("ftw_b", 0), carried.get("gain_b", 0),
+                   0 if reset else epoch.phase0_b, count)
+        x = []
+        for block in range(extended // 4):
+            clamped = 0
+            for k in range(4):
+                total = a[0][4 * block + k] + b[0][4 * block + k]
+                value = max(frontend.X_MIN, min(frontend.X_MAX, total))
+                clamped += int(value != total)
+                x.append(value)
+            if clamped and block >= SUM_LEAD:
+                self.clamps[epoch.first_cycle + block - SUM_LEAD] = clamped
+        self.x_b_of = getattr(self, "x_b_of", {})
+        self.x_b_of[id(epoch)] = (a[0][:count], b[0][:count])
+        return x[:count], {"ftw": a[1], "gain": a[2], "ftw_b": b[1], "gain_b": b[2]}
+
+    # results
+
+    def expected_b(self, cycle):
+        """(valid, last, data, user, tready, accept) of band B's port in one cycle."""
+        port = self.ports[1]
+        valid, last, data, user = port.stream[cycle]
+        return valid, last, data, user, port.tready[cycle], int(valid and port.tready[cycle])
+
+    def write_files(self, stim_path, apb_path):
+        """TX4's stream file with band B's beat, tready and acceptance appended to each line."""
+        with open(stim_path, "w") as out:
+            for c in range(self.sc.cycles):
+                valid, last, data, user = self.stream[c]
+                lane, marker, tready, irq, check = self.expected(c)
+                restart = int(self.epoch_of[c] is not None and self.epoch_of[c].first_cycle == c)
+                accept = int(valid and self.tready[c])
+                out.write("%d %d %d %d %08x %016x %x %d %d %d %x %d %d %d %d %08x %016x %d %d\n" % (
+                    (self.rst[c], int(c in self.sc.sync_high), valid, last, data, user,
+                     lane, marker, tready, irq, check, restart, accept) + self.expected_b(c)))
         self._write_apb(apb_path)

@@ -1,0 +1,356 @@
+// Top-level testbench of hk_tx4d, scripted by the Python model
+
+`timescale 1ns / 1ps
+
+module tb_hk_tx4d;
+  import hk_tb_pkg::*;
+
+  localparam real HalfPeriod = 0.8333;
+  localparam int Instances = 1;
+
+  logic clk = 0;
+  always #(HalfPeriod) clk = ~clk;
+
+  hk_tb_if bus[Instances] (.clk(clk));
+
+  for (genvar n = 0; n < Instances; n++) begin : g_dut
+    hk_tx4d u_dut (
+        .clk            (clk),
+        .rst_n          (bus[n].rst_n),
+        .paddr          (bus[n].paddr),
+        .psel           (bus[n].psel),
+        .penable        (bus[n].penable),
+        .pwrite         (bus[n].pwrite),
+        .pwdata         (bus[n].pwdata),
+        .pstrb          (bus[n].pstrb),
+        .pprot          (bus[n].pprot),
+        .prdata         (bus[n].prdata),
+        .pready         (bus[n].pready),
+        .pslverr        (bus[n].pslverr),
+        .s_axis_tvalid  (bus[n].s_axis_tvalid),
+        .s_axis_tready  (bus[n].s_axis_tready),
+        .s_axis_tdata   (bus[n].s_axis_tdata),
+        .s_axis_tlast   (bus[n].s_axis_tlast),
+        .s_axis_tuser   (bus[n].s_axis_tuser),
+        .s_axis_b_tvalid(bus[n].s_axis_b_tvalid),
+        .s_axis_b_tready(bus[n].s_axis_b_tready),
+        .s_axis_b_tdata (bus[n].s_axis_b_tdata),
+        .s_axis_b_tlast (bus[n].s_axis_b_tlast),
+        .s_axis_b_tuser (bus[n].s_axis_b_tuser),
+        .sync_in        (bus[n].sync_in),
+        .out_lane       (bus[n].out_lane),
+        .out_marker     (bus[n].out_marker),
+        .irq            (bus[n].irq)
+    );
+  end
+
+  // cycle script of one instance
+  class script;
+    bit rst_n[];
+    bit sync[];
+    bit valid[];
+    bit last[];
+    bit [31:0] data[];
+    bit [63:0] user[];
+    bit [3:0] lane[];
+    bit marker[];
+    bit ready[];
+    bit irq[];
+    bit [4:0] check[];
+    bit restart[];
+    bit accept[];
+    bit valid_b[];
+    bit last_b[];
+    bit [31:0] data_b[];
+    bit [63:0] user_b[];
+    bit ready_b[];
+    bit accept_b[];
+    int cycles;
+
+    function void load(string path);
+      int fd;
+      int count;
+      int r, s, v, l, m, t, q, x, a, vb, lb, tb, ab;
+      bit [31:0] d, db;
+      bit [63:0] u, ub;
+      bit [3:0] lanes;
+      bit [4:0] mask;
+      fd = $fopen(path, "r");
+      if (fd == 0) $fatal(1, "TEST FAILED: cannot open %s", path);
+      rst_n = new[1 << 18];
+      sync = new[1 << 18];
+      valid = new[1 << 18];
+      last = new[1 << 18];
+      data = new[1 << 18];
+      user = new[1 << 18];
+      lane = new[1 << 18];
+      marker = new[1 << 18];
+      ready = new[1 << 18];
+      irq = new[1 << 18];
+      check = new[1 << 18];
+      restart = new[1 << 18];
+      accept = new[1 << 18];
+      valid_b = new[1 << 18];
+      last_b = new[1 << 18];
+      data_b = new[1 << 18];
+      user_b = new[1 << 18];
+      ready_b = new[1 << 18];
+      accept_b = new[1 << 18];
+      cycles = 0;
+      while (!$feof(
+          fd
+      )) begin
+        count = $fscanf(
+            fd,
+            "%d %d %d %d %h %h %h %d %d %d %h %d %d %d %d %h %h %d %d\n",
+            r,
+            s,
+            v,
+            l,
+            d,
+            u,
+            lanes,
+            m,
+            t,
+            q,
+            mask,
+            x,
+            a,
+            vb,
+            lb,
+            db,
+            ub,
+            tb,
+            ab
+        );
+        if (count != 19) break;
+        rst_n[cycles] = r[0];
+        sync[cycles] = s[0];
+        valid[cycles] = v[0];
+        last[cycles] = l[0];
+        data[cycles] = d;
+        user[cycles] = u;
+        lane[cycles] = lanes;
+        marker[cycles] = m[0];
+        ready[cycles] = t[0];
+        irq[cycles] = q[0];
+        check[cycles] = mask;
+        restart[cycles] = x[0];
+        accept[cycles] = a[0];
+        valid_b[cycles] = vb[0];
+        last_b[cycles] = lb[0];
+        data_b[cycles] = db;
+        user_b[cycles] = ub;
+        ready_b[cycles] = tb[0];
+        accept_b[cycles] = ab[0];
+        cycles++;
+      end
+      $fclose(fd);
+    endfunction
+  endclass
+
+  script scripts[Instances];
+  scoreboard boards[Instances];
+  apb_master masters[Instances];
+  stream_source sources[Instances];
+  stream_source sources_b[Instances];
+  serializer serials[Instances];
+  virtual hk_tb_if vifs[Instances];
+  int cycle = 0;
+  int cycles = 0;
+
+  for (genvar n = 0; n < Instances; n++) begin : g_vif
+    initial vifs[n] = bus[n];
+  end
+
+  // cycle watchdog
+  int watchdog_limit = 0;
+  initial begin
+    wait (watchdog_limit > 0);
+    repeat (watchdog_limit) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", watchdog_limit);
+    $fatal(1, "watchdog");
+  end
+
+  function automatic void drive(int n, int c);
+    virtual hk_tb_if vif = vifs[n];
+    script sc = scripts[n];
+    vif.rst_n   = sc.rst_n[c];
+    vif.sync_in = sc.sync[c];
+    if (!sc.rst_n[c]) begin
+      sources[n].reset();
+      sources_b[n].reset();
+    end
+    sources[n].drive(c);
+    sources_b[n].drive(c);
+    if (sc.restart[c]) serials[n].restart();
+    masters[n].drive(c);
+  endfunction
+
+  function automatic void observe(int n, int c);
+    virtual hk_tb_if vif = vifs[n];
+    script sc = scripts[n];
+    scoreboard sb = boards[n];
+    if (sc.check[c][0]) sb.compare(c, "out_lane", vif.out_lane, sc.lane[c]);
+    if (sc.check[c][1]) sb.compare(c, "out_marker", vif.out_marker, sc.marker[c]);
+    if (sc.check[c][2]) sb.compare(c, "s_axis_tready", vif.s_axis_tready, sc.ready[c]);
+    if (sc.check[c][2]) sb.compare(c, "s_axis_b_tready", vif.s_axis_b_tready, sc.ready_b[c]);
+    if (sc.check[c][3]) sb.compare(c, "irq", vif.irq, sc.irq[c]);
+    if (sc.check[c][4]) sb.compare(c, "pready in reset", vif.pready, 0);
+    sources[n].sample();
+    sources_b[n].sample();
+    serials[n].sample(c, vif.out_lane, vif.out_marker, sc.check[c][1]);
+    masters[n].sample(c);
+  endfunction
+
+  // latency figures from the amplifier output
+  task automatic measure(string path);
+    int fd;
+    int count;
+    string label;
+    int first, length, lag_min, lag_max, beat_from, beat_to, expected;
+    longint time_first;
+    real freq, value;
+    int windows;
+    amplifier amp;
+    stream_source part;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      boards[0].fail($sformatf("cannot open %s, so no latency was measured", path), "latency");
+      return;
+    end
+    amp = new(serials[0]);
+    windows = 0;
+    while (!$feof(
+        fd
+    )) begin
+      count = $fscanf(
+          fd,
+          "%s %d %d %d %f %d %d %d %d %d\n",
+          label,
+          first,
+          length,
+          time_first,
+          freq,
+          lag_min,
+          lag_max,
+          beat_from,
+          beat_to,
+          expected
+      );
+      if (count != 10) begin
+        if (!$feof(fd))
+          boards[0].fail($sformatf("%s line %0d does not parse", path, windows + 1), "latency");
+        break;
+      end
+      windows++;
+      part = new(vifs[0]);
+      for (int k = beat_from; k < beat_to && k < sources[0].slot.size(); k++) begin
+        part.slot.push_back(sources[0].slot[k]);
+        part.i_value.push_back(sources[0].i_value[k]);
+        part.q_value.push_back(sources[0].q_value[k]);
+      end
+      value = amp.latency(part, 4 * first, 4 * length, time_first, freq, lag_min, lag_max);
+      $display("latency %s: %.2f samples (expected %0d)", label, value, expected);
+      if (value < expected - 0.5 || value > expected + 0.5)
+        boards[0].fail($sformatf("latency %s measured %.2f, expected %0d", label, value, expected),
+                       "latency");
+    end
+    $fclose(fd);
+    if (windows == 0) boards[0].fail($sformatf("%s holds no latency window", path), "latency");
+  endtask
+
+  initial begin
+    string stim_path[Instances];
+    string apb_path[Instances];
+    string meas_path;
+    int period;
+    bit failed;
+
+    // let the interface handles settle before the first drive
+    #0.01;
+    if (!$value$plusargs("stim=%s", stim_path[0])) stim_path[0] = "stim.txt";
+    if (!$value$plusargs("apb=%s", apb_path[0])) apb_path[0] = "apb.txt";
+    if (!$value$plusargs("meas=%s", meas_path)) meas_path = "";
+    if (!$value$plusargs("marker_period=%d", period)) period = 0;
+    for (int n = 0; n < Instances; n++) begin
+      scripts[n] = new();
+      scripts[n].load(stim_path[n]);
+      boards[n]  = new($sformatf("dut%0d", n));
+      masters[n] = new(vifs[n], boards[n]);
+      masters[n].load(apb_path[n]);
+      masters[n].idle();
+      sources[n]   = new(vifs[n]);
+      sources_b[n] = new(vifs[n], 1);
+      begin
+        int first;
+        int first_b;
+        first   = -1;
+        first_b = -1;
+        for (int c = 0; c < scripts[n].cycles; c++) begin
+          // the source gives up a beat that the script stops presenting at a reset
+          if (!scripts[n].valid[c]) first = -1;
+          else if (first < 0) first = c;
+          if (scripts[n].accept[c]) begin
+            sources[n].add(scripts[n].data[c], scripts[n].last[c], scripts[n].user[c], first);
+            first = -1;
+          end
+          if (!scripts[n].valid_b[c]) first_b = -1;
+          else if (first_b < 0) first_b = c;
+          if (scripts[n].accept_b[c]) begin
+            sources_b[n].add(scripts[n].data_b[c], scripts[n].last_b[c], scripts[n].user_b[c],
+                             first_b);
+            first_b = -1;
+          end
+        end
+      end
+      serials[n] = new(boards[n], scripts[n].cycles);
+      serials[n].period = period;
+      vifs[n].rst_n = 1;
+      vifs[n].sync_in = 0;
+      vifs[n].s_axis_tvalid = 0;
+      vifs[n].s_axis_tlast = 0;
+      vifs[n].s_axis_tdata = 0;
+      vifs[n].s_axis_tuser = 0;
+      vifs[n].s_axis_b_tvalid = 0;
+      vifs[n].s_axis_b_tlast = 0;
+      vifs[n].s_axis_b_tdata = 0;
+      vifs[n].s_axis_b_tuser = 0;
+    end
+    // a real falling edge, so the asynchronous reset acts before the first clock
+    #0.2;
+    for (int n = 0; n < Instances; n++) vifs[n].rst_n = 0;
+    cycles = scripts[0].cycles;
+    $display("running %0d cycles on %0d instance(s)", cycles, Instances);
+    watchdog_limit = cycles + 200;
+
+    for (cycle = 0; cycle < cycles; cycle++) begin
+      @(posedge clk);
+      #0.1;
+      for (int n = 0; n < Instances; n++) drive(n, cycle);
+      @(negedge clk);
+      for (int n = 0; n < Instances; n++) observe(n, cycle);
+    end
+
+    if (meas_path != "") measure(meas_path);
+
+    failed = 0;
+    for (int n = 0; n < Instances; n++) begin
+      if (!masters[n].done()) boards[n].fail("APB script not finished");
+      $display(
+          "[%s] %0d checks, %0d errors, %0d APB accesses (%0d with wait states, at most %0d), %0d and %0d beats, %0d markers",
+          boards[n].name, boards[n].checks, boards[n].errors, masters[n].completed,
+          masters[n].waited_accesses, masters[n].max_wait, sources[n].accepted,
+          sources_b[n].accepted, serials[n].frames);
+      boards[n].summary();
+      if (boards[n].errors != 0) failed = 1;
+    end
+    if (failed) begin
+      $display("TEST FAILED: %0d mismatches", boards[0].errors);
+      $fatal(1, "mismatch");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
