@@ -21,3 +21,12 @@ $(eval $(call TX4D_TEST,tx4d_e2e_order4,41,+marker_period=256))
 $(eval $(call TX4D_TEST,tx4d_e2e_order8,42,+marker_period=256))
 $(eval $(call TX4D_TEST,tx4d_cmd_timing,43,))
 $(eval $(call TX4D_TEST,tx4d_clamp,44,))
+
+# Dual-band banks in TX4, from the TX4D case file
+TESTS += tx4_dual_bank
+tx4_dual_bank_TOP    := tb_hk_tx4
+tx4_dual_bank_SRC    := $(TX4_TB_SRC)
+tx4_dual_bank_PRE     = $(call tx4_sva_check,$(abspath $(BUILD))/images/$(tx4_dual_bank_IMAGE)/V$(tx4_dual_bank_TOP),1) \
+                        && $(PYTHON) $(TX4D_CASES) tx4_dual_bank --seed 45
+tx4_dual_bank_ARGS   := +stim=stim.txt +apb=apb.txt
+tx4_dual_bank_VFLAGS := $(TX4_VFLAGS)

@@ -381,7 +381,7 @@ def test_refused_bank_sets_the_cause_and_rejects_the_swap():
     line = next(line for line in path.read_text().splitlines() if line.startswith("cheby2_0.4_0.01_6"))
     words = [int(value, 16) for value in line.split()[1:]]
     sc = top.Scenario(5400)
-    for index, word in enumerate(words):
+    for index, word in enumerate(words[:rg.BANK_WORDS]):
         sc.write(rg.BANK_BASE[1] + 4 * index, word)
     prepare = sc.write(rg.CTRL, 0x2)
     sc.next_apb = prepare.cycle + top.PREP_CYCLES + 40
@@ -398,3 +398,150 @@ def test_refused_bank_sets_the_cause_and_rejects_the_swap():
     assert not push.error
     assert after.rdata & 0x7001F == (6 << 16 | 1 << 3)
     assert rejected.rdata == 1
+
+
+# TX4D
+
+VIEW_4D = {"t_out": 0, "swap_pending": 0, "muted": 1, "level": 0, "level_b": 3}
+
+
+def test_tx4d_register_map():
+    regs = rg.Registers(rg.BUILD_TX4D)
+    assert regs.read(rg.BUILD, VIEW_4D) == (0x01000204, False)
+    assert regs.read(rg.STATUS_B, VIEW_4D) == (3 << 8, False)
+    for addr in [rg.CNT_CLAMP, rg.NCO_PHASE0_B, rg.CMD_B_PUSH] + list(range(0x440, 0x450, 4)):
+        assert regs.read(addr, VIEW_4D) == (0, False)
+    for addr in list(range(0x480, 0x490, 4)) + list(range(0x494, 0x4A8, 4)):
+        assert regs.read(addr, VIEW_4D) == (0, False)
+    for addr in (0x400, 0x404, 0x408, 0x410, 0x42C, 0x454, 0x490, 0x4A8, 0xFFC):
+        assert regs.read(addr, VIEW_4D)[1]
+        assert regs.write_error(addr, 1, 0xF, VIEW_4D) == "address"
+    assert regs.write_error(0x480, 1, 0xF, VIEW_4D) == "address"
+    regs.write(rg.IRQ_ENABLE, 0xFFFFFFFF)
+    assert regs.read(rg.IRQ_ENABLE, VIEW_4D)[0] == 0x1FFFF
+    regs.write(rg.NCO_PHASE0_B, 0x12345678)
+    assert regs.read(rg.NCO_PHASE0_B, VIEW_4D)[0] == 0x12345678
+
+
+def test_band_b_rows_are_unmapped_in_tx4_and_bank_words_follow_the_build():
+    tx4 = rg.Registers(rg.BUILD_TX4)
+    one_center = rg.Registers()
+    for regs in (tx4, one_center):
+        assert regs.read(rg.BUILD, VIEW_4D)[0] == 0x01000004
+        for addr in (rg.CNT_CLAMP, rg.STATUS_B, rg.NCO_PHASE0_B, 0x480):
+            assert regs.read(addr, VIEW_4D)[1]
+        regs.write(rg.IRQ_ENABLE, 0xFFFFFFFF)
+        assert regs.read(rg.IRQ_ENABLE, VIEW_4D)[0] == 0x7FF
+    d0 = rg.BANK_BASE[1] + 12
+    for regs, stored in ((tx4, 0x1ABCDEF), (one_center, 0xABCDEF)):
+        regs.write(d0, 0xFFABCDEF)
+        assert regs.read(d0, VIEW_4D)[0] == stored
+    assert tx4.write_error(rg.BANK_KC_B_BASE[1], 1, 0xF, VIEW_4D) is None
+    assert tx4.write_error(rg.BANK_KC_B_BASE[0], 1, 0xF, VIEW_4D) == "active"
+    assert one_center.write_error(rg.BANK_KC_B_BASE[1], 1, 0xF, VIEW_4D) == "address"
+
+    # a 24-bit write clears the band bit, KC2 stays
+    tx4.write(rg.BANK_KC_B_BASE[1], 0x1FFFFFF)
+    tx4.write(d0, 0xABCDEF)
+    assert tx4.read(d0, VIEW_4D)[0] == 0xABCDEF
+    assert tx4.bank_image(1)["KC2"] == 0xFFFFFF
+    assert tx4.bank_image(1)["D0"] == 0xABCDEF
+
+
+def test_band_b_irq_bits_and_clear():
+    regs = rg.Registers(rg.BUILD_TX4D)
+    names = ["b_cmd_late", "b_cmd_flush", "b_burst_drop", "b_late", "b_underflow", "clamp"]
+    regs.end_cycle({name: 1 for name in names}, set())
+    assert regs.irq_status == 0x1F800
+    regs.end_cycle({"clamp": 5}, {("w1c", 1 << 16)})
+    assert regs.irq_status >> 16 & 1
+    assert regs.counters["clamp"] == 6
+    regs.end_cycle({"clamp": 1}, {"clear"})
+    assert regs.counters["clamp"] == 0
+
+
+def test_band_b_queue_refuses_other_types():
+    seq = sq.Sequencer(sq.TYPES_BAND_B)
+    for kind in (sq.SWAP, sq.MUTE, sq.DITHER, 5, 6, 7):
+        assert seq.push(kind, 1000, 0, 0, 0, 0) == "type"
+    assert seq.push(sq.RETUNE, 1000, 0, 0, 0, 0) is None
+    assert seq.push(sq.GAIN, 1000, 0, 0, 0, 0) is None
+    assert seq.push(sq.GAIN, 1063, 0, 0, 0, 0) == "spacing"
+
+
+def tone(count, amplitude=0.9, step=0.02):
+    import math
+    return [(int(amplitude * 32767 * math.cos(step * n)), int(amplitude * 32767 * math.sin(step * n)))
+            for n in range(count)]
+
+
+def test_silent_band_b_leaves_the_tx4_bitstream():
+    def scenario():
+        sc = top.Scenario(900)
+        sc.push(sq.RETUNE, 600, 0x4CCCCCCD, 1 << 16)
+        sc.push(sq.GAIN, 600, 0x5000)
+        sc.push(sq.MUTE, 640, 0)
+        sc.burst(20, 512, tone(160, 0.5))
+        return sc
+    single = top.Top(scenario()).run()
+    dual = top.Top4D(scenario()).run()
+    assert single.lanes == dual.lanes
+    assert any(lane != 0x5 for lane in single.lanes)
+    assert not dual.clamp_counts
+
+
+def test_band_b_commands_and_refusals_stay_in_band_b():
+    sc = top.Scenario(700)
+    sc.push(sq.RETUNE, 2000, 0x40000000, band=1)
+    sc.push(sq.GAIN, 1900, 0x4000, band=1, note="error order")
+    sc.push(sq.SWAP, 2100, band=1, note="error type")
+    sc.push(sq.GAIN, 1900, 0x4000)
+    sc.wait(20)
+    reads = [sc.read(addr) for addr in (0x080, 0x084, 0x480, 0x484, rg.IRQ_STATUS, rg.STATUS,
+                                        rg.STATUS_B)]
+    model = top.Top4D(sc).run()
+    errors = [access.error for access in sc.accesses if access.addr in (rg.CMD_PUSH, rg.CMD_B_PUSH)]
+    assert errors == [False, True, True, False]
+    assert [read.rdata for read in reads] == [0, 0, 0, 1, 1 << 11, 0x120, 0x100]
+    assert model.log == []
+
+
+def test_clamped_sum_is_counted_at_its_cycle():
+    sc = top.Scenario(900)
+    for band in (0, 1):
+        sc.push(sq.RETUNE, 1200, 0x4CCCCCCD if band else 0x40000000, 1 << 16, band=band)
+        sc.push(sq.GAIN, 1200, 0xFFFF, band=band)
+        sc.burst(20 + band, 1024, tone(160), band=band)
+    model = top.Top4D(sc).run()
+    assert model.clamp_counts
+    epoch = model.epochs[0]
+    a, b = model.x_b_of[id(epoch)]
+    x = model.x_of[id(epoch)]
+    for n, (xa, xb) in enumerate(zip(a, b)):
+        assert x[n] == max(-(1 << 19), min((1 << 19) - 1, xa + xb))
+    checked = 0
+    for cycle, count in model.clamp_counts.items():
+        first = model.t_out[cycle] + 24 - epoch.start
+        if first + 4 <= len(a):
+            checked += 1
+            assert count == sum(int(not -(1 << 19) <= a[n] + b[n] < 1 << 19)
+                                for n in range(first, first + 4))
+    assert checked > 10
+
+
+def test_sync_load_flushes_each_band_into_its_own_counters():
+    sc = top.Scenario(700)
+    sc.write(rg.SYNC_LOAD_LO, 0x1000)
+    sc.write(rg.CTRL, 1)
+    for n in range(3):
+        sc.push(sq.GAIN, 4000 + 64 * n, 0x4000, band=1)
+    sc.push(sq.GAIN, 4000, 0x4000)
+    sc.burst(30, 1024, tone(40), band=1)
+    sc.sync(300)
+    sc.next_apb = 320
+    reads = [sc.read(addr) for addr in (0x094, 0x098, 0x494, 0x498, rg.IRQ_STATUS)]
+    top.Top4D(sc).run()
+    flushed = [read.rdata for read in reads]
+    assert flushed[:3] == [1, 0, 3]
+    assert flushed[3] > 0
+    assert flushed[4] == (1 << 2 | 1 << 4 | 1 << 12)

@@ -353,6 +353,56 @@ def clamp_checks(sc, model):
     return []
 
 
+def tx4_dual_bank(rng):
+    """TX4 with dual-band banks, then a bank rewritten for one band with 24-bit D words.
+
+    The last bank keeps the stale KC2 and KC3 of the dual-band bank before it,
+    and its writes clear the band bits, so it must run as a single-band bank.
+    """
+    centers = CENTERS[4]
+    single = dict(coef.design_bank("butter", centers[0], BANDWIDTH, 4).image)
+    sc = top.Scenario(17000)
+    sc.model = top.Top
+    gain = 0x5000
+    sc.write(rg.IRQ_ENABLE, 0x1FF)
+    start = slot_after(time_of(sc.next_apb), lead(3))
+    push_all(sc, [(start, sq.GAIN, gain, 0, 0),
+                  (start, sq.RETUNE, ftw(centers[0]), 1 << 16 | 0x2000, 0),
+                  (start + 64, sq.MUTE, 0, 0, 0)])
+
+    # a dual-band bank in bank 1, then another in bank 0
+    for bank, image, lane in ((1, dual_bank(4, centers), 2),
+                              (0, dual_bank(4, (centers[0], MOVED_B[4])), 3)):
+        program_bank(sc, bank, image)
+        bank_reads(sc, bank)
+        prepare(sc)
+        swap = tx4_swap(sc, rng, lane, centers[0], gain)
+        after_sample(sc, swap)
+
+    # bank 1 rewritten as single-band software writes it
+    program_bank(sc, 1, single, narrow=True)
+    bank_reads(sc, 1)
+    prepare(sc)
+    sc.read(rg.STATUS)
+    swap = tx4_swap(sc, rng, 1, centers[0], gain)
+    after_sample(sc, swap + 2000)
+    for addr in (rg.STATUS, rg.IRQ_STATUS, 0x090, 0x0A8):
+        sc.read(addr)
+    sc.cycles = sc.next_apb + 100
+    stream(sc, rng, 10, start, sc.cycles, 0.5, 0)
+    return sc
+
+
+def tx4_swap(sc, rng, lane, center, gain):
+    """Swap on a lane with a retune hop on its sample and a gain change after it."""
+    base = slot_after(time_of(sc.next_apb), lead(3))
+    push_all(sc, [(base + lane, sq.SWAP, 0, 0, 0),
+                  (base + lane, sq.RETUNE, ftw(center), 1 << 16 | rng.randint(0, 0xFFFF), 0),
+                  (base + 16 + rng.randint(0, 3), sq.GAIN, gain, 0, 0)])
+    sc.read(rg.STATUS)
+    return base + lane
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test")
@@ -362,7 +412,7 @@ def main():
     rng = random.Random(args.seed)
     scenario = globals()[args.test](rng)
     out = pathlib.Path(args.out)
-    model = top.Top4D(scenario).run()
+    model = getattr(scenario, "model", top.Top4D)(scenario).run()
     model.write_files(out / "stim.txt", out / "apb.txt")
     failed = False
     for line in model.log:
@@ -374,7 +424,7 @@ def main():
                 access.data, getattr(access, "reason", "")))
             failed = True
     print("overload restarts:", len(model.overloads))
-    print("clamped samples:", sum(model.clamp_counts.values()))
+    print("clamped samples:", sum(getattr(model, "clamp_counts", {}).values()))
     for message in getattr(scenario, "verify", lambda *_: [])(scenario, model):
         print(message)
         failed = True
