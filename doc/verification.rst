@@ -416,6 +416,43 @@ each design review finding are named in the last column of *Design review*.
      - B, R, M
      - start on each slot for N = 1 to 3, off-slot start, stop of a stopped slot, ``OSC_SLOTS`` write rules, tone frequency, amplitude and phase. Nonzero ``k0`` of both signs up to 5e-5 at orders 4 and 6, across a swap and a stop and start of one slot (``osc1_k0``)
 
+TX4D tests
+----------
+
+The TX4D tests run on ``tb_hk_tx4d``, which is the TX4 testbench with a second
+stream source on ``s_axis_b_*`` and one instance. Their scenarios come from
+``dv/tests/cases/tx4d_scenarios.py`` and the model ``top.Top4D``, which adds
+band B's sample memory, front end and queue, the clamped sum and the TX4D
+register rows to the TX4 model. Each line of the stream file carries band B's
+beat, its expected ``s_axis_b_tready`` and whether it is taken after the TX4
+fields, and both ready outputs are compared in every cycle out of reset. A
+scenario script calls ``burst`` and ``push`` with ``band=1`` for band B, and a
+test is added with ``TX4D_TEST`` in ``dv/tb/tests_tx4d.mk``, which takes the
+arguments of ``TX4_TEST`` and, sixth, the name of its case file.
+
+The sum is clamped in front of the x-term register, so the model counts the
+clamped samples of the block of samples t to t + 3 at the end of the cycle
+with ``t_out = t - 24``. Clamps go on while the gains stay high, so
+``CNT_CLAMP`` is compared only where it holds still for three cycles either
+side of the read, as every counter is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - what it runs
+   * - ``tx4d_e2e_order4``, ``tx4d_e2e_order8``
+     - a dual-band bank of the coefficient design, a tone in each band from its own port, rounds of retunes (with and without phase-reset hops) and gain changes of both bands on exact samples, then a bank that moves band B's zeros and back, each swap with both bands retuned on its sample
+   * - ``tx4d_cmd_timing``
+     - retunes of both bands on lane 3 of one sample, then both queues on one sample on every lane. Band B pushes of swap, mute, dither and codes 5 to 7 (PSLVERR, no counter), band B refusals for lead, order, spacing and a full queue in band B's counters, band A pushes while band B's queue is full, and a sync load that flushes both queues and both memories
+   * - ``tx4d_clamp``
+     - gains up to 0xFFFF in both bands drive the sum past the clamp. ``CNT_CLAMP``, ``IRQ.CLAMP`` with its W1C and ``irq``, and ``CLEAR_COUNTERS`` while the sum clamps
+   * - ``tx4_dual_bank``
+     - TX4 runs two dual-band banks, then bank 1 is rewritten for one band with 24-bit ``D`` words while its ``KC2`` and ``KC3`` keep the old values. The rewritten bank must run as a single-band bank. The ``D`` words and ``KC2``, ``KC3`` are read back after each write
+   * - ``py:dv/model/tests/test_top_model.py``
+     - the TX4D register map and its absence in TX4, the band bit and ``KC2``, ``KC3`` per build, band B's queue types, the clamped sum and its count, per-band flush counters, and a silent band B that leaves the TX4 bitstream unchanged
+
 Coverage
 --------
 
