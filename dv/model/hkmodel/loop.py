@@ -20,9 +20,11 @@ in that block (even blocks), the overload flags and the restarts applied.
 ``prepare(image)`` runs the expansion engine alone and returns a ``ConstSet``
 (derived constants, threshold, mask, the error flag and its cause code).
 
-A loop built with fewer resonators (``LoopModel(resonators=1)``, or
-``prepare(image, resonators=1)``) runs a bank of a higher order at the order
-it has room for, on the first resonators of the bank.
+A dual-band bank (KC2, KC3 and bit 24 of D_i) takes its second center for
+every resonator whose band bit is set. An image without KC2 and KC3 reads
+them as zero. A loop built with fewer resonators (``LoopModel(resonators=1)``,
+or ``prepare(image, resonators=1)``) runs a bank of a higher order at the
+order it has room for, on the first resonators of the bank.
 """
 
 from dataclasses import dataclass, field
@@ -55,6 +57,13 @@ CAUSE_WIDE, CAUSE_POSITION, CAUSE_SCALE_STEP, CAUSE_RANGE, CAUSE_NO_EXPONENT, \
 BANK_FIELDS = (["CFG", "KC0", "KC1"] + [f"D{i}" for i in range(4)]
                + [f"A{i}" for i in range(4)] + [f"B{i}" for i in range(4)])
 BANK_OFFSET = {name: 4 * i for i, name in enumerate(BANK_FIELDS)}
+
+# The second center sits apart from the bank rows (BANKb_KC2 at 0x180 + 0x40b),
+# so BANK_OFFSET keeps the fifteen rows. A bank record of the text files is the
+# rows followed by KC2 and KC3.
+KC_B_FIELDS = ["KC2", "KC3"]
+RECORD_FIELDS = BANK_FIELDS + KC_B_FIELDS
+BAND_BIT = 24
 
 
 def rsh(a, k):
@@ -106,14 +115,25 @@ class Bank:
     d: list
     a: list
     b: list
+    kc_b: list = field(default_factory=lambda: [0, 0])
+    band: list = field(default_factory=lambda: [0] * MAX_RES)
 
     @property
     def resonators(self):
         return self.order // 2
 
+    @property
+    def dual(self):
+        return any(self.band[:self.resonators])
+
     def used_words(self):
         m = self.resonators
-        return self.kc + self.d[:m] + self.a[:m] + self.b[:m]
+        centers = self.kc + (self.kc_b if self.dual else [])
+        return centers + self.d[:m] + self.a[:m] + self.b[:m]
+
+    def center_words(self, i):
+        """KC0, KC1 or KC2, KC3, as the band bit of resonator i + 1 selects."""
+        return self.kc_b if self.band[i] else self.kc
 
 
 def bank_fields(image):
@@ -126,21 +146,30 @@ def bank_fields(image):
 
 
 def decode_bank(image, resonators=MAX_RES):
+    """Bank of an image. Missing KC2 and KC3 read as zero, and bit 24 of D_i is the band bit."""
     fields = bank_fields(image)
     cfg = fields.get("CFG", 0)
     sigma = [(cfg >> (8 + 4 * i) & 0xF) | (cfg >> (24 + i) & 1) << 4 for i in range(MAX_RES)]
+    d_words = [fields.get(f"D{i}", 0) for i in range(MAX_RES)]
+    word_mask = (1 << CSD_W) - 1
     return Bank(order=2 * min((cfg & 3) + 1, resonators), sigma=sigma,
                 kc=[fields.get("KC0", 0), fields.get("KC1", 0)],
-                d=[fields.get(f"D{i}", 0) for i in range(MAX_RES)],
+                d=[word & word_mask for word in d_words],
                 a=[fields.get(f"A{i}", 0) for i in range(MAX_RES)],
-                b=[fields.get(f"B{i}", 0) for i in range(MAX_RES)])
+                b=[fields.get(f"B{i}", 0) for i in range(MAX_RES)],
+                kc_b=[fields.get("KC2", 0) & word_mask, fields.get("KC3", 0) & word_mask],
+                band=[word >> BAND_BIT & 1 for word in d_words])
+
+
+def center_value(bank, i):
+    words = bank.center_words(i)
+    return word_value(words[0]) + word_value(words[1])
 
 
 def bank_values(bank):
     """Real coefficients of a bank: K_i, a_i, b_i and sigma_i for i < M."""
     m = bank.resonators
-    kc = word_value(bank.kc[0]) + word_value(bank.kc[1])
-    k = [kc + word_value(bank.d[i]) for i in range(m)]
+    k = [center_value(bank, i) + word_value(bank.d[i]) for i in range(m)]
     a = [word_value(bank.a[i]) for i in range(m)]
     b = [word_value(bank.b[i]) for i in range(m)]
     return k, a, b, bank.sigma[:m]
@@ -163,11 +192,12 @@ class ConstSet:
 
 def _engine_step(state, bank):
     m = bank.resonators
-    k_digits = decode_word(bank.kc[0]) + decode_word(bank.kc[1])
     new = [0] * STATES
     for i in range(m):
         p, q = state[2 * i], state[2 * i + 1]
         acc = -q
+        center = bank.center_words(i)
+        k_digits = decode_word(center[0]) + decode_word(center[1])
         for sign, position in k_digits + decode_word(bank.d[i]):
             acc -= sign * rsh(p, position - 1)
         if i > 0:

@@ -310,3 +310,60 @@ def test_prediction_counts_dither(ellip6):
     source = 1.0 - kappa * np.mean(np.abs(run.v))
     assert zero == pytest.approx(plain)
     assert with_dither / plain == pytest.approx(1 + kappa ** 2 * np.mean(dither ** 2) / source)
+
+
+# Dual-band banks
+
+ONE_WORD = loop.encode_word([(1, 1)])
+BAND = 1 << loop.BAND_BIT
+
+
+def order2_bank(**words):
+    image = {"CFG": 0, "KC0": ONE_WORD, "A0": ONE_WORD}
+    image.update(words)
+    return image
+
+
+def test_band_bit_selects_second_center():
+    # K = 1 puts the zeros at a third of the rate, so A^3 = I and F = A^8 = A^2.
+    # With the band bit set, K = KC2 + KC3 = 0 and A^8 = I.
+    single = loop.prepare(order2_bank())
+    assert single.f[:2, :2].tolist() == [[0, ONE], [-ONE, -ONE]]
+    dual = loop.prepare(order2_bank(D0=BAND))
+    assert dual.f[:2, :2].tolist() == [[ONE, 0], [0, ONE]]
+    assert dual.cause == 0
+
+    # KC2 + KC3 = 1 in other digits gives the single-center constants
+    half = loop.encode_word([(1, 2)])
+    same = loop.prepare(order2_bank(D0=BAND, KC2=half, KC3=half))
+    for name in ("f", "r", "g", "h"):
+        assert (getattr(same, name) == getattr(single, name)).all(), name
+
+
+def test_bank_without_band_bits_ignores_second_center(ellip6):
+    plain = loop.prepare(ellip6.image)
+    noise = loop.encode_word([(1, -9), (-1, 3), (1, 17)])
+
+    # D3 is not used at order 6, so its band bit does not count either
+    image = dict(ellip6.image, KC2=noise, KC3=ONE_WORD, D3=BAND)
+    other = loop.prepare(image)
+    for name in ("f", "r", "g", "h", "thr", "cause", "exponent"):
+        assert np.array_equal(getattr(other, name), getattr(plain, name)), name
+    assert not loop.decode_bank(image).dual
+
+
+def test_second_center_is_checked_when_used():
+    low = loop.encode_word([(1, -9)])
+    assert loop.prepare(order2_bank(KC3=low)).cause == 0
+    assert loop.prepare(order2_bank(D0=BAND, KC3=low)).cause == loop.CAUSE_POSITION
+
+
+def test_dual_bank_values_and_register_names():
+    quarter = loop.encode_word([(1, 3)])
+    image = {"BANK0_CFG": 1, "BANK0_KC0": ONE_WORD, "BANK0_KC2": quarter,
+             "BANK0_D0": quarter, "BANK0_D1": BAND | quarter}
+    bank = loop.decode_bank(image)
+    assert bank.band == [0, 1, 0, 0] and bank.d[1] == quarter
+    k, _, _, _ = loop.bank_values(bank)
+    assert k == [1.25, 0.5]
+    assert loop.decode_bank({"CFG": 1}).kc_b == [0, 0]
