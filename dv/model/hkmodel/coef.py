@@ -181,6 +181,18 @@ class Design:
     k: list
     alpha: list
     beta: list
+    band: list = None
+    centers: tuple = None
+    bandwidths: tuple = None
+    design_bandwidths: tuple = None
+
+    @property
+    def dual(self):
+        return self.band is not None and any(self.band)
+
+    @property
+    def tone_centers(self):
+        return self.centers if self.centers else (self.center,)
 
 
 @dataclass
@@ -198,6 +210,7 @@ class Realized:
     prep_error: bool
     state_max: list = field(default_factory=list)
     prep_cause: int = 0
+    narrowing: int = 0
 
     @property
     def fits(self):
@@ -248,6 +261,7 @@ def band_design(family, center, bandwidth, order, ripple=None, stop=None):
 def state_peaks(design, amplitude=0.5, samples=1 << 14):
     """Observed state maxima of the unscaled float loop, per resonator.
 
+    A dual-band design gets one tone per center, each at half the amplitude.
     We halve the tone until the states stay below 1e6. Near the ends of the
     carrier range the last resonators of a bounded loop exceed that at every
     level, so if no level passes we measure at the full tone with a bound of
@@ -257,8 +271,10 @@ def state_peaks(design, amplitude=0.5, samples=1 << 14):
 
     m = design.order // 2
     runs = [(amplitude / 2 ** trial, LOW_BLOW) for trial in range(6)] + [(amplitude, BLOW)]
+    centers = design.tone_centers
     for level, blow in runs:
-        x = level * np.cos(2 * np.pi * design.center * np.arange(samples))
+        x = sum(level / len(centers) * np.cos(2 * np.pi * center * np.arange(samples))
+                for center in centers)
         run = floatloop.run_real(design.k, design.alpha, design.beta, [0] * m, x, blow=blow)
         if not run.blown:
             break
@@ -341,17 +357,22 @@ def quantize(design, sigma=None, state_max=None):
     if sigma is None:
         return design_scaled(design)
 
-    # Zeros
-    kc_ideal = float(np.mean(design.k))
-    kc0_value, kc0_word = nearest_word(kc_ideal)
-    kc1_value, kc1_word = nearest_word(kc_ideal - kc0_value)
-    kc = kc0_value + kc1_value
+    # Zeros, with one center per band
+    band = design.band if design.band is not None else [0] * m
+    center_words = []
+    kc = []
+    for index in range(2 if design.dual else 1):
+        kc_ideal = float(np.mean([v for v, b in zip(design.k, band) if b == index]))
+        kc0_value, kc0_word = nearest_word(kc_ideal)
+        kc1_value, kc1_word = nearest_word(kc_ideal - kc0_value)
+        center_words.append((kc0_word, kc1_word))
+        kc.append(kc0_value + kc1_value)
     d_words = []
     k_real = []
-    for value in design.k:
-        d_value, d_word = nearest_word(value - kc)
-        d_words.append(d_word)
-        k_real.append(kc + d_value)
+    for value, b in zip(design.k, band):
+        d_value, d_word = nearest_word(value - kc[b])
+        d_words.append(d_word | b << loop.BAND_BIT)
+        k_real.append(kc[b] + d_value)
 
     # Feedforward for the realized zeros, then rounding search
     den = np.real(np.poly(design.poles))
@@ -376,7 +397,10 @@ def quantize(design, sigma=None, state_max=None):
     best = int(np.argmin(deviations))
     deviation, combo = float(deviations[best]), combos[best]
 
-    image = {"CFG": encode_cfg(design.order, sigma), "KC0": kc0_word, "KC1": kc1_word}
+    image = {"CFG": encode_cfg(design.order, sigma),
+             "KC0": center_words[0][0], "KC1": center_words[0][1]}
+    if design.dual:
+        image["KC2"], image["KC3"] = center_words[1]
     for i in range(4):
         image[f"D{i}"] = d_words[i] if i < m else 0
         image[f"A{i}"] = combo[2 * i][1] if i < m else 0
@@ -423,6 +447,77 @@ def design_scaled(design):
             if realized.fits:
                 return realized
     return first
+
+
+# Dual-band designs
+
+# Order of each band-stop half: the first center takes two resonators at
+# order 6, and the second center one
+DUAL_SPLIT = {4: (2, 2), 6: (4, 2), 8: (4, 4)}
+NARROW_STEP = 0.1
+NARROW_STEPS = 5
+UNSTABLE_V = 100.0
+STABILITY_LEVELS_DB = np.arange(-40.0, -5.9, 2.0)
+STABILITY_SAMPLES = 1 << 14
+
+
+def dual_design(family, centers, bandwidths, order, ripple=None, stop=None, narrowing=0):
+    """Product of two band-stop designs, one per center, each with NTF(inf) = 1.
+
+    Narrowing step s designs each half with (1 - 0.1 s) times its bandwidth.
+    The in-band windows stay at the given bandwidths.
+    """
+    scale = 1.0 - NARROW_STEP * narrowing
+    halves = [band_design(family, center, bandwidth * scale, half_order, ripple, stop)
+              for center, bandwidth, half_order in zip(centers, bandwidths, DUAL_SPLIT[order])]
+    k = halves[0].k + halves[1].k
+    band = [0] * len(halves[0].k) + [1] * len(halves[1].k)
+    zeros = np.concatenate([half.zeros for half in halves])
+    poles = np.concatenate([half.poles for half in halves])
+    alpha, beta = feedforward(k, np.real(np.poly(poles)))
+    return Design(family, centers[0], bandwidths[0], order, zeros, poles, k, list(alpha),
+                  list(beta), band=band, centers=tuple(centers), bandwidths=tuple(bandwidths),
+                  design_bandwidths=tuple(b * scale for b in bandwidths))
+
+
+def diverges(realized, levels_db=STABILITY_LEVELS_DB, samples=STABILITY_SAMPLES):
+    """True when the float loop without a threshold loses the quantizer at every level.
+
+    Both tones sit at the level, and the loop counts as lost when its
+    quantizer input passes 100 or a state blows up, as for the single-band
+    test families.
+    """
+    from . import floatloop
+
+    n = np.arange(samples)
+    centers = realized.design.tone_centers
+    for level_db in levels_db:
+        amplitude = 10 ** (level_db / 20)
+        x = sum(amplitude * np.cos(2 * np.pi * (int(round(c * samples)) | 1) * n / samples)
+                for c in centers)
+        run = floatloop.run_real(realized.k, realized.a, realized.b, realized.sigma, x)
+        if not run.blown and np.max(np.abs(run.v)) <= UNSTABLE_V:
+            return False
+    return True
+
+
+def design_dual_bank(family, centers, bandwidths, order, ripple=None, stop=None):
+    """Quantized dual-band bank, narrowed step by step while its float loop diverges.
+
+    If every step up to the last diverges, the last is returned with its
+    narrowing, so that the point is still measured and reported.
+    """
+    for narrowing in range(NARROW_STEPS + 1):
+        design = dual_design(family, centers, bandwidths, order, ripple, stop, narrowing)
+        realized = design_scaled(design)
+        realized.narrowing = narrowing
+        if not diverges(realized):
+            break
+    return realized
+
+
+def dual_name(family, centers, bandwidths, order):
+    return f"{family}_{centers[0]}_{centers[1]}_{bandwidths[0]}_{order}"
 
 
 def edge_set():
