@@ -302,3 +302,53 @@ them. In TX4 and OSC1 the band B rows and ``CNT_CLAMP`` are unmapped (in OSC1
    * - 16
      - ``CLAMP``
      - a clamped sample of the sum
+
+Dual-band coefficient design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test banks of TX4D place M = order / 2 resonators at two centers. The NTF
+is the product of two band-stop designs of one family, each with NTF(inf) = 1:
+one of order 2 at each center for order 4, orders 4 and 2 for order 6, and
+order 4 at each center for order 8. The resonators of the first center come
+first in the chain with their band bits clear, and those of the second center
+follow with their band bits set. ``KC0 + KC1`` is the mean of the first
+center's ``K_i`` and ``KC2 + KC3`` that of the second, each rounded to two
+words, and every ``D_i`` is the nearest word to ``K_i`` minus its own center.
+
+A product whose floating-point loop without a threshold has a quantizer input
+above 100, or a scaled state above 1e6, at every level from -40 to -6 dBFS (both
+tones at that level, 2 dB steps) is unstable. It is designed again with both
+halves' bandwidths multiplied by ``1 - 0.1 s`` for s = 1, 2, ... 5, and the
+first s whose loop is not unstable is kept. The in-band window of each band
+stays its center plus and minus half its nominal bandwidth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - family
+     - centers
+     - bandwidth of each band
+     - order
+   * - 1
+     - Butterworth
+     - 0.15, 0.35
+     - 0.01
+     - 8
+   * - 2
+     - Chebyshev, 0.5 dB ripple
+     - 0.2, 0.23
+     - 0.01
+     - 8
+   * - 3
+     - Butterworth
+     - 0.05, 0.45
+     - 0.01
+     - 4
+
+Each band has its own tone, on the odd bin next to ``(center + bandwidth / 4)
+N`` for an FFT of N samples. Both tones have one level per tone, swept
+together from -40 to 0 dBFS, and each band's peak-SNR level is taken on its
+own. The targets of each band are those of one band: SNR within 1 dB of the
+floating-point loop at its peak-SNR level and 10 dB below, and in-band noise
+within 2 dB of the linear prediction.

@@ -949,3 +949,190 @@ tests prepare random banks, ``eng_edge_banks`` the 64 band-edge banks, and
 a reserved digit in an unused word, scale steps down of 6, 15 and 16, and
 random banks with scales up to 31 and feedforward digits at negative
 positions. Expected values come from ``dv/unit/eng/eng_ref.py``.
+
+Dual-band banks
+---------------
+
+A dual-band bank (see the specification, section "Dual-band banks") carries
+two centers, so one bank can notch the noise at both carriers of TX4D. We
+design it as the product of two band-stop filters of the chosen family, one
+per center, each with the bandwidth of its band. Each half is the SciPy
+design of the single-band steps above, scaled to ``NTF(inf) = 1``, and the
+product keeps that. The zeros of the product are those of the two halves and
+its denominator is the product of their denominators.
+
+The order is split between the halves as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - resonators at the first center
+     - resonators at the second center
+   * - 4
+     - 1
+     - 1
+   * - 6
+     - 2
+     - 1
+   * - 8
+     - 2
+     - 2
+
+The resonators of the first center come first in the chain and keep their
+band bit clear. The second center's resonators follow with the band bit set
+in their ``D`` words. The feedforward coefficients are then solved for the
+whole chain exactly as for one band, because the chain does not care where
+its zeros sit. Quantization also follows the single-band order, with one
+change in step 1. Each center is the mean of the ``K_i`` of its own band,
+rounded into ``KC0`` and ``KC1`` for the first and into ``KC2`` and ``KC3``
+for the second, and each ``D_i`` is taken from the center of its band. The
+state scales come from the floating-point loop driven by both tones at once,
+each at half the amplitude of the single-band run.
+
+Out-of-band gain
+~~~~~~~~~~~~~~~~
+
+With ``NTF(inf) = 1`` the out-of-band gain of a band-stop half is one over
+the gain of the SciPy filter at infinity, and the product multiplies the two.
+A narrower stop band has a gain at infinity closer to 1, so narrowing both
+halves lowers the out-of-band gain of the product. We use this when a
+product is unstable. After quantization the floating-point loop is run
+without a threshold with both tones at every level from -40 to -6 dBFS
+(2 dB steps, 16384 samples). If its quantizer input passes 100 or a scaled state
+passes 1e6 at every one of these levels, the bank is designed again with each
+half's bandwidth multiplied by ``1 - 0.1 s`` at step s, up to s = 5. The
+in-band windows keep the nominal bandwidths. ``make loop-snr`` prints the
+step of every point. The out-of-band gains of the three test points are 1.06
+to 1.14, and none of them needed a step.
+
+Example
+~~~~~~~
+
+The Chebyshev 0.5 dB bank of order 8 at 0.2 and 0.23, bandwidth 0.01 each,
+has its zero pairs at 0.19997 (twice) and 0.22999 (twice). They match the
+SciPy design within 9e-10 of the output rate, and the NTF magnitude deviates
+from the design by 0.014 at most. The scales are ``sigma = (3, 7, 9, 11)``
+(``CFG = 0x00B97303``) and the threshold is 32.0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+     - digits
+   * - ``KC0``, ``KC1``
+     - ``0x88C4C2``, ``0xCFCECB``
+     - -1/2, -1/8, 2^-7 and -2^-10, -2^-13, -2^-14
+   * - ``KC2``, ``KC3``
+     - ``0x8DCBC3``, ``0xD693CF``
+     - -1/4, -2^-10, 2^-12 and -2^-14, 2^-18, -2^-21
+   * - ``D0``, ``D1``
+     - ``0x00DA9692``
+     - 2^-17, 2^-21, -2^-25
+   * - ``D2``, ``D3``
+     - ``0x01DC9AD8``
+     - band bit, -2^-23, 2^-25, -2^-27
+
+The Butterworth bank of order 8 at 0.15 and 0.35 realizes its zeros within
+7e-9, but its NTF deviates from the design by 0.37. The realized peak near
+the band edge at 0.155 is 1.23 against 0.79 in the design. As with the
+inverse Chebyshev bank of order 4, its poles are sensitive to the feedforward
+words and three digits cannot place them closer. The Butterworth bank of
+order 4 at 0.05 and 0.45 deviates by 0.018.
+
+Tones and levels
+~~~~~~~~~~~~~~~~
+
+Each band gets its own tone, on the odd FFT bin next to a quarter bandwidth
+above its center. We move the tones off the centers because centers that add
+up to half the output rate (0.05 and 0.45) would otherwise give two tones
+that mirror each other about fs/4, whose sum is zero on every odd sample.
+Such an input is far from the white-error assumption of the linear
+prediction. On the bit-exact model at -16 dBFS it gave an in-band noise
+5.3 dB below the prediction (1.6 dB below in the floating-point loop).
+
+Both tones have the same level, given per tone in dBFS (0 dBFS is amplitude
+1), and they are swept together from -40 to 0 dBFS in 2 dB steps. At 0 dBFS
+their sum reaches 2, the input range. A level is stable when none of the four
+tone phases restarts. Each band's peak-SNR level is the stable level with that
+band's highest mean SNR, so the two bands of a point can have different
+peaks. The in-band window of a band is its center plus and minus half its
+bandwidth, and its SNR and the linear prediction are taken as for one band.
+
+Results of the dual-band points
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Measured with ``make loop-snr``, which adds this table to
+``build/loop/snr_points.rst``. *Stable to* is the top of the stable range of
+the point, per tone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - order
+     - band
+     - stable to (dBFS)
+     - peak at (dBFS)
+     - peak SNR (dB)
+     - SNR 10 dB below (dB)
+     - predicted - measured (dB)
+     - within 2 dB
+   * - Butterworth, 0.15 and 0.35, 0.01
+     - 8
+     - 0.15
+     - -2
+     - -4
+     - 37.6
+     - 30.2
+     - -0.8
+     - yes
+   * - Butterworth, 0.15 and 0.35, 0.01
+     - 8
+     - 0.35
+     - -2
+     - -4
+     - 37.5
+     - 31.4
+     - -0.4
+     - yes
+   * - Chebyshev 0.5 dB, 0.2 and 0.23, 0.01
+     - 8
+     - 0.2
+     - 0
+     - -6
+     - 38.0
+     - 28.5
+     - -0.9
+     - yes
+   * - Chebyshev 0.5 dB, 0.2 and 0.23, 0.01
+     - 8
+     - 0.23
+     - 0
+     - -4
+     - 38.0
+     - 30.5
+     - -0.6
+     - yes
+   * - Butterworth, 0.05 and 0.45, 0.01
+     - 4
+     - 0.05
+     - 0
+     - -6
+     - 36.5
+     - 29.4
+     - -0.2
+     - yes
+   * - Butterworth, 0.05 and 0.45, 0.01
+     - 4
+     - 0.45
+     - 0
+     - -6
+     - 36.5
+     - 29.5
+     - +0.4
+     - yes
+
+Every point is stable from -40 dBFS up to at least -2 dBFS per tone, and
+every band is predicted within 1 dB at 10 dB below its peak.

@@ -118,9 +118,17 @@ def summarize(realized, rows, center, bandwidth):
 
 # Dual-band points
 
-def dual_tone(centers, samples, phase=0.0):
-    """Tone bins and the two unit tones, each on the odd bin next to its center."""
-    bins = [int(round(center * samples)) | 1 for center in centers]
+def dual_bin(center, bandwidth, samples):
+    return int(round((center + bandwidth / 4) * samples)) | 1
+
+
+def dual_tone(centers, bandwidth, samples, phase=0.0):
+    """Tone bins and the two unit tones, each on the odd bin a quarter bandwidth above its center.
+
+    With both tones next to their centers, centers that add up to half the rate
+    (0.05 and 0.45) would give mirror tones whose sum is zero on every odd sample.
+    """
+    bins = [dual_bin(center, bandwidth, samples) for center in centers]
     n = np.arange(samples)
     return bins, [np.cos(2 * np.pi * b * n / samples + phase) for b in bins]
 
@@ -133,7 +141,7 @@ def dual_sweep(realized, centers, bandwidth, samples=SAMPLES, levels_db=DUAL_LEV
         runs = []
         snrs = []
         for phase in tone_phases():
-            bins, carriers = dual_tone(centers, samples, phase)
+            bins, carriers = dual_tone(centers, bandwidth, samples, phase)
             runs.append(floatloop.run_bank(realized.image, amplitude * sum(carriers)))
             snrs.append([floatloop.snr_db(runs[-1].y, c, bandwidth, b)
                          for c, b in zip(centers, bins)])
@@ -145,7 +153,7 @@ def dual_sweep(realized, centers, bandwidth, samples=SAMPLES, levels_db=DUAL_LEV
 
 def dual_free(realized, centers, bandwidth, samples=SAMPLES, levels_db=DUAL_LEVELS_DB):
     """Each band's best SNR of the float loop without a threshold, phase 0, and the largest |v|."""
-    bins, carriers = dual_tone(centers, samples)
+    bins, carriers = dual_tone(centers, bandwidth, samples)
     best = [(None, -np.inf)] * len(centers)
     v_max = 0.0
     for level_db in levels_db:
@@ -179,7 +187,7 @@ def dual_summarize(realized, rows, centers, bandwidth):
         if lower:
             level_db, _, snrs, run = lower[0]
             band["snr_10"] = snrs[index]
-            bins, _ = dual_tone(centers, len(run.y))
+            bins, _ = dual_tone(centers, bandwidth, len(run.y))
             _, measured = floatloop.band_power(run.y, center, bandwidth, bins[index])
             predicted, kappa = floatloop.predicted_noise(realized, run, center, bandwidth)
             band["prediction"] = 10 * np.log10(predicted / measured)

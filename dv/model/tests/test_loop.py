@@ -162,7 +162,7 @@ def read_banks(name):
         if line.startswith("#"):
             continue
         parts = line.split()
-        banks[parts[0]] = {name: int(v, 16) for name, v in zip(loop.BANK_FIELDS, parts[1:])}
+        banks[parts[0]] = {name: int(v, 16) for name, v in zip(loop.RECORD_FIELDS, parts[1:])}
     return banks
 
 
@@ -367,3 +367,17 @@ def test_dual_bank_values_and_register_names():
     k, _, _, _ = loop.bank_values(bank)
     assert k == [1.25, 0.5]
     assert loop.decode_bank({"CFG": 1}).kc_b == [0, 0]
+
+
+def test_dual_bank_files():
+    banks = read_banks("loop_banks_dual.txt")
+    single = loop.prepare(read_banks("loop_banks_points.txt")["ellip_0.1_0.01_6"])
+    for name in ("second_only_ellip_0.1_0.01_6", "stale_ellip_0.1_0.01_6"):
+        cset = loop.prepare(banks[name])
+        for table in ("f", "r", "g", "h", "thr"):
+            assert np.array_equal(getattr(cset, table), getattr(single, table)), (name, table)
+    for name in ("butter_0.15_0.35_0.01_8", "cheby1_0.2_0.23_0.01_8", "butter_0.05_0.45_0.01_4"):
+        assert loop.decode_bank(banks[name]).dual
+        assert loop.prepare(banks[name]).cause == 0, name
+    error = read_banks("loop_banks_dual_error.txt")["kc3_position"]
+    assert loop.prepare(error).cause == loop.CAUSE_POSITION

@@ -17,7 +17,9 @@ import snr_points  # noqa: E402
 from hkmodel import floatloop, loop  # noqa: E402
 
 CASES = ROOT / "dv" / "tests" / "cases" / "snr_points.txt"
-TESTS = ("points", "points_long", "shape", "quarter", "recovery")
+DUAL_CASES = ROOT / "dv" / "tests" / "cases" / "snr_dual.txt"
+TESTS = ("points", "points_long", "shape", "quarter", "recovery", "dual_points", "dual_shape",
+         "dual_recovery")
 
 SAMPLES = 1 << 16
 RECOVERY_SAMPLES = 1 << 15
@@ -76,6 +78,24 @@ def read_cases():
 
 def points():
     return [case for case in read_cases() if case.kind == "point"]
+
+
+def dual_cases():
+    """Dual-band points. A record without KC2 and KC3 would read them as zero."""
+    cases = []
+    for line in DUAL_CASES.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        parts = line.split()
+        _, family, center_a, center_b, bandwidth, order, peak_a, peak_b = parts[:8]
+        image = {field: int(value, 16) for field, value in zip(loop.RECORD_FIELDS, parts[8:])}
+        centers = (float(center_a), float(center_b))
+        peaks = [None if peak == "unstable" else float(peak) for peak in (peak_a, peak_b)]
+        cases.append(SimpleNamespace(
+            kind="dual", family=family, centers=centers, bandwidth=float(bandwidth),
+            order=int(order), peaks=peaks, image=image,
+            label=f"dual_{family}_{centers[0]}_{centers[1]}_{order}"))
+    return cases
 
 
 def quarter_case():
@@ -177,13 +197,87 @@ def plan_recovery():
     return [dict(case=case.label, level_db=level, tone_bin=tone_bin, dither=False, x=x)]
 
 
+# Dual-band points. Both tones run at one level, and each band is measured
+# at its own peak-SNR level and 10 dB below.
+
+def dual_x(case, level_db, samples, phase=0.0):
+    bins = [snr_points.dual_bin(center, case.bandwidth, samples) for center in case.centers]
+    n = np.arange(samples)
+    value = level_amplitude(level_db) * sum(np.cos(2 * np.pi * b * n / samples + phase)
+                                            for b in bins)
+    return bins, np.clip(np.round(value * X_ONE), X_MIN, X_MAX).astype(np.int64)
+
+
+def dual_levels(case):
+    """Levels of the runs, and the bands measured at each."""
+    levels = {}
+    for band, peak in enumerate(case.peaks):
+        if peak is None:
+            continue
+        for offset in (0.0, -10.0):
+            levels.setdefault(peak + offset, []).append(band)
+    return sorted(levels.items(), reverse=True)
+
+
+def plan_dual_points(samples=POINT_SAMPLES, phases=POINT_PHASES):
+    runs = []
+    for case in dual_cases():
+        for level, bands in dual_levels(case):
+            for phase in snr_points.tone_phases(phases):
+                bins, x = dual_x(case, level, samples, phase)
+                runs.append(dict(case=case.label, level_db=level, tone_bins=bins, bands=bands,
+                                 dither=False, phase=phase, x=x))
+    return runs
+
+
+def plan_dual_shape():
+    runs = []
+    for dither in (False, True):
+        for case in dual_cases():
+            for band, peak in enumerate(case.peaks):
+                if peak is None:
+                    continue
+                level = peak - 10.0
+                same = [run for run in runs if run["case"] == case.label
+                        and run["dither"] == dither and run["level_db"] == level]
+                if same:
+                    same[0]["bands"].append(band)
+                    continue
+                bins, x = dual_x(case, level, SAMPLES)
+                runs.append(dict(case=case.label, level_db=level, tone_bins=bins, bands=[band],
+                                 dither=dither, x=x))
+    return runs
+
+
+DUAL_RECOVERY_CASE = 0
+DUAL_RECOVERY_OVERLOAD = RECOVERY_OVERLOAD / 2
+
+
+def plan_dual_recovery():
+    """The recovery schedule of the single-band test on the first dual-band point, both tones loud."""
+    case = dual_cases()[DUAL_RECOVERY_CASE]
+    level = min(peak for peak in case.peaks if peak is not None) - 10.0
+    bins, stable = dual_x(case, level, RECOVERY_SAMPLES)
+    _, loud = dual_x(case, 20 * np.log10(DUAL_RECOVERY_OVERLOAD), RECOVERY_SAMPLES)
+    x = np.empty(RECOVERY_SAMPLES, dtype=np.int64)
+    start = 0
+    for blocks, overload in RECOVERY_SCHEDULE:
+        stop = start + 4 * blocks
+        x[start:stop] = (loud if overload else stable)[start:stop]
+        start = stop
+    return [dict(case=case.label, level_db=level, tone_bins=bins, dither=False, x=x)]
+
+
 PLANS = {"points": plan_points, "points_long": plan_points_long, "shape": plan_shape,
-         "quarter": plan_quarter, "recovery": plan_recovery}
+         "quarter": plan_quarter, "recovery": plan_recovery, "dual_points": plan_dual_points,
+         "dual_shape": plan_dual_shape, "dual_recovery": plan_dual_recovery}
 
 
 def case_by_label(label):
     if label == "quarter":
         return quarter_case()
+    if label.startswith("dual_"):
+        return next(case for case in dual_cases() if case.label == label)
     return next(case for case in points() if case.label == label)
 
 
@@ -209,7 +303,7 @@ def write_inputs(test, out):
             words[base + 2] = int(run["dither"])
             words[base + 3] = DITHER_LEVEL
             image = case_by_label(run["case"]).image
-            for offset, field in enumerate(loop.BANK_FIELDS):
+            for offset, field in enumerate(loop.RECORD_FIELDS):
                 words[base + 4 + offset] = image.get(field, 0)
             lines = x_words(run["x"])
             x_file.write("\n".join(lines) + "\n")
@@ -488,8 +582,78 @@ def check_recovery(runs, results):
     return failures
 
 
+def check_dual_points(runs, results):
+    failures = []
+    groups = point_groups(runs, results)
+    phases = len(next(iter(groups.values())))
+    print(f"{'point':34} {'band':>5} {'level':>6} {'RTL SNR':>8} {'float':>8} {'diff':>6} "
+          f"{'std':>5} {'restarts':>8}  means over {phases} tone phases of "
+          f"{len(runs[0]['x'])} samples, target |mean diff| <= {SNR_LIMIT_DB} dB")
+    for (label, level_db), group in groups.items():
+        case = case_by_label(label)
+        refs = [float_run(case.image, run["x"]) for run, _ in group]
+        rtl_restarts = sum(len(events["restart"]) for _, (_, events) in group)
+        ref_restarts = sum(ref.restarts for ref in refs)
+        blown = any(ref.blown for ref in refs)
+        missed = False
+        for band in group[0][0]["bands"]:
+            center = case.centers[band]
+            rtl_snr = [floatloop.snr_db(y, center, case.bandwidth, run["tone_bins"][band])
+                       for run, (y, _) in group]
+            ref_snr = [floatloop.snr_db(ref.y, center, case.bandwidth, run["tone_bins"][band])
+                       for (run, _), ref in zip(group, refs)]
+            diff = np.array(rtl_snr) - np.array(ref_snr)
+            spread = np.std(diff, ddof=1) if len(diff) > 1 else 0.0
+            ok = abs(diff.mean()) <= SNR_LIMIT_DB and not blown
+            print(f"{label:34} {center:5} {level_db:6.0f} {np.mean(rtl_snr):8.1f} "
+                  f"{np.mean(ref_snr):8.1f} {diff.mean():+6.2f} {spread:5.2f} "
+                  f"{rtl_restarts:4d}/{ref_restarts:<3d}  {'ok' if ok else 'FAIL'}")
+            if not ok:
+                missed = True
+                failures.append(f"{label} band {center} at {level_db:.0f} dBFS")
+        if missed:
+            differ = sum(int(np.sum(y != model_bits(case.image, run["x"], events["swap"])[0]))
+                         for run, (y, events) in group)
+            print(f"{'':34} RTL samples unlike the bit-exact model in these {len(group)} runs: "
+                  f"{differ}")
+    for case in dual_cases():
+        for band, peak in enumerate(case.peaks):
+            if peak is None:
+                print(f"{case.label} band {case.centers[band]}: unstable in the float loop")
+    return failures
+
+
+def check_dual_shape(runs, results):
+    failures = []
+    print(f"{'point':34} {'band':>5} {'dither':>6} {'level':>6} {'RTL - pred':>10} "
+          f"{'float - pred':>12} {'kappa':>5} {'SNR':>5}  in-band noise against the linear "
+          f"prediction, target |diff| <= {SHAPE_LIMIT_DB} dB")
+    for run, (y, events) in zip(runs, results):
+        case = case_by_label(run["case"])
+        dither = dither_values(events["swap"], len(y)) if run["dither"] else None
+        ref = float_run(case.image, run["x"], dither)
+        bank = linear_bank(case.image)
+        state = "on" if run["dither"] else "off"
+        for band in run["bands"]:
+            center = case.centers[band]
+            tone_bin = run["tone_bins"][band]
+            predicted, kappa = floatloop.predicted_noise(bank, ref, center, case.bandwidth, dither)
+            _, measured = floatloop.band_power(y, center, case.bandwidth, tone_bin)
+            _, ref_noise = floatloop.band_power(ref.y, center, case.bandwidth, tone_bin)
+            diff = db(measured) - db(predicted)
+            ok = abs(diff) <= SHAPE_LIMIT_DB
+            snr = floatloop.snr_db(y, center, case.bandwidth, tone_bin)
+            print(f"{run['case']:34} {center:5} {state:>6} {run['level_db']:6.0f} {diff:+10.1f} "
+                  f"{db(ref_noise) - db(predicted):+12.1f} {kappa:5.1f} {snr:5.1f}  "
+                  f"{'ok' if ok else 'FAIL'}")
+            if not ok:
+                failures.append(f"{run['case']} band {center} dither {state}")
+    return failures
+
+
 CHECKS = {"points": check_points, "points_long": check_points, "shape": check_shape,
-          "quarter": check_quarter, "recovery": check_recovery}
+          "quarter": check_quarter, "recovery": check_recovery, "dual_points": check_dual_points,
+          "dual_shape": check_dual_shape, "dual_recovery": check_recovery}
 
 
 def check(test, folder):

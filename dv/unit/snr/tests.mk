@@ -21,7 +21,7 @@ $(eval $(call SNR_TEST,shape))
 $(eval $(call SNR_TEST,quarter))
 $(eval $(call SNR_TEST,recovery))
 
-# Banks and peak-SNR amplitudes in dv/tests/cases/snr_points.txt
+# Banks and peak-SNR amplitudes in dv/tests/cases/snr_points.txt and snr_dual.txt
 .PHONY: snr-cases
 snr-cases:
 	$(PYTHON) dv/unit/snr/make_cases.py
@@ -50,3 +50,11 @@ snr-const-rounding:
 .PHONY: snr-const-width
 snr-const-width:
 	$(PYTHON) dv/unit/snr/const_width.py
+
+# Dual-band points: SNR of each band at its peak level and 10 dB below, its
+# in-band noise against the linear prediction, and recovery at the first point
+$(eval $(call SNR_TEST,dual_points))
+$(eval $(call SNR_TEST,dual_shape))
+$(eval $(call SNR_TEST,dual_recovery))
+
+PY_TESTS += py:dv/model/tests/test_coef_dual.py
