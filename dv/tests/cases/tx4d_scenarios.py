@@ -21,8 +21,8 @@ IRQ_ALL = rg.IRQ_MASK_TX4D
 CNT_CLAMP = rg.CNT_CLAMP
 CNT_B = sorted(rg.COUNTERS_TX4D)
 # centers of the dual-band banks, (band A, band B)
-CENTERS = {4: (0.28, 0.33), 8: (0.26, 0.31)}
-MOVED_B = {4: 0.36, 8: 0.34}
+CENTERS = {4: (0.22, 0.31), 8: (0.15, 0.35)}
+MOVED_B = {4: 0.36, 8: 0.30}
 BANDWIDTH = 0.01
 _banks = {}
 
@@ -32,15 +32,6 @@ _banks = {}
 def dual_bank(order, centers):
     """Image of a dual-band bank of the coefficient design, band A on KC0/KC1."""
     key = (order, centers)
-    if key not in _banks and not hasattr(coef, "design_dual_bank"):
-        # Until the dual-band design is in, the second half of the resonators
-        # takes band 1 with KC2 and KC3 equal to KC0 and KC1, so every K_i is
-        # that of the single-band bank.
-        image = dict(coef.design_bank("butter", centers[0], BANDWIDTH, order).image)
-        image["KC2"], image["KC3"] = image["KC0"], image["KC1"]
-        for i in range(order // 4, order // 2):
-            image[f"D{i}"] |= 1 << rg.BANK_D_BAND
-        _banks[key] = image
     if key not in _banks:
         realized = coef.design_dual_bank("butter", centers, (BANDWIDTH, BANDWIDTH), order)
         if realized.prep_cause:
