@@ -11,6 +11,8 @@ TX4_F      := rtl/hk_tx4.f
 TX4_TOP    := hk_tx4
 OSC1_F     := rtl/hk_osc1.f
 OSC1_TOP   := hk_osc1
+TX4D_F     := rtl/hk_tx4d.f
+TX4D_TOP   := hk_tx4d
 
 VFLAGS_SIM := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique -I$(RTL_INC) \
@@ -39,7 +41,7 @@ include $(sort $(wildcard dv/unit/*/tests.mk))
 include $(wildcard dv/tb/tests.mk)
 include dv/tb/tests_osc1.mk
 
-.PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 timing-loop restart-loads \
+.PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 synth-tx4d timing-loop restart-loads \
         timing-loop-closure pnr pnr-report pnr-hk_loop_closure
 
 all: lint test elab
@@ -115,16 +117,17 @@ COV_MIN := 90
 coverage:
 	@test "$(COVERAGE)" = 1 || { echo "make coverage needs COVERAGE=1"; exit 1; }
 	$(PYTHON) dv/scripts/coverage_report.py --build $(BUILD) --jobs $(JOBS) --times $(TEST_TIMES) \
-	  --filelist $(TX4_F) --filelist $(OSC1_F) --exclusions dv/coverage_exclusions.txt \
+	  --filelist $(TX4_F) --filelist $(OSC1_F) --filelist $(TX4D_F) --exclusions dv/coverage_exclusions.txt \
 	  --known-misses dv/coverage_known_misses.txt --min-line $(COV_MIN) --min-branch $(COV_MIN) \
 	  $(TESTS)
 
-# Both builds are checked whole, and the OSC1 build is checked even when TX4 fails.
+# Every build is checked whole, and each one is checked even when another fails.
 # Every Verilog file of the tree must be as Verible formats it.
 lint:
 	@status=0; \
 	$(PYTHON) dv/scripts/lint.py --filelist $(TX4_F) --top $(TX4_TOP) --include $(RTL_INC) --build $(BUILD)/lint || status=1; \
 	$(PYTHON) dv/scripts/lint.py --filelist $(OSC1_F) --top $(OSC1_TOP) --include $(RTL_INC) --build $(BUILD)/lint_osc1 || status=1; \
+	$(PYTHON) dv/scripts/lint.py --filelist $(TX4D_F) --top $(TX4D_TOP) --include $(RTL_INC) --build $(BUILD)/lint_tx4d || status=1; \
 	$(PYTHON) dv/scripts/format_check.py || status=1; \
 	exit $$status
 
@@ -132,6 +135,7 @@ elab:
 	@status=0; \
 	$(PYTHON) dv/scripts/elab.py --filelist $(TX4_F) --top $(TX4_TOP) --include $(RTL_INC) --build $(BUILD)/elab || status=1; \
 	$(PYTHON) dv/scripts/elab.py --filelist $(OSC1_F) --top $(OSC1_TOP) --include $(RTL_INC) --build $(BUILD)/elab_osc1 || status=1; \
+	$(PYTHON) dv/scripts/elab.py --filelist $(TX4D_F) --top $(TX4D_TOP) --include $(RTL_INC) --build $(BUILD)/elab_tx4d || status=1; \
 	exit $$status
 
 # The mutants build their own images and need no coverage
@@ -163,6 +167,9 @@ synth:
 synth-osc1:
 	syn/run_flow.sh hk_osc1 synth $(abspath $(shell grep -v '^#' $(OSC1_F)))
 
+synth-tx4d:
+	syn/run_flow.sh hk_tx4d synth $(abspath $(shell grep -v '^#' $(TX4D_F)))
+
 timing-loop:
 	syn/run_flow.sh hk_loop_slice synth $(abspath $(LOOP_SRC))
 
@@ -190,10 +197,11 @@ restart-loads:
 # hk_nco, hk_obs and the loop are too large to lay out whole.
 PNR_TX4_UNITS  := hk_seq hk_int hk_reg hk_ing hk_time hk_out
 PNR_OSC1_UNITS := hk_osc
-PNR_UNITS      := $(PNR_TX4_UNITS) $(PNR_OSC1_UNITS)
+PNR_TX4D_UNITS := hk_sum
+PNR_UNITS      := $(PNR_TX4_UNITS) $(PNR_OSC1_UNITS) $(PNR_TX4D_UNITS)
 PNR_JOBS       ?= 2
 
-pnr_filelist = $(if $(filter $(1),$(PNR_OSC1_UNITS)),$(OSC1_F),$(TX4_F))
+pnr_filelist = $(if $(filter $(1),$(PNR_OSC1_UNITS)),$(OSC1_F),$(if $(filter $(1),$(PNR_TX4D_UNITS)),$(TX4D_F),$(TX4_F)))
 
 .PHONY: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-layout-,$(PNR_UNITS))
 

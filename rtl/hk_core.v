@@ -1,8 +1,10 @@
 // Hakodate-DSM core: the units of one build and their wiring, behind the pins of
-// hk_tx4 or hk_osc1. hk_time, hk_reg, hk_seq, the loop, hk_out and hk_obs are the
-// same in both builds. BUILD_TYPE picks what feeds the loop, either the stream
-// through hk_ing, hk_int and hk_nco on four lanes or the oscillators of hk_osc on
-// one lane. In OSC1 hk_osc also screens every push on its way from hk_reg to hk_seq.
+// hk_tx4, hk_tx4d or hk_osc1. hk_time, hk_reg, hk_seq, the loop, hk_out and
+// hk_obs are the same in every build. BUILD_TYPE picks what feeds the loop, either
+// the stream through hk_ing, hk_int and hk_nco on four lanes or the oscillators of
+// hk_osc on one lane. In OSC1 hk_osc also screens every push on its way from
+// hk_reg to hk_seq. With BANDS = 2 (TX4D) a second stream front end with its own
+// queue feeds band B, and hk_sum adds the two NCO outputs in front of the loop.
 module hk_core (
     clk,
     rst_n,
@@ -21,6 +23,11 @@ module hk_core (
     s_axis_tdata,
     s_axis_tlast,
     s_axis_tuser,
+    s_axis_b_tvalid,
+    s_axis_b_tready,
+    s_axis_b_tdata,
+    s_axis_b_tlast,
+    s_axis_b_tuser,
     sync_in,
     out_lane,
     out_marker,
@@ -33,6 +40,7 @@ module hk_core (
   `include "hk_reg_map.vh"
 
   parameter integer BUILD_TYPE = HK_BUILD_TX4;
+  parameter integer BANDS = 1;
 
   localparam integer LANES = BUILD_TYPE == HK_BUILD_OSC1 ? 1 : HK_LANES;
   localparam integer LANE_W = LANES > 1 ? $clog2(LANES) : 1;
@@ -56,6 +64,14 @@ module hk_core (
   input wire [31:0] s_axis_tdata;
   input wire s_axis_tlast;
   input wire [63:0] s_axis_tuser;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Band B, only with two bands
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire s_axis_b_tvalid;
+  output wire s_axis_b_tready;
+  input wire [31:0] s_axis_b_tdata;
+  input wire s_axis_b_tlast;
+  input wire [63:0] s_axis_b_tuser;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire sync_in;
   output wire [LANES-1:0] out_lane;
@@ -97,6 +113,8 @@ module hk_core (
   wire [HK_RES*HK_CSD_W-1:0] reg_prep_d;
   wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
   wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
+  wire [2*HK_CSD_W-1:0] reg_prep_kc_b;
+  wire [HK_RES-1:0] reg_prep_band;
 
   // Sequencer
   wire seq_push_done;
@@ -149,12 +167,38 @@ module hk_core (
   wire [HK_GAIN_W-1:0] seq_gain_value_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Band B queue and registers. Their outputs have no reader with one band.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire reg_b_cmd_push;
+  wire [HK_CMD_TYPE_W-1:0] reg_b_cmd_type;
+  wire [HK_TIME_W-1:0] reg_b_cmd_time;
+  wire [31:0] reg_b_cmd_arg0;
+  wire [31:0] reg_b_cmd_arg1;
+  wire [HK_PHASE_W-1:0] reg_b_nco_phase0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire seq_b_push_done;
+  wire seq_b_push_error;
+  wire seq_b_rej_late;
+  wire seq_b_rej_order;
+  wire seq_b_rej_spacing;
+  wire seq_b_rej_full;
+  wire [HK_QLEVEL_W-1:0] seq_b_level;
+  wire [HK_QLEVEL_W-1:0] seq_b_flush_inc;
+
   // Stream data path
   wire [HK_EV_INC_W-1:0] ing_late_inc;
   wire [HK_EV_INC_W-1:0] ing_flush_inc;
   wire ing_underflow;
   wire ing_drop;
   wire [LANES*HK_X_W-1:0] nco_x;
+
+  // Band B stream data path and the sum
+  wire [HK_EV_INC_W-1:0] ing_b_late_inc;
+  wire [HK_EV_INC_W-1:0] ing_b_flush_inc;
+  wire ing_b_underflow;
+  wire ing_b_drop;
+  wire [LANES*HK_X_W-1:0] sum_x;
+  wire [HK_EV_INC_W-1:0] sum_clamp_inc;
 
   // Oscillators
   wire [31:0] osc_rdata;
@@ -257,6 +301,8 @@ module hk_core (
       .reg_prep_d        (reg_prep_d),
       .reg_prep_a        (reg_prep_a),
       .reg_prep_b        (reg_prep_b),
+      .reg_prep_kc_b     (reg_prep_kc_b),
+      .reg_prep_band     (reg_prep_band),
       .seq_push_done     (osc_push_done),
       .seq_push_error    (osc_push_error),
       .seq_rej_late      (seq_rej_late),
@@ -268,6 +314,20 @@ module hk_core (
       .seq_swap_reject   (seq_swap_reject),
       .seq_swap_done     (seq_swap_done),
       .seq_flush_inc     (seq_flush_inc),
+      .reg_b_cmd_push    (reg_b_cmd_push),
+      .reg_b_cmd_type    (reg_b_cmd_type),
+      .reg_b_cmd_time    (reg_b_cmd_time),
+      .reg_b_cmd_arg0    (reg_b_cmd_arg0),
+      .reg_b_cmd_arg1    (reg_b_cmd_arg1),
+      .reg_b_nco_phase0  (reg_b_nco_phase0),
+      .seq_b_push_done   (seq_b_push_done),
+      .seq_b_push_error  (seq_b_push_error),
+      .seq_b_rej_late    (seq_b_rej_late),
+      .seq_b_rej_order   (seq_b_rej_order),
+      .seq_b_rej_spacing (seq_b_rej_spacing),
+      .seq_b_rej_full    (seq_b_rej_full),
+      .seq_b_level       (seq_b_level),
+      .seq_b_flush_inc   (seq_b_flush_inc),
       .osc_rdata         (osc_rdata),
       .osc_error         (osc_error),
       .osc_bank_write    (osc_bank_write),
@@ -277,6 +337,11 @@ module hk_core (
       .ing_flush_inc     (ing_flush_inc),
       .ing_underflow     (ing_underflow),
       .ing_drop          (ing_drop),
+      .ing_b_late_inc    (ing_b_late_inc),
+      .ing_b_flush_inc   (ing_b_flush_inc),
+      .ing_b_underflow   (ing_b_underflow),
+      .ing_b_drop        (ing_b_drop),
+      .sum_clamp_inc     (sum_clamp_inc),
       .lf_prep_busy      (lf_prep_busy),
       .lf_prep_done      (lf_prep_done),
       .lf_prep_error     (lf_prep_error),
@@ -300,7 +365,8 @@ module hk_core (
 
   // In OSC1 pushes reach hk_seq through the screen of hk_osc, with type 5 given as 0
   hk_seq #(
-      .LANES(LANES)
+      .LANES    (LANES),
+      .SEQ_TYPES(HK_CMD_TYPES_ALL)
   ) u_seq (
       .clk                (clk),
       .rst_n              (core_rst_n),
@@ -485,12 +551,186 @@ module hk_core (
     end
   endgenerate
 
+  // Band B front end and queue. Band B shares the stage times and the restart
+  // of hk_time with band A. Its queue takes only retune and gain, so the swap,
+  // mute and dither taps and the swap flags of u_seq_b stay zero and are left
+  // unread.
+  generate
+    if (BANDS == 2) begin : g_band_b
+      wire ing_b_stb;
+      wire [HK_IQ_W-1:0] ing_b_i;
+      wire [HK_IQ_W-1:0] ing_b_q;
+      wire [LANES*HK_INT_W-1:0] int_b_i;
+      wire [LANES*HK_INT_W-1:0] int_b_q;
+      wire [LANES*HK_X_W-1:0] nco_b_x;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire seq_b_swap_pending;
+      wire seq_b_swap_reject;
+      wire seq_b_swap_done;
+      wire seq_b_rt_valid;
+      wire [LANE_W-1:0] seq_b_rt_lane;
+      wire [HK_FTW_W-1:0] seq_b_rt_ftw;
+      wire [HK_PWORD_W-1:0] seq_b_rt_pword;
+      wire seq_b_rt_preset;
+      wire seq_b_gain_valid;
+      wire [LANE_W-1:0] seq_b_gain_lane;
+      wire [HK_GAIN_W-1:0] seq_b_gain_value;
+      wire seq_b_swap_valid;
+      wire [LANE_W-1:0] seq_b_swap_lane;
+      wire seq_b_dith_valid;
+      wire [LANE_W-1:0] seq_b_dith_lane;
+      wire seq_b_dith_enable;
+      wire [3:0] seq_b_dith_level;
+      wire seq_b_mute_valid;
+      wire [LANE_W-1:0] seq_b_mute_lane;
+      wire seq_b_mute_on;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire seq_b_rt_valid_next;
+      wire [LANE_W-1:0] seq_b_rt_lane_next;
+      wire [HK_FTW_W-1:0] seq_b_rt_ftw_next;
+      wire [HK_PWORD_W-1:0] seq_b_rt_pword_next;
+      wire seq_b_rt_preset_next;
+      wire seq_b_gain_valid_next;
+      wire [LANE_W-1:0] seq_b_gain_lane_next;
+      wire [HK_GAIN_W-1:0] seq_b_gain_value_next;
+
+      hk_seq #(
+          .LANES    (LANES),
+          .SEQ_TYPES(HK_CMD_TYPES_BAND_B)
+      ) u_seq_b (
+          .clk                (clk),
+          .rst_n              (core_rst_n),
+          .time_out           (time_out),
+          .time_cmd           (time_cmd),
+          .time_restart_early (time_restart_early),
+          .reg_cmd_push       (reg_b_cmd_push),
+          .reg_cmd_type       (reg_b_cmd_type),
+          .reg_cmd_time       (reg_b_cmd_time),
+          .reg_cmd_arg0       (reg_b_cmd_arg0),
+          .reg_cmd_arg1       (reg_b_cmd_arg1),
+          .reg_ready          (reg_ready),
+          .seq_push_done      (seq_b_push_done),
+          .seq_push_error     (seq_b_push_error),
+          .seq_rej_late       (seq_b_rej_late),
+          .seq_rej_order      (seq_b_rej_order),
+          .seq_rej_spacing    (seq_b_rej_spacing),
+          .seq_rej_full       (seq_b_rej_full),
+          .seq_level          (seq_b_level),
+          .seq_swap_pending   (seq_b_swap_pending),
+          .seq_swap_reject    (seq_b_swap_reject),
+          .seq_swap_done      (seq_b_swap_done),
+          .seq_flush_inc      (seq_b_flush_inc),
+          .seq_rt_valid       (seq_b_rt_valid),
+          .seq_rt_lane        (seq_b_rt_lane),
+          .seq_rt_ftw         (seq_b_rt_ftw),
+          .seq_rt_pword       (seq_b_rt_pword),
+          .seq_rt_preset      (seq_b_rt_preset),
+          .seq_gain_valid     (seq_b_gain_valid),
+          .seq_gain_lane      (seq_b_gain_lane),
+          .seq_gain_value     (seq_b_gain_value),
+          .seq_rt_valid_next  (seq_b_rt_valid_next),
+          .seq_rt_lane_next   (seq_b_rt_lane_next),
+          .seq_rt_ftw_next    (seq_b_rt_ftw_next),
+          .seq_rt_pword_next  (seq_b_rt_pword_next),
+          .seq_rt_preset_next (seq_b_rt_preset_next),
+          .seq_gain_valid_next(seq_b_gain_valid_next),
+          .seq_gain_lane_next (seq_b_gain_lane_next),
+          .seq_gain_value_next(seq_b_gain_value_next),
+          .seq_swap_valid     (seq_b_swap_valid),
+          .seq_swap_lane      (seq_b_swap_lane),
+          .seq_dith_valid     (seq_b_dith_valid),
+          .seq_dith_lane      (seq_b_dith_lane),
+          .seq_dith_enable    (seq_b_dith_enable),
+          .seq_dith_level     (seq_b_dith_level),
+          .seq_mute_valid     (seq_b_mute_valid),
+          .seq_mute_lane      (seq_b_mute_lane),
+          .seq_mute_on        (seq_b_mute_on)
+      );
+
+      hk_ing u_ing_b (
+          .clk               (clk),
+          .rst_n             (core_rst_n),
+          .s_axis_tvalid     (s_axis_b_tvalid),
+          .s_axis_tready     (s_axis_b_tready),
+          .s_axis_tdata      (s_axis_b_tdata),
+          .s_axis_tlast      (s_axis_b_tlast),
+          .s_axis_tuser      (s_axis_b_tuser),
+          .time_ing          (time_ing),
+          .time_restart_early(time_restart_early),
+          .ing_stb           (ing_b_stb),
+          .ing_i             (ing_b_i),
+          .ing_q             (ing_b_q),
+          .ing_late_inc      (ing_b_late_inc),
+          .ing_flush_inc     (ing_b_flush_inc),
+          .ing_underflow     (ing_b_underflow),
+          .ing_drop          (ing_b_drop)
+      );
+
+      hk_int u_int_b (
+          .clk               (clk),
+          .rst_n             (core_rst_n),
+          .ing_stb           (ing_b_stb),
+          .ing_i             (ing_b_i),
+          .ing_q             (ing_b_q),
+          .time_restart_early(time_restart_early),
+          .int_i             (int_b_i),
+          .int_q             (int_b_q)
+      );
+
+      hk_nco u_nco_b (
+          .clk                (clk),
+          .rst_n              (core_rst_n),
+          .int_i              (int_b_i),
+          .int_q              (int_b_q),
+          .seq_rt_valid_next  (seq_b_rt_valid_next),
+          .seq_rt_lane_next   (seq_b_rt_lane_next),
+          .seq_rt_ftw_next    (seq_b_rt_ftw_next),
+          .seq_rt_pword_next  (seq_b_rt_pword_next),
+          .seq_rt_preset_next (seq_b_rt_preset_next),
+          .seq_gain_valid_next(seq_b_gain_valid_next),
+          .seq_gain_lane_next (seq_b_gain_lane_next),
+          .seq_gain_value_next(seq_b_gain_value_next),
+          .reg_nco_phase0     (reg_b_nco_phase0),
+          .time_restart_early (time_restart_early),
+          .nco_x              (nco_b_x)
+      );
+
+      hk_sum #(
+          .LANES(LANES)
+      ) u_sum (
+          .clk          (clk),
+          .rst_n        (core_rst_n),
+          .nco_x        (nco_x),
+          .nco_b_x      (nco_b_x),
+          .sum_x        (sum_x),
+          .sum_clamp_inc(sum_clamp_inc)
+      );
+    end else begin : g_one_band
+      assign s_axis_b_tready = 1'b0;
+      assign seq_b_push_done = 1'b0;
+      assign seq_b_push_error = 1'b0;
+      assign seq_b_rej_late = 1'b0;
+      assign seq_b_rej_order = 1'b0;
+      assign seq_b_rej_spacing = 1'b0;
+      assign seq_b_rej_full = 1'b0;
+      assign seq_b_level = {HK_QLEVEL_W{1'b0}};
+      assign seq_b_flush_inc = {HK_QLEVEL_W{1'b0}};
+      assign ing_b_late_inc = {HK_EV_INC_W{1'b0}};
+      assign ing_b_flush_inc = {HK_EV_INC_W{1'b0}};
+      assign ing_b_underflow = 1'b0;
+      assign ing_b_drop = 1'b0;
+      assign sum_x = nco_x;
+      assign sum_clamp_inc = {HK_EV_INC_W{1'b0}};
+    end
+  endgenerate
+
   hk_loop #(
       .LANES(LANES)
   ) u_loop (
       .clk               (clk),
       .rst_n             (core_rst_n),
-      .nco_x             (nco_x),
+      .nco_x             (sum_x),
       .time_phase        (time_phase),
       .time_restart_early(time_restart_early),
       .seq_swap_valid    (seq_swap_valid),
@@ -507,6 +747,8 @@ module hk_core (
       .reg_prep_d        (reg_prep_d),
       .reg_prep_a        (reg_prep_a),
       .reg_prep_b        (reg_prep_b),
+      .reg_prep_kc_b     (reg_prep_kc_b),
+      .reg_prep_band     (reg_prep_band),
       .osc_slot_next     (osc_slot_next),
       .osc_round_odd_next(osc_round_odd_next),
       .osc_running       (osc_running),

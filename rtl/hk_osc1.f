@@ -57,5 +57,6 @@ rtl/hk_reg_cnt.v
 rtl/hk_rst_sync.v
 rtl/hk_seq.v
 rtl/hk_stab.v
+rtl/hk_sum.v
 rtl/hk_time.v
 rtl/hk_osc1.v

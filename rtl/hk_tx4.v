@@ -31,30 +31,40 @@ module hk_tx4 (
 
   `include "hk_reg_map.vh"
 
-hk_core #(
+  // Band B exists only in TX4D
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire s_axis_b_tready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hk_core #(
       .BUILD_TYPE(HK_BUILD_TX4)
   ) u_core (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .paddr        (paddr),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tlast (s_axis_tlast),
-      .s_axis_tuser (s_axis_tuser),
-      .sync_in      (sync_in),
-      .out_lane     (out_lane),
-      .out_marker   (out_marker),
-      .irq          (irq)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .paddr          (paddr),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pprot          (pprot),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .s_axis_tvalid  (s_axis_tvalid),
+      .s_axis_tready  (s_axis_tready),
+      .s_axis_tdata   (s_axis_tdata),
+      .s_axis_tlast   (s_axis_tlast),
+      .s_axis_tuser   (s_axis_tuser),
+      .s_axis_b_tvalid(1'b0),
+      .s_axis_b_tready(s_axis_b_tready),
+      .s_axis_b_tdata (32'd0),
+      .s_axis_b_tlast (1'b0),
+      .s_axis_b_tuser (64'd0),
+      .sync_in        (sync_in),
+      .out_lane       (out_lane),
+      .out_marker     (out_marker),
+      .irq            (irq)
   );
 
 endmodule
