@@ -222,6 +222,47 @@ harmless. The restart loads the settings the tap reaches, and the phase pair
 stage, which it also reaches and which has no clear, only meets samples that
 the mixer holds at zero after the load.
 
+hk_sum
+------
+
+``hk_sum`` exists only in TX4D. It adds the outputs of the two NCOs lane by
+lane and saturates the 21-bit sum to X_W bits, so the loop sees one four-lane
+input. The sum has no register of its own. The x-term section of ``hk_lf``
+registers ``nco_x`` at D = 7 with no logic in front, and in TX4D that register
+takes ``sum_x`` instead. The path from the NCO output registers through the
+adder and the clamp into that register is therefore a full cycle, and the NCO
+mixer stages are unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 12 50
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``nco_x``
+     - in
+     - 4 x X_W
+     - band A block at D = 7, from ``u_nco``
+   * - ``nco_b_x``
+     - in
+     - 4 x X_W
+     - band B block at D = 7, from ``u_nco_b``
+   * - ``sum_x``
+     - out
+     - 4 x X_W
+     - ``sat20(nco_x + nco_b_x)`` per lane, combinational
+   * - ``sum_clamp_inc``
+     - out
+     - EV_INC_W
+     - clamped lanes of the block, 0 to 4, registered
+
+``hk_reg`` adds ``sum_clamp_inc`` to ``CNT_CLAMP`` and sets ``IRQ.CLAMP`` at
+the end of the cycle after the block was on ``nco_x``. A sync load needs no
+clear here, because both NCOs hold their outputs at zero while the blocks from
+before the load drain, so the sum is zero and nothing is clamped.
+
 hk_lf
 -----
 
@@ -501,26 +542,74 @@ the bound checker asserts that the sum is complete in cycle e.
 hk_core
 -------
 
-``hk_tx4`` and ``hk_osc1`` hold only their pins and one ``hk_core``, which
-instantiates the units and wires them, so the wiring between the units exists
-once. Its parameter ``BUILD_TYPE`` (``HK_BUILD_TX4`` or ``HK_BUILD_OSC1``, as
-for ``hk_reg``) sets the lane count to 4 or 1 and chooses what feeds the loop.
-TX4 has ``hk_ing``, ``hk_int`` and ``hk_nco`` in the generate block ``g_tx4``,
-and OSC1 has ``hk_osc`` in ``g_osc1``. The shared units sit directly below
-``u_core`` (``u_core.u_reg``, ``u_core.u_loop`` and so on), and ``hk_osc`` is
-``u_core.g_osc1.u_osc``.
+``hk_tx4``, ``hk_tx4d`` and ``hk_osc1`` hold only their pins and one
+``hk_core``, which instantiates the units and wires them, so the wiring between
+the units exists once. Its parameter ``BUILD_TYPE`` (``HK_BUILD_TX4``,
+``HK_BUILD_TX4D`` or ``HK_BUILD_OSC1``, as for ``hk_reg``) sets the lane count
+to 4 or 1 and chooses what feeds the loop, and ``BANDS`` (1, or
+``HK_BANDS_TX4D`` = 2 in TX4D) adds band B. TX4 and TX4D have ``hk_ing``,
+``hk_int`` and ``hk_nco`` in the generate block ``g_tx4``, and OSC1 has
+``hk_osc`` in ``g_osc1``. The shared units sit directly below ``u_core``
+(``u_core.u_reg``, ``u_core.u_loop`` and so on), and ``hk_osc`` is
+``u_core.g_osc1.u_osc``. Band A keeps these names in TX4D, so every bind file
+and testbench path of TX4 holds for band A.
 
-The ports of ``hk_core`` are the pins of ``hk_tx4``, with ``out_lane``
-``LANES`` bits wide. ``hk_osc1`` ties the stream inputs low and does not read
-``s_axis_tready``, which is low in OSC1. In TX4 the ``osc_*`` signals are tied
-low inside ``g_tx4``, and the push and its answer pass between ``hk_reg`` and
-``hk_seq`` unchanged, so both units have the same connections in both builds.
+With two bands the generate block ``g_band_b`` holds band B's units and the
+sum:
 
-Because ``hk_core`` names the units of both builds, ``rtl/hk_tx4.f`` and
-``rtl/hk_osc1.f`` list the same unit files and differ only in the top. A
-testbench that reads every bound checker needs the modules of the other build
-too. Verilator otherwise applies the bind of an absent module to the name left
-in the unused generate block and fails on its signals.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - instance
+     - connections
+   * - ``u_core.g_band_b.u_seq_b``
+     - ``hk_seq`` with ``SEQ_TYPES = HK_CMD_TYPES_BAND_B``, pushed by
+       ``reg_b_cmd_*``, answering in ``seq_b_*``. Its swap, mute and dither
+       outputs stay zero and are not read
+   * - ``u_core.g_band_b.u_ing_b``
+     - ``hk_ing`` on the ``s_axis_b_*`` ports, with outputs ``ing_b_*``
+   * - ``u_core.g_band_b.u_int_b``
+     - ``hk_int``, with outputs ``int_b_i`` and ``int_b_q``
+   * - ``u_core.g_band_b.u_nco_b``
+     - ``hk_nco`` with the early retune and gain taps of ``u_seq_b`` and
+       ``reg_b_nco_phase0``, with output ``nco_b_x``
+   * - ``u_core.g_band_b.u_sum``
+     - ``hk_sum`` of ``nco_x`` and ``nco_b_x``, driving ``sum_x`` into the
+       loop and ``sum_clamp_inc`` into ``hk_reg``
+
+Both front ends take ``time_ing`` and ``time_restart_early`` from the one
+``hk_time``, so the two bands run on the same stage times and restart
+together. The loop always reads ``sum_x``. With one band ``sum_x`` is
+``nco_x``, and the band B inputs of ``hk_reg`` are tied to zero in the
+generate block ``g_one_band``. ``hk_reg`` drives ``reg_prep_kc_b`` and
+``reg_prep_band`` into the loop in every build, and the one-lane loop of OSC1
+ignores them.
+
+The ports of ``hk_core`` are the pins of ``hk_tx4d``, with ``out_lane``
+``LANES`` bits wide. ``hk_tx4`` and ``hk_osc1`` tie the band B stream inputs
+low and do not read ``s_axis_b_tready``, which is low with one band.
+``hk_osc1`` also ties the band A stream inputs low and does not read
+``s_axis_tready``, which is low in OSC1. In TX4 and TX4D the ``osc_*`` signals
+are tied low inside ``g_tx4``, and the push and its answer pass between
+``hk_reg`` and ``hk_seq`` unchanged, so both units have the same connections in
+every build.
+
+Because ``hk_core`` names the units of every build, ``rtl/hk_tx4.f``,
+``rtl/hk_tx4d.f`` and ``rtl/hk_osc1.f`` list the same unit files, ``hk_sum``
+among them, and differ only in the top. A testbench that reads every bound
+checker needs the modules of the other builds too. Verilator otherwise applies
+the bind of an absent module to the name left in the unused generate block and
+fails on its signals.
+
+hk_tx4d
+-------
+
+``hk_tx4d`` has the pins of ``hk_tx4`` and the band B stream ports
+``s_axis_b_tvalid``, ``s_axis_b_tready``, ``s_axis_b_tdata`` (32),
+``s_axis_b_tlast`` and ``s_axis_b_tuser`` (64) of the TX4D build in the
+interface specification. It holds one ``hk_core`` with ``BUILD_TYPE =
+HK_BUILD_TX4D`` and ``BANDS = HK_BANDS_TX4D``.
 
 Wrappers
 --------
