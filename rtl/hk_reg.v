@@ -1,10 +1,11 @@
-// APB4 register block of the TX4 and OSC1 builds.
+// APB4 register block of the TX4, OSC1 and TX4D builds.
 // Writes other than a command push complete in their first access cycle, with
 // refused writes answered by PSLVERR and no state change. Reads hold pready low
 // for one cycle and return data registered from the first access cycle. A push
 // is handed on and its access is held until seq_push_done returns the outcome.
 // In OSC1 the oscillator range 0x300 to 0x3FC is decoded by hk_osc, which
-// answers in the same cycle, and one more counter counts off-slot starts.
+// answers in the same cycle, and one more counter counts off-slot starts. In
+// TX4D hk_reg_band decodes the band B rows and we add the clamp counter.
 module hk_reg (
     clk,
     rst_n,
@@ -33,6 +34,14 @@ module hk_reg (
     seq_swap_reject,
     seq_swap_done,
     seq_flush_inc,
+    seq_b_push_done,
+    seq_b_push_error,
+    seq_b_rej_late,
+    seq_b_rej_order,
+    seq_b_rej_spacing,
+    seq_b_rej_full,
+    seq_b_level,
+    seq_b_flush_inc,
     osc_rdata,
     osc_error,
     osc_bank_write,
@@ -42,6 +51,11 @@ module hk_reg (
     ing_flush_inc,
     ing_underflow,
     ing_drop,
+    ing_b_late_inc,
+    ing_b_flush_inc,
+    ing_b_underflow,
+    ing_b_drop,
+    sum_clamp_inc,
     lf_prep_busy,
     lf_prep_done,
     lf_prep_error,
@@ -64,6 +78,12 @@ module hk_reg (
     reg_cmd_time,
     reg_cmd_arg0,
     reg_cmd_arg1,
+    reg_b_cmd_push,
+    reg_b_cmd_type,
+    reg_b_cmd_time,
+    reg_b_cmd_arg0,
+    reg_b_cmd_arg1,
+    reg_b_nco_phase0,
     reg_ready,
     reg_active,
     reg_prep_busy,
@@ -71,7 +91,9 @@ module hk_reg (
     reg_prep_set,
     reg_prep_cfg,
     reg_prep_kc,
+    reg_prep_kc_b,
     reg_prep_d,
+    reg_prep_band,
     reg_prep_a,
     reg_prep_b,
     reg_obs_start,
@@ -96,11 +118,15 @@ module hk_reg (
   parameter integer BUILD_TYPE = HK_BUILD_TX4;
 
   localparam [0:0] OSC1 = BUILD_TYPE == HK_BUILD_OSC1;
-  localparam integer CNT_NUM = OSC1 ? HK_CNT_NUM_OSC1 : HK_CNT_NUM;
-  localparam [HK_DATA_W-1:0] BUILD_VALUE = OSC1 ? HK_BUILD_OSC1_VALUE : HK_BUILD_VALUE;
+  localparam [0:0] TX4D = BUILD_TYPE == HK_BUILD_TX4D;
+  localparam integer CNT_NUM = OSC1 ? HK_CNT_NUM_OSC1 : TX4D ? HK_CNT_NUM_TX4D : HK_CNT_NUM;
+  localparam integer IRQ_NUM = TX4D ? HK_IRQ_NUM_TX4D : HK_IRQ_NUM;
+  localparam integer IRQ_B_NUM = HK_IRQ_CLAMP - HK_IRQ_B_CMD_REJECT;
+  localparam [HK_DATA_W-1:0] BUILD_VALUE = OSC1 ? HK_BUILD_OSC1_VALUE :
+      TX4D ? HK_BUILD_TX4D_VALUE : HK_BUILD_VALUE;
   localparam integer OSC_ADDR_W = 6;
-  localparam integer BANK_INDEX_W = 4;
-  localparam [BANK_INDEX_W-1:0] BANK_INDEX_HOLE = 4'd15;
+  localparam integer BANK_INDEX_W = 5;
+  localparam [3:0] BANK_INDEX_HOLE = 4'd15;
   localparam [3:0] STRB_ALL = 4'hF;
   localparam [4:0] CNT_INDEX_END = CNT_NUM[4:0];
   localparam [HK_MARKER_W-1:0] MARKER_MIN = 5'd2;
@@ -146,6 +172,17 @@ module hk_reg (
   input wire seq_swap_reject;
   input wire seq_swap_done;
   input wire [HK_QLEVEL_W-1:0] seq_flush_inc;
+  // Band B and the clamp are ignored outside TX4D
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire seq_b_push_done;
+  input wire seq_b_push_error;
+  input wire seq_b_rej_late;
+  input wire seq_b_rej_order;
+  input wire seq_b_rej_spacing;
+  input wire seq_b_rej_full;
+  input wire [HK_QLEVEL_W-1:0] seq_b_level;
+  input wire [HK_QLEVEL_W-1:0] seq_b_flush_inc;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [HK_DATA_W-1:0] osc_rdata;
   input wire osc_error;
   input wire osc_bank_write;
@@ -155,6 +192,13 @@ module hk_reg (
   input wire [HK_EV_INC_W-1:0] ing_flush_inc;
   input wire ing_underflow;
   input wire ing_drop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [HK_EV_INC_W-1:0] ing_b_late_inc;
+  input wire [HK_EV_INC_W-1:0] ing_b_flush_inc;
+  input wire ing_b_underflow;
+  input wire ing_b_drop;
+  input wire [HK_EV_INC_W-1:0] sum_clamp_inc;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire lf_prep_busy;
   input wire lf_prep_done;
   input wire lf_prep_error;
@@ -182,6 +226,14 @@ module hk_reg (
   output wire [HK_DATA_W-1:0] reg_cmd_arg0;
   output wire [HK_DATA_W-1:0] reg_cmd_arg1;
 
+  // Band B push and phase
+  output wire reg_b_cmd_push;
+  output wire [HK_CMD_TYPE_W-1:0] reg_b_cmd_type;
+  output wire [HK_TIME_W-1:0] reg_b_cmd_time;
+  output wire [HK_DATA_W-1:0] reg_b_cmd_arg0;
+  output wire [HK_DATA_W-1:0] reg_b_cmd_arg1;
+  output wire [HK_PHASE_W-1:0] reg_b_nco_phase0;
+
   // Preparation
   output wire reg_ready;
   output wire reg_active;
@@ -190,7 +242,9 @@ module hk_reg (
   output wire reg_prep_set;
   output wire [HK_DATA_W-1:0] reg_prep_cfg;
   output wire [2*HK_CSD_W-1:0] reg_prep_kc;
+  output wire [2*HK_CSD_W-1:0] reg_prep_kc_b;
   output wire [HK_RES*HK_CSD_W-1:0] reg_prep_d;
+  output wire [HK_RES-1:0] reg_prep_band;
   output wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
   output wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
 
@@ -231,8 +285,8 @@ module hk_reg (
   reg [HK_DATA_W-1:0] cmd_arg0_q;
   reg [HK_DATA_W-1:0] cmd_arg1_q;
   reg [HK_DATA_W-1:0] time_hi_q;
-  reg [HK_IRQ_NUM-1:0] irq_status_q;
-  reg [HK_IRQ_NUM-1:0] irq_enable_q;
+  reg [IRQ_NUM-1:0] irq_status_q;
+  reg [IRQ_NUM-1:0] irq_enable_q;
   reg active_q;
   reg ready_q;
   reg prep_error_q;
@@ -282,14 +336,18 @@ module hk_reg (
   wire sel_cmd_arg1 = (word_addr == HK_REG_CMD_ARG1);
   wire sel_cmd_push = (word_addr == HK_REG_CMD_PUSH);
 
-  // Counters and banks, the last word of each bank is a hole
+  // Counters and banks, the last word of each bank is a hole. Address bit 7
+  // picks the second center words, which OSC1 leaves unmapped.
   wire [4:0] cnt_index = word_addr[6:2];
   wire sel_cnt = (word_addr[HK_ADDR_W-1:7] == HK_REG_CNT_BASE[HK_ADDR_W-1:7]) &&
       (cnt_index < CNT_INDEX_END);
   wire bank_addr_sel = word_addr[6];
-  wire [BANK_INDEX_W-1:0] bank_index = word_addr[5:2];
-  wire sel_bank = (word_addr[HK_ADDR_W-1:7] == HK_REG_BANK0[HK_ADDR_W-1:7]) &&
-      (bank_index != BANK_INDEX_HOLE);
+  wire [BANK_INDEX_W-1:0] bank_index = {word_addr[7], word_addr[5:2]};
+  wire sel_bank_main = (word_addr[HK_ADDR_W-1:7] == HK_REG_BANK0[HK_ADDR_W-1:7]) &&
+      (bank_index[3:0] != BANK_INDEX_HOLE);
+  wire sel_bank_kc_b = !OSC1 && (word_addr[HK_ADDR_W-1:7] == HK_REG_BANK0_KC2[HK_ADDR_W-1:7]) &&
+      (word_addr[5:3] == 3'd0);
+  wire sel_bank = sel_bank_main | sel_bank_kc_b;
 
   // Observation channels, six words each
   wire obs_channel = word_addr[6];
@@ -328,8 +386,11 @@ module hk_reg (
       (sel_bank & bank_locked) | (sel_obs_setup & obs_ratio_refused);
   wire wr_ok = wr_access & strb_ok & sel_rw & ~wr_refused;
   wire osc_refused = sel_osc & osc_error;
-  wire wr_error = ~strb_ok | ~(sel_rw | sel_cmd_push | sel_osc) | wr_refused | osc_refused;
-  wire rd_error = ~(sel_rw | sel_ro | sel_cmd_push | sel_osc) | osc_refused;
+  wire band_wr_sel;
+  wire band_rd_sel;
+  wire wr_error = ~strb_ok | ~(sel_rw | sel_cmd_push | sel_osc | band_wr_sel) | wr_refused |
+      osc_refused;
+  wire rd_error = ~(sel_rw | sel_ro | sel_cmd_push | sel_osc | band_rd_sel) | osc_refused;
 
   wire wr_ctrl = wr_ok & sel_ctrl;
   wire prep_accept = wr_ctrl & pwdata[HK_CTRL_PREPARE];
@@ -360,8 +421,74 @@ module hk_reg (
     end
   end
 
+  // Band B rows
+  wire band_push_access;
+  wire band_push_wait;
+  wire band_push_error;
+  wire [HK_DATA_W-1:0] band_rd_data;
+  // Taken by IRQ_STATUS only in TX4D
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IRQ_B_NUM-1:0] band_irq_set;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    if (TX4D) begin : g_band
+      hk_reg_band u_band (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .band_addr        (word_addr),
+          .band_wr_access   (wr_access),
+          .band_strb_ok     (strb_ok),
+          .band_wdata       (pwdata),
+          .band_cnt_clear   (cnt_clear),
+          .seq_b_push_done  (seq_b_push_done),
+          .seq_b_push_error (seq_b_push_error),
+          .seq_b_rej_late   (seq_b_rej_late),
+          .seq_b_rej_order  (seq_b_rej_order),
+          .seq_b_rej_spacing(seq_b_rej_spacing),
+          .seq_b_rej_full   (seq_b_rej_full),
+          .seq_b_level      (seq_b_level),
+          .seq_b_flush_inc  (seq_b_flush_inc),
+          .ing_b_late_inc   (ing_b_late_inc),
+          .ing_b_flush_inc  (ing_b_flush_inc),
+          .ing_b_underflow  (ing_b_underflow),
+          .ing_b_drop       (ing_b_drop),
+          .band_wr_sel      (band_wr_sel),
+          .band_rd_sel      (band_rd_sel),
+          .band_push_access (band_push_access),
+          .band_push_wait   (band_push_wait),
+          .band_push_error  (band_push_error),
+          .band_rd_data     (band_rd_data),
+          .band_irq_set     (band_irq_set),
+          .reg_b_cmd_push   (reg_b_cmd_push),
+          .reg_b_cmd_type   (reg_b_cmd_type),
+          .reg_b_cmd_time   (reg_b_cmd_time),
+          .reg_b_cmd_arg0   (reg_b_cmd_arg0),
+          .reg_b_cmd_arg1   (reg_b_cmd_arg1),
+          .reg_b_nco_phase0 (reg_b_nco_phase0)
+      );
+    end else begin : g_no_band
+      assign band_wr_sel = 1'b0;
+      assign band_rd_sel = 1'b0;
+      assign band_push_access = 1'b0;
+      assign band_push_wait = 1'b0;
+      assign band_push_error = 1'b0;
+      assign band_rd_data = {HK_DATA_W{1'b0}};
+      assign band_irq_set = {IRQ_B_NUM{1'b0}};
+      assign reg_b_cmd_push = 1'b0;
+      assign reg_b_cmd_type = {HK_CMD_TYPE_W{1'b0}};
+      assign reg_b_cmd_time = {HK_TIME_W{1'b0}};
+      assign reg_b_cmd_arg0 = {HK_DATA_W{1'b0}};
+      assign reg_b_cmd_arg1 = {HK_DATA_W{1'b0}};
+      assign reg_b_nco_phase0 = {HK_PHASE_W{1'b0}};
+    end
+  endgenerate
+
   // APB response
   wire [HK_DATA_W-1:0] rd_data;
+  wire push_any = push_access | band_push_access;
+  wire push_wait = (push_access & ~seq_push_done) | band_push_wait;
+  wire push_error = (push_access & seq_push_done & seq_push_error) | band_push_error;
 
   // Read data is registered in the first access cycle and returned in the second
   always @(posedge clk or negedge rst_n) begin
@@ -376,10 +503,9 @@ module hk_reg (
     end
   end
 
-  assign pready = rst_n & (rd_access ? rd_wait_q : (~push_access | seq_push_done));
-  assign pslverr = access & (push_access ? (seq_push_done & seq_push_error) :
-      (pwrite ? wr_error : rd_error_q));
-  assign prdata = prdata_q;
+  assign pready  = rst_n & (rd_access ? rd_wait_q : ~push_wait);
+  assign pslverr = access & (push_any ? push_error : (pwrite ? wr_error : rd_error_q));
+  assign prdata  = prdata_q;
 
   // Plain settings
   always @(posedge clk or negedge rst_n) begin
@@ -394,7 +520,7 @@ module hk_reg (
       cmd_time_hi_q <= {HK_DATA_W{1'b0}};
       cmd_arg0_q <= {HK_DATA_W{1'b0}};
       cmd_arg1_q <= {HK_DATA_W{1'b0}};
-      irq_enable_q <= {HK_IRQ_NUM{1'b0}};
+      irq_enable_q <= {IRQ_NUM{1'b0}};
     end else if (wr_ok) begin
       if (sel_sync_load_lo) sync_load_lo_q <= pwdata;
       if (sel_sync_load_hi) sync_load_hi_q <= pwdata;
@@ -406,7 +532,7 @@ module hk_reg (
       if (sel_cmd_time_hi) cmd_time_hi_q <= pwdata;
       if (sel_cmd_arg0) cmd_arg0_q <= pwdata;
       if (sel_cmd_arg1) cmd_arg1_q <= pwdata;
-      if (sel_irq_enable) irq_enable_q <= pwdata[HK_IRQ_NUM-1:0];
+      if (sel_irq_enable) irq_enable_q <= pwdata[IRQ_NUM-1:0];
     end
   end
 
@@ -485,7 +611,9 @@ module hk_reg (
 
   wire [HK_DATA_W-1:0] bank_rd_data;
 
-  hk_reg_bank u_bank (
+  hk_reg_bank #(
+      .DUAL_BAND(!OSC1)
+  ) u_bank (
       .clk          (clk),
       .rst_n        (rst_n),
       .bank_wr_en   (bank_wr_en),
@@ -498,14 +626,16 @@ module hk_reg (
       .bank_prep_sel(~active_q),
       .reg_prep_cfg (reg_prep_cfg),
       .reg_prep_kc  (reg_prep_kc),
+      .reg_prep_kc_b(reg_prep_kc_b),
       .reg_prep_d   (reg_prep_d),
+      .reg_prep_band(reg_prep_band),
       .reg_prep_a   (reg_prep_a),
       .reg_prep_b   (reg_prep_b)
   );
 
   // Interrupts
-  wire [HK_IRQ_NUM-1:0] irq_set;
-  wire [HK_IRQ_NUM-1:0] irq_clear;
+  wire [IRQ_NUM-1:0] irq_set;
+  wire [IRQ_NUM-1:0] irq_clear;
 
   wire rej_slot = OSC1 & osc_rej_slot;
 
@@ -523,11 +653,18 @@ module hk_reg (
   assign irq_set[HK_IRQ_OVERLOAD] = stab_overload;
   assign irq_set[HK_IRQ_PREP_DONE] = lf_prep_done;
   assign irq_set[HK_IRQ_OBS_DONE] = |obs_end;
-  assign irq_clear = (wr_ok & sel_irq_status) ? pwdata[HK_IRQ_NUM-1:0] : {HK_IRQ_NUM{1'b0}};
+  assign irq_clear = (wr_ok & sel_irq_status) ? pwdata[IRQ_NUM-1:0] : {IRQ_NUM{1'b0}};
+
+  generate
+    if (TX4D) begin : g_irq_band
+      assign irq_set[HK_IRQ_B_CMD_REJECT+:IRQ_B_NUM] = band_irq_set;
+      assign irq_set[HK_IRQ_CLAMP] = |sum_clamp_inc;
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      irq_status_q <= {HK_IRQ_NUM{1'b0}};
+      irq_status_q <= {IRQ_NUM{1'b0}};
       irq <= 1'b0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
@@ -575,6 +712,9 @@ module hk_reg (
   generate
     if (OSC1) begin : g_osc_cnt
       assign cnt_inc[HK_CNT_OSC_SLOT*HK_EV_INC_W+:HK_EV_INC_W] = {{PULSE_PAD{1'b0}}, rej_slot};
+    end
+    if (TX4D) begin : g_clamp_cnt
+      assign cnt_inc[HK_CNT_CLAMP*HK_EV_INC_W+:HK_EV_INC_W] = sum_clamp_inc;
     end
   endgenerate
 
@@ -662,8 +802,8 @@ module hk_reg (
       sel_build: rd_mux = BUILD_VALUE;
       sel_ctrl: rd_mux[HK_CTRL_SYNC_ARM] = sync_arm_q;
       sel_status: rd_mux = status_word;
-      sel_irq_status: rd_mux[HK_IRQ_NUM-1:0] = irq_status_q;
-      sel_irq_enable: rd_mux[HK_IRQ_NUM-1:0] = irq_enable_q;
+      sel_irq_status: rd_mux[IRQ_NUM-1:0] = irq_status_q;
+      sel_irq_enable: rd_mux[IRQ_NUM-1:0] = irq_enable_q;
       sel_time_lo: rd_mux = time_out[HK_DATA_W-1:0];
       sel_time_hi: rd_mux = time_hi_q;
       sel_sync_load_lo: rd_mux = sync_load_lo_q;
@@ -684,6 +824,7 @@ module hk_reg (
       sel_obs_power_lo: rd_mux = obs_power_lo;
       sel_obs_power_hi: rd_mux = obs_power_hi_q[obs_channel];
       sel_osc: rd_mux = osc_rdata;
+      band_rd_sel: rd_mux = band_rd_data;
       default: rd_mux = {HK_DATA_W{1'b0}};
     endcase
   end

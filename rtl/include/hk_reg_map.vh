@@ -169,3 +169,23 @@ localparam integer HK_SEED_W = 31;
 localparam integer HK_PATTERN_W = 4;
 localparam integer HK_MARKER_W = 5;
 localparam [HK_DATA_W-1:0] HK_BANK_CFG_MASK = 32'h0FFF_FF03;
+
+// Second center words stored after the 15 words of each bank, address bit 7
+// set and word index 0 or 1 (TX4, TX4D)
+localparam integer HK_BANK_KC2 = 15;
+localparam integer HK_BANK_KC3 = 16;
+localparam integer HK_BANK_WORDS_DUAL = 17;
+localparam [HK_DATA_W-1:0] HK_BANK_WORD_MASK = 32'h00FF_FFFF;
+localparam [HK_DATA_W-1:0] HK_BANK_D_MASK_DUAL = 32'h01FF_FFFF;
+
+// Band B counters by their index from HK_REG_CNT_B_BASE
+localparam integer HK_CNT_B_NUM = 9;
+localparam integer HK_CNT_B_CMD_LATE = 0;
+localparam integer HK_CNT_B_CMD_ORDER = 1;
+localparam integer HK_CNT_B_CMD_SPACING = 2;
+localparam integer HK_CNT_B_CMD_FULL = 3;
+localparam integer HK_CNT_B_CMD_FLUSH = 5;
+localparam integer HK_CNT_B_ING_FLUSH = 6;
+localparam integer HK_CNT_B_BURST_DROP = 7;
+localparam integer HK_CNT_B_LATE = 8;
+localparam integer HK_CNT_B_UNDERFLOW = 9;
