@@ -258,18 +258,6 @@ module hk_core (
       .time_sync_unarmed (time_sync_unarmed)
   );
 
-  // Band B outputs of hk_reg, not yet taken by any unit
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire reg_b_cmd_push;
-  wire [HK_CMD_TYPE_W-1:0] reg_b_cmd_type;
-  wire [HK_TIME_W-1:0] reg_b_cmd_time;
-  wire [HK_DATA_W-1:0] reg_b_cmd_arg0;
-  wire [HK_DATA_W-1:0] reg_b_cmd_arg1;
-  wire [HK_PHASE_W-1:0] reg_b_nco_phase0;
-  wire [2*HK_CSD_W-1:0] reg_prep_kc_b;
-  wire [HK_RES-1:0] reg_prep_band;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // In OSC1 the push answer comes from hk_osc, which answers refused
   // oscillator commands itself and passes on the answer of hk_seq for the others
   hk_reg #(
@@ -372,28 +360,7 @@ module hk_core (
       .reg_osc_sel       (reg_osc_sel),
       .reg_osc_write     (reg_osc_write),
       .reg_osc_addr      (reg_osc_addr),
-      .reg_osc_wdata     (reg_osc_wdata),
-      .seq_b_push_done   (1'b0),
-      .seq_b_push_error  (1'b0),
-      .seq_b_rej_late    (1'b0),
-      .seq_b_rej_order   (1'b0),
-      .seq_b_rej_spacing (1'b0),
-      .seq_b_rej_full    (1'b0),
-      .seq_b_level       ({HK_QLEVEL_W{1'b0}}),
-      .seq_b_flush_inc   ({HK_QLEVEL_W{1'b0}}),
-      .ing_b_late_inc    ({HK_EV_INC_W{1'b0}}),
-      .ing_b_flush_inc   ({HK_EV_INC_W{1'b0}}),
-      .ing_b_underflow   (1'b0),
-      .ing_b_drop        (1'b0),
-      .sum_clamp_inc     ({HK_EV_INC_W{1'b0}}),
-      .reg_b_cmd_push    (reg_b_cmd_push),
-      .reg_b_cmd_type    (reg_b_cmd_type),
-      .reg_b_cmd_time    (reg_b_cmd_time),
-      .reg_b_cmd_arg0    (reg_b_cmd_arg0),
-      .reg_b_cmd_arg1    (reg_b_cmd_arg1),
-      .reg_b_nco_phase0  (reg_b_nco_phase0),
-      .reg_prep_kc_b     (reg_prep_kc_b),
-      .reg_prep_band     (reg_prep_band)
+      .reg_osc_wdata     (reg_osc_wdata)
   );
 
   // In OSC1 pushes reach hk_seq through the screen of hk_osc, with type 5 given as 0

@@ -52,6 +52,7 @@ rtl/hk_qz_dither.v
 rtl/hk_qz_sign.v
 rtl/hk_ram_1r1w.v
 rtl/hk_reg.v
+rtl/hk_reg_band.v
 rtl/hk_reg_bank.v
 rtl/hk_reg_cnt.v
 rtl/hk_rst_sync.v
