@@ -2,7 +2,8 @@
 // cycle before it arrives, so the push cycle only combines flags. An accepted command enters a
 // shift queue whose entry 0 is the head, moves to the staging register of its type once due and
 // applies at the command stage, and the later taps run from small per-type countdowns. A restart
-// drops everything and reports how many commands it dropped.
+// drops everything and reports how many commands it dropped. SEQ_TYPES selects the types the
+// queue takes, and a push of any other type is refused like an unknown type.
 module hk_seq (
     clk,
     rst_n,
@@ -63,7 +64,22 @@ module hk_seq (
   parameter integer SEQ_QDEPTH = HK_QDEPTH;
   parameter integer SEQ_TIME_W = HK_TIME_W;
 
+  // Command types the queue takes, one bit per code
+  parameter [HK_CMD_CODES-1:0] SEQ_TYPES = HK_CMD_TYPES_ALL;
+
   localparam integer TIME_ORDER_W = SEQ_TIME_W;
+
+  // Type bits that a taken code can set
+  function [HK_CMD_TYPE_W-1:0] type_bits;
+    input [HK_CMD_CODES-1:0] types;
+    integer code;
+    begin
+      type_bits = {HK_CMD_TYPE_W{1'b0}};
+      for (code = 0; code < HK_CMD_CODES; code = code + 1) begin
+        if (types[code]) type_bits = type_bits | code[HK_CMD_TYPE_W-1:0];
+      end
+    end
+  endfunction
 
   `include "hk_time_order.vh"
 
@@ -76,6 +92,7 @@ module hk_seq (
   localparam [SEQ_TIME_W-1:0] POP_AHEAD = time_samples(LANES * (HK_SEQ_POP_AHEAD_CYC + 1));
   localparam [SEQ_TIME_W-1:LANE_SHIFT] CMD_NEXT_BLOCKS = 2;
   localparam [SEQ_TIME_W-1:0] SPACING = time_samples(HK_SPACING);
+  localparam [HK_CMD_TYPE_W-1:0] TYPE_BITS = type_bits(SEQ_TYPES);
   localparam [HK_QLEVEL_W-1:0] QUEUE_FULL = SEQ_QDEPTH[HK_QLEVEL_W-1:0];
   localparam [HK_QLEVEL_W-1:0] QUEUE_ONE = 1;
   localparam [HK_CMD_TYPE_W-1:0] TYPE_RETUNE = HK_CMD_RETUNE[HK_CMD_TYPE_W-1:0];
@@ -213,7 +230,7 @@ module hk_seq (
       pre_late_q  <= time_before(reg_cmd_time, seq_lead_ahead);
       pre_order_q <= seq_last_valid & time_before(reg_cmd_time, seq_last_time);
       for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
-        pre_spacing_q[type_index] <= seq_next_valid[type_index] &
+        pre_spacing_q[type_index] <= SEQ_TYPES[type_index] & seq_next_valid[type_index] &
             time_before(reg_cmd_time, seq_next_time[type_index]);
       end
     end
@@ -224,15 +241,20 @@ module hk_seq (
   wire [DITH_LEVEL_W-1:0] check_dith_level = reg_cmd_arg0[7:4];
 
   reg check_spacing;
+  reg check_taken;
 
   always @(*) begin
     check_spacing = 1'b0;
+    check_taken   = 1'b0;
     for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
-      if (reg_cmd_type == type_index[HK_CMD_TYPE_W-1:0]) check_spacing = pre_spacing_q[type_index];
+      if (reg_cmd_type == type_index[HK_CMD_TYPE_W-1:0]) begin
+        check_spacing = pre_spacing_q[type_index];
+        check_taken   = SEQ_TYPES[type_index];
+      end
     end
   end
 
-  wire check_bad = (reg_cmd_type > TYPE_DITHER) |
+  wire check_bad = ~check_taken |
                    ((reg_cmd_type == TYPE_DITHER) & (check_dith_level > DITH_LEVEL_MAX));
   wire check_late = push_slow_q ? time_before(reg_cmd_time, seq_lead_prev) : pre_late_q;
   wire check_full = (seq_level == QUEUE_FULL) |
@@ -305,6 +327,8 @@ module hk_seq (
   end
 
   // Write stage
+  // We store only the type bits that a taken code can set, so a queue that
+  // takes fewer types keeps a narrower type field.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_wr_valid_s1 <= 1'b0;
@@ -315,7 +339,7 @@ module hk_seq (
     end else begin
       seq_wr_valid_s1 <= push_keep;
       if (push_accept) begin
-        seq_wr_type_s1 <= reg_cmd_type;
+        seq_wr_type_s1 <= reg_cmd_type & TYPE_BITS;
         seq_wr_time_s1 <= reg_cmd_time;
         seq_wr_arg0_s1 <= reg_cmd_arg0;
         seq_wr_arg1_s1 <= reg_cmd_arg1[HK_SEQ_ARG1_W-1:0];
@@ -388,6 +412,8 @@ module hk_seq (
   end
 
   // Staging
+  // A type the queue does not take keeps its valid bit at zero, so synthesis
+  // removes its staging register, its taps and their outputs.
   reg [SEQ_TIME_W-1:0] stage_time[0:HK_SEQ_TYPES-1];
   reg [HK_SEQ_ARG0_W-1:0] stage_arg0[0:HK_SEQ_TYPES-1];
   reg [HK_SEQ_ARG1_W-1:0] stage_arg1[0:HK_SEQ_TYPES-1];
@@ -404,7 +430,8 @@ module hk_seq (
 
   always @(*) begin
     for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
-      stage_load[type_index] = queue_pop & (queue_type[0] == type_index[HK_CMD_TYPE_W-1:0]);
+      stage_load[type_index] = SEQ_TYPES[type_index] & queue_pop &
+          (queue_type[0] == type_index[HK_CMD_TYPE_W-1:0]);
     end
   end
 
@@ -415,8 +442,8 @@ module hk_seq (
       stage_valid <= {HK_SEQ_TYPES{1'b0}};
     end else begin
       for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
-        if (stage_load[type_index]) stage_valid[type_index] <= 1'b1;
-        else if (stage_match[type_index]) stage_valid[type_index] <= 1'b0;
+        stage_valid[type_index] <= SEQ_TYPES[type_index] &
+            (stage_load[type_index] | (stage_valid[type_index] & ~stage_match[type_index]));
       end
     end
   end
@@ -544,7 +571,7 @@ module hk_seq (
 
   // Swaps accepted and not yet rejected, flushed or at the lane port
   reg [HK_SEQ_SWAP_W-1:0] swap_live;
-  wire swap_enter = push_keep & (reg_cmd_type == TYPE_SWAP);
+  wire swap_enter = SEQ_TYPES[HK_CMD_SWAP] & push_keep & (reg_cmd_type == TYPE_SWAP);
   wire swap_leave = seq_swap_reject | swap_done_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -559,7 +586,7 @@ module hk_seq (
     end
   end
 
-  assign seq_swap_pending = swap_live != {HK_SEQ_SWAP_W{1'b0}};
+  assign seq_swap_pending = SEQ_TYPES[HK_CMD_SWAP] & (swap_live != {HK_SEQ_SWAP_W{1'b0}});
 
   // Mute and dither travel
   reg mute_fly_q;

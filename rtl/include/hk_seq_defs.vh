@@ -1,6 +1,6 @@
 // Command sequencer constants, included after hk_defs.vh
 
-localparam integer HK_SEQ_TYPES = 5;
+localparam integer HK_SEQ_TYPES = HK_CMD_CODES;
 localparam integer HK_SEQ_DITH_LEVEL_MAX = 11;
 localparam integer HK_SEQ_ARG0_W = 32;
 localparam integer HK_SEQ_ARG1_W = HK_PWORD_W + 1;
