@@ -420,7 +420,7 @@ TX4D tests
 ----------
 
 The TX4D tests run on ``tb_hk_tx4d``, which is the TX4 testbench with a second
-stream source on ``s_axis_b_*`` and one instance. Their scenarios come from
+stream source on ``s_axis_b_*``, also with an instance pair. Their scenarios come from
 ``dv/tests/cases/tx4d_scenarios.py`` and the model ``top.Top4D``, which adds
 band B's sample memory, front end and queue, the clamped sum and the TX4D
 register rows to the TX4 model. Each line of the stream file carries band B's

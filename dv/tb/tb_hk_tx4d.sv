@@ -6,7 +6,11 @@ module tb_hk_tx4d;
   import hk_tb_pkg::*;
 
   localparam real HalfPeriod = 0.8333;
+`ifdef HK_PAIR
+  localparam int Instances = 2;
+`else
   localparam int Instances = 1;
+`endif
 
   logic clk = 0;
   always #(HalfPeriod) clk = ~clk;
@@ -155,9 +159,11 @@ module tb_hk_tx4d;
   stream_source sources[Instances];
   stream_source sources_b[Instances];
   serializer serials[Instances];
-  virtual hk_tb_if vifs[Instances];
+  virtual hk_tb_if vifs[2];
   int cycle = 0;
   int cycles = 0;
+  int pair_from = -1;
+  int pair_errors = 0;
 
   for (genvar n = 0; n < Instances; n++) begin : g_vif
     initial vifs[n] = bus[n];
@@ -261,9 +267,10 @@ module tb_hk_tx4d;
   endtask
 
   initial begin
-    string stim_path[Instances];
-    string apb_path[Instances];
+    string stim_path[2];
+    string apb_path[2];
     string meas_path;
+    string meas_path_pair;
     int period;
     bit failed;
 
@@ -273,6 +280,19 @@ module tb_hk_tx4d;
     if (!$value$plusargs("apb=%s", apb_path[0])) apb_path[0] = "apb.txt";
     if (!$value$plusargs("meas=%s", meas_path)) meas_path = "";
     if (!$value$plusargs("marker_period=%d", period)) period = 0;
+    if (!$value$plusargs("pair_from=%d", pair_from)) pair_from = -1;
+    if ($value$plusargs("pair_file=%s", meas_path_pair)) begin
+      int fd;
+      fd = $fopen(meas_path_pair, "r");
+      if (fd == 0 || $fscanf(fd, "%d", pair_from) != 1)
+        $fatal(1, "TEST FAILED: no %s", meas_path_pair);
+      $fclose(fd);
+    end
+    if (Instances > 1) begin
+      if (!$value$plusargs("stim_b=%s", stim_path[1])) stim_path[1] = "stim_b.txt";
+      if (!$value$plusargs("apb_b=%s", apb_path[1])) apb_path[1] = "apb_b.txt";
+    end
+
     for (int n = 0; n < Instances; n++) begin
       scripts[n] = new();
       scripts[n].load(stim_path[n]);
@@ -321,6 +341,8 @@ module tb_hk_tx4d;
     #0.2;
     for (int n = 0; n < Instances; n++) vifs[n].rst_n = 0;
     cycles = scripts[0].cycles;
+    for (int n = 1; n < Instances; n++)
+    if (scripts[n].cycles != cycles) $fatal(1, "TEST FAILED: scripts differ in length");
     $display("running %0d cycles on %0d instance(s)", cycles, Instances);
     watchdog_limit = cycles + 200;
 
@@ -330,6 +352,20 @@ module tb_hk_tx4d;
       for (int n = 0; n < Instances; n++) drive(n, cycle);
       @(negedge clk);
       for (int n = 0; n < Instances; n++) observe(n, cycle);
+      if (Instances > 1 && pair_from >= 0 && cycle >= pair_from) begin
+        if (vifs[0].out_lane != vifs[Instances-1].out_lane || vifs[0].out_marker != vifs[Instances-1].out_marker) begin
+          pair_errors++;
+          if (pair_errors <= 10)
+            $display(
+                "[pair] cycle %0d lanes %h and %h, markers %0d and %0d",
+                cycle,
+                vifs[0].out_lane,
+                vifs[Instances-1].out_lane,
+                vifs[0].out_marker,
+                vifs[Instances-1].out_marker
+            );
+        end
+      end
     end
 
     if (meas_path != "") measure(meas_path);
@@ -345,8 +381,13 @@ module tb_hk_tx4d;
       boards[n].summary();
       if (boards[n].errors != 0) failed = 1;
     end
+    if (pair_errors != 0) begin
+      $display("[pair] %0d cycles differ between the instances", pair_errors);
+      failed = 1;
+    end
     if (failed) begin
-      $display("TEST FAILED: %0d mismatches", boards[0].errors);
+      $display("TEST FAILED: %0d mismatches",
+               boards[0].errors + (Instances > 1 ? boards[Instances-1].errors : 0) + pair_errors);
       $fatal(1, "mismatch");
     end
     $display("TEST PASSED");

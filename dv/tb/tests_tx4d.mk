@@ -5,13 +5,12 @@ TX4D_TB_SRC  := dv/tb/hk_tb_if.sv dv/tb/hk_tb_pkg.sv $(TX4D_RTL_SRC) $(TX4_CHECK
 TX4D_CASES   := $(CURDIR)/dv/tests/cases/tx4d_scenarios.py
 
 # The arguments are those of TX4_TEST, and a sixth names the scenario file in
-# dv/tests/cases (tx4d_scenarios.py when empty). The testbench has one instance.
+# dv/tests/cases (tx4d_scenarios.py when empty)
 define TX4D_TEST
-$$(if $(5),$$(error $(1): the hk_tx4d testbench has no instance pair))
 TESTS += $(1)
 $(1)_TOP    := tb_hk_tx4d
 $(1)_SRC    := $$(TX4D_TB_SRC)
-$(1)_PRE     = $$(call tx4_sva_check,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP),1) \
+$(1)_PRE     = $$(call tx4_sva_check,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP),$(if $(5),2,1)) \
                && $$(PYTHON) $(if $(6),$(CURDIR)/dv/tests/cases/$(6),$$(TX4D_CASES)) $(1) --seed $(2)
 $(1)_ARGS   := +stim=stim.txt +apb=apb.txt $(3)
 $(1)_VFLAGS := $$(TX4_VFLAGS) $(4)

@@ -414,6 +414,10 @@ def main():
                 access.cycle, "write" if access.write else "read", access.addr,
                 access.data, getattr(access, "reason", "")))
             failed = True
+        if not access.error and access.note.startswith("error") and not access.aborted:
+            print("expected PSLVERR missing: cycle %d %s %03x %08x" % (
+                access.cycle, "write" if access.write else "read", access.addr, access.data))
+            failed = True
     print("overload restarts:", len(model.overloads))
     print("clamped samples:", sum(getattr(model, "clamp_counts", {}).values()))
     for message in getattr(scenario, "verify", lambda *_: [])(scenario, model):
