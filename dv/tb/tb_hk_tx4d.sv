@@ -214,12 +214,13 @@ module tb_hk_tx4d;
     int fd;
     int count;
     string label;
-    int first, length, lag_min, lag_max, beat_from, beat_to, expected;
+    int first, length, lag_min, lag_max, beat_from, beat_to, expected, band;
     longint time_first;
     real freq, value;
     int windows;
     amplifier amp;
     stream_source part;
+    stream_source whole;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       boards[0].fail($sformatf("cannot open %s, so no latency was measured", path), "latency");
@@ -232,7 +233,7 @@ module tb_hk_tx4d;
     )) begin
       count = $fscanf(
           fd,
-          "%s %d %d %d %f %d %d %d %d %d\n",
+          "%s %d %d %d %f %d %d %d %d %d %d\n",
           label,
           first,
           length,
@@ -242,19 +243,21 @@ module tb_hk_tx4d;
           lag_max,
           beat_from,
           beat_to,
-          expected
+          expected,
+          band
       );
-      if (count != 10) begin
+      if (count != 11) begin
         if (!$feof(fd))
           boards[0].fail($sformatf("%s line %0d does not parse", path, windows + 1), "latency");
         break;
       end
       windows++;
-      part = new(vifs[0]);
-      for (int k = beat_from; k < beat_to && k < sources[0].slot.size(); k++) begin
-        part.slot.push_back(sources[0].slot[k]);
-        part.i_value.push_back(sources[0].i_value[k]);
-        part.q_value.push_back(sources[0].q_value[k]);
+      whole = band ? sources_b[0] : sources[0];
+      part  = new(vifs[0]);
+      for (int k = beat_from; k < beat_to && k < whole.slot.size(); k++) begin
+        part.slot.push_back(whole.slot[k]);
+        part.i_value.push_back(whole.i_value[k]);
+        part.q_value.push_back(whole.q_value[k]);
       end
       value = amp.latency(part, 4 * first, 4 * length, time_first, freq, lag_min, lag_max);
       $display("latency %s: %.2f samples (expected %0d)", label, value, expected);

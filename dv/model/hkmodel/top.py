@@ -63,8 +63,7 @@ class Scenario:
         self.cycles = cycles
         self.resets = [(0, reset_cycles)]
         self.accesses = []
-        self.beats = []
-        self.beats_b = []
+        self.beats = []             # both ports, each beat with its band
         self.sync_high = set()
         self.bursts = 0
         self.next_apb = reset_cycles + 2
@@ -110,13 +109,15 @@ class Scenario:
         """
         self.bursts += 1
         offset = 0
-        beats = self.beats_b if band else self.beats
         for n, (i, q) in enumerate(samples):
             if gaps is not None:
                 offset += gaps[n]
             data = (i & 0xFFFF) | ((q & 0xFFFF) << 16)
-            beats.append(Beat(self.bursts, data, n == len(samples) - 1,
-                              start if n == 0 else 0, cycle + n + offset, held, band))
+            self.beats.append(Beat(self.bursts, data, n == len(samples) - 1,
+                                   start if n == 0 else 0, cycle + n + offset, held, band))
+
+    def port_beats(self, band):
+        return [beat for beat in self.beats if beat.band == band]
 
     def sync(self, cycle, width=1):
         for c in range(cycle, cycle + width):
@@ -541,6 +542,8 @@ class Top(TopModel):
         self.tready = [0] * n
         self.stream = [(0, 0, 0, 0)] * n
         self.beats = self.sc.beats
+        if any(beat.band for beat in self.beats):
+            raise ValueError("a band B burst in a scenario of a top without band B")
         self.beat_index = 0
         aborted_bursts = set()
         beats = self.beats
@@ -848,6 +851,11 @@ class Top4D(Top):
     BUILD = rg.BUILD_TX4D
     PUSH_BANDS = {rg.CMD_PUSH: 0, rg.CMD_B_PUSH: 1}
 
+    def __init__(self, scenario):
+        super().__init__(scenario)
+        self.clamp_counts = {}
+        self.clamps = {}
+
     def run(self):
         # Clamps come from the data path and overloads from the loop, so a
         # first pass finds both and a second one counts them.
@@ -876,10 +884,10 @@ class Top4D(Top):
     def run_control(self):
         run_start, by_begin, wanted = self._start_control()
         n = self.sc.cycles
-        self.ports = [Port(self.sc.beats, n), Port(self.sc.beats_b, n)]
+        self.ports = [Port(self.sc.port_beats(band), n) for band in (0, 1)]
         self.stream = self.ports[0].stream
         self.tready = self.ports[0].tready
-        self.beats = self.sc.beats
+        self.beats = self.ports[0].beats
         ctl = None
         for c in range(n):
             if self.in_reset[c]:
@@ -985,6 +993,27 @@ class Top4D(Top):
         port = self.ports[1]
         valid, last, data, user = port.stream[cycle]
         return valid, last, data, user, port.tready[cycle], int(valid and port.tready[cycle])
+
+    def write_measure(self, path, windows):
+        """Latency windows as for TX4, each with its band as an eighth entry (0 when left out).
+
+        The beat range of a window counts the beats of its own port, in the
+        order in which they were scripted.
+        """
+        taken = []
+        for beats in (self.sc.port_beats(0), self.sc.port_beats(1)):
+            counts = [0]
+            for beat in beats:
+                counts.append(counts[-1] + int(beat.cycle is not None))
+            taken.append(counts)
+        with open(path, "w") as out:
+            for window in windows:
+                label, after, time, samples, freq, beats, expected = window[:7]
+                band = window[7] if len(window) > 7 else 0
+                first = self.cycle_of(time, after)
+                out.write("%s %d %d %d %.12f %d %d %d %d %d %d\n" % (
+                    label, first, samples // 4, time, freq, expected - 40, expected + 40,
+                    taken[band][beats[0]], taken[band][beats[1]], expected, band))
 
     def write_files(self, stim_path, apb_path):
         """TX4's stream file with band B's beat, tready and acceptance appended to each line."""

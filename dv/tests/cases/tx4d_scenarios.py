@@ -280,11 +280,11 @@ def tx4d_cmd_timing(rng):
 
 def cut(sc, cycle, band):
     """Bursts of one port end before a load: later ones go, an open one ends on its next beat."""
-    beats = sc.beats_b if band else sc.beats
-    keep = [b for b in beats if b.earliest < cycle]
+    keep = [b for b in sc.port_beats(band) if b.earliest < cycle]
     if keep and not keep[-1].last:
         keep[-1].last = True
-    beats[:] = keep
+    kept = {id(b) for b in keep}
+    sc.beats[:] = [b for b in sc.beats if b.band != band or id(b) in kept]
 
 
 def stream_after(sc, rng, cycle, slot, end_cycle, amplitude, band, load, value, lead=900):
