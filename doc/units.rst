@@ -253,6 +253,10 @@ hk_lf
      - in
      -
      - preparation request and the inactive bank
+   * - ``reg_prep_kc_b``, ``reg_prep_band``
+     - in
+     - 2 x CSD_W, 4
+     - ``{KC3, KC2}`` of the inactive bank and the band bit of resonator i + 1 in bit i (bit 24 of ``D_i``). They are part of ``reg_prep_*`` and are ignored at one lane
    * - ``qz_y``
      - in
      - 4
@@ -350,10 +354,10 @@ pass datapath or the handshake is made once:
      - function
    * - ``hk_lf_eng_bank``
      - both
-     - state count, active resonators, state mask, scales and the bank format check, from ``reg_prep_*``
+     - state count, active resonators, state mask, scales and the bank format check, from ``reg_prep_*``. ``KC2`` and ``KC3`` are checked only when a used resonator has its band bit set
    * - ``hk_lf_eng_terms``
      - both
-     - terms of the c' s pass over one resonator pair (``out_high``) and of the state pass of resonator ``res_sel``
+     - terms of the c' s pass over one resonator pair (``out_high``) and of the state pass of resonator ``res_sel``, which takes ``{KC1, KC0}`` or ``{KC3, KC2}`` by the band bit of that resonator
    * - ``hk_lf_eng_sum``
      - both
      - pass datapath from the issue registers (``issue_*``) to the checked sum (``sum_*``)
@@ -671,7 +675,9 @@ words above resonator RES, so it computes exactly the constants, threshold,
 mask and error checks of the capped bank, and every column it writes is one
 that the reduced sets hold. For example, at RES = 1 an order-6 bank runs as
 the order-2 loop of ``KC0``, ``KC1``, ``D0``, ``A0``, ``B0`` and scale 0. The
-loop model does the same with its ``resonators`` argument.
+loop model does the same with its ``resonators`` argument. ``reg_prep_kc_b``
+and ``reg_prep_band`` keep their widths, and the band bits above resonator RES
+are ignored.
 
 At one lane the slot engine also keeps four resonators and still writes the
 oscillator columns at 8 and 9, so the F and R words of a reduced slot set

@@ -98,6 +98,13 @@ module hk_core (
   wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
   wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
 
+  // Dual-band bank words, zero until hk_reg drives them
+  wire [2*HK_CSD_W-1:0] reg_prep_kc_b;
+  wire [HK_RES-1:0] reg_prep_band;
+
+  assign reg_prep_kc_b = {(2 * HK_CSD_W) {1'b0}};
+  assign reg_prep_band = {HK_RES{1'b0}};
+
   // Sequencer
   wire seq_push_done;
   wire seq_push_error;
@@ -504,7 +511,9 @@ module hk_core (
       .reg_prep_set      (reg_prep_set),
       .reg_prep_cfg      (reg_prep_cfg),
       .reg_prep_kc       (reg_prep_kc),
+      .reg_prep_kc_b     (reg_prep_kc_b),
       .reg_prep_d        (reg_prep_d),
+      .reg_prep_band     (reg_prep_band),
       .reg_prep_a        (reg_prep_a),
       .reg_prep_b        (reg_prep_b),
       .osc_slot_next     (osc_slot_next),

@@ -23,7 +23,9 @@ module hk_lf (
     reg_prep_set,
     reg_prep_cfg,
     reg_prep_kc,
+    reg_prep_kc_b,
     reg_prep_d,
+    reg_prep_band,
     reg_prep_a,
     reg_prep_b,
     qz_y,
@@ -89,7 +91,9 @@ module hk_lf (
   input wire reg_prep_set;
   input wire [31:0] reg_prep_cfg;
   input wire [2*HK_CSD_W-1:0] reg_prep_kc;
+  input wire [2*HK_CSD_W-1:0] reg_prep_kc_b;
   input wire [RES*HK_CSD_W-1:0] reg_prep_d;
+  input wire [HK_RES-1:0] reg_prep_band;
   input wire [RES*HK_CSD_W-1:0] reg_prep_a;
   input wire [RES*HK_CSD_W-1:0] reg_prep_b;
   input wire [LANES-1:0] qz_y;
@@ -150,7 +154,9 @@ module hk_lf (
           .reg_prep_set  (reg_prep_set),
           .reg_prep_cfg  (reg_prep_cfg),
           .reg_prep_kc   (reg_prep_kc),
+          .reg_prep_kc_b (reg_prep_kc_b),
           .reg_prep_d    (reg_prep_d),
+          .reg_prep_band (reg_prep_band),
           .reg_prep_a    (reg_prep_a),
           .reg_prep_b    (reg_prep_b),
           .osc_prep_k0   (osc_prep_k0),
@@ -312,7 +318,9 @@ module hk_lf (
           .reg_prep_set  (reg_prep_set),
           .reg_prep_cfg  (reg_prep_cfg),
           .reg_prep_kc   (reg_prep_kc),
+          .reg_prep_kc_b (reg_prep_kc_b),
           .reg_prep_d    (reg_prep_d),
+          .reg_prep_band (reg_prep_band),
           .reg_prep_a    (reg_prep_a),
           .reg_prep_b    (reg_prep_b),
           .osc_prep_k0   (osc_prep_k0),

@@ -9,7 +9,9 @@ module hk_lf_cset (
     reg_prep_set,
     reg_prep_cfg,
     reg_prep_kc,
+    reg_prep_kc_b,
     reg_prep_d,
+    reg_prep_band,
     reg_prep_a,
     reg_prep_b,
     osc_prep_k0,
@@ -65,7 +67,14 @@ module hk_lf_cset (
   input wire reg_prep_set;
   input wire [31:0] reg_prep_cfg;
   input wire [2*HK_CSD_W-1:0] reg_prep_kc;
+  // Second center and band bits, read at four lanes only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [2*HK_CSD_W-1:0] reg_prep_kc_b;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [RES*HK_CSD_W-1:0] reg_prep_d;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [HK_RES-1:0] reg_prep_band;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [RES*HK_CSD_W-1:0] reg_prep_a;
   input wire [RES*HK_CSD_W-1:0] reg_prep_b;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -115,6 +124,10 @@ module hk_lf_cset (
   wire [FULL_W-1:0] eng_d;
   wire [FULL_W-1:0] eng_a;
   wire [FULL_W-1:0] eng_b;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The slot engine has no band bits
+  wire [HK_RES-1:0] eng_band;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     if (RES < HK_RES) begin : g_pad
@@ -123,11 +136,13 @@ module hk_lf_cset (
       assign eng_d = {{(FULL_W - BANK_W) {1'b0}}, reg_prep_d};
       assign eng_a = {{(FULL_W - BANK_W) {1'b0}}, reg_prep_a};
       assign eng_b = {{(FULL_W - BANK_W) {1'b0}}, reg_prep_b};
+      assign eng_band = {{(HK_RES - RES) {1'b0}}, reg_prep_band[RES-1:0]};
     end else begin : g_full
       assign eng_cfg = reg_prep_cfg;
-      assign eng_d   = reg_prep_d;
-      assign eng_a   = reg_prep_a;
-      assign eng_b   = reg_prep_b;
+      assign eng_d = reg_prep_d;
+      assign eng_a = reg_prep_a;
+      assign eng_b = reg_prep_b;
+      assign eng_band = reg_prep_band;
     end
   endgenerate
 
@@ -420,7 +435,9 @@ module hk_lf_cset (
           .reg_prep_start(reg_prep_start),
           .reg_prep_cfg  (eng_cfg),
           .reg_prep_kc   (reg_prep_kc),
+          .reg_prep_kc_b (reg_prep_kc_b),
           .reg_prep_d    (eng_d),
+          .reg_prep_band (eng_band),
           .reg_prep_a    (eng_a),
           .reg_prep_b    (eng_b),
           .lf_prep_busy  (lf_prep_busy),

@@ -2,7 +2,9 @@
 module hk_lf_eng_bank (
     reg_prep_cfg,
     reg_prep_kc,
+    reg_prep_kc_b,
     reg_prep_d,
+    reg_prep_band,
     reg_prep_a,
     reg_prep_b,
     bank_states,
@@ -23,7 +25,9 @@ module hk_lf_eng_bank (
 
   input wire [31:0] reg_prep_cfg;
   input wire [2*HK_CSD_W-1:0] reg_prep_kc;
+  input wire [2*HK_CSD_W-1:0] reg_prep_kc_b;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_d;
+  input wire [HK_RES-1:0] reg_prep_band;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
   output wire [HK_ENG_RUN_W-1:0] bank_states;
@@ -67,11 +71,18 @@ module hk_lf_eng_bank (
     end
   endfunction
 
+  // KC2 and KC3 count only under a used band-1 resonator
+  wire band_used;
+
+  assign band_used = |(reg_prep_band & bank_active);
+
   // Format errors, checked once at the request
   integer check_res;
   always @(*) begin
     bank_digit_low = word_reserved(reg_prep_kc[0+:HK_CSD_W]) |
-        word_reserved(reg_prep_kc[HK_CSD_W+:HK_CSD_W]);
+        word_reserved(reg_prep_kc[HK_CSD_W+:HK_CSD_W]) |
+        (band_used & (word_reserved(reg_prep_kc_b[0+:HK_CSD_W]) |
+                      word_reserved(reg_prep_kc_b[HK_CSD_W+:HK_CSD_W])));
     for (check_res = 0; check_res < HK_RES; check_res = check_res + 1) begin
       if (bank_active[check_res]) begin
         bank_digit_low = bank_digit_low | word_reserved(reg_prep_d[check_res*HK_CSD_W+:HK_CSD_W]) |

@@ -105,7 +105,8 @@ module hk_lf_eng_slot (
   localparam integer SW = HK_ENG_SHIFT_W;
   localparam integer ACC_W = HK_ENG_ACC_W;
 
-  // Bank fields and format check
+  // Bank fields and format check. OSC1 has no second center, so its words and
+  // the band bits are tied to zero here and below.
   wire [FW-1:0] state_count;
   wire [HK_RES-1:0] res_active;
   wire [HK_STATES-1:0] state_mask;
@@ -116,7 +117,9 @@ module hk_lf_eng_slot (
   hk_lf_eng_bank u_bank (
       .reg_prep_cfg  (reg_prep_cfg),
       .reg_prep_kc   (reg_prep_kc),
+      .reg_prep_kc_b ({(2 * HK_CSD_W) {1'b0}}),
       .reg_prep_d    (reg_prep_d),
+      .reg_prep_band ({HK_RES{1'b0}}),
       .reg_prep_a    (reg_prep_a),
       .reg_prep_b    (reg_prep_b),
       .bank_states   (state_count),
@@ -319,24 +322,26 @@ module hk_lf_eng_slot (
   wire [HK_ENG_SLOTS-1:0] state_en;
 
   hk_lf_eng_terms u_terms (
-      .reg_prep_kc(reg_prep_kc),
-      .reg_prep_d (reg_prep_d),
-      .reg_prep_a (reg_prep_a),
-      .reg_prep_b (reg_prep_b),
-      .bank_active(res_active),
-      .bank_sigma (bank_sigma),
-      .state_p    (state_p),
-      .state_q    (state_q),
-      .out_high   (phase != PH_OUT_LOW),
-      .res_sel    (res_sel),
-      .out_src    (out_src),
-      .out_shift  (out_shift),
-      .out_neg    (out_neg),
-      .out_en     (out_en),
-      .state_src  (state_src),
-      .state_shift(state_shift),
-      .state_neg  (state_neg),
-      .state_en   (state_en)
+      .reg_prep_kc  (reg_prep_kc),
+      .reg_prep_kc_b({(2 * HK_CSD_W) {1'b0}}),
+      .reg_prep_d   (reg_prep_d),
+      .reg_prep_band({HK_RES{1'b0}}),
+      .reg_prep_a   (reg_prep_a),
+      .reg_prep_b   (reg_prep_b),
+      .bank_active  (res_active),
+      .bank_sigma   (bank_sigma),
+      .state_p      (state_p),
+      .state_q      (state_q),
+      .out_high     (phase != PH_OUT_LOW),
+      .res_sel      (res_sel),
+      .out_src      (out_src),
+      .out_shift    (out_shift),
+      .out_neg      (out_neg),
+      .out_en       (out_en),
+      .state_src    (state_src),
+      .state_shift  (state_shift),
+      .state_neg    (state_neg),
+      .state_en     (state_en)
   );
 
   // Pass issue

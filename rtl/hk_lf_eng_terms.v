@@ -2,10 +2,13 @@
 // The c' s pass covers one pair of resonators with the A digits on p and the B
 // digits on q. The state pass gives p' = -(K_c + D_i) p - q + rsh(p_(i-1),
 // sigma_i - sigma_(i-1)) of one resonator, and the chain term only exists past
-// the first resonator.
+// the first resonator. The band bit of the resonator picks its center pair,
+// {KC1, KC0} or {KC3, KC2}.
 module hk_lf_eng_terms (
     reg_prep_kc,
+    reg_prep_kc_b,
     reg_prep_d,
+    reg_prep_band,
     reg_prep_a,
     reg_prep_b,
     bank_active,
@@ -39,7 +42,9 @@ module hk_lf_eng_terms (
   localparam integer SLOT_CHAIN = SLOT_Q + 1;
 
   input wire [2*HK_CSD_W-1:0] reg_prep_kc;
+  input wire [2*HK_CSD_W-1:0] reg_prep_kc_b;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_d;
+  input wire [HK_RES-1:0] reg_prep_band;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
   input wire [HK_RES-1:0] bank_active;
@@ -68,8 +73,20 @@ module hk_lf_eng_terms (
   assign out_p = out_high ? state_p[2*W+:2*W] : state_p[0+:2*W];
   assign out_q = out_high ? state_q[2*W+:2*W] : state_q[0+:2*W];
 
+  // Center pair of each resonator
+  wire [HK_RES*2*HK_CSD_W-1:0] center_words;
+
+  genvar center_res;
+  generate
+    for (center_res = 0; center_res < HK_RES; center_res = center_res + 1) begin : g_center
+      assign center_words[center_res*2*HK_CSD_W+:2*HK_CSD_W] =
+          reg_prep_band[center_res] ? reg_prep_kc_b : reg_prep_kc;
+    end
+  endgenerate
+
   // Resonator of a state pass and the one before it
   wire [1:0] res_prev;
+  wire [2*HK_CSD_W-1:0] res_kc;
   wire [HK_CSD_W-1:0] res_d;
   wire [W-1:0] res_p;
   wire [W-1:0] res_q;
@@ -78,6 +95,7 @@ module hk_lf_eng_terms (
   wire [SW-1:0] chain_shift;
 
   assign res_prev = res_sel - 2'd1;
+  assign res_kc = center_words[res_sel*2*HK_CSD_W+:2*HK_CSD_W];
   assign res_d = reg_prep_d[res_sel*HK_CSD_W+:HK_CSD_W];
   assign res_p = state_p[res_sel*W+:W];
   assign res_q = state_q[res_sel*W+:W];
@@ -127,8 +145,8 @@ module hk_lf_eng_terms (
     state_digit = {HK_ENG_DIGIT_W{1'b0}};
     for (term = 0; term < 3 * HK_ENG_DIGITS; term = term + 1) begin
       case (term / HK_ENG_DIGITS)
-        0: state_word = reg_prep_kc[0+:HK_CSD_W];
-        1: state_word = reg_prep_kc[HK_CSD_W+:HK_CSD_W];
+        0: state_word = res_kc[0+:HK_CSD_W];
+        1: state_word = res_kc[HK_CSD_W+:HK_CSD_W];
         default: state_word = res_d;
       endcase
       state_digit = state_word[(term%HK_ENG_DIGITS)*HK_ENG_DIGIT_W+:HK_ENG_DIGIT_W];

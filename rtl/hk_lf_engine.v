@@ -9,7 +9,9 @@ module hk_lf_engine (
     reg_prep_start,
     reg_prep_cfg,
     reg_prep_kc,
+    reg_prep_kc_b,
     reg_prep_d,
+    reg_prep_band,
     reg_prep_a,
     reg_prep_b,
     lf_prep_busy,
@@ -37,7 +39,9 @@ module hk_lf_engine (
   input wire reg_prep_start;
   input wire [31:0] reg_prep_cfg;
   input wire [2*HK_CSD_W-1:0] reg_prep_kc;
+  input wire [2*HK_CSD_W-1:0] reg_prep_kc_b;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_d;
+  input wire [HK_RES-1:0] reg_prep_band;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
   output wire lf_prep_busy;
@@ -78,7 +82,9 @@ module hk_lf_engine (
   hk_lf_eng_bank u_bank (
       .reg_prep_cfg  (reg_prep_cfg),
       .reg_prep_kc   (reg_prep_kc),
+      .reg_prep_kc_b (reg_prep_kc_b),
       .reg_prep_d    (reg_prep_d),
+      .reg_prep_band (reg_prep_band),
       .reg_prep_a    (reg_prep_a),
       .reg_prep_b    (reg_prep_b),
       .bank_states   (state_count),
@@ -181,24 +187,26 @@ module hk_lf_engine (
   wire [HK_ENG_SLOTS-1:0] state_en;
 
   hk_lf_eng_terms u_terms (
-      .reg_prep_kc(reg_prep_kc),
-      .reg_prep_d (reg_prep_d),
-      .reg_prep_a (reg_prep_a),
-      .reg_prep_b (reg_prep_b),
-      .bank_active(res_active),
-      .bank_sigma (bank_sigma),
-      .state_p    (state_p),
-      .state_q    (state_q),
-      .out_high   (phase != PH_OUT_LOW),
-      .res_sel    (res_sel),
-      .out_src    (out_src),
-      .out_shift  (out_shift),
-      .out_neg    (out_neg),
-      .out_en     (out_en),
-      .state_src  (state_src),
-      .state_shift(state_shift),
-      .state_neg  (state_neg),
-      .state_en   (state_en)
+      .reg_prep_kc  (reg_prep_kc),
+      .reg_prep_kc_b(reg_prep_kc_b),
+      .reg_prep_d   (reg_prep_d),
+      .reg_prep_band(reg_prep_band),
+      .reg_prep_a   (reg_prep_a),
+      .reg_prep_b   (reg_prep_b),
+      .bank_active  (res_active),
+      .bank_sigma   (bank_sigma),
+      .state_p      (state_p),
+      .state_q      (state_q),
+      .out_high     (phase != PH_OUT_LOW),
+      .res_sel      (res_sel),
+      .out_src      (out_src),
+      .out_shift    (out_shift),
+      .out_neg      (out_neg),
+      .out_en       (out_en),
+      .state_src    (state_src),
+      .state_shift  (state_shift),
+      .state_neg    (state_neg),
+      .state_en     (state_en)
   );
 
   // Pass issue

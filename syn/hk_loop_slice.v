@@ -16,7 +16,9 @@ module hk_loop_slice (
     reg_prep_set,
     reg_prep_cfg,
     reg_prep_kc,
+    reg_prep_kc_b,
     reg_prep_d,
+    reg_prep_band,
     reg_prep_a,
     reg_prep_b,
     qz_dec,
@@ -50,7 +52,9 @@ module hk_loop_slice (
   input wire reg_prep_set;
   input wire [31:0] reg_prep_cfg;
   input wire [2*HK_CSD_W-1:0] reg_prep_kc;
+  input wire [2*HK_CSD_W-1:0] reg_prep_kc_b;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_d;
+  input wire [HK_RES-1:0] reg_prep_band;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
   input wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
   output wire [HK_LANES-1:0] qz_dec;
@@ -78,7 +82,9 @@ module hk_loop_slice (
   reg reg_prep_set_q;
   reg [31:0] reg_prep_cfg_q;
   reg [2*HK_CSD_W-1:0] reg_prep_kc_q;
+  reg [2*HK_CSD_W-1:0] reg_prep_kc_b_q;
   reg [HK_RES*HK_CSD_W-1:0] reg_prep_d_q;
+  reg [HK_RES-1:0] reg_prep_band_q;
   reg [HK_RES*HK_CSD_W-1:0] reg_prep_a_q;
   reg [HK_RES*HK_CSD_W-1:0] reg_prep_b_q;
 
@@ -98,7 +104,9 @@ module hk_loop_slice (
       reg_prep_set_q       <= 1'b0;
       reg_prep_cfg_q       <= 32'd0;
       reg_prep_kc_q        <= {2 * HK_CSD_W{1'b0}};
+      reg_prep_kc_b_q      <= {2 * HK_CSD_W{1'b0}};
       reg_prep_d_q         <= {HK_RES * HK_CSD_W{1'b0}};
+      reg_prep_band_q      <= {HK_RES{1'b0}};
       reg_prep_a_q         <= {HK_RES * HK_CSD_W{1'b0}};
       reg_prep_b_q         <= {HK_RES * HK_CSD_W{1'b0}};
     end else begin
@@ -116,7 +124,9 @@ module hk_loop_slice (
       reg_prep_set_q       <= reg_prep_set;
       reg_prep_cfg_q       <= reg_prep_cfg;
       reg_prep_kc_q        <= reg_prep_kc;
+      reg_prep_kc_b_q      <= reg_prep_kc_b;
       reg_prep_d_q         <= reg_prep_d;
+      reg_prep_band_q      <= reg_prep_band;
       reg_prep_a_q         <= reg_prep_a;
       reg_prep_b_q         <= reg_prep_b;
     end
@@ -139,7 +149,9 @@ module hk_loop_slice (
       .reg_prep_set      (reg_prep_set_q),
       .reg_prep_cfg      (reg_prep_cfg_q),
       .reg_prep_kc       (reg_prep_kc_q),
+      .reg_prep_kc_b     (reg_prep_kc_b_q),
       .reg_prep_d        (reg_prep_d_q),
+      .reg_prep_band     (reg_prep_band_q),
       .reg_prep_a        (reg_prep_a_q),
       .reg_prep_b        (reg_prep_b_q),
       .qz_dec            (qz_dec),

@@ -18,7 +18,9 @@ module hk_lf_cset_sva #(
     input logic reg_prep_start,
     input logic [31:0] reg_prep_cfg,
     input logic [47:0] reg_prep_kc,
+    input logic [47:0] reg_prep_kc_b,
     input logic [95:0] reg_prep_d,
+    input logic [3:0] reg_prep_band,
     input logic [95:0] reg_prep_a,
     input logic [95:0] reg_prep_b,
     input logic [95:0] osc_prep_k0,
@@ -96,7 +98,11 @@ module hk_lf_cset_sva #(
   ) && $stable(
       reg_prep_kc
   ) && $stable(
+      reg_prep_kc_b
+  ) && $stable(
       reg_prep_d
+  ) && $stable(
+      reg_prep_band
   ) && $stable(
       reg_prep_a
   ) && $stable(

@@ -22,13 +22,15 @@ def read_banks(path):
             continue
         name, *words = line.split()
         values = [int(word, 16) for word in words]
+        # A record without KC2 and KC3 is a single-band bank
+        kc_b = (values[15:17] + [0, 0])[:2]
         banks.append((name, eng_ref.Bank(values[0], values[1:3], values[3:7], values[7:11],
-                                         values[11:15])))
+                                         values[11:15], kc_b)))
     return banks
 
 
-def fields(bank):
-    return [bank.cfg] + bank.kc + bank.d + bank.a + bank.b
+def fields(bank, dual=False):
+    return [bank.cfg] + bank.kc + bank.d + bank.a + bank.b + (bank.kc_b if dual else [])
 
 
 def digit(sign, position):
@@ -43,9 +45,17 @@ def cfg_word(code, sigma):
 
 
 def with_fields(bank, **changes):
-    values = dict(cfg=bank.cfg, kc=bank.kc, d=bank.d, a=bank.a, b=bank.b)
+    values = dict(cfg=bank.cfg, kc=bank.kc, d=bank.d, a=bank.a, b=bank.b, kc_b=bank.kc_b)
     values.update(changes)
-    return eng_ref.Bank(values["cfg"], values["kc"], values["d"], values["a"], values["b"])
+    return eng_ref.Bank(values["cfg"], values["kc"], values["d"], values["a"], values["b"],
+                        values["kc_b"])
+
+
+def with_bands(bank, bands):
+    """The bank with band bit i of D_i set from bands[i]."""
+    band = 1 << eng_ref.BAND_BIT
+    d = [word & ~band | (band if on else 0) for word, on in zip(bank.d, bands)]
+    return with_fields(bank, d=d)
 
 
 # Format cases
@@ -78,6 +88,76 @@ def format_cases(base):
     return cases
 
 
+# Dual-band cases
+
+def random_dual(rng, code):
+    """A random bank whose used resonators sit at both centers."""
+    m = code + 1
+    bank = eng_ref.random_bank(rng, code)
+    kc_b = [eng_ref.random_word(rng, 1, 3), eng_ref.random_word(rng, 3, 12)]
+    while True:
+        bands = [rng.randint(0, 1) for _ in range(4)]
+        if 0 < sum(bands[:m]) < m:
+            return with_bands(with_fields(bank, kc_b=kc_b), bands)
+
+
+def pick_dual(rng, code):
+    for _ in range(100000):
+        bank = random_dual(rng, code)
+        if not eng_ref.prepare(bank)["error"]:
+            return bank
+    raise RuntimeError(f"no dual-band bank prepares at order code {code}")
+
+
+def same_result(first, second):
+    keys = ("f", "r", "g", "h", "thr", "mask", "error", "cause")
+    return all(first[key] == second[key] for key in keys)
+
+
+def reserved(word, slot):
+    """The word with a digit at position -9, below the format, in the given slot."""
+    return word & ~(0xFF << (8 * slot)) | digit(1, -9) << (8 * slot)
+
+
+def dual_cases(rng, per_order):
+    """Dual-band banks, and single-band banks that must ignore KC2 and KC3."""
+    cases = []
+    for code in (1, 2, 3):
+        for _ in range(per_order):
+            cases.append((f"dual order {2 * code + 2}", pick_dual(rng, code)))
+
+    # Used band bits all zero: exactly the single-band set, whatever KC2 and KC3 hold
+    for code in (1, 2, 3):
+        single = eng_ref.pick_bank(rng, code, "ok")[0]
+        m = code + 1
+        kc_b = [eng_ref.random_word(rng, 1, 3) | 0x80, eng_ref.random_word(rng, 3, 12) | 0x80]
+        labelled = [("band bits zero", with_fields(single, kc_b=kc_b)),
+                    ("band bits zero, KC2 reserved", with_fields(single, kc_b=[reserved(kc_b[0], 1),
+                                                                               kc_b[1]])),
+                    ("band bits zero, KC3 reserved", with_fields(single, kc_b=[kc_b[0],
+                                                                               reserved(kc_b[1], 2)]))]
+        every = with_fields(single, kc=[eng_ref.random_word(rng, 1, 3), eng_ref.random_word(rng, 3, 12)],
+                            kc_b=single.kc)
+        labelled.append(("every used resonator at KC2 + KC3", with_bands(every, [1] * m + [0] * (4 - m))))
+        if m < 4:
+            unused = with_bands(with_fields(single, kc_b=[kc_b[0], reserved(kc_b[1], 0)]),
+                                [0] * m + [1] * (4 - m))
+            labelled.append(("band bit on an unused resonator", unused))
+        for label, bank in labelled:
+            if not same_result(eng_ref.prepare(bank), eng_ref.prepare(single)):
+                raise RuntimeError(f"{label} differs from its single-band bank")
+            cases.append((label, bank))
+
+        # A reserved digit in KC2 or KC3 under a used band-1 resonator
+        bands = [0] * 4
+        bands[rng.randrange(m)] = 1
+        cases.append(("band 1 used, KC2 reserved",
+                      with_bands(with_fields(single, kc_b=[reserved(kc_b[0], 2), kc_b[1]]), bands)))
+        cases.append(("band 1 used, KC3 reserved",
+                      with_bands(with_fields(single, kc_b=[kc_b[0], reserved(kc_b[1], 1)]), bands)))
+    return cases
+
+
 def random_extended(rng, code):
     """A bank with scales up to 31 and feedforward digits at negative positions."""
     base = rng.randint(0, 20)
@@ -105,7 +185,7 @@ def pick_extended(rng, code, want_error):
 
 # Vector file
 
-def write(out, cases, seed):
+def write(out, cases, seed, dual=False):
     lines = [str(len(cases))]
     for number, (label, bank) in enumerate(cases):
         result = eng_ref.prepare(bank)
@@ -115,7 +195,7 @@ def write(out, cases, seed):
         thr = 0 if result["unspecified"] else result["thr"] or 1
         lines.append(f"{target:x} {int(result['error']):x} {thr:x} {result['mask']:x} "
                      f"{result['cause']:x}")
-        lines.append(" ".join(f"{value:x}" for value in fields(bank)))
+        lines.append(" ".join(f"{value:x}" for value in fields(bank, dual)))
         lines.append(" ".join(f"{value:x}" for value in eng_ref.word_list(result)))
         print(f"case {number}: {label} error {int(result['error'])} cause {result['cause']}"
               f" thr {result['thr']}"
@@ -128,6 +208,8 @@ def main():
     parser.add_argument("--banks", help="bank file in dv/tests/cases, every bank of it")
     parser.add_argument("--format", action="store_true", help="cases at the format limits")
     parser.add_argument("--random", type=int, default=0, help="random banks per order")
+    parser.add_argument("--dual", type=int, default=0,
+                        help="dual-band banks per order, with KC2 and KC3 in every record")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default="vectors.hex")
     args = parser.parse_args()
@@ -146,9 +228,11 @@ def main():
         for index in range(args.random):
             cases.append((f"extended order {2 * code + 2}",
                           pick_extended(rng, code, want_error=index % 3 == 2)))
+    if args.dual:
+        cases += dual_cases(rng, args.dual)
     if not cases:
         raise RuntimeError("no cases")
-    write(pathlib.Path(args.out), cases, args.seed)
+    write(pathlib.Path(args.out), cases, args.seed, dual=args.dual > 0)
     return 0
 
 

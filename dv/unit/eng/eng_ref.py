@@ -13,6 +13,7 @@ THR_RESET = 1 << 23
 E_MIN, E_MAX = -8, 5
 POSITION_MIN = -8
 SCALE_STEP_MAX = 15
+BAND_BIT = 24
 
 # PREP_CAUSE codes in the order of the error list
 CAUSE_WIDE, CAUSE_POSITION, CAUSE_STEP, CAUSE_RANGE, CAUSE_NO_EXPONENT, CAUSE_INPUT_SUM = \
@@ -43,17 +44,29 @@ def digits(word):
 
 
 class Bank:
-    def __init__(self, cfg, kc, d, a, b):
+    """One bank. kc_b holds KC2 and KC3, and bit 24 of D_i is the band bit of resonator i+1."""
+
+    def __init__(self, cfg, kc, d, a, b, kc_b=(0, 0)):
         self.cfg = cfg
         self.kc = list(kc)
+        self.kc_b = list(kc_b)
         self.d = list(d)
         self.a = list(a)
         self.b = list(b)
         self.m = (cfg & 3) + 1
         self.sigma = [(cfg >> (8 + 4 * i) & 0xF) | (cfg >> (24 + i) & 1) << 4 for i in range(4)]
+        self.band = [d_word >> BAND_BIT & 1 for d_word in self.d]
+
+    def dual(self):
+        """Whether a used resonator sits at the second center, which makes KC2 and KC3 used words."""
+        return any(self.band[:self.m])
+
+    def center(self, i):
+        return self.kc_b if self.band[i] else self.kc
 
     def used_words(self):
-        return self.kc + self.d[:self.m] + self.a[:self.m] + self.b[:self.m]
+        centers = self.kc + (self.kc_b if self.dual() else [])
+        return centers + self.d[:self.m] + self.a[:self.m] + self.b[:self.m]
 
     def low_position(self):
         return any(pos < POSITION_MIN for word in self.used_words() for _, pos in digits(word))
@@ -71,7 +84,7 @@ def step(bank, state):
     for i in range(bank.m):
         p, q = state[2 * i], state[2 * i + 1]
         total = -q
-        for word in (bank.kc[0], bank.kc[1], bank.d[i]):
+        for word in bank.center(i) + [bank.d[i]]:
             for sign, pos in digits(word):
                 total -= sign * rsh(p, pos - 1)
         if i > 0:

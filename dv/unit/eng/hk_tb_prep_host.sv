@@ -9,12 +9,15 @@ module hk_tb_prep_host (
     reg_prep_set,
     reg_prep_cfg,
     reg_prep_kc,
+    reg_prep_kc_b,
     reg_prep_d,
+    reg_prep_band,
     reg_prep_a,
     reg_prep_b
 );
 
   `include "hk_defs.vh"
+  `include "hk_reg_map.vh"
 
   parameter integer WATCHDOG = 200000;
 
@@ -27,7 +30,9 @@ module hk_tb_prep_host (
   output logic reg_prep_set;
   output logic [31:0] reg_prep_cfg;
   output logic [2*HK_CSD_W-1:0] reg_prep_kc;
+  output logic [2*HK_CSD_W-1:0] reg_prep_kc_b;
   output logic [HK_RES*HK_CSD_W-1:0] reg_prep_d;
+  output logic [HK_RES-1:0] reg_prep_band;
   output logic [HK_RES*HK_CSD_W-1:0] reg_prep_a;
   output logic [HK_RES*HK_CSD_W-1:0] reg_prep_b;
 
@@ -37,7 +42,9 @@ module hk_tb_prep_host (
     reg_prep_set = 1'b0;
     reg_prep_cfg = '0;
     reg_prep_kc = '0;
+    reg_prep_kc_b = '0;
     reg_prep_d = '0;
+    reg_prep_band = '0;
     reg_prep_a = '0;
     reg_prep_b = '0;
   end
@@ -68,17 +75,24 @@ module hk_tb_prep_host (
     $fatal(1);
   endtask
 
-  // Bank fields in the order of the vector file
+  // Bank fields in the order of the vector file. KC2 and KC3 stay zero until load_center_b.
   task automatic load_bank(input logic [31:0] fields[15], input integer target);
     tick();
-    reg_prep_cfg = fields[0];
-    reg_prep_kc  = {fields[2][HK_CSD_W-1:0], fields[1][HK_CSD_W-1:0]};
+    reg_prep_cfg  = fields[0];
+    reg_prep_kc   = {fields[2][HK_CSD_W-1:0], fields[1][HK_CSD_W-1:0]};
+    reg_prep_kc_b = '0;
     for (int res = 0; res < HK_RES; res++) begin
       reg_prep_d[res*HK_CSD_W+:HK_CSD_W] = fields[3+res][HK_CSD_W-1:0];
+      reg_prep_band[res] = fields[3+res][HK_BANK_D_BAND];
       reg_prep_a[res*HK_CSD_W+:HK_CSD_W] = fields[7+res][HK_CSD_W-1:0];
       reg_prep_b[res*HK_CSD_W+:HK_CSD_W] = fields[11+res][HK_CSD_W-1:0];
     end
     reg_prep_set = target[0];
+  endtask
+
+  // Second center of a dual-band record, right after load_bank
+  task automatic load_center_b(input logic [31:0] kc2, input logic [31:0] kc3);
+    reg_prep_kc_b = {kc3[HK_CSD_W-1:0], kc2[HK_CSD_W-1:0]};
   endtask
 
   task automatic start();

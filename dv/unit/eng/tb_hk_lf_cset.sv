@@ -14,7 +14,9 @@ module tb_hk_lf_cset;
   wire reg_prep_set;
   wire [31:0] reg_prep_cfg;
   wire [2*HK_CSD_W-1:0] reg_prep_kc;
+  wire [2*HK_CSD_W-1:0] reg_prep_kc_b;
   wire [HK_RES*HK_CSD_W-1:0] reg_prep_d;
+  wire [HK_RES-1:0] reg_prep_band;
   wire [HK_RES*HK_CSD_W-1:0] reg_prep_a;
   wire [HK_RES*HK_CSD_W-1:0] reg_prep_b;
   wire lf_prep_busy;
@@ -35,7 +37,9 @@ module tb_hk_lf_cset;
       .reg_prep_set  (reg_prep_set),
       .reg_prep_cfg  (reg_prep_cfg),
       .reg_prep_kc   (reg_prep_kc),
+      .reg_prep_kc_b (reg_prep_kc_b),
       .reg_prep_d    (reg_prep_d),
+      .reg_prep_band (reg_prep_band),
       .reg_prep_a    (reg_prep_a),
       .reg_prep_b    (reg_prep_b),
       .lf_prep_busy  (lf_prep_busy),
@@ -62,7 +66,9 @@ module tb_hk_lf_cset;
       .reg_prep_set  (reg_prep_set),
       .reg_prep_cfg  (reg_prep_cfg),
       .reg_prep_kc   (reg_prep_kc),
+      .reg_prep_kc_b (reg_prep_kc_b),
       .reg_prep_d    (reg_prep_d),
+      .reg_prep_band (reg_prep_band),
       .reg_prep_a    (reg_prep_a),
       .reg_prep_b    (reg_prep_b)
   );
@@ -93,6 +99,8 @@ module tb_hk_lf_cset;
   integer expect_mask;
   integer expect_cause;
   logic [31:0] fields[15];
+  logic [31:0] center_b[2];
+  bit dual;
   logic [HK_K_W-1:0] expect_words[WORDS];
   logic [HK_K_W-1:0] other_words[WORDS];
   logic [HK_S_W-1:0] other_thr;
@@ -103,6 +111,8 @@ module tb_hk_lf_cset;
     file = $fopen("vectors.hex", "r");
     if (file == 0) u_host.fail("cannot open vectors.hex");
     void'($fscanf(file, "%d", count));
+    // Dual-band vector files carry KC2 and KC3 after B3
+    dual = $test$plusargs("dual");
 
     repeat (3) u_host.tick();
     rst_n = 1'b1;
@@ -115,10 +125,13 @@ module tb_hk_lf_cset;
           file, "%h %h %h %h %h", target, expect_error, expect_thr, expect_mask, expect_cause
       ));
       for (int index = 0; index < 15; index++) void'($fscanf(file, "%h", fields[index]));
+      center_b = '{0, 0};
+      if (dual) for (int index = 0; index < 2; index++) void'($fscanf(file, "%h", center_b[index]));
       for (int index = 0; index < WORDS; index++) void'($fscanf(file, "%h", expect_words[index]));
 
       // Bank fields and a snapshot of the other set
       u_host.load_bank(fields, target);
+      u_host.load_center_b(center_b[0], center_b[1]);
       for (int index = 0; index < WORDS; index++) other_words[index] = set_word(1 - target, index);
       other_thr  = cset_thr[(1-target)*HK_S_W+:HK_S_W];
       other_mask = cset_mask[(1-target)*HK_STATES+:HK_STATES];

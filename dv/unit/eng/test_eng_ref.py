@@ -143,3 +143,39 @@ def test_matches_the_model_engine():
         model += [int(v) & 0xFFFFFF for v in cset.h]
         assert words == model, number
     assert outcomes == {False, True}
+
+
+def test_dual_band_centers():
+    # Resonator 1 at KC0 + KC1 = 0 turns a quarter per step, so its block of A^8 is
+    # the identity. Resonator 2 at KC2 + KC3 = 1 (one digit at position 1) has the
+    # block [[-1, -1], [1, 0]] of period 3, so its block of A^8 is A^2 = [[0, 1], [-1, -1]].
+    band = 1 << eng_ref.BAND_BIT
+    bank = eng_ref.Bank(1, [0, 0], [0, band, 0, 0], [0x81, 0x81, 0, 0], [0] * 4, kc_b=[0x81, 0])
+    assert bank.band == [0, 1, 0, 0] and bank.dual()
+    res = eng_ref.prepare(bank)
+    assert not res["error"]
+    f = [row[:4] for row in res["f"][:4]]
+    assert f[0][:2] == [ONE, 0] and f[1][:2] == [0, ONE]
+    assert f[2][2:] == [0, ONE] and f[3][2:] == [-ONE, -ONE]
+    assert f[0][2:] == [0, 0] and f[1][2:] == [0, 0]
+
+    # Without the band bit both resonators sit at KC0 + KC1 and KC2 is ignored
+    single = eng_ref.Bank(1, [0, 0], [0] * 4, bank.a, bank.b, kc_b=[0x81, 0])
+    block = [row[2:4] for row in eng_ref.prepare(single)["f"][2:4]]
+    assert block == [[ONE, 0], [0, ONE]]
+
+    # The band bit and the center words trade places without changing the set
+    swapped = eng_ref.Bank(1, [0x81, 0], [band, 0, 0, 0], bank.a, bank.b, kc_b=[0, 0])
+    assert eng_ref.prepare(swapped)["f"] == res["f"]
+
+
+def test_second_center_used_words():
+    band = 1 << eng_ref.BAND_BIT
+    low = 0x80 | (-9 & 0x3F)
+    # Order 4 with a reserved digit in KC3: cause 2 only when resonator 1 or 2 is at band 1
+    used = eng_ref.Bank(1, [0, 0], [0, band, 0, 0], [0x81, 0x81, 0, 0], [0] * 4, kc_b=[0x81, low])
+    assert eng_ref.prepare(used)["cause"] == eng_ref.CAUSE_POSITION
+    for d in ([0] * 4, [0, 0, band, band]):
+        ignored = eng_ref.Bank(1, [0, 0], d, used.a, used.b, kc_b=used.kc_b)
+        assert not ignored.dual()
+        assert eng_ref.prepare(ignored)["cause"] == 0

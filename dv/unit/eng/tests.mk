@@ -55,6 +55,20 @@ eng_edge_causes_SRC    := $(eng_cset_seed3_SRC)
 eng_edge_causes_ARGS   :=
 eng_edge_causes_PRE    := $(PYTHON) $(CURDIR)/dv/unit/eng/bank_vectors.py --banks loop_banks_edge.txt --seed 6 --out vectors.hex
 
+# Dual-band banks of orders 4, 6 and 8, banks whose used band bits are all zero
+# with KC2 and KC3 set, and reserved digits in KC2 or KC3, expected values from eng_ref.py
+TESTS += eng_cset_dual
+eng_cset_dual_TOP  := tb_hk_lf_cset
+eng_cset_dual_SRC  := $(eng_cset_seed3_SRC)
+eng_cset_dual_ARGS := +dual
+eng_cset_dual_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/bank_vectors.py --dual 2 --seed 4 --out vectors.hex
+
+TESTS += eng_cset_dual_seed12
+eng_cset_dual_seed12_TOP  := tb_hk_lf_cset
+eng_cset_dual_seed12_SRC  := $(eng_cset_seed3_SRC)
+eng_cset_dual_seed12_ARGS := +dual
+eng_cset_dual_seed12_PRE  := $(PYTHON) $(CURDIR)/dv/unit/eng/bank_vectors.py --dual 4 --seed 12 --out vectors.hex
+
 # Band-edge banks designed by coef.py, prepared by the model and by eng_ref.py
 PY_TESTS += py:dv/model/tests/test_coef_edges.py
 

@@ -24,7 +24,9 @@ module tb_hk_lf;
   logic reg_prep_set = 1'b0;
   logic [31:0] reg_prep_cfg = '0;
   logic [47:0] reg_prep_kc = '0;
+  logic [47:0] reg_prep_kc_b = '0;
   logic [95:0] reg_prep_d = '0;
+  logic [3:0] reg_prep_band = '0;
   logic [95:0] reg_prep_a = '0;
   logic [95:0] reg_prep_b = '0;
   wire stab_restart;
@@ -57,7 +59,9 @@ module tb_hk_lf;
       .reg_prep_set      (reg_prep_set),
       .reg_prep_cfg      (reg_prep_cfg),
       .reg_prep_kc       (reg_prep_kc),
+      .reg_prep_kc_b     (reg_prep_kc_b),
       .reg_prep_d        (reg_prep_d),
+      .reg_prep_band     (reg_prep_band),
       .reg_prep_a        (reg_prep_a),
       .reg_prep_b        (reg_prep_b),
       .qz_y              (qz_y),
@@ -204,7 +208,10 @@ module tb_hk_lf;
       reg_prep_d[24*i+:24] = words[4+i][23:0];
       reg_prep_a[24*i+:24] = words[8+i][23:0];
       reg_prep_b[24*i+:24] = words[12+i][23:0];
+      reg_prep_band[i] = words[4+i][24];
     end
+    // A record without KC2 and KC3 is a single-band bank
+    reg_prep_kc_b  = words.size() > 17 ? {words[17][23:0], words[16][23:0]} : '0;
     reg_prep_start = 1'b1;
     preps_started++;
   endtask

@@ -21,6 +21,9 @@ X_ONE = 1 << 18
 X_MAX = (1 << 19) - 1
 X_MIN = -(1 << 19)
 
+# Bank record of the text files and banks.hex: the single-band words, then KC2 and KC3
+BANK_RECORD = [name for name in loop.BANK_FIELDS if name not in ("KC2", "KC3")] + ["KC2", "KC3"]
+
 
 def read_banks(name):
     banks = []
@@ -28,7 +31,7 @@ def read_banks(name):
         if line.startswith("#") or not line.strip():
             continue
         parts = line.split()
-        image = {name: int(value, 16) for name, value in zip(loop.BANK_FIELDS, parts[1:])}
+        image = {name: int(value, 16) for name, value in zip(BANK_RECORD, parts[1:])}
         banks.append((parts[0], image))
     return banks
 
@@ -167,7 +170,7 @@ class Case:
         (out / "expect.hex").write_text("\n".join(f"{w:0128x}" for w in expect) + "\n")
         bank_words = []
         for _, image in self.banks:
-            bank_words.extend(image.get(name, 0) for name in loop.BANK_FIELDS)
+            bank_words.extend(image.get(name, 0) for name in BANK_RECORD)
             bank_words.append(int(loop.prepare(image, self.resonators).error))
         (out / "banks.hex").write_text("\n".join(f"{w:08x}" for w in bank_words) + "\n")
         params = [len(stim), self.seed_word, len(self.banks), len(self.flags)]

@@ -2,6 +2,7 @@
 
 module tb_hk_loop;
   `include "hk_defs.vh"
+  `include "hk_reg_map.vh"
 
   // Resonator count of the loop under test, set with -GRES
   parameter int RES = HK_RES;
@@ -9,7 +10,8 @@ module tb_hk_loop;
 
   localparam integer MaxCycles = 65536;
   localparam integer MaxBanks = 64;
-  localparam integer BankWords = 16;
+  // CFG, KC0, KC1, D, A, B, KC2, KC3 and the expected preparation error
+  localparam integer BankWords = 18;
   localparam integer StimW = 104;
   localparam integer ExpW = 512;
 
@@ -38,7 +40,9 @@ module tb_hk_loop;
   logic reg_prep_set;
   logic [31:0] reg_prep_cfg;
   logic [2*HK_CSD_W-1:0] reg_prep_kc;
+  logic [2*HK_CSD_W-1:0] reg_prep_kc_b;
   logic [RES*HK_CSD_W-1:0] reg_prep_d;
+  logic [HK_RES-1:0] reg_prep_band;
   logic [RES*HK_CSD_W-1:0] reg_prep_a;
   logic [RES*HK_CSD_W-1:0] reg_prep_b;
   logic [30:0] reg_dither_seed;
@@ -70,7 +74,9 @@ module tb_hk_loop;
       .reg_prep_set      (reg_prep_set),
       .reg_prep_cfg      (reg_prep_cfg),
       .reg_prep_kc       (reg_prep_kc),
+      .reg_prep_kc_b     (reg_prep_kc_b),
       .reg_prep_d        (reg_prep_d),
+      .reg_prep_band     (reg_prep_band),
       .reg_prep_a        (reg_prep_a),
       .reg_prep_b        (reg_prep_b),
       .qz_dec            (qz_dec),
@@ -184,12 +190,15 @@ module tb_hk_loop;
       reg_prep_set = s[94];
       reg_prep_cfg = bank_mem[BankWords*bank];
       reg_prep_kc = {bank_mem[BankWords*bank+2][23:0], bank_mem[BankWords*bank+1][23:0]};
+      reg_prep_kc_b = {bank_mem[BankWords*bank+16][23:0], bank_mem[BankWords*bank+15][23:0]};
+      reg_prep_band = '0;
       for (int i = 0; i < RES; i++) begin
         reg_prep_d[HK_CSD_W*i+:HK_CSD_W] = bank_mem[BankWords*bank+3+i][23:0];
+        reg_prep_band[i] = bank_mem[BankWords*bank+3+i][HK_BANK_D_BAND];
         reg_prep_a[HK_CSD_W*i+:HK_CSD_W] = bank_mem[BankWords*bank+7+i][23:0];
         reg_prep_b[HK_CSD_W*i+:HK_CSD_W] = bank_mem[BankWords*bank+11+i][23:0];
       end
-      prep_expect_error = bank_mem[BankWords*bank+15][0];
+      prep_expect_error = bank_mem[BankWords*bank+17][0];
       prep_open = 1'b1;
       prep_cycles = 0;
     end
@@ -345,7 +354,9 @@ module tb_hk_loop;
     reg_prep_set = 1'b0;
     reg_prep_cfg = '0;
     reg_prep_kc = '0;
+    reg_prep_kc_b = '0;
     reg_prep_d = '0;
+    reg_prep_band = '0;
     reg_prep_a = '0;
     reg_prep_b = '0;
     drive(0);

@@ -45,6 +45,7 @@ module tb_hk_loop1;
   logic lf_prep_error;
   logic [2:0] lf_prep_cause;
 
+  // The slot engine has no second center
   hk_loop #(
       .LANES(1),
       .RES  (RES)
@@ -75,7 +76,9 @@ module tb_hk_loop1;
       .reg_prep_set      (reg_prep_set),
       .reg_prep_cfg      (reg_prep_cfg),
       .reg_prep_kc       (reg_prep_kc),
+      .reg_prep_kc_b     ('0),
       .reg_prep_d        (reg_prep_d),
+      .reg_prep_band     ('0),
       .reg_prep_a        (reg_prep_a),
       .reg_prep_b        (reg_prep_b),
       .qz_dec            (qz_dec),

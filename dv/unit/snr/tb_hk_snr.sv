@@ -46,6 +46,7 @@ module tb_hk_snr;
   logic lf_prep_error;
   logic [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
 
+  // Run records hold single-band banks, so KC2, KC3 and the band bits stay zero
   hk_loop u_loop (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -63,7 +64,9 @@ module tb_hk_snr;
       .reg_prep_set      (reg_prep_set),
       .reg_prep_cfg      (reg_prep_cfg),
       .reg_prep_kc       (reg_prep_kc),
+      .reg_prep_kc_b     ('0),
       .reg_prep_d        (reg_prep_d),
+      .reg_prep_band     ('0),
       .reg_prep_a        (reg_prep_a),
       .reg_prep_b        (reg_prep_b),
       .qz_dec            (qz_dec),
