@@ -116,13 +116,6 @@ module hk_core (
   wire [2*HK_CSD_W-1:0] reg_prep_kc_b;
   wire [HK_RES-1:0] reg_prep_band;
 
-  // Dual-band bank words, zero until hk_reg drives them
-  wire [2*HK_CSD_W-1:0] reg_prep_kc_b;
-  wire [HK_RES-1:0] reg_prep_band;
-
-  assign reg_prep_kc_b = {(2 * HK_CSD_W) {1'b0}};
-  assign reg_prep_band = {HK_RES{1'b0}};
-
   // Sequencer
   wire seq_push_done;
   wire seq_push_error;
@@ -756,8 +749,6 @@ module hk_core (
       .reg_prep_band     (reg_prep_band),
       .reg_prep_a        (reg_prep_a),
       .reg_prep_b        (reg_prep_b),
-      .reg_prep_kc_b     (reg_prep_kc_b),
-      .reg_prep_band     (reg_prep_band),
       .osc_slot_next     (osc_slot_next),
       .osc_round_odd_next(osc_round_odd_next),
       .osc_running       (osc_running),
