@@ -19,6 +19,12 @@ module hk_reg_sva (
     reg_cmd_time,
     reg_cmd_arg0,
     reg_cmd_arg1,
+    seq_b_push_done,
+    reg_b_cmd_push,
+    reg_b_cmd_type,
+    reg_b_cmd_time,
+    reg_b_cmd_arg0,
+    reg_b_cmd_arg1,
     reg_prep_start,
     seq_swap_done,
     active_q,
@@ -45,6 +51,9 @@ module hk_reg_sva (
   `include "hk_reg_map.vh"
 
   parameter int COUNTERS = HK_CNT_NUM;
+  parameter int IRQS = HK_IRQ_NUM;
+  // Band B push port of TX4D
+  parameter bit BAND_B = 1'b0;
 
   input logic clk;
   input logic rst_n;
@@ -65,13 +74,19 @@ module hk_reg_sva (
   input logic [HK_TIME_W-1:0] reg_cmd_time;
   input logic [HK_DATA_W-1:0] reg_cmd_arg0;
   input logic [HK_DATA_W-1:0] reg_cmd_arg1;
+  input logic seq_b_push_done;
+  input logic reg_b_cmd_push;
+  input logic [HK_CMD_TYPE_W-1:0] reg_b_cmd_type;
+  input logic [HK_TIME_W-1:0] reg_b_cmd_time;
+  input logic [HK_DATA_W-1:0] reg_b_cmd_arg0;
+  input logic [HK_DATA_W-1:0] reg_b_cmd_arg1;
   input logic reg_prep_start;
   input logic seq_swap_done;
   input logic active_q;
-  input logic [HK_IRQ_NUM-1:0] irq_status_q;
-  input logic [HK_IRQ_NUM-1:0] irq_enable_q;
-  input logic [HK_IRQ_NUM-1:0] irq_set;
-  input logic [HK_IRQ_NUM-1:0] irq_clear;
+  input logic [IRQS-1:0] irq_status_q;
+  input logic [IRQS-1:0] irq_enable_q;
+  input logic [IRQS-1:0] irq_set;
+  input logic [IRQS-1:0] irq_clear;
   input logic irq;
   input logic cnt_clear;
   input logic [COUNTERS*HK_CNT_W-1:0] cnt_value;
@@ -88,15 +103,17 @@ module hk_reg_sva (
   wire access = psel & penable;
   wire push_write = access & pwrite & (pstrb == 4'hF) &&
       ({paddr[HK_ADDR_W-1:2], 2'b00} == HK_REG_CMD_PUSH);
+  wire push_b_write = BAND_B & access & pwrite & (pstrb == 4'hF) &&
+      ({paddr[HK_ADDR_W-1:2], 2'b00} == HK_REG_CMD_B_PUSH);
 
   // Previous-cycle copies, kept explicit instead of $past in the consequent
   logic active_prev;
   logic ready_prev;
   logic swap_done_prev;
-  logic [HK_IRQ_NUM-1:0] irq_status_prev;
-  logic [HK_IRQ_NUM-1:0] irq_enable_prev;
-  logic [HK_IRQ_NUM-1:0] irq_set_prev;
-  logic [HK_IRQ_NUM-1:0] irq_clear_prev;
+  logic [IRQS-1:0] irq_status_prev;
+  logic [IRQS-1:0] irq_enable_prev;
+  logic [IRQS-1:0] irq_set_prev;
+  logic [IRQS-1:0] irq_clear_prev;
   logic rst_prev;
   logic access_prev;
   logic hold_prev;
@@ -106,8 +123,11 @@ module hk_reg_sva (
   logic [3:0] pstrb_prev;
   logic [HK_CMD_TYPE_W+HK_TIME_W+2*HK_DATA_W-1:0] push_fields;
   logic [HK_CMD_TYPE_W+HK_TIME_W+2*HK_DATA_W-1:0] push_fields_prev;
+  logic [HK_CMD_TYPE_W+HK_TIME_W+2*HK_DATA_W-1:0] push_b_fields;
+  logic [HK_CMD_TYPE_W+HK_TIME_W+2*HK_DATA_W-1:0] push_b_fields_prev;
 
-  assign push_fields = {reg_cmd_type, reg_cmd_time, reg_cmd_arg0, reg_cmd_arg1};
+  assign push_fields   = {reg_cmd_type, reg_cmd_time, reg_cmd_arg0, reg_cmd_arg1};
+  assign push_b_fields = {reg_b_cmd_type, reg_b_cmd_time, reg_b_cmd_arg0, reg_b_cmd_arg1};
 
   always @(posedge clk) begin
     active_prev <= active_q;
@@ -125,6 +145,7 @@ module hk_reg_sva (
     pwdata_prev <= pwdata;
     pstrb_prev <= pstrb;
     push_fields_prev <= push_fields;
+    push_b_fields_prev <= push_b_fields;
   end
 
   // Reset behaviour
@@ -147,7 +168,8 @@ module hk_reg_sva (
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready & access);
   a_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access & pwrite & !push_write |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access & pwrite & !push_write & !push_b_write |-> pready);
   a_read_first_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_prev & access & !pwrite & !access_prev |-> !pready);
@@ -169,6 +191,22 @@ module hk_reg_sva (
       rst_prev & access_prev & push_write & !pready |-> push_fields == push_fields_prev);
   a_push_ready :
   assert property (@(posedge clk) disable iff (!rst_n) push_write |-> pready == seq_push_done);
+
+  // Band B push, the same handshake on its own port
+  a_push_b_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_b_cmd_push |-> push_b_write);
+  a_push_b_single :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_b_cmd_push |=> !reg_b_cmd_push);
+  a_push_b_raised :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_b_write & !access_prev |-> reg_b_cmd_push);
+  a_push_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_prev & access_prev & push_b_write & !pready |-> push_b_fields == push_b_fields_prev);
+  a_push_b_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) push_b_write |-> pready == seq_b_push_done);
+  a_push_b_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !BAND_B |-> !reg_b_cmd_push);
 
   // Observation start, only from an accepted write of START
   wire [HK_ADDR_W-1:0] word_addr = {paddr[HK_ADDR_W-1:2], 2'b00};

@@ -8,8 +8,12 @@ module tb_hk_reg;
   parameter int BUILD_TYPE = HK_BUILD_TX4;
 
   localparam bit OSC1 = BUILD_TYPE == HK_BUILD_OSC1;
-  localparam int NCNT = OSC1 ? HK_CNT_NUM_OSC1 : HK_CNT_NUM;
-  localparam bit [31:0] BUILD_WORD = OSC1 ? 32'h01000101 : 32'h01000004;
+  localparam bit TX4D = BUILD_TYPE == HK_BUILD_TX4D;
+  localparam int NCNT = OSC1 ? HK_CNT_NUM_OSC1 : TX4D ? HK_CNT_NUM_TX4D : HK_CNT_NUM;
+  localparam bit [31:0] BUILD_WORD = OSC1 ? 32'h01000101 : TX4D ? 32'h01000204 : 32'h01000004;
+  // IRQ bits 16 to 11 and the band bit of D words, from the TX4D build section
+  localparam bit [16:0] IRQ_MASK = TX4D ? 17'h1FFFF : 17'h007FF;
+  localparam bit [31:0] D_MASK = OSC1 ? 32'h00FFFFFF : 32'h01FFFFFF;
   localparam int MAX_CYCLES = 200_000;
   localparam int PERIOD = 10;
 
@@ -72,6 +76,19 @@ module tb_hk_reg;
   logic [127:0] obs_power = '0;
   logic osc_rej_slot;
   logic osc_flush;
+  logic seq_b_push_done;
+  logic seq_b_push_error;
+  logic seq_b_rej_late;
+  logic seq_b_rej_order;
+  logic seq_b_rej_spacing;
+  logic seq_b_rej_full;
+  logic [5:0] seq_b_level = '0;
+  logic [5:0] seq_b_flush_inc;
+  logic [7:0] ing_b_late_inc;
+  logic [7:0] ing_b_flush_inc;
+  logic ing_b_underflow;
+  logic ing_b_drop;
+  logic [7:0] sum_clamp_inc;
   wire [31:0] osc_rdata;
   wire osc_error;
   wire osc_bank_write;
@@ -95,6 +112,14 @@ module tb_hk_reg;
   wire [95:0] reg_prep_d;
   wire [95:0] reg_prep_a;
   wire [95:0] reg_prep_b;
+  wire [47:0] reg_prep_kc_b;
+  wire [3:0] reg_prep_band;
+  wire reg_b_cmd_push;
+  wire [2:0] reg_b_cmd_type;
+  wire [63:0] reg_b_cmd_time;
+  wire [31:0] reg_b_cmd_arg0;
+  wire [31:0] reg_b_cmd_arg1;
+  wire [31:0] reg_b_nco_phase0;
   wire [1:0] reg_obs_start;
   wire [63:0] reg_obs_ftw;
   wire [7:0] reg_obs_ratio_log2;
@@ -186,6 +211,27 @@ module tb_hk_reg;
       .reg_osc_write     (reg_osc_write),
       .reg_osc_addr      (reg_osc_addr),
       .reg_osc_wdata     (reg_osc_wdata),
+      .seq_b_push_done   (seq_b_push_done),
+      .seq_b_push_error  (seq_b_push_error),
+      .seq_b_rej_late    (seq_b_rej_late),
+      .seq_b_rej_order   (seq_b_rej_order),
+      .seq_b_rej_spacing (seq_b_rej_spacing),
+      .seq_b_rej_full    (seq_b_rej_full),
+      .seq_b_level       (seq_b_level),
+      .seq_b_flush_inc   (seq_b_flush_inc),
+      .ing_b_late_inc    (ing_b_late_inc),
+      .ing_b_flush_inc   (ing_b_flush_inc),
+      .ing_b_underflow   (ing_b_underflow),
+      .ing_b_drop        (ing_b_drop),
+      .sum_clamp_inc     (sum_clamp_inc),
+      .reg_b_cmd_push    (reg_b_cmd_push),
+      .reg_b_cmd_type    (reg_b_cmd_type),
+      .reg_b_cmd_time    (reg_b_cmd_time),
+      .reg_b_cmd_arg0    (reg_b_cmd_arg0),
+      .reg_b_cmd_arg1    (reg_b_cmd_arg1),
+      .reg_b_nco_phase0  (reg_b_nco_phase0),
+      .reg_prep_kc_b     (reg_prep_kc_b),
+      .reg_prep_band     (reg_prep_band),
       .irq               (irq)
   );
 
@@ -214,6 +260,17 @@ module tb_hk_reg;
     always @(osc_cnt_poke) dut.u_cnt.g_cnt[HK_CNT_OSC_SLOT].count_q = osc_cnt_poke_value;
   end
 
+  // Preload of CNT_CLAMP and the band B counters (packed without the hole), TX4D only
+  event band_cnt_poke;
+  bit [31:0] band_cnt_poke_value[10];
+  if (TX4D) begin : g_band_cnt_poke
+    always @(band_cnt_poke) dut.u_cnt.g_cnt[HK_CNT_CLAMP].count_q = band_cnt_poke_value[4];
+    for (genvar c = 0; c < 9; c++) begin : g_cnt
+      localparam int ROW = c < 4 ? c : c + 1;
+      always @(band_cnt_poke) dut.g_band.u_band.u_cnt.g_cnt[c].count_q = band_cnt_poke_value[ROW];
+    end
+  end
+
   // Failure reporting
   int checks = 0;
   string test_name;
@@ -235,6 +292,7 @@ module tb_hk_reg;
   int lf_error_rate = 0;  // percent
   bit swap_auto = 1'b0;
   int push_error_rate = 50;  // percent
+  int band_ev_rate = 0;  // band B and clamp events in 1/1000, ev_rate counts in TX4D
 
   // Scoreboard model, written from the register map
   bit m_sync_arm;
@@ -242,7 +300,7 @@ module tb_hk_reg;
   bit [30:0] m_seed;
   bit [ 3:0] m_pattern;
   bit [ 4:0] m_marker;
-  bit [10:0] m_irq_status, m_irq_enable;
+  bit [16:0] m_irq_status, m_irq_enable;
   bit [31:0] m_obs_ftw[2], m_obs_power_hi[2];
   bit [3:0] m_obs_ratio[2];
   bit [15:0] m_obs_length[2];
@@ -250,7 +308,9 @@ module tb_hk_reg;
   bit m_active, m_ready, m_prep_error, m_prep_flag;
   bit [2:0] m_prep_cause;
   bit [31:0] m_cnt[NCNT];
-  bit [31:0] m_bank[2][15];
+  bit [31:0] m_bank[2][17];
+  bit [31:0] m_phase0_b, m_cmd_b_tlo, m_cmd_b_thi, m_arg0_b, m_arg1_b;
+  bit [31:0] m_cnt_b[10];
 
   function automatic bit m_prep_busy();
     return m_prep_flag | lf_prep_busy;
@@ -278,6 +338,12 @@ module tb_hk_reg;
     m_prep_cause = 0;
     m_prep_flag = 0;
     foreach (m_cnt[i]) m_cnt[i] = 0;
+    foreach (m_cnt_b[i]) m_cnt_b[i] = 0;
+    m_phase0_b = 0;
+    m_cmd_b_tlo = 0;
+    m_cmd_b_thi = 0;
+    m_arg0_b = 0;
+    m_arg1_b = 0;
     foreach (m_obs_ftw[c]) begin
       m_obs_ftw[c] = 0;
       m_obs_power_hi[c] = 0;
@@ -308,10 +374,20 @@ module tb_hk_reg;
       12'h050: return K_WO;
       default: ;
     endcase
-    if (w >= 12'h080 && w <= (OSC1 ? 12'h0B4 : 12'h0B0)) return K_CNT;
+    if (TX4D) begin
+      case (w)
+        12'h40C: return K_RO;
+        12'h428, 12'h440, 12'h444, 12'h448, 12'h44C: return K_RW;
+        12'h450: return K_WO;
+        default: ;
+      endcase
+      if (w >= 12'h480 && w <= 12'h4A4 && w != 12'h490) return K_CNT;
+    end
+    if (w >= 12'h080 && w <= ((OSC1 || TX4D) ? 12'h0B4 : 12'h0B0)) return K_CNT;
     if (OSC1 && w >= 12'h300 && w <= 12'h3FC) return K_OSC;
     if (w >= 12'h100 && w <= 12'h138) return K_BANK;
     if (w >= 12'h140 && w <= 12'h178) return K_BANK;
+    if (!OSC1 && (w == 12'h180 || w == 12'h184 || w == 12'h1C0 || w == 12'h1C4)) return K_BANK;
     if (w >= 12'h200 && w <= 12'h27C) begin
       case (w[5:2])
         4'd0, 4'd2, 4'd3: return K_RW;
@@ -320,6 +396,17 @@ module tb_hk_reg;
       endcase
     end
     return K_NONE;
+  endfunction
+
+  // Bank word of an address: 15 words, then KC2 and KC3
+  function automatic int bank_word(input bit [11:0] w);
+    return w[7] ? 15 + w[2] : w[5:2];
+  endfunction
+
+  function automatic bit [31:0] bank_mask(input int word);
+    if (word == 0) return 32'h0FFFFF03;
+    if (word >= 3 && word <= 6) return D_MASK;
+    return 32'h00FFFFFF;
   endfunction
 
   function automatic bit [31:0] model_read(input bit [11:0] a);
@@ -342,8 +429,8 @@ module tb_hk_reg;
         m_prep_busy(),
         m_active
       };
-      12'h010: return {21'd0, m_irq_status};
-      12'h014: return {21'd0, m_irq_enable};
+      12'h010: return {15'd0, m_irq_status};
+      12'h014: return {15'd0, m_irq_enable};
       12'h018: return time_out[31:0];
       12'h01C: return m_time_hi;
       12'h020: return m_sync_lo;
@@ -358,8 +445,20 @@ module tb_hk_reg;
       12'h04C: return m_arg1;
       default: ;
     endcase
+    if (reg_kind(a) == K_CNT && w[10]) return m_cnt_b[(w-12'h480)>>2];
     if (reg_kind(a) == K_CNT) return m_cnt[(w-12'h080)>>2];
-    if (reg_kind(a) == K_BANK) return m_bank[w[6]][w[5:2]];
+    if (reg_kind(a) == K_BANK) return m_bank[w[6]][bank_word(w)];
+    if (reg_kind(a) != K_NONE) begin
+      case (w)
+        12'h40C: return {18'd0, seq_b_level, 8'd0};
+        12'h428: return m_phase0_b;
+        12'h440: return m_cmd_b_tlo;
+        12'h444: return m_cmd_b_thi;
+        12'h448: return m_arg0_b;
+        12'h44C: return m_arg1_b;
+        default: ;
+      endcase
+    end
     if (reg_kind(a) == K_OSC) return osc_mem[w[7:2]];
     if (w >= 12'h200 && w <= 12'h27C) begin
       case (w[5:2])
@@ -406,6 +505,12 @@ module tb_hk_reg;
   bit push_error_plan;
   int push_reason_plan;
   int pushes_seen = 0;
+  int push_b_cycles;
+  int push_b_delay_plan = 1;
+  int push_b_delay = 0;
+  bit push_b_error_plan = 0;
+  int push_b_reason_plan = 0;
+  int pushes_b_seen = 0;
   int prep_req = -1;
   bit rd_pending = 0;
   bit rd_first;
@@ -422,9 +527,11 @@ module tb_hk_reg;
     bit acc, wr, err, accepted;
     bit [11:0] w;
     bit [31:0] exp_rd;
-    bit [10:0] set, clr;
+    bit [16:0] set, clr;
     bit [1:0] obs_start_expect;
     int inc[NCNT];
+    int inc_b[10];
+    bit push_b_expect;
     bit osc_sel_expect;
     bit clear_cnt, prep_go;
 
@@ -433,6 +540,7 @@ module tb_hk_reg;
       if (pready !== 1'b0) fail("pready high in reset");
       if (irq !== 1'b0) fail("irq high in reset");
       push_cycles = 0;
+      push_b_cycles = 0;
       prep_req = -1;
       rd_pending = 0;
     end else begin
@@ -456,7 +564,13 @@ module tb_hk_reg;
       end
       if (reg_prep_kc !== {m_bank[!m_active][2][23:0], m_bank[!m_active][1][23:0]})
         fail("reg_prep_kc");
+      if (reg_prep_kc_b !== {m_bank[!m_active][16][23:0], m_bank[!m_active][15][23:0]})
+        fail("reg_prep_kc_b");
+      if (reg_b_nco_phase0 !== m_phase0_b) fail("reg_b_nco_phase0");
+      if (!TX4D && {reg_b_cmd_type, reg_b_cmd_time, reg_b_cmd_arg0, reg_b_cmd_arg1} !== '0)
+        fail("band B command outputs outside TX4D");
       for (int r = 0; r < 4; r++) begin
+        if (reg_prep_band[r] !== m_bank[!m_active][3+r][24]) fail("reg_prep_band");
         if (reg_prep_d[24*r+:24] !== m_bank[!m_active][3+r][23:0]) fail("reg_prep_d");
         if (reg_prep_a[24*r+:24] !== m_bank[!m_active][7+r][23:0]) fail("reg_prep_a");
         if (reg_prep_b[24*r+:24] !== m_bank[!m_active][11+r][23:0]) fail("reg_prep_b");
@@ -469,6 +583,17 @@ module tb_hk_reg;
       w = {paddr[11:2], 2'b00};
       accepted = 0;
       rd_first = 0;
+
+      // Band B push: first access cycle of a full-strobe CMD_B_PUSH write in TX4D
+      push_b_expect = TX4D && acc && wr && w == 12'h450 && pstrb == 4'hF && push_b_cycles == 0;
+      if (reg_b_cmd_push !== push_b_expect) fail("reg_b_cmd_push");
+      if (push_b_expect) begin
+        if (reg_b_cmd_type !== pwdata[2:0]) fail("reg_b_cmd_type");
+        if (reg_b_cmd_time !== {m_cmd_b_thi, m_cmd_b_tlo}) fail("reg_b_cmd_time");
+        if (reg_b_cmd_arg0 !== m_arg0_b || reg_b_cmd_arg1 !== m_arg1_b) fail("reg_b_cmd_arg");
+        push_b_delay = push_b_delay_plan;
+        pushes_b_seen++;
+      end
 
       // Oscillator select: first access cycle, full strobes on a write
       osc_sel_expect = acc && reg_kind(paddr) == K_OSC && (wr ? pstrb == 4'hF : !rd_pending);
@@ -520,9 +645,24 @@ module tb_hk_reg;
         end else begin
           push_cycles++;
         end
+      end else if (TX4D && acc && wr && w == 12'h450 && pstrb == 4'hF) begin
+        // Band B push, held until seq_b_push_done
+        if (reg_cmd_push !== 1'b0) fail("reg_cmd_push in a band B push");
+        push_cycles = 0;
+        if (pready !== seq_b_push_done) fail("band B push pready");
+        if (pready) begin
+          if (pslverr !== seq_b_push_error) fail("band B push pslverr");
+          if (push_b_cycles > 2) fail("band B push took more than 3 cycles");
+          last_error = pslverr;
+          last_rdata = prdata;
+          push_b_cycles = 0;
+        end else begin
+          push_b_cycles++;
+        end
       end else begin
         if (reg_cmd_push !== 1'b0) fail("reg_cmd_push outside a push");
-        push_cycles = 0;
+        push_cycles   = 0;
+        push_b_cycles = 0;
         if (acc) begin
           if (pready !== 1'b1) fail("wait state on a write");
           err = model_error(wr, paddr, pwdata, pstrb);
@@ -552,6 +692,25 @@ module tb_hk_reg;
       set[8] = stab_overload;
       set[9] = lf_prep_done;
       set[10] = |obs_end;
+      set[11] = seq_b_rej_late | seq_b_rej_order | seq_b_rej_spacing | seq_b_rej_full;
+      set[12] = (seq_b_flush_inc != 0) || (ing_b_flush_inc != 0);
+      set[13] = ing_b_drop;
+      set[14] = ing_b_late_inc != 0;
+      set[15] = ing_b_underflow;
+      set[16] = sum_clamp_inc != 0;
+      set &= IRQ_MASK;
+      inc_b = '{
+          seq_b_rej_late,
+          seq_b_rej_order,
+          seq_b_rej_spacing,
+          seq_b_rej_full,
+          0,
+          seq_b_flush_inc,
+          ing_b_flush_inc,
+          ing_b_drop,
+          ing_b_late_inc,
+          ing_b_underflow
+      };
       inc[HK_CNT_CMD_LATE] = seq_rej_late;
       inc[HK_CNT_CMD_ORDER] = seq_rej_order;
       inc[HK_CNT_CMD_SPACING] = seq_rej_spacing;
@@ -566,6 +725,7 @@ module tb_hk_reg;
       inc[HK_CNT_SYNC_UNARMED] = time_sync_unarmed;
       inc[HK_CNT_SYNC_LOAD] = time_restart;
       if (OSC1) inc[HK_CNT_OSC_SLOT] = osc_rej_slot;
+      if (TX4D) inc[HK_CNT_CLAMP] = sum_clamp_inc;
       clr = 0;
       clear_cnt = 0;
       prep_go = 0;
@@ -587,8 +747,8 @@ module tb_hk_reg;
             prep_go = pwdata[1];
             clear_cnt = pwdata[2];
           end
-          12'h010: clr = pwdata[10:0];
-          12'h014: m_irq_enable = pwdata[10:0];
+          12'h010: clr = pwdata[16:0] & IRQ_MASK;
+          12'h014: m_irq_enable = pwdata[16:0] & IRQ_MASK;
           12'h020: m_sync_lo = pwdata;
           12'h024: m_sync_hi = pwdata;
           12'h028: m_phase0 = pwdata;
@@ -599,10 +759,15 @@ module tb_hk_reg;
           12'h044: m_cmd_thi = pwdata;
           12'h048: m_arg0 = pwdata;
           12'h04C: m_arg1 = pwdata;
+          12'h428: m_phase0_b = pwdata;
+          12'h440: m_cmd_b_tlo = pwdata;
+          12'h444: m_cmd_b_thi = pwdata;
+          12'h448: m_arg0_b = pwdata;
+          12'h44C: m_arg1_b = pwdata;
           default: ;
         endcase
         if (reg_kind(paddr) == K_BANK)
-          m_bank[w[6]][w[5:2]] = pwdata & ((w[5:2] == 0) ? 32'h0FFFFF03 : 32'h00FFFFFF);
+          m_bank[w[6]][bank_word(w)] = pwdata & bank_mask(bank_word(w));
         if (w >= 12'h200 && w <= 12'h27C && w[5:2] == 2) m_obs_ftw[w[6]] = pwdata;
         if (w >= 12'h200 && w <= 12'h27C && w[5:2] == 3) begin
           m_obs_ratio[w[6]]  = pwdata[3:0];
@@ -611,6 +776,9 @@ module tb_hk_reg;
       end
       m_irq_status = (m_irq_status & ~clr) | set;
       for (int c = 0; c < NCNT; c++) m_cnt[c] = clear_cnt ? 32'd0 : sat_add(m_cnt[c], inc[c]);
+      if (TX4D)
+        for (int c = 0; c < 10; c++)
+        m_cnt_b[c] = (clear_cnt || c == 4) ? 32'd0 : sat_add(m_cnt_b[c], inc_b[c]);
       if (accepted && reg_kind(paddr) == K_OSC) osc_mem[w[7:2]] = pwdata;
 
       // Bank bookkeeping
@@ -663,6 +831,18 @@ module tb_hk_reg;
     obs_end = 0;
     osc_rej_slot = 0;
     osc_flush = 0;
+    seq_b_push_done = 0;
+    seq_b_push_error = 0;
+    seq_b_rej_late = 0;
+    seq_b_rej_order = 0;
+    seq_b_rej_spacing = 0;
+    seq_b_rej_full = 0;
+    seq_b_flush_inc = 0;
+    ing_b_late_inc = 0;
+    ing_b_flush_inc = 0;
+    ing_b_underflow = 0;
+    ing_b_drop = 0;
+    sum_clamp_inc = 0;
     time_jump = 0;
     if (lf_auto) lf_prep_done = 0;
 
@@ -673,6 +853,7 @@ module tb_hk_reg;
       lf_prep_error = 0;
       lf_prep_cause = 0;
       push_delay = 0;
+      push_b_delay = 0;
       swap_left = 0;
       if (swap_auto) seq_swap_pending = 0;
     end else begin
@@ -693,6 +874,24 @@ module tb_hk_reg;
         push_delay = 0;
       end else if (push_delay > 1) begin
         push_delay--;
+      end
+
+      // Band B queue stand-in, the same answer rules
+      if (push_b_delay == 1) begin
+        seq_b_push_done  = 1;
+        seq_b_push_error = push_b_error_plan;
+        if (push_b_error_plan) begin
+          case (push_b_reason_plan)
+            1: seq_b_rej_late = 1;
+            2: seq_b_rej_order = 1;
+            3: seq_b_rej_spacing = 1;
+            4: seq_b_rej_full = 1;
+            default: ;
+          endcase
+        end
+        push_b_delay = 0;
+      end else if (push_b_delay > 1) begin
+        push_b_delay--;
       end
 
       // Preparation engine
@@ -753,6 +952,29 @@ module tb_hk_reg;
         if ($urandom_range(0, 999) < ev_rate) osc_flush = 1;
         if ($urandom_range(0, 999) < ev_rate) out_muted = !out_muted;
         if ($urandom_range(0, 999) < ev_rate) seq_level = $urandom_range(0, 32);
+      end
+
+      // Band B and clamp events, also offered to TX4 and OSC1, which must ignore them
+      if (band_ev_rate > 0 || (TX4D && ev_rate > 0)) begin
+        int rate;
+        rate = (band_ev_rate > 0) ? band_ev_rate : ev_rate;
+        if ($urandom_range(0, 999) < rate) seq_b_flush_inc = $urandom_range(1, 32);
+        if ($urandom_range(0, 999) < rate) ing_b_late_inc = $urandom_range(1, 255);
+        if ($urandom_range(0, 999) < rate) ing_b_flush_inc = $urandom_range(1, 255);
+        if ($urandom_range(0, 999) < rate) ing_b_underflow = 1;
+        if ($urandom_range(0, 999) < rate) ing_b_drop = 1;
+        if ($urandom_range(0, 999) < rate) sum_clamp_inc = $urandom_range(1, 4);
+        if ($urandom_range(0, 999) < rate) seq_b_level = $urandom_range(0, 32);
+        if ($urandom_range(0, 999) < rate / 4) begin
+          case ($urandom_range(
+              0, 3
+          ))
+            0: seq_b_rej_late = 1;
+            1: seq_b_rej_order = 1;
+            2: seq_b_rej_spacing = 1;
+            default: seq_b_rej_full = 1;
+          endcase
+        end
       end
     end
   end
@@ -1107,6 +1329,12 @@ module tb_hk_reg;
       osc_cnt_poke_value = 32'hFFFF_FFFD;
       ->osc_cnt_poke;
     end
+    if (TX4D) begin
+      foreach (m_cnt_b[r]) band_cnt_poke_value[r] = m_cnt_b[r];
+      band_cnt_poke_value[4] = 32'hFFFF_FFFD;
+      m_cnt[HK_CNT_CLAMP] = 32'hFFFF_FFFD;
+      ->band_cnt_poke;
+    end
     ev_rate = 500;
     for (int n = 0; n < 400; n++) begin
       if (n % 2 == 0) push(3'($urandom), 1, 1, 1 + n % (OSC1 ? 10 : 8) / 2);
@@ -1407,6 +1635,374 @@ module tb_hk_reg;
     wait_cycles(50);
   endtask
 
+  // Band B rows, CNT_CLAMP and IRQ bits 11 to 16, and their absence in TX4 and OSC1
+  task automatic push_b(input bit [2:0] t, input int delay, input bit err, input int reason);
+    push_b_delay_plan  = delay;
+    push_b_error_plan  = err;
+    push_b_reason_plan = reason;
+    apb(1, 12'h450, {29'($urandom), t});
+    if (last_error !== (TX4D ? err : 1'b1)) fail("band B push outcome");
+  endtask
+
+  task automatic band_quiet();
+    ev_rate = 0;
+    band_ev_rate = 0;
+    wait_cycles(3);
+  endtask
+
+  task automatic band_rw_write(input bit [11:0] a, input bit [31:0] d);
+    wr(a, d, !TX4D);
+    rd_expect(a, TX4D ? d : 32'h0);
+  endtask
+
+  task automatic test_band();
+    bit [31:0] d;
+    int seen_a, seen_b;
+    bit [11:0] band_rw[] = '{12'h428, 12'h440, 12'h444, 12'h448, 12'h44C};
+    bit [11:0] band_holes[] = '{
+        12'h400,
+        12'h404,
+        12'h408,
+        12'h410,
+        12'h424,
+        12'h42C,
+        12'h43C,
+        12'h454,
+        12'h47C,
+        12'h490,
+        12'h4A8,
+        12'h4FC,
+        12'h800,
+        12'hFFC
+    };
+
+    // Every address of the band B range, reset values first
+    rd_expect(12'h004, BUILD_WORD);
+    rd_expect(12'h0B4, 32'h0);
+    if (last_error !== (!TX4D && !OSC1)) fail("CNT_CLAMP address");
+    for (int a = 12'h400; a <= 12'h4FC; a += 4) begin
+      apb(0, a[11:0], 0);
+      if (last_error !== (reg_kind(a[11:0]) == K_NONE)) fail("band B range read");
+      if (last_rdata !== 32'h0) fail("band B reset value");
+    end
+    foreach (band_holes[i]) begin
+      apb(0, band_holes[i], 0);
+      if (!last_error) fail("read of a hole");
+      apb(1, band_holes[i], 32'h1);
+      if (!last_error) fail("write to a hole");
+    end
+    for (int a = 12'h400; a <= 12'h4FC; a += 4) if (a != 12'h450) apb(1, a[11:0], $urandom);
+    for (int a = 12'h500; a <= 12'hFFC; a += 4)
+      if ($urandom_range(0, 7) == 0) apb($urandom, a[11:0], $urandom);
+
+    // Read-write rows, refused strobes, read-only rows and the write-only push
+    foreach (band_rw[i]) begin
+      band_rw_write(band_rw[i], 32'hA5A5_0000 + i);
+      band_rw_write(band_rw[i], $urandom);
+      apb(1, band_rw[i], $urandom, 4'($urandom_range(0, 14)));
+      if (!last_error) fail("band B write with partial strobes");
+    end
+    wr(12'h40C, 32'hFFFF_FFFF, 1);
+    for (int a = 12'h480; a <= 12'h4A4; a += 4) wr(a[11:0], 32'hFFFF_FFFF, 1);
+    wr(12'h0B4, 32'h1, 1);
+    apb(0, 12'h450, 0);
+    if (last_error !== !TX4D || last_rdata !== 32'h0) fail("CMD_B_PUSH read");
+
+    // STATUS_B carries band B's queue level only
+    for (int level = 0; level <= 32; level += 8) begin
+      @(negedge clk) seq_b_level = 6'(level);
+      rd_expect(12'h40C, TX4D ? level << 8 : 0);
+    end
+    rd(12'h00C, d);
+    if (d[13:8] !== seq_level) fail("STATUS level follows band B");
+
+    // NCO_PHASE0_B beside NCO_PHASE0
+    band_rw_write(12'h428, 32'hCAFE_0428);
+    wr(12'h028, 32'h1234_0028);
+    rd_expect(12'h428, TX4D ? 32'hCAFE_0428 : 32'h0);
+    rd_expect(12'h028, 32'h1234_0028);
+
+    // Pushes to both queues take the words of their own registers
+    wr(12'h440, 32'h0000_2000, !TX4D);
+    wr(12'h040, 32'h0000_1000);
+    wr(12'h444, 32'h0000_0003, !TX4D);
+    wr(12'h044, 32'h0000_0002);
+    wr(12'h448, 32'hB5B5_0002, !TX4D);
+    wr(12'h048, 32'hA5A5_0001);
+    wr(12'h44C, 32'h0001_4321, !TX4D);
+    wr(12'h04C, 32'h0001_1234);
+    wr(12'h008, 32'h4);
+    wr(12'h010, 32'hFFFF_FFFF);
+    seen_a = pushes_seen;
+    seen_b = pushes_b_seen;
+    push_b(3'd0, 1, 0, 0);
+    push(3'd1, 1, 0, 0);
+    push_b(3'd1, 2, 0, 0);
+    push_b(3'd2, 1, 1, 0);
+    push_b(3'd0, 1, 1, 1);
+    push_b(3'd1, 2, 1, 2);
+    push_b(3'd0, 1, 1, 3);
+    push_b(3'd1, 2, 1, 4);
+    push_b(3'd4, 2, 1, 0);
+    if (pushes_seen != seen_a + 1) fail("band A push count");
+    if (pushes_b_seen != seen_b + (TX4D ? 8 : 0)) fail("band B push count");
+    apb(1, 12'h450, 32'h1, 4'h7);
+    if (!last_error || pushes_b_seen != seen_b + (TX4D ? 8 : 0))
+      fail("band B push with partial strobes");
+    for (int a = 12'h480; a <= 12'h48C; a += 4) rd_expect(a[11:0], TX4D ? 32'd1 : 32'd0);
+    for (int a = 12'h080; a <= 12'h08C; a += 4) rd_expect(a[11:0], 32'd0);
+    rd_expect(12'h010, TX4D ? 32'h0000_0800 : 32'h0);
+    wr(12'h010, 32'h0000_0800);
+    rd_expect(12'h010, 32'h0);
+
+    // Band B and clamp counters run into saturation, then CLEAR_COUNTERS
+    band_quiet();
+    @(negedge clk);
+    for (int r = 0; r < 10; r++) band_cnt_poke_value[r] = (r == 4) ? 32'hFFFF_FF00 : 32'hFFFF_F000;
+    band_cnt_poke_value[0] = 32'hFFFF_FFFE;
+    band_cnt_poke_value[7] = 32'hFFFF_FFFD;
+    band_cnt_poke_value[9] = 32'hFFFF_FFFE;
+    if (TX4D) begin
+      for (int r = 0; r < 10; r++) if (r != 4) m_cnt_b[r] = band_cnt_poke_value[r];
+      m_cnt[HK_CNT_CLAMP] = band_cnt_poke_value[4];
+    end
+    ->band_cnt_poke;
+    force ing_b_late_inc = 8'hFF;
+    force ing_b_flush_inc = 8'hFF;
+    force seq_b_flush_inc = 6'h20;
+    force sum_clamp_inc = 8'd4;
+    wait_cycles(170);
+    release ing_b_late_inc;
+    release ing_b_flush_inc;
+    release seq_b_flush_inc;
+    release sum_clamp_inc;
+    repeat (3) begin
+      pulse(seq_b_rej_late);
+      pulse(ing_b_drop);
+      pulse(ing_b_underflow);
+    end
+    wait_cycles(2);
+    for (int a = 12'h494; a <= 12'h4A4; a += 4) rd_expect(a[11:0], TX4D ? 32'hFFFF_FFFF : 32'h0);
+    rd_expect(12'h480, TX4D ? 32'hFFFF_FFFF : 32'h0);
+    rd_expect(12'h0B4, TX4D ? 32'hFFFF_FFFF : 32'h0);
+    wr(12'h008, 32'h4);
+    for (int a = 12'h480; a <= 12'h4A4; a += 4) rd_expect(a[11:0], 32'h0);
+    rd_expect(12'h0B4, 32'h0);
+
+    // A counter event in the cycle of CLEAR_COUNTERS is lost, its IRQ bit is not
+    wr(12'h010, 32'hFFFF_FFFF);
+    @(negedge clk);
+    psel = 1;
+    penable = 0;
+    pwrite = 1;
+    paddr = 12'h008;
+    pwdata = 32'h4;
+    pstrb = 4'hF;
+    @(negedge clk) begin
+      penable = 1;
+      ing_b_drop = 1;
+      sum_clamp_inc = 8'd3;
+      seq_b_rej_full = 1;
+    end
+    @(negedge clk) begin
+      psel = 0;
+      penable = 0;
+    end
+    rd_expect(12'h49C, 32'h0);
+    rd_expect(12'h48C, 32'h0);
+    rd_expect(12'h0B4, 32'h0);
+    rd_expect(12'h010, TX4D ? 32'h0001_2800 : 32'h0);
+
+    // Each source of bits 11 to 16, then W1C one at a time
+    wr(12'h010, 32'hFFFF_FFFF);
+    wr(12'h014, 32'hFFFF_FFFF);
+    rd_expect(12'h014, {15'd0, IRQ_MASK});
+    pulse(seq_b_rej_spacing);
+    @(posedge clk) #2 seq_b_flush_inc = 6'd2;
+    pulse(ing_b_drop);
+    @(posedge clk) #2 ing_b_late_inc = 8'd7;
+    pulse(ing_b_underflow);
+    @(posedge clk) #2 sum_clamp_inc = 8'd1;
+    wait_cycles(3);
+    if (irq !== TX4D) fail("irq from the band B sources");
+    rd_expect(12'h010, TX4D ? 32'h0001_F800 : 32'h0);
+    @(posedge clk) #2 ing_b_flush_inc = 8'd9;
+    wait_cycles(2);
+    rd_expect(12'h010, TX4D ? 32'h0001_F800 : 32'h0);
+    for (int b = 11; b < 17; b++) begin
+      wr(12'h010, 32'h1 << b);
+      rd_expect(12'h010, TX4D ? 32'h0001_F800 & ~((32'h2 << b) - 32'h800) : 32'h0);
+    end
+    wait_cycles(2);
+    if (irq !== 1'b0) fail("irq after the band B bits cleared");
+
+    // A band B event and a write of one to its bit in one cycle leave it set
+    @(negedge clk);
+    psel = 1;
+    penable = 0;
+    pwrite = 1;
+    paddr = 12'h010;
+    pwdata = 32'h0001_F800;
+    pstrb = 4'hF;
+    @(negedge clk) begin
+      penable = 1;
+      ing_b_underflow = 1;
+      sum_clamp_inc = 8'd2;
+    end
+    @(negedge clk) begin
+      psel = 0;
+      penable = 0;
+    end
+    rd_expect(12'h010, TX4D ? 32'h0001_8000 : 32'h0);
+
+    // Enable mask of the new bits
+    wr(12'h014, 32'h0000_07FF);
+    wait_cycles(2);
+    if (irq !== 1'b0) fail("irq with the band B bits masked");
+    wr(12'h014, 32'h0001_0000);
+    wait_cycles(2);
+    if (irq !== TX4D) fail("irq with CLAMP enabled");
+    wr(12'h014, 32'h0000_0800);
+    wait_cycles(2);
+    if (irq !== 1'b0) fail("irq with only B_CMD_REJECT enabled");
+    wr(12'h014, 32'h0000_8000);
+    wait_cycles(2);
+    if (irq !== TX4D) fail("irq with B_UNDERFLOW enabled");
+    wr(12'h010, 32'hFFFF_FFFF);
+    wait_cycles(2);
+    if (irq !== 1'b0) fail("irq after clear");
+
+    // Random traffic over both bands with events
+    band_ev_rate = 40;
+    ev_rate = 20;
+    swap_auto = 1;
+    repeat (4000) begin
+      case ($urandom_range(
+          0, 11
+      ))
+        0: apb(1, 12'h008, $urandom & 32'h7);
+        1: apb(1, 12'h010, $urandom);
+        2: apb(1, 12'h014, $urandom);
+        3: push(3'($urandom), $urandom_range(1, 2), $urandom, $urandom_range(0, OSC1 ? 5 : 4));
+        4: push_b(3'($urandom), $urandom_range(1, 2), $urandom, $urandom_range(0, 4));
+        5:
+        apb(1, 12'h400 + 12'(4 * $urandom_range(0, 63)), $urandom, ($urandom_range(0, 9
+            ) == 0) ? 4'($urandom) : 4'hF);
+        6, 7: apb(0, 12'h400 + 12'(4 * $urandom_range(0, 63)), 0);
+        8: apb(0, 12'h080 + 12'(4 * $urandom_range(0, 15)), 0);
+        default: apb($urandom, 12'($urandom_range(0, 12'h4FF) & 12'hFFC), $urandom);
+      endcase
+    end
+    swap_auto = 0;
+    band_quiet();
+    wait_cycles(50);
+  endtask
+
+  // Second center words and band bits of the banks, unmapped and unstored in OSC1
+  task automatic test_dual();
+    bit [31:0] d;
+    bit [11:0] kc_holes[] = '{12'h188, 12'h18C, 12'h1BC, 12'h1C8, 12'h1E0, 12'h1FC};
+
+    // Bank 0 is active after reset, so only bank 1 takes writes
+    wr(12'h180, 32'h0012_3456, 1);
+    wr(12'h184, 32'h0012_3456, 1);
+    wr(12'h1C0, 32'hFFAB_CDEF, OSC1);
+    wr(12'h1C4, 32'h1234_5678, OSC1);
+    rd_expect(12'h1C0, OSC1 ? 32'h0 : 32'h00AB_CDEF);
+    if (last_error !== OSC1) fail("KC2 read");
+    rd_expect(12'h1C4, OSC1 ? 32'h0 : 32'h0034_5678);
+    rd_expect(12'h180, 32'h0);
+    if (last_error !== OSC1) fail("KC2 read of the active bank");
+    foreach (kc_holes[i]) begin
+      apb(0, kc_holes[i], 0);
+      if (!last_error) fail("read of a bank hole");
+      apb(1, kc_holes[i], 32'h1);
+      if (!last_error) fail("write to a bank hole");
+    end
+
+    // Bit 24 of D words is the band bit, a 24-bit write clears it
+    for (int i = 0; i < 4; i++) begin
+      wr(12'h14C + 12'(4 * i), 32'hFF00_0011 + i);
+      rd_expect(12'h14C + 12'(4 * i), (OSC1 ? 32'h0000_0011 : 32'h0100_0011) + i);
+    end
+    wr(12'h150, 32'h0000_0022);
+    rd_expect(12'h150, 32'h0000_0022);
+    wr(12'h15C, 32'h0100_0003);
+    rd_expect(12'h15C, 32'h0000_0003);
+    wr(12'h16C, 32'h0100_0004);
+    rd_expect(12'h16C, 32'h0000_0004);
+    wr(12'h144, 32'h0100_0005);
+    rd_expect(12'h144, 32'h0000_0005);
+
+    // A write of KC2, KC3 or a band bit clears READY
+    for (int round = 0; round < 4; round++) begin
+      prep_and_wait();
+      rd(12'h00C, d);
+      if (!d[2]) fail("READY after preparation");
+      case (round)
+        0: wr(12'h1C0, 32'h0000_0101, OSC1);
+        1: wr(12'h1C4, 32'h0000_0202, OSC1);
+        2: wr(12'h154, 32'h0100_0000);
+        default: wr(12'h154, 32'h0000_0000);
+      endcase
+      rd(12'h00C, d);
+      if (d[2] !== (OSC1 && round < 2)) fail("READY after a second center or band write");
+    end
+
+    // Locked while preparing and while a swap is pending
+    lf_auto = 0;
+    wr(12'h008, 32'h2);
+    wr(12'h1C0, 32'h1, 1);
+    wr(12'h14C, 32'h0100_0000, 1);
+    @(negedge clk) lf_prep_busy = 1;
+    wr(12'h1C4, 32'h1, 1);
+    wr(12'h150, 32'h0100_0000, 1);
+    @(negedge clk) begin
+      lf_prep_busy = 0;
+      lf_prep_done = 1;
+    end
+    @(negedge clk) lf_prep_done = 0;
+    @(negedge clk) seq_swap_pending = 1;
+    wr(12'h1C0, 32'h7, 1);
+    wr(12'h158, 32'h0100_0000, 1);
+    @(negedge clk) seq_swap_pending = 0;
+    lf_auto = 1;
+    rd_expect(12'h1C0, OSC1 ? 32'h0 : 32'h0000_0101);
+    rd_expect(12'h1C4, OSC1 ? 32'h0 : 32'h0000_0202);
+
+    // After a swap bank 0 takes the writes and feeds preparation
+    swap_now();
+    wr(12'h1C0, 32'h5, 1);
+    wr(12'h180, 32'h000A_0B0C, OSC1);
+    wr(12'h184, 32'h0F0D_0E0F, OSC1);
+    wr(12'h118, 32'h0100_0042);
+    rd_expect(12'h180, OSC1 ? 32'h0 : 32'h000A_0B0C);
+    rd_expect(12'h184, OSC1 ? 32'h0 : 32'h000D_0E0F);
+    rd_expect(12'h118, OSC1 ? 32'h0000_0042 : 32'h0100_0042);
+    swap_now();
+
+    // Random traffic on both word groups with swaps and preparations
+    swap_auto = 1;
+    lf_error_rate = 20;
+    ev_rate = 20;
+    repeat (2000) begin
+      case ($urandom_range(
+          0, 6
+      ))
+        0: apb(1, 12'h008, {29'd0, 1'b1, 1'b0, 1'($urandom)});
+        1: apb(1, 12'h100 + 4 * $urandom_range(0, 31), $urandom);
+        2: apb(1, 12'h180 + 4 * $urandom_range(0, 31), $urandom);
+        3: apb(0, 12'h100 + 4 * $urandom_range(0, 31), 0);
+        4: apb(0, 12'h180 + 4 * $urandom_range(0, 31), 0);
+        default: apb(0, 12'h00C, 0);
+      endcase
+    end
+    swap_auto = 0;
+    ev_rate = 0;
+    lf_error_rate = 0;
+    wait_cycles(50);
+  endtask
+
   // Test selection
   initial begin
     int seed;
@@ -1432,6 +2028,8 @@ module tb_hk_reg;
       "reset": test_reset();
       "random": test_random();
       "osc": test_osc();
+      "band": test_band();
+      "dual": test_dual();
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(5);

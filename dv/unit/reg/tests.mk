@@ -1,5 +1,5 @@
-# hk_reg unit tests, TX4 and OSC1 builds
-REG_SRC := rtl/hk_copy_reg.v rtl/hk_reg.v rtl/hk_reg_cnt.v rtl/hk_reg_bank.v \
+# hk_reg unit tests, TX4, OSC1 and TX4D builds
+REG_SRC := rtl/hk_copy_reg.v rtl/hk_reg.v rtl/hk_reg_cnt.v rtl/hk_reg_bank.v rtl/hk_reg_band.v \
            dv/checkers/hk_reg_sva.sv dv/checkers/hk_reg_bind.sv dv/unit/reg/tb_hk_reg.sv
 
 define REG_TEST
@@ -17,6 +17,8 @@ $(eval $(call REG_TEST,bank,15))
 $(eval $(call REG_TEST,push,16))
 $(eval $(call REG_TEST,reset,17))
 $(eval $(call REG_TEST,random,18))
+$(eval $(call REG_TEST,band,19))
+$(eval $(call REG_TEST,dual,20))
 
 define REG_OSC1_TEST
 TESTS += reg_osc1_$(1)
@@ -35,6 +37,27 @@ $(eval $(call REG_OSC1_TEST,push,66))
 $(eval $(call REG_OSC1_TEST,reset,67))
 $(eval $(call REG_OSC1_TEST,random,68))
 $(eval $(call REG_OSC1_TEST,osc,69))
+$(eval $(call REG_OSC1_TEST,band,70))
+$(eval $(call REG_OSC1_TEST,dual,71))
+
+define REG_TX4D_TEST
+TESTS += reg_tx4d_$(1)
+reg_tx4d_$(1)_TOP    := tb_hk_reg
+reg_tx4d_$(1)_SRC    := $$(REG_SRC)
+reg_tx4d_$(1)_ARGS   := +test=$(1) +seed=$(2)
+reg_tx4d_$(1)_VFLAGS := -GBUILD_TYPE=2
+endef
+
+$(eval $(call REG_TX4D_TEST,access,81))
+$(eval $(call REG_TX4D_TEST,refused,82))
+$(eval $(call REG_TX4D_TEST,irq,83))
+$(eval $(call REG_TX4D_TEST,counters,84))
+$(eval $(call REG_TX4D_TEST,bank,85))
+$(eval $(call REG_TX4D_TEST,push,86))
+$(eval $(call REG_TX4D_TEST,reset,87))
+$(eval $(call REG_TX4D_TEST,random,88))
+$(eval $(call REG_TX4D_TEST,band,89))
+$(eval $(call REG_TX4D_TEST,dual,90))
 
 # Smoke test of the whole OSC1 top, with every bound checker
 OSC1_SMOKE_RTL := $(shell test -f $(OSC1_F) && sed -e 's://.*::' -e 's:#.*::' $(OSC1_F) | grep .)
