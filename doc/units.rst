@@ -191,6 +191,87 @@ write of one to ``OBSc_CTRL.START``, combinational), ``reg_obs_ftw``
 A read holds ``pready`` low in its first access cycle and registers
 ``prdata`` and ``pslverr`` at the end of it.
 
+The parameter ``BUILD_TYPE`` (``HK_BUILD_TX4``, ``HK_BUILD_OSC1`` or
+``HK_BUILD_TX4D``) sets ``BUILD`` and the map. The two banks sit in
+``hk_reg_bank``. In TX4 and TX4D each bank also stores ``KC2``, ``KC3`` and
+the band bit of every ``D`` word, and the bank drives them to preparation
+beside ``reg_prep_kc`` and ``reg_prep_d``. OSC1 stores neither, so both
+outputs are zero there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 14 54
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``reg_prep_kc_b``
+     - out
+     - 2 x CSD_W
+     - ``{KC3, KC2}`` of the inactive bank, ``KC2`` in the low word
+   * - ``reg_prep_band``
+     - out
+     - RES
+     - band bit of resonator i+1 in bit i (bit 24 of ``D``\ i)
+
+In TX4D the band B rows are decoded by ``hk_reg_band``, which holds their
+registers, the band B push handshake and the nine band B counters in its own
+``hk_reg_cnt``. ``hk_reg`` folds its select, read data, push answer and
+interrupt bits into the one APB response, so the band B rows behave exactly
+like the band A rows. ``CNT_CLAMP`` is the fourteenth counter of the main
+``hk_reg_cnt``. In TX4 and OSC1 the inputs below are ignored and the
+``reg_b_*`` outputs are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 14 54
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``seq_b_push_done``, ``seq_b_push_error``
+     - in
+     - 1 each
+     - answer of band B's ``hk_seq`` to a push, as ``seq_push_*``
+   * - ``seq_b_rej_late``, ``seq_b_rej_order``, ``seq_b_rej_spacing``, ``seq_b_rej_full``
+     - in
+     - 1 each
+     - refusal reasons, counted at 0x480 to 0x48C and raising ``IRQ.B_CMD_REJECT``
+   * - ``seq_b_level``
+     - in
+     - QLEVEL_W
+     - band B queue level, read in ``STATUS_B``
+   * - ``seq_b_flush_inc``
+     - in
+     - QLEVEL_W
+     - band B commands dropped by a sync load this cycle
+   * - ``ing_b_late_inc``, ``ing_b_flush_inc``
+     - in
+     - EV_INC_W each
+     - band B late and flushed samples this cycle
+   * - ``ing_b_underflow``, ``ing_b_drop``
+     - in
+     - 1 each
+     - band B underflow and dropped burst pulses
+   * - ``sum_clamp_inc``
+     - in
+     - EV_INC_W
+     - clamped samples of the block, registered in ``hk_sum``
+   * - ``reg_b_cmd_push``
+     - out
+     - 1
+     - high in the first access cycle of a full-strobe ``CMD_B_PUSH`` write, ``pready`` waits for ``seq_b_push_done``
+   * - ``reg_b_cmd_type``, ``reg_b_cmd_time``, ``reg_b_cmd_arg0``, ``reg_b_cmd_arg1``
+     - out
+     - 3, 64, 32, 32
+     - the band B command, held during the push
+   * - ``reg_b_nco_phase0``
+     - out
+     - 32
+     - ``NCO_PHASE0_B``
+
 hk_ing
 ------
 

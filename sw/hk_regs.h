@@ -1,4 +1,4 @@
-/* Hakodate-DSM register map of the TX4 and OSC1 builds */
+/* Hakodate-DSM register map of the TX4, OSC1 and TX4D builds */
 #ifndef HK_REGS_H
 #define HK_REGS_H
 
@@ -42,6 +42,7 @@
 #define HK_CNT_SYNC_UNARMED   0x0ACu
 #define HK_CNT_SYNC_LOAD      0x0B0u
 #define HK_CNT_OSC_SLOT       0x0B4u  /* OSC1 only */
+#define HK_CNT_CLAMP          0x0B4u  /* TX4D only */
 
 /* Coefficient banks, b is 0 or 1 and i is 0 to 3 */
 #define HK_BANK_BASE(b)       (0x100u + 0x40u * (uint32_t)(b))
@@ -51,6 +52,31 @@
 #define HK_BANK_D(b, i)       (HK_BANK_BASE(b) + 0x0Cu + 4u * (uint32_t)(i))
 #define HK_BANK_A(b, i)       (HK_BANK_BASE(b) + 0x1Cu + 4u * (uint32_t)(i))
 #define HK_BANK_B(b, i)       (HK_BANK_BASE(b) + 0x2Cu + 4u * (uint32_t)(i))
+
+/* Second center words of bank b, TX4 and TX4D (PSLVERR in OSC1) */
+#define HK_BANK_KC_B_BASE(b)  (0x180u + 0x40u * (uint32_t)(b))
+#define HK_BANK_KC2(b)        (HK_BANK_KC_B_BASE(b) + 0x00u)
+#define HK_BANK_KC3(b)        (HK_BANK_KC_B_BASE(b) + 0x04u)
+
+/* TX4D band B rows, 0x400 above the band A rows they mirror. Every other
+ * address from 0x400 to 0xFFC completes with PSLVERR, also in TX4 and OSC1 */
+#define HK_BAND_B_OFFSET      0x400u
+#define HK_STATUS_B           0x40Cu  /* QUEUE_LEVEL field as in STATUS */
+#define HK_NCO_PHASE0_B       0x428u
+#define HK_CMD_B_TIME_LO      0x440u
+#define HK_CMD_B_TIME_HI      0x444u
+#define HK_CMD_B_ARG0         0x448u
+#define HK_CMD_B_ARG1         0x44Cu
+#define HK_CMD_B_PUSH         0x450u  /* HK_CMD_RETUNE or HK_CMD_GAIN */
+#define HK_CNT_B_CMD_LATE     0x480u
+#define HK_CNT_B_CMD_ORDER    0x484u
+#define HK_CNT_B_CMD_SPACING  0x488u
+#define HK_CNT_B_CMD_FULL     0x48Cu
+#define HK_CNT_B_CMD_FLUSH    0x494u
+#define HK_CNT_B_ING_FLUSH    0x498u
+#define HK_CNT_B_BURST_DROP   0x49Cu
+#define HK_CNT_B_LATE         0x4A0u
+#define HK_CNT_B_UNDERFLOW    0x4A4u
 
 /* Observation channels, c is 0 or 1 */
 #define HK_OBS_BASE(c)        (0x200u + 0x40u * (uint32_t)(c))
@@ -77,6 +103,7 @@
 #define HK_ID_VALUE           0x484B4453u
 #define HK_BUILD_VALUE        0x01000004u
 #define HK_BUILD_OSC1_VALUE   0x01000101u
+#define HK_BUILD_TX4D_VALUE   0x01000204u
 #define HK_OSC_SLOTS_RESET    0x00000001u
 #define HK_DITHER_SEED_RESET  0x00000001u
 #define HK_MUTE_PATTERN_RESET 0x00000005u
@@ -94,6 +121,7 @@
 #define HK_BUILD_MAJOR_MASK    0xFF000000u
 #define HK_BUILD_TYPE_TX4      0u
 #define HK_BUILD_TYPE_OSC1     1u
+#define HK_BUILD_TYPE_TX4D     2u
 
 /* Release of this block, as in BUILD */
 #define HK_RELEASE_MAJOR       1u
@@ -142,6 +170,15 @@
 #define HK_IRQ_PREP_DONE    (1u << 9)
 #define HK_IRQ_OBS_DONE     (1u << 10)
 #define HK_IRQ_ALL          0x000007FFu
+
+/* TX4D adds band B and the clamp, these bits read zero in TX4 and OSC1 */
+#define HK_IRQ_B_CMD_REJECT (1u << 11)
+#define HK_IRQ_B_SYNC_FLUSH (1u << 12)
+#define HK_IRQ_B_BURST_DROP (1u << 13)
+#define HK_IRQ_B_LATE       (1u << 14)
+#define HK_IRQ_B_UNDERFLOW  (1u << 15)
+#define HK_IRQ_CLAMP        (1u << 16)
+#define HK_IRQ_ALL_TX4D     0x0001FFFFu
 
 /* Setting fields */
 #define HK_SYNC_LOAD_LO_ALIGN_MASK 0x0000000Fu
@@ -207,8 +244,12 @@
   ((((uint32_t)(slot) << HK_OSC_ARG_SLOT_SHIFT) & HK_OSC_ARG_SLOT_MASK) | \
    ((start) ? HK_OSC_START : 0u))
 
-/* Bank word fields */
+/* Bank word fields. D words carry the band bit of their resonator in TX4 and
+ * TX4D, so a 24-bit D write selects the first center */
 #define HK_CSD_MASK             0x00FFFFFFu
+#define HK_BANK_D_BAND          (1u << 24)
+#define HK_BANK_D_WORD(word, band) \
+  (((uint32_t)(word) & HK_CSD_MASK) | ((band) ? HK_BANK_D_BAND : 0u))
 #define HK_CFG_ORDER_SHIFT      0u
 #define HK_CFG_ORDER_MASK       0x00000003u
 #define HK_CFG_SIGMA_SHIFT(i)   (8u + 4u * (uint32_t)(i))
