@@ -13,7 +13,7 @@ module hk_reg_cnt (
   `include "hk_reg_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // TX4 has 13 counters, OSC1 adds CNT_OSC_SLOT
+  // 13 in TX4, 14 in OSC1 and TX4D, 9 for the band B rows of TX4D
   parameter integer COUNTERS = HK_CNT_NUM;
 
   input wire clk;
