@@ -1,7 +1,8 @@
 // Command sequencer checker binding
 bind hk_seq hk_seq_sva #(
-    .LANES (LANES),
+    .LANES(LANES),
     .LANE_W(LANE_W),
     .QDEPTH(SEQ_QDEPTH),
-    .TIME_W(SEQ_TIME_W)
+    .TIME_W(SEQ_TIME_W),
+    .SEQ_TYPES(SEQ_TYPES)
 ) u_sva (.*);

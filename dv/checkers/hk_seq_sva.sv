@@ -1,9 +1,10 @@
 // Command sequencer checker
 module hk_seq_sva #(
-    parameter int LANES  = 4,
+    parameter int LANES = 4,
     parameter int LANE_W = 2,
     parameter int QDEPTH = 32,
-    parameter int TIME_W = 64
+    parameter int TIME_W = 64,
+    parameter logic [4:0] SEQ_TYPES = 5'b11111
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,17 +36,27 @@ module hk_seq_sva #(
     input logic [LANE_W-1:0] seq_rt_lane_next,
     input logic seq_gain_valid_next,
     input logic [LANE_W-1:0] seq_gain_lane_next,
+    input logic [31:0] seq_rt_ftw,
+    input logic [15:0] seq_rt_pword,
+    input logic seq_rt_preset,
+    input logic [15:0] seq_gain_value,
     input logic seq_swap_valid,
     input logic [LANE_W-1:0] seq_swap_lane,
     input logic seq_dith_valid,
     input logic [LANE_W-1:0] seq_dith_lane,
+    input logic seq_dith_enable,
+    input logic [3:0] seq_dith_level,
     input logic seq_mute_valid,
     input logic [LANE_W-1:0] seq_mute_lane,
+    input logic seq_mute_on,
     input logic push_accept,
     input logic push_slow_q,
     input logic swap_check_q,
     input logic seq_wr_valid_s1,
-    input logic [TIME_W-1:0] queue_time[0:QDEPTH-1]
+    input logic [2:0] seq_wr_type_s1,
+    input logic [TIME_W-1:0] queue_time[0:QDEPTH-1],
+    input logic [2:0] queue_type[0:QDEPTH-1],
+    input logic [4:0] stage_valid
 );
 
   `include "hk_defs.vh"
@@ -53,6 +64,9 @@ module hk_seq_sva #(
   localparam int TYPES = 5;
   localparam int WAIT_SWAP = HK_CMD_SWAP;
   localparam int POST_SWAP = TYPES;
+
+  // Taken types over every 3-bit code
+  localparam logic [7:0] TAKEN = 8'(SEQ_TYPES);
 
   // Tap depth of each list, the last list holds swaps between their tap and the lane port
   function automatic int depth_of(int list);
@@ -142,12 +156,13 @@ module hk_seq_sva #(
   logic [1:0] recent_load;
   logic slow_q;
   logic [4:0] slow_expect;
+  logic slow_untaken;
   logic decided_q;
   logic [4:0] decided_expect;
+  logic decided_untaken;
 
   function automatic logic [4:0] outcome_now();
-    if (reg_cmd_type > 3'(HK_CMD_DITHER) ||
-        (reg_cmd_type == 3'(HK_CMD_DITHER) && reg_cmd_arg0[7:4] > 4'd11))
+    if (!TAKEN[reg_cmd_type] || (reg_cmd_type == 3'(HK_CMD_DITHER) && reg_cmd_arg0[7:4] > 4'd11))
       return 5'b00001;
     if (time_before(reg_cmd_time, time_out + TIME_W'(HK_MIN_LEAD))) return 5'b00011;
     if (ref_last_valid && time_before(reg_cmd_time, ref_last_time)) return 5'b00101;
@@ -164,12 +179,14 @@ module hk_seq_sva #(
       ref_last_valid <= 1'b0;
       ref_kind_valid <= '0;
       ref_queue.delete();
-      ref_level      <= 0;
-      recent_load    <= 2'b11;
-      slow_q         <= 1'b0;
-      slow_expect    <= 5'b00000;
-      decided_q      <= 1'b0;
-      decided_expect <= 5'b00000;
+      ref_level       <= 0;
+      recent_load     <= 2'b11;
+      slow_q          <= 1'b0;
+      slow_expect     <= 5'b00000;
+      slow_untaken    <= 1'b0;
+      decided_q       <= 1'b0;
+      decided_expect  <= 5'b00000;
+      decided_untaken <= 1'b0;
     end else begin
       logic [4:0] expect_now;
       logic decide;
@@ -192,12 +209,14 @@ module hk_seq_sva #(
           ref_queue.push_back(reg_cmd_time);
         end
       end
-      ref_level      <= ref_queue.size();
-      recent_load    <= {recent_load[0], time_restart};
-      slow_q         <= reg_cmd_push && recent_load != 2'b00;
-      slow_expect    <= expect_now;
-      decided_q      <= decide;
-      decided_expect <= decide_expect;
+      ref_level       <= ref_queue.size();
+      recent_load     <= {recent_load[0], time_restart};
+      slow_q          <= reg_cmd_push && recent_load != 2'b00;
+      slow_expect     <= expect_now;
+      slow_untaken    <= !TAKEN[reg_cmd_type];
+      decided_q       <= decide;
+      decided_expect  <= decide_expect;
+      decided_untaken <= slow_q ? slow_untaken : !TAKEN[reg_cmd_type];
     end
   end
 
@@ -312,6 +331,52 @@ module hk_seq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) time_restart |->
       !(seq_rt_valid || seq_gain_valid || seq_swap_valid || seq_mute_valid || seq_dith_valid));
 
+  // A type the queue does not take is refused and never staged, and its
+  // outputs stay at zero
+  logic untaken_quiet;
+
+  always_comb begin
+    untaken_quiet = 1'b1;
+    if (!SEQ_TYPES[HK_CMD_RETUNE]) begin
+      untaken_quiet &= !seq_rt_valid && !seq_rt_valid_next && seq_rt_lane == '0 &&
+          seq_rt_ftw == '0 && seq_rt_pword == '0 && !seq_rt_preset;
+    end
+    if (!SEQ_TYPES[HK_CMD_GAIN]) begin
+      untaken_quiet &= !seq_gain_valid && !seq_gain_valid_next && seq_gain_lane == '0 &&
+          seq_gain_value == '0;
+    end
+    if (!SEQ_TYPES[HK_CMD_SWAP]) begin
+      untaken_quiet &= !seq_swap_valid && !seq_swap_reject && !seq_swap_done &&
+          !seq_swap_pending && seq_swap_lane == '0;
+    end
+    if (!SEQ_TYPES[HK_CMD_MUTE])
+      untaken_quiet &= !seq_mute_valid && seq_mute_lane == '0 && !seq_mute_on;
+    if (!SEQ_TYPES[HK_CMD_DITHER]) begin
+      untaken_quiet &= !seq_dith_valid && seq_dith_lane == '0 && !seq_dith_enable &&
+          seq_dith_level == '0;
+    end
+  end
+
+  a_untaken_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_push_done && decided_untaken |->
+      seq_push_error && !(seq_rej_late || seq_rej_order || seq_rej_spacing || seq_rej_full));
+  a_untaken_never_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stage_valid & ~SEQ_TYPES) == '0 && (!seq_wr_valid_s1 || TAKEN[seq_wr_type_s1]));
+  a_untaken_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) untaken_quiet);
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        if (entry < int'(seq_level))
+          a_untaken_not_queued :
+          assert (TAKEN[queue_type[entry]])
+          else $error("queue entry %0d holds type %0d", entry, queue_type[entry]);
+      end
+    end
+  end
+
   // Early taps, as hk_nco registers them
   a_rt_early :
   assert property (@(posedge clk) disable iff (!rst_n) seq_rt_valid == ($past(
@@ -352,6 +417,11 @@ module hk_seq_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) time_restart && owed_count > int'(seq_level));
   c_sync_swap_pending :
   cover property (@(posedge clk) disable iff (!rst_n) time_restart && seq_swap_pending);
+  if (SEQ_TYPES != 5'b11111) begin : g_untaken_covers
+    c_untaken_refused :
+    cover property (@(posedge clk) disable iff (!rst_n) seq_push_done && decided_untaken &&
+        reg_cmd_type <= 3'(HK_CMD_DITHER));
+  end
 
   if (LANES > 1) begin : g_lane_covers
     c_retune_last_lane :

@@ -17,7 +17,9 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TASKS = [
     ("seq", "hk_seq.sby", "prove_lanes4"),
     ("seq", "hk_seq.sby", "prove_lanes1"),
+    ("seq", "hk_seq.sby", "prove_band_b"),
     ("seq", "hk_seq.sby", "cover_lanes4"),
+    ("seq", "hk_seq.sby", "cover_band_b"),
     ("stab", "hk_stab.sby", "prove_lanes1"),
     ("stab", "hk_stab.sby", "prove_lanes4"),
     ("stab", "hk_stab.sby", "cover_lanes1"),

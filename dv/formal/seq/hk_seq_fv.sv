@@ -3,9 +3,10 @@
 `include "hk_seq_defs.vh"
 
 module hk_seq_fv #(
-    parameter int LANES  = 4,
+    parameter int LANES = 4,
     parameter int QDEPTH = 4,
-    parameter int TIME_W = 10
+    parameter int TIME_W = 10,
+    parameter logic [HK_CMD_CODES-1:0] SEQ_TYPES = HK_CMD_TYPES_ALL
 ) (
     input logic clk,
     input logic restart_request,
@@ -29,6 +30,9 @@ module hk_seq_fv #(
   localparam int STAGE_LOW = LANES * (HK_D_CMD + 1);
   localparam int STAGE_HIGH = POP_LIMIT - LANES - 1;
   localparam int SWAP_LIST = TYPES;
+
+  // Taken types over every 3-bit code
+  localparam logic [7:0] TAKEN = 8'(SEQ_TYPES);
 
   // Signed distances with two bits to spare, so sums of a distance and a
   // small constant never wrap
@@ -158,7 +162,8 @@ module hk_seq_fv #(
   hk_seq #(
       .LANES(LANES),
       .SEQ_QDEPTH(QDEPTH),
-      .SEQ_TIME_W(TIME_W)
+      .SEQ_TIME_W(TIME_W),
+      .SEQ_TYPES(SEQ_TYPES)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -230,7 +235,9 @@ module hk_seq_fv #(
   logic [LEVEL_W-1:0] fifo_count;
 
   wire type_legal = reg_cmd_type < 3'(TYPES);
-  wire expect_bad = !type_legal || (reg_cmd_type == 3'(HK_CMD_DITHER) && reg_cmd_arg0[7:4] > 4'd11);
+  wire expect_untaken = !TAKEN[reg_cmd_type];
+  wire expect_bad = expect_untaken ||
+      (reg_cmd_type == 3'(HK_CMD_DITHER) && reg_cmd_arg0[7:4] > 4'd11);
   wire expect_late = time_before(reg_cmd_time, time_out + TIME_W'(HK_MIN_LEAD));
   wire expect_order = last_valid && time_before(reg_cmd_time, last_time);
   wire expect_spacing = type_legal && kind_valid[reg_cmd_type] && time_before(
@@ -254,8 +261,10 @@ module hk_seq_fv #(
   logic [1:0] recent_load;
   logic slow_q;
   logic [4:0] slow_expect_q;
+  logic slow_untaken_q;
   logic decided_q;
   logic [4:0] decided_expect_q;
+  logic decided_untaken_q;
 
   wire push_slow = reg_cmd_push && recent_load != 2'b00;
   wire decide = (reg_cmd_push && !push_slow) || slow_q;
@@ -265,17 +274,21 @@ module hk_seq_fv #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recent_load      <= 2'b11;
-      slow_q           <= 1'b0;
-      slow_expect_q    <= 5'b00000;
-      decided_q        <= 1'b0;
-      decided_expect_q <= 5'b00000;
+      recent_load       <= 2'b11;
+      slow_q            <= 1'b0;
+      slow_expect_q     <= 5'b00000;
+      slow_untaken_q    <= 1'b0;
+      decided_q         <= 1'b0;
+      decided_expect_q  <= 5'b00000;
+      decided_untaken_q <= 1'b0;
     end else begin
-      recent_load      <= {recent_load[0], time_restart};
-      slow_q           <= push_slow;
-      slow_expect_q    <= expect_now;
-      decided_q        <= decide;
-      decided_expect_q <= decide_expect;
+      recent_load       <= {recent_load[0], time_restart};
+      slow_q            <= push_slow;
+      slow_expect_q     <= expect_now;
+      slow_untaken_q    <= expect_untaken;
+      decided_q         <= decide;
+      decided_expect_q  <= decide_expect;
+      decided_untaken_q <= slow_q ? slow_untaken_q : expect_untaken;
     end
   end
 
@@ -467,6 +480,30 @@ module hk_seq_fv #(
       dut.stage_arg0[watch_type] == watch_arg0 &&
       dut.stage_arg1[watch_type] == watch_arg1[ARG1_W-1:0];
 
+  // Outputs of the types the queue does not take stay at zero
+  logic untaken_quiet;
+
+  always_comb begin
+    untaken_quiet = 1'b1;
+    if (!SEQ_TYPES[HK_CMD_RETUNE]) begin
+      untaken_quiet &= !seq_rt_valid && seq_rt_lane == '0 && seq_rt_ftw == '0 &&
+          seq_rt_pword == '0 && !seq_rt_preset;
+    end
+    if (!SEQ_TYPES[HK_CMD_GAIN]) begin
+      untaken_quiet &= !seq_gain_valid && seq_gain_lane == '0 && seq_gain_value == '0;
+    end
+    if (!SEQ_TYPES[HK_CMD_SWAP]) begin
+      untaken_quiet &= !seq_swap_valid && !seq_swap_reject && !seq_swap_done &&
+          !seq_swap_pending && seq_swap_lane == '0;
+    end
+    if (!SEQ_TYPES[HK_CMD_MUTE])
+      untaken_quiet &= !seq_mute_valid && seq_mute_lane == '0 && !seq_mute_on;
+    if (!SEQ_TYPES[HK_CMD_DITHER]) begin
+      untaken_quiet &= !seq_dith_valid && seq_dith_lane == '0 && !seq_dith_enable &&
+          seq_dith_level == '0;
+    end
+  end
+
   // Properties
   always_comb begin
     if (rst_n) begin
@@ -526,6 +563,15 @@ module hk_seq_fv #(
       end
       if (watch_check) a_watch_check : assert (dut.swap_check_q && seq_swap_reject == !reg_ready);
       if (watch_done) a_watch_done : assert (seq_swap_done);
+
+      // a type the queue does not take is refused and never staged
+      if (decided_q && decided_untaken_q) begin
+        a_untaken_refused :
+        assert (seq_push_error &&
+                !(seq_rej_late || seq_rej_order || seq_rej_spacing || seq_rej_full));
+      end
+      a_untaken_never_staged : assert ((dut.stage_valid & ~SEQ_TYPES) == '0);
+      a_untaken_quiet : assert (untaken_quiet);
     end
   end
 
@@ -562,7 +608,7 @@ module hk_seq_fv #(
       for (int entry = 0; entry < QDEPTH; entry++) begin
         if (LEVEL_W'(entry) < seq_level) begin
           assert (dut.queue_time[entry] == fifo_time[entry]);
-          assert (dut.queue_type[entry] < 3'(TYPES));
+          assert (dut.queue_type[entry] < 3'(TYPES) && TAKEN[dut.queue_type[entry]]);
           assert (kind_valid[dut.queue_type[entry]]);
           assert (spaced(kind_time[dut.queue_type[entry]], dut.queue_time[entry], 0));
           for (int later = entry + 1; later < QDEPTH; later++) begin
@@ -579,7 +625,7 @@ module hk_seq_fv #(
       end
       if (dut.seq_wr_valid_s1 && seq_level < LEVEL_W'(QDEPTH)) begin
         assert (dut.seq_wr_time_s1 == fifo_time[seq_level]);
-        assert (dut.seq_wr_type_s1 < 3'(TYPES));
+        assert (dut.seq_wr_type_s1 < 3'(TYPES) && TAKEN[dut.seq_wr_type_s1]);
         assert (kind_valid[dut.seq_wr_type_s1] && kind_time[dut.seq_wr_type_s1] == dut.seq_wr_time_s1);
         assert (ahead(dut.seq_wr_time_s1) >= ahead_t'(HK_MIN_LEAD - 2 * LANES));
         if (dut.stage_valid[dut.seq_wr_type_s1])
@@ -592,6 +638,12 @@ module hk_seq_fv #(
             assert (spaced(fifo_time[entry+1], fifo_time[entry], 0));
         end
       end
+
+      // nothing of a type the queue does not take is held or remembered
+      for (int kind = 0; kind < TYPES; kind++) begin
+        if (!SEQ_TYPES[kind]) assert (owed[kind] == '0 && !kind_valid[kind]);
+      end
+      if (!SEQ_TYPES[HK_CMD_SWAP]) assert (owed[SWAP_LIST] == '0);
 
       // staged commands wait for their command stage
       for (int kind = 0; kind < TYPES; kind++) begin
@@ -667,14 +719,17 @@ module hk_seq_fv #(
     if (rst_n) begin
       c_accept_wrapped : cover (keep && reg_cmd_time < time_out);
       c_applied_wrapped : cover (watch_tap && !time_restart && watch_time < watch_origin);
-      c_swap_done : cover (watch_done);
-      c_swap_reject : cover (watch_check && !reg_ready);
+      if (SEQ_TYPES[HK_CMD_SWAP]) begin
+        c_swap_done : cover (watch_done);
+        c_swap_reject : cover (watch_check && !reg_ready);
+      end
       c_late : cover (seq_rej_late);
       c_order : cover (seq_rej_order);
       c_spacing : cover (seq_rej_spacing);
       c_full : cover (seq_rej_full);
       c_flush : cover (seq_flush_inc >= LEVEL_W'(2));
       c_slow_accept : cover (slow_q && accept);
+      if (SEQ_TYPES != HK_CMD_TYPES_ALL) c_untaken_refused : cover (decided_q && decided_untaken_q);
     end
   end
 

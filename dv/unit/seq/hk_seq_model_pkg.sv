@@ -60,6 +60,7 @@ package hk_seq_model_pkg;
 
   class hk_seq_model;
     int lanes;
+    bit [TYPES-1:0] types;
     bit last_valid;
     longint unsigned last_time;
     bit next_valid[TYPES];
@@ -77,8 +78,10 @@ package hk_seq_model_pkg;
     int flush;
     int level;
 
-    function new(int lanes = 4);
+    // types holds one bit per command code the queue takes
+    function new(int lanes = 4, bit [TYPES-1:0] types = '1);
       this.lanes = lanes;
+      this.types = types;
       reset();
     endfunction
 
@@ -102,7 +105,7 @@ package hk_seq_model_pkg;
 
     function outcome_e check(int kind, longint unsigned cmd_time, bit [31:0] arg0,
                              longint unsigned t);
-      if (kind > DITHER || (kind == DITHER && arg0[7:4] > 11)) return INVALID;
+      if (kind > DITHER || !types[kind] || (kind == DITHER && arg0[7:4] > 11)) return INVALID;
       if (time_before(cmd_time, t + MIN_LEAD)) return LATE;
       if (last_valid && time_before(cmd_time, last_time)) return ORDER;
       if (next_valid[kind] && time_before(cmd_time, next_time[kind])) return TOO_CLOSE;

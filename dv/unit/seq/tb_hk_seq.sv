@@ -6,7 +6,13 @@ module tb_hk_seq;
   import hk_seq_model_pkg::*;
 
   parameter int LANES = 4;
+  // Band B's queue of TX4D, which takes retune and gain only
+  parameter int BAND_B = 0;
 
+  `include "hk_defs.vh"
+
+  localparam bit [HK_CMD_CODES-1:0] SEQ_TYPES = BAND_B ? HK_CMD_TYPES_BAND_B : HK_CMD_TYPES_ALL;
+  localparam int TAKEN_COUNT = $countones(SEQ_TYPES);
   localparam int MAX_CYCLES = 400000;
   localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
 
@@ -77,7 +83,8 @@ module tb_hk_seq;
   );
 
   hk_seq #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .SEQ_TYPES(SEQ_TYPES)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -128,7 +135,7 @@ module tb_hk_seq;
     else time_restart <= time_restart_early;
 
   hk_time_model tmodel = new(LANES);
-  hk_seq_model smodel = new(LANES);
+  hk_seq_model smodel = new(LANES, SEQ_TYPES);
   string test_name = "random";
   int seed = 1;
   int cycle = 0;
@@ -140,6 +147,7 @@ module tb_hk_seq;
   int rejects_seen = 0;
   int loads_seen = 0;
   int max_level = 0;
+  int last_lane_pairs = 0;
 
   function automatic void fail(string reason);
     $display("TEST FAILED: %s (cycle %0d, t_out %0d)", reason, cycle, time_out);
@@ -242,6 +250,9 @@ module tb_hk_seq;
       if (seq_swap_done !== smodel.swap_done) fail("seq_swap_done");
       if (seq_swap_reject !== smodel.swap_reject) fail("seq_swap_reject");
       if (seq_swap_reject) rejects_seen++;
+      if (seq_rt_valid && seq_gain_valid && seq_rt_lane == LANE_W'(LANES - 1) &&
+          seq_gain_lane == LANE_W'(LANES - 1))
+        last_lane_pairs++;
       if (int'(seq_flush_inc) != smodel.flush)
         fail($sformatf("seq_flush_inc %0d, expected %0d", seq_flush_inc, smodel.flush));
       flushed_seen += smodel.flush;
@@ -344,6 +355,17 @@ module tb_hk_seq;
     wait_cycles(4);
   endtask
 
+  // The index-th type the queue takes, counted round the taken types
+  function automatic int taken_kind(int index);
+    int seen = 0;
+    for (int kind = 0; kind < TYPES; kind++) begin
+      if (!SEQ_TYPES[kind]) continue;
+      if (seen == index % TAKEN_COUNT) return kind;
+      seen++;
+    end
+    return 0;
+  endfunction
+
   function automatic longint unsigned next_free(int kind, longint unsigned lead);
     longint unsigned free_time = tmodel.t + lead;
     if (smodel.last_valid && time_before(free_time, smodel.last_time)) free_time = smodel.last_time;
@@ -357,34 +379,41 @@ module tb_hk_seq;
     longint unsigned base;
     int step = 0;
     reg_ready = 1'b1;
-    for (int first = 0; first < TYPES; first++) begin
-      for (int second = 0; second < TYPES; second++) begin
-        if (first == second) continue;
-        // With one lane the queue drains four times slower
-        while (smodel.queue.size() > QDEPTH - 4) tick();
-        base = next_free(first, 200);
-        if (next_free(second, 200) > base) base = next_free(second, 200);
-        base = base + LANES - (base % LANES) + (step++ % LANES);
-        push_wait(first, base);
-        expect_outcome(ACCEPT, "pair first");
-        push_wait(second, base);
-        expect_outcome(ACCEPT, "pair second");
+    // With fewer types, more rounds put every ordered pair on every lane
+    repeat (TAKEN_COUNT == TYPES ? 1 : LANES) begin
+      for (int first = 0; first < TYPES; first++) begin
+        for (int second = 0; second < TYPES; second++) begin
+          if (first == second || !SEQ_TYPES[first] || !SEQ_TYPES[second]) continue;
+          // With one lane the queue drains four times slower
+          while (smodel.queue.size() > QDEPTH - 4) tick();
+          base = next_free(first, 200);
+          if (next_free(second, 200) > base) base = next_free(second, 200);
+          base = base + LANES - (base % LANES) + (step++ % LANES);
+          push_wait(first, base);
+          expect_outcome(ACCEPT, "pair first");
+          push_wait(second, base);
+          expect_outcome(ACCEPT, "pair second");
+        end
       end
     end
     wait_quiet();
     base = next_free(0, 300) + 2;
     for (int kind = 0; kind < TYPES; kind++) begin
+      if (!SEQ_TYPES[kind]) continue;
       push_wait(kind, base);
-      expect_outcome(ACCEPT, "five at one sample");
+      expect_outcome(ACCEPT, "every taken type at one sample");
     end
     wait_quiet();
+    if (BAND_B != 0 && LANES > 1 && last_lane_pairs == 0)
+      fail("no retune and gain on the last lane in one cycle");
   endtask
 
   // Spacing, order and lead at their limits
   task automatic run_limits();
     longint unsigned base;
     reg_ready = 1'b1;
-    for (int kind = 0; kind < TYPES; kind++) begin
+    for (int index = 0; index < TAKEN_COUNT; index++) begin
+      int kind = taken_kind(index);
       base = next_free(kind, 300);
       push_wait(kind, base);
       expect_outcome(ACCEPT, "spacing base");
@@ -394,15 +423,16 @@ module tb_hk_seq;
       expect_outcome(ACCEPT, "spacing 64");
       push_wait(kind, base + 64 + 65);
       expect_outcome(ACCEPT, "spacing 65");
-      push_wait((kind + 1) % TYPES, base + 64 + 64);
+      push_wait(taken_kind(index + 1), base + 64 + 64);
       expect_outcome(ORDER, "order by one");
-      push_wait((kind + 1) % TYPES, base + 64 + 65);
+      push_wait(taken_kind(index + 1), base + 64 + 65);
       expect_outcome(ACCEPT, "order equal");
       wait_quiet();
     end
 
     // Lead, measured from t_out of the push cycle
-    for (int kind = 0; kind < TYPES; kind++) begin
+    for (int index = 0; index < TAKEN_COUNT; index++) begin
+      int kind = taken_kind(index);
       while (!push_idle()) tick();
       push_now(kind, tmodel.t + LANES + 127, 0);
       expect_outcome(LATE, "late by one");
@@ -418,7 +448,7 @@ module tb_hk_seq;
       value[3:0] = 4'd0;
       sync_at(tmodel.t + 10 * LANES, value);
       wait_cycles(1 + round / 2);
-      push_now(round % TYPES, value + 64'(LANES * (round / 2)) + 127 + 64'(round % 2), 0);
+      push_now(taken_kind(round), value + 64'(LANES * (round / 2)) + 127 + 64'(round % 2), 0);
       expect_outcome(round % 2 ? ACCEPT : LATE, "lead limit right after a load");
       wait_quiet();
     end
@@ -431,6 +461,23 @@ module tb_hk_seq;
     while (!push_idle()) tick();
     push_now(DITHER, next_free(DITHER, 300), 32'h0000_00C1);
     expect_outcome(INVALID, "dither level 12");
+
+    // A type the queue does not take is refused with a time that would pass
+    // every check, and leaves the order and spacing state alone. A later
+    // push of each taken type at an earlier time is then accepted.
+    for (int kind = 0; kind < TYPES; kind++) begin
+      if (SEQ_TYPES[kind]) continue;
+      base = next_free(0, 300);
+      for (int index = 0; index < TAKEN_COUNT; index++) begin
+        if (next_free(taken_kind(index), 300) > base) base = next_free(taken_kind(index), 300);
+      end
+      push_wait(kind, base + 100);
+      expect_outcome(INVALID, "type not taken");
+      for (int index = 0; index < TAKEN_COUNT; index++) begin
+        push_wait(taken_kind(index), base + 64'(index));
+        expect_outcome(ACCEPT, "earlier push after a refused type");
+      end
+    end
     wait_quiet();
   endtask
 
@@ -438,31 +485,33 @@ module tb_hk_seq;
   task automatic run_full();
     longint unsigned base;
     longint unsigned head;
+    // Gap between pushes, so that commands of one type stay 64 samples apart
+    longint unsigned gap = 16 * ((64 + 3 + 16 * TAKEN_COUNT - 1) / (16 * TAKEN_COUNT));
     reg_ready = 1'b1;
     base = next_free(0, 2000);
     head = base;
     for (int index = 0; index < 32; index++) begin
-      push_wait(index % TYPES, base + 16 * index + (index % 4));
+      push_wait(taken_kind(index), base + gap * index + (index % 4));
       expect_outcome(ACCEPT, "filling the queue");
     end
     if (seq_level != 6'd32) fail("queue not at 32");
-    push_wait(0, base + 16 * 40);
+    push_wait(0, base + gap * 40);
     expect_outcome(FULL, "33rd push");
 
     // The head leaves in the first cycle with head < t_out + 22 LANES.
     while (!push_idle()) tick();
     while (!(tmodel.t + LANES + 22 * LANES > head)) tick();
     if (smodel.queue.size() != 32) fail("queue drained early");
-    push_now(1, base + 16 * 40, 0);
+    push_now(taken_kind(1), base + gap * 40, 0);
     expect_outcome(FULL, "push in the cycle the head leaves");
-    push_wait(1, base + 16 * 40);
+    push_wait(taken_kind(1), base + gap * 40);
     expect_outcome(ACCEPT, "push after the head left");
 
     // A push that is not full in a cycle the head leaves
     while (!push_idle() || smodel.queue.size() >= QDEPTH) tick();
     head = smodel.queue[0].t;
     while (!(tmodel.t + LANES + 22 * LANES > head)) tick();
-    push_now(2, base + 16 * 45, 0);
+    push_now(taken_kind(2), base + gap * 45, 0);
     expect_outcome(ACCEPT, "push while the head leaves");
     wait_quiet();
   endtask
@@ -498,6 +547,7 @@ module tb_hk_seq;
       when = when - when % LANES;
       reg_ready = $urandom_range(0, 1);
       for (int kind = 0; kind < TYPES; kind++) begin
+        if (!SEQ_TYPES[kind]) continue;
         push_wait(kind, when + 64'((kind > 3 ? 3 : kind) % LANES));
         expect_outcome(ACCEPT, "command before a sync");
       end
@@ -511,7 +561,7 @@ module tb_hk_seq;
       // the load, stale order and spacing state would refuse it.
       delay = $urandom_range(0, 3);
       wait_cycles(delay);
-      push_now($urandom_range(0, 4),
+      push_now(taken_kind($urandom_range(0, 4)),
                (delay == 0 ? tmodel.t + LANES : value + 64'(LANES * (delay - 1))) + 128 +
               64'($urandom_range(
                0, 3)), 0);
@@ -567,6 +617,9 @@ module tb_hk_seq;
         kind = $urandom_range(0, 4);
         arg0 = $urandom();
         arg0[7:4] = 4'($urandom_range(0, 11));
+        // two pushes in three of a taken type when the queue takes fewer
+        if (TAKEN_COUNT != TYPES && $urandom_range(0, 2) != 0)
+          kind = taken_kind($urandom_range(0, TAKEN_COUNT - 1));
         case ($urandom_range(
             0, 19
         ))
@@ -646,7 +699,7 @@ module tb_hk_seq;
       default:  fail({"unknown test ", test_name});
     endcase
     wait_cycles(10);
-    $display("LANES %0d", LANES);
+    $display("LANES %0d, types %b", LANES, SEQ_TYPES);
     $display("accepted %0d, invalid %0d, late %0d, order %0d, spacing %0d, full %0d",
              outcome_count[0], outcome_count[1], outcome_count[2], outcome_count[3],
              outcome_count[4], outcome_count[5]);

@@ -23,3 +23,16 @@ SEQ_P1_TESTS := seq_pairs_p1 seq_limits_p1 seq_full_p1 seq_swap_p1 seq_flush_p1 
                 seq_random_1_p1 seq_random_2_p1
 TESTS += $(SEQ_P1_TESTS)
 $(foreach test,$(SEQ_P1_TESTS),$(eval $(test)_TOP := tb_hk_seq)$(eval $(test)_SRC := $(SEQ_TB_SRC))$(eval $(test)_VFLAGS := -GLANES=1)$(eval $(test)_ARGS := $($(test:_p1=)_ARGS)))
+
+# Band B's queue of TX4D, retune and gain only
+SEQ_BAND_B_TESTS := seq_band_b_pairs seq_band_b_limits seq_band_b_full seq_band_b_flush seq_band_b_random_1 \
+                    seq_band_b_random_2
+TESTS += $(SEQ_BAND_B_TESTS)
+$(foreach test,$(SEQ_BAND_B_TESTS),$(eval $(test)_TOP := tb_hk_seq)$(eval $(test)_SRC := $(SEQ_TB_SRC))$(eval $(test)_VFLAGS := -GBAND_B=1))
+
+seq_band_b_pairs_ARGS    := +test=pairs +seed=21
+seq_band_b_limits_ARGS   := +test=limits +seed=22
+seq_band_b_full_ARGS     := +test=full +seed=23
+seq_band_b_flush_ARGS    := +test=flush +seed=25
+seq_band_b_random_1_ARGS := +test=random +seed=31
+seq_band_b_random_2_ARGS := +test=random +seed=32
