@@ -111,7 +111,10 @@ Command queue
 
 The harness ``hk_seq_fv`` places ``hk_seq`` with a queue of 4 entries and a
 10-bit time word (parameters ``SEQ_QDEPTH`` and ``SEQ_TIME_W``, whose defaults
-are 32 and 64), at four lanes as in TX4 and at one lane as in OSC1. With 10
+are 32 and 64), at four lanes as in TX4, at one lane as in OSC1, and at four
+lanes with ``SEQ_TYPES`` set to retune and gain as in band B's queue of TX4D
+(*Hakodate-DSM interface specification*, section "Commands" of the TX4D
+build). With 10
 bits the time word wraps every 256 cycles at four lanes and every 1,024 at
 one lane, so the proof meets states on both sides of the wrap, and the time
 order (*Hakodate-DSM interface specification*, section "Time order") is what
@@ -128,7 +131,9 @@ The harness keeps a reference written from the specification (sections
 of each type, a queue of the accepted times whose head leaves when
 ``T < t_out + 88`` (``T < t_out + 22`` at one lane), one per cycle, and per
 type the number of accepted commands still owed their tap. It decides every push in the order of the
-write-time checks against ``t_out`` of the push cycle. A push in the two
+write-time checks against ``t_out`` of the push cycle, and at band B's set a
+push of any type other than retune and gain fails the type check. Every type
+code from 0 to 7 is pushed. A push in the two
 cycles after a load is decided one cycle later, as ``hk_seq`` does it, but
 still on the state of its own cycle. A free input picks one accepted command
 to watch, with its time, type and arguments.
@@ -166,6 +171,11 @@ to watch, with its time, type and arguments.
    * - ``a_pending``
      - ``seq_swap_pending`` is high exactly while a swap is owed its tap or
        its completion.
+   * - ``a_untaken_refused``, ``a_untaken_never_staged``, ``a_untaken_quiet``
+     - A push of a type outside ``SEQ_TYPES`` is answered with
+       ``seq_push_error`` and no reason flag, no such type is ever staged,
+       and every output of such a type stays at zero. At the default all
+       three hold trivially, so they matter in the band B task.
 
 Because the watched command is any accepted one, every command that is not
 flushed or rejected at the command stage is applied on its own sample with
@@ -185,7 +195,9 @@ one command of each type is past the command stage, and its time follows
 from its countdown and lane. The watched command sits
 in exactly one place before its command stage and in the countdown of its
 type after it, and the owed counts equal the commands of each type that
-``hk_seq`` holds. Every helper is proved like the properties.
+``hk_seq`` holds. No queue entry, write stage, owed count or last accepted
+time belongs to a type outside ``SEQ_TYPES``. Every helper is proved like the
+properties.
 
 One band of command times is left out by an assumption. A time between 2^9
 and 2^9 + 127 samples after ``t_out`` (2^63 to 2^63 + 127 at 64 bits)
@@ -246,6 +258,14 @@ cycles.
      - smtbmc yices
      - 10 of 10 covers reached by step 35
      - 21 s (19 s CPU)
+   * - ``prove_band_b`` (queue)
+     - smtbmc bitwuzla
+     - proved unbounded (k-induction, 4 steps)
+     - 88 s (86 s CPU)
+   * - ``cover_band_b`` (queue)
+     - smtbmc yices
+     - 9 of 9 covers reached by step 24
+     - 10 s (8 s CPU)
 
 ABC PDR did not decide the detector proofs. We ran it on an earlier form of
 the four-lane task with the same eight assertions and stopped it after eight
@@ -262,7 +282,14 @@ Bitwuzla finishes. The covers show that the proof is not empty. Among them
 are a command accepted with a time numerically below ``t_out`` (its time
 wrapped), a watched command applied after the wrap of ``t_out``, a full
 queue, a swap rejected at the command stage and one reported done, and a
-load that flushes two or more commands.
+load that flushes two or more commands. The band B covers leave out the two
+swap covers, because that queue takes no swaps, and add a push of a type it
+refuses.
+
+The band B task fails on a copy of ``hk_seq`` whose type check ignores
+``SEQ_TYPES``. The induction step then fails ``a_push_outcome`` and
+``a_untaken_refused`` after 5 s, so ``make formal`` fails on it. The band B
+unit test ``seq_band_b_random_1`` stops on the same copy in its 56th cycle.
 
 We checked that the detector proofs can fail. A copy of ``hk_stab`` whose
 oscillator compare was changed from ``>`` to ``>=`` fails
@@ -285,7 +312,7 @@ Running the proofs
 
 ``make formal`` runs every task above through ``dv/scripts/formal.py``, two at
 a time and the longest first. Each task gets its own work folder under
-``$(BUILD)/formal`` (``build/formal/seq_prove`` and so on), so two runs with
+``$(BUILD)/formal`` (``build/formal/seq_prove_band_b`` and so on), so two runs with
 different build folders never share one. The script sets a memory limit of
 9 GB for Yosys and the solvers, and it fails when a tool is missing, when a
 task does not end with ``DONE (PASS, rc=0)`` (a failed, undecided or broken
@@ -296,7 +323,7 @@ example:
 
 ::
 
-    python3 dv/scripts/formal.py --build build seq:prove stab:cover_lanes1
+    python3 dv/scripts/formal.py --build build seq:prove_band_b stab:cover_lanes1
 
 CI runs ``make formal`` beside the other phases.
 
@@ -327,7 +354,11 @@ of owed commands per type, and ``a_rt_tap`` to ``a_swap_done`` with
 ``a_not_overdue`` state that every tap belongs to the first owed command of
 its type and lands on its sample, and that no owed command passes its
 sample. The arguments are compared in the unit tests' scoreboard, not in the
-checker. The helper invariants exist only in the formal harness.
+checker. ``a_untaken_refused``, ``a_untaken_never_staged`` and
+``a_untaken_quiet`` are concurrent properties of the checker as well, with
+``a_untaken_not_queued`` for every queue entry, and they run in the band B
+unit tests (``seq_band_b_*``). The helper invariants exist only in the formal
+harness.
 
 What is not covered
 -------------------
@@ -352,4 +383,7 @@ most five commands fall in any 64 samples, so the full depth rests on the
 simulation tests. The proof does not place ``hk_time``, whose timebase the
 harness replaces, nor the screen of ``hk_osc`` in front of the OSC1
 sequencer. It leaves out command times 2^(w-1) to 2^(w-1) + 127 samples
-after ``t_out`` for a w-bit time word, as described above.
+after ``t_out`` for a w-bit time word, as described above. The band B task proves one
+queue at band B's type set. That the two queues of TX4D never delay or
+refuse each other rests on their being two instances with their own state,
+and is left to the TX4D top-level tests.

@@ -170,6 +170,36 @@ hk_seq
      - 1, 2, 1
      - mute tap at D = 1
 
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - parameter
+     - default
+     - meaning
+   * - ``LANES``
+     - ``HK_LANES``
+     - samples per cycle (see Lane count)
+   * - ``SEQ_TYPES``
+     - ``HK_CMD_TYPES_ALL``
+     - command types the queue takes, bit n for code n
+   * - ``SEQ_QDEPTH``, ``SEQ_TIME_W``
+     - ``HK_QDEPTH``, ``HK_TIME_W``
+     - queue depth and time width, reduced only by the formal harness
+
+TX4 and OSC1 leave ``SEQ_TYPES`` at its default. In TX4D band B's queue is a
+second ``hk_seq`` with ``HK_CMD_TYPES_BAND_B``, which takes retune and gain.
+A push whose type bit is clear fails the type check like an unknown type, so
+``seq_push_error`` is set without a reason flag and nothing is counted. The
+staging register, the spacing state and the tap outputs of a type the queue
+does not take stay at zero, and the queue stores only the type bits that a
+taken code can set, so synthesis removes that logic. At band B's set the
+swap, mute and dither outputs, ``seq_swap_pending`` included, are constant
+zero and two of the three type bits of every queue entry are dropped. With
+the default, a Yosys equivalence check (``equiv_simple`` and
+``equiv_induct`` after ``proc`` and ``flatten``) shows the unit equal to the
+one before the parameter was added, output for output and flop for flop.
+
 hk_reg
 ------
 
