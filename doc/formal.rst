@@ -214,7 +214,8 @@ Results
 Run times are wall-clock on the shared build machine under heavy load, and
 an earlier run of the same detector tasks took up to 64 s. The queue tasks
 come from the last ``make formal``, two tasks at a time with a load average
-of about 12 on 8 cores, which took 4 minutes 9 seconds in all. The CPU time
+of 8 to 17 on 8 cores, which took 5 minutes 2 seconds in all for the nine
+tasks. The band B tasks add about 70 s of wall-clock time. The CPU time
 that sby reports is given as well, because the wall-clock time grows with
 the load. An earlier run of all seven tasks in a fresh clone without
 ``HOME``, at a load average of about 20 and before the last change to the
@@ -249,23 +250,23 @@ cycles.
    * - ``prove_lanes4`` (queue)
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 4 steps)
-     - 206 s (201 s CPU)
+     - 238 s (212 s CPU)
    * - ``prove_lanes1`` (queue)
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 4 steps)
-     - 240 s (235 s CPU)
+     - 239 s (213 s CPU)
    * - ``cover_lanes4`` (queue)
      - smtbmc yices
      - 10 of 10 covers reached by step 35
-     - 21 s (19 s CPU)
+     - 17 s (14 s CPU)
    * - ``prove_band_b`` (queue)
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 4 steps)
-     - 88 s (86 s CPU)
+     - 64 s (58 s CPU)
    * - ``cover_band_b`` (queue)
      - smtbmc yices
      - 9 of 9 covers reached by step 24
-     - 10 s (8 s CPU)
+     - 8 s (6 s CPU)
 
 ABC PDR did not decide the detector proofs. We ran it on an earlier form of
 the four-lane task with the same eight assertions and stopped it after eight
