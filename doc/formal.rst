@@ -215,7 +215,7 @@ Run times are wall-clock on the shared build machine under heavy load, and
 an earlier run of the same detector tasks took up to 64 s. The queue tasks
 come from the last ``make formal``, two tasks at a time with a load average
 of 8 to 17 on 8 cores, which took 5 minutes 2 seconds in all for the nine
-tasks. The band B tasks add about 70 s of wall-clock time. The CPU time
+tasks, of which the two band B tasks ran for 72 s. The CPU time
 that sby reports is given as well, because the wall-clock time grows with
 the load. An earlier run of all seven tasks in a fresh clone without
 ``HOME``, at a load average of about 20 and before the last change to the
