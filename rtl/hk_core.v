@@ -1,10 +1,10 @@
 // Hakodate-DSM core: the units of one build and their wiring, behind the pins of
-// hk_tx4, hk_tx4d or hk_osc1. hk_time, hk_reg, hk_seq, the loop, hk_out and
-// hk_obs are the same in every build. BUILD_TYPE picks what feeds the loop, either
-// the stream through hk_ing, hk_int and hk_nco on four lanes or the oscillators of
-// hk_osc on one lane. In OSC1 hk_osc also screens every push on its way from
-// hk_reg to hk_seq. With BANDS = 2 (TX4D) a second stream front end with its own
-// queue feeds band B, and hk_sum adds the two NCO outputs in front of the loop.
+// hk_tx4, hk_tx4d or hk_osc1. BUILD_TYPE picks what feeds the shared units
+// (hk_time, hk_reg, hk_seq, the loop, hk_out and hk_obs), either the stream
+// through hk_ing, hk_int and hk_nco on four lanes or the oscillators of hk_osc on
+// one lane. In OSC1 hk_osc also screens every push on its way from hk_reg to
+// hk_seq. With BANDS = 2 (TX4D) a second stream front end with its own queue
+// feeds band B, and hk_sum adds the two NCO outputs in front of the loop.
 module hk_core (
     clk,
     rst_n,
