@@ -218,6 +218,17 @@ def unit_files(unit):
     return sorted(paths)
 
 
+def added_lines(rel, since):
+    """Line numbers that the work tree adds to a file since a commit."""
+    proc = subprocess.run(["git", "diff", "-U0", since, "--", rel], cwd=ROOT,
+                          capture_output=True, text=True, check=True)
+    added = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", proc.stdout, re.MULTILINE):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        added.update(range(first, first + count))
+    return added
+
+
 def draw(args):
     table = ROOT / args.table
     rows = read_table(table) if table.exists() else []
@@ -227,8 +238,12 @@ def draw(args):
     for unit, test in units:
         for path in unit_files(unit):
             rel = str(path.relative_to(ROOT))
+            # With --since only the lines written after that commit are drawn
+            fresh = added_lines(rel, args.since) if args.since else None
             for number, text in candidate_lines(path):
                 if (rel, str(number)) in taken:
+                    continue
+                if fresh is not None and number not in fresh:
                     continue
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
                 pools[kind].append(f"{unit}\t{test}\t{rel}\t{number}")
@@ -261,9 +276,9 @@ def draw(args):
 
 
 # A mutated file is built by slang in every build whose file list names it. The
-# one-lane loop and engine sit in a generate branch that only hk_osc1 takes, so
-# a file in both lists must pass both builds.
-BUILDS = [("rtl/hk_tx4.f", "hk_tx4"), ("rtl/hk_osc1.f", "hk_osc1")]
+# one-lane loop and engine sit in a generate branch that only hk_osc1 takes, and
+# the band sum only in hk_tx4d, so a file in several lists must pass each build.
+BUILDS = [("rtl/hk_tx4.f", "hk_tx4"), ("rtl/hk_osc1.f", "hk_osc1"), ("rtl/hk_tx4d.f", "hk_tx4d")]
 
 
 def file_list(name):
@@ -395,6 +410,7 @@ def main():
     p_draw.add_argument("--table", required=True)
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", default="hakodate")
+    p_draw.add_argument("--since", help="draw only lines added since this commit")
     p_draw.add_argument("units", nargs="+", help="unit=test pairs")
     p_run = sub.add_parser("run")
     p_run.add_argument("--table", required=True)
