@@ -4,6 +4,7 @@
 module tb_hk_snr;
   `include "hk_defs.vh"
   `include "hk_qz_defs.vh"
+  `include "hk_reg_map.vh"
 
   localparam integer MaxRuns = 256;
   localparam integer RunWords = 32;
@@ -33,7 +34,9 @@ module tb_hk_snr;
   logic reg_prep_set;
   logic [31:0] reg_prep_cfg;
   logic [2*HK_CSD_W-1:0] reg_prep_kc;
+  logic [2*HK_CSD_W-1:0] reg_prep_kc_b;
   logic [HK_RES*HK_CSD_W-1:0] reg_prep_d;
+  logic [HK_RES-1:0] reg_prep_band;
   logic [HK_RES*HK_CSD_W-1:0] reg_prep_a;
   logic [HK_RES*HK_CSD_W-1:0] reg_prep_b;
   logic [HK_QZ_SEED_W-1:0] reg_dither_seed;
@@ -46,7 +49,6 @@ module tb_hk_snr;
   logic lf_prep_error;
   logic [HK_PREP_CAUSE_W-1:0] lf_prep_cause;
 
-  // Run records hold single-band banks, so KC2, KC3 and the band bits stay zero
   hk_loop u_loop (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -64,9 +66,9 @@ module tb_hk_snr;
       .reg_prep_set      (reg_prep_set),
       .reg_prep_cfg      (reg_prep_cfg),
       .reg_prep_kc       (reg_prep_kc),
-      .reg_prep_kc_b     ('0),
+      .reg_prep_kc_b     (reg_prep_kc_b),
       .reg_prep_d        (reg_prep_d),
-      .reg_prep_band     ('0),
+      .reg_prep_band     (reg_prep_band),
       .reg_prep_a        (reg_prep_a),
       .reg_prep_b        (reg_prep_b),
       .qz_dec            (qz_dec),
@@ -135,11 +137,17 @@ module tb_hk_snr;
     reg_prep_start = 1'b0;
   endtask
 
+  // A record holds CFG, KC0, KC1, D, A, B, KC2 and KC3. Single-band records
+  // leave KC2, KC3 and the band bits (bit 24 of D) zero.
   task automatic load_bank(input integer run);
-    reg_prep_set = 1'b1;
-    reg_prep_cfg = run_word(run, 4);
-    reg_prep_kc  = {bank_word(run, 6), bank_word(run, 5)};
+    logic [31:0] d_word;
+    reg_prep_set  = 1'b1;
+    reg_prep_cfg  = run_word(run, 4);
+    reg_prep_kc   = {bank_word(run, 6), bank_word(run, 5)};
+    reg_prep_kc_b = {bank_word(run, 20), bank_word(run, 19)};
     for (int i = 0; i < HK_RES; i++) begin
+      d_word = run_word(run, 7 + i);
+      reg_prep_band[i] = d_word[HK_BANK_D_BAND];
       reg_prep_d[HK_CSD_W*i+:HK_CSD_W] = bank_word(run, 7 + i);
       reg_prep_a[HK_CSD_W*i+:HK_CSD_W] = bank_word(run, 11 + i);
       reg_prep_b[HK_CSD_W*i+:HK_CSD_W] = bank_word(run, 15 + i);

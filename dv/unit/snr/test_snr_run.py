@@ -48,3 +48,28 @@ def test_recovery_check_sees_a_late_recovery():
     events = {"swap": 0, "restart": flags, "overload": flags}
     failures = snr_run.check_recovery(runs, [(broken, events)])
     assert any("recovery takes" in failure for failure in failures)
+
+
+def dual_group(image_change=None):
+    """The four phases of the first dual-band point at its first level, run on the float loop."""
+    runs = snr_run.plan_dual_points()
+    first = (runs[0]["case"], runs[0]["level_db"])
+    runs = [run for run in runs if (run["case"], run["level_db"]) == first]
+    case = snr_run.case_by_label(runs[0]["case"])
+    image = dict(case.image, **(image_change or {}))
+    events = {"swap": 0, "restart": [], "overload": []}
+    return runs, [(snr_run.float_run(image, run["x"]).y, events) for run in runs]
+
+
+def test_dual_points_check_passes_on_float():
+    runs, results = dual_group()
+    assert snr_run.check_dual_points(runs, results) == []
+
+
+def test_dual_points_check_sees_a_lost_second_center(monkeypatch):
+    # A loop that ignores KC2 and KC3 puts the second band's zeros near DC.
+    # The check then counts samples unlike the bit-exact model, which we skip.
+    monkeypatch.setattr(snr_run, "model_bits", lambda image, x, swap: (np.zeros(len(x)), []))
+    runs, results = dual_group({"KC2": 0, "KC3": 0})
+    failures = snr_run.check_dual_points(runs, results)
+    assert any("band 0.35" in failure for failure in failures)
