@@ -1049,8 +1049,9 @@ above its center. We move the tones off the centers because centers that add
 up to half the output rate (0.05 and 0.45) would otherwise give two tones
 that mirror each other about fs/4, whose sum is zero on every odd sample.
 Such an input is far from the white-error assumption of the linear
-prediction. On the bit-exact model at -16 dBFS it gave an in-band noise
-5.3 dB below the prediction (1.6 dB below in the floating-point loop).
+prediction. In one run of the bit-exact model at -16 dBFS without dither,
+the in-band noise of both bands came out 5.3 dB below the prediction (1.6 and
+2.0 dB below in the floating-point loop).
 
 Both tones have the same level, given per tone in dBFS (0 dBFS is amplitude
 1), and they are swept together from -40 to 0 dBFS in 2 dB steps. At 0 dBFS

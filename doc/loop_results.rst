@@ -910,3 +910,126 @@ pass on the bits alone. All six passed:
      - 403 overloads, 1,209 slot restarts with their initial conditions,
        recovery 0 samples (64), then -0.00029 bins (0.01102), -0.060 dB
        (0.261), 0.0116 rad (0.0305)
+
+TX4D dual-band points
+---------------------
+
+TX4D feeds the loop with the sum of two carriers, so its banks notch the noise
+at two centers (*Loop coefficient design*, section "Dual-band banks"). The
+three dual-band points are measured on the same testbench as the single-band
+points. ``tb_hk_snr`` drives ``KC2`` and ``KC3`` into ``reg_prep_kc_b`` and
+the band bits (bit 24 of each ``D`` word) into ``reg_prep_band``. The banks
+and each band's peak-SNR level come from ``dv/tests/cases/snr_dual.txt``,
+which ``make snr-cases`` writes from the sweep of ``make loop-snr``.
+
+Each band has its own tone a quarter bandwidth above its center, and both
+tones have the same level per tone. A point runs at each band's peak-SNR
+level and 10 dB below, at four tone phases, and every band is judged at its
+own two levels with the targets of one band. Its SNR and in-band noise are
+taken in its own window (center plus and minus half the bandwidth), where the
+other band's tone never falls.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 28 20
+
+   * - make target
+     - measures
+     - runs
+     - run time
+   * - ``run-snr_dual_points``
+     - SNR of each band against the floating-point model, mean over four
+       tone phases
+     - 32 runs of 65536 samples
+     - 75 s
+   * - ``run-snr_dual_shape``
+     - in-band noise of each band against the linear prediction, without and
+       with dither at level 7
+     - 8 runs of 65536 samples
+     - 27 s
+   * - ``run-snr_dual_recovery``
+     - recovery after overload at the Butterworth point of order 8
+     - 1 run of 32768 samples
+     - 6 s
+
+The run times are for one core after the image is built. The image is the one
+of the single-band SNR tests.
+
+The table gives, per band, the peak-SNR level and the level 10 dB below it.
+The noise column is the in-band noise of the RTL minus the linear prediction
+at the lower level, without dither and, in parentheses, with dither. The
+difference column is the mean of the four phase differences, and the target
+is 1 dB for it and 2 dB for the noise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - band
+     - level (dBFS)
+     - RTL SNR (dB)
+     - float SNR (dB)
+     - difference (dB)
+     - noise against prediction (dB)
+     - targets met
+   * - Butterworth, order 8, 0.15 and 0.35
+     - 0.15
+     - -4 / -14
+     - 37.5 / 30.8
+     - 37.5 / 30.7
+     - +0.04 / +0.05
+     - +0.7 (+0.5)
+     - yes
+   * - Butterworth, order 8, 0.15 and 0.35
+     - 0.35
+     - -4 / -14
+     - 38.2 / 31.2
+     - 38.2 / 31.2
+     - +0.04 / -0.06
+     - +0.8 (-0.1)
+     - yes
+   * - Chebyshev 0.5 dB, order 8, 0.2 and 0.23
+     - 0.2
+     - -6 / -16
+     - 37.4 / 28.6
+     - 37.2 / 28.6
+     - +0.25 / +0.09
+     - +0.6 (+0.4)
+     - yes
+   * - Chebyshev 0.5 dB, order 8, 0.2 and 0.23
+     - 0.23
+     - -4 / -14
+     - 37.3 / 30.3
+     - 37.8 / 30.0
+     - -0.48 / +0.30
+     - +0.8 (-0.7)
+     - yes
+   * - Butterworth, order 4, 0.05 and 0.45
+     - 0.05
+     - -6 / -16
+     - 35.9 / 29.4
+     - 36.5 / 29.0
+     - -0.65 / +0.36
+     - +0.3 (-0.3)
+     - yes
+   * - Butterworth, order 4, 0.05 and 0.45
+     - 0.45
+     - -6 / -16
+     - 35.6 / 29.4
+     - 36.2 / 29.1
+     - -0.61 / +0.28
+     - +0.5 (-0.3)
+     - yes
+
+No run restarted, in the RTL or in the floating-point model. The widest
+spread of the phase differences is 1.09 dB (standard deviation, Chebyshev
+point at 0.2, -6 dBFS). The two bands of the Chebyshev point peak at
+different levels, so that point runs at four levels.
+
+For the recovery run both tones of the Butterworth point of order 8 start at
+-14 dBFS and are raised to 0.95 each (a sum of up to 1.9) on the blocks of
+the single-band recovery schedule. The model flags 17 overloads, six in the
+first loud stretch and eleven in the third, and none in the 64-block
+stretch. The RTL restarts at the same 17 blocks with 17 ``stab_overload``
+pulses, and all 32768 samples equal the bit-exact model, so the recovery is 0
+samples against the limit of 64.
