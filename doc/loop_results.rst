@@ -944,16 +944,19 @@ other band's tone never falls.
      - 75 s
    * - ``run-snr_dual_shape``
      - in-band noise of each band against the linear prediction, without and
-       with dither at level 7
+       with dither at level 7, and the dithered bitstreams against the
+       bit-exact model
      - 8 runs of 65536 samples
-     - 27 s
+     - 115 s
    * - ``run-snr_dual_recovery``
      - recovery after overload at the Butterworth point of order 8
      - 1 run of 32768 samples
      - 6 s
 
-The run times are for one core after the image is built. The image is the one
-of the single-band SNR tests.
+The run times were taken on a busy machine after the image was built, and the
+image is the one of the single-band SNR tests. Most of the time of
+``run-snr_dual_shape`` goes to the bit-exact model, which the check runs on
+each dithered input.
 
 The table gives, per band, the peak-SNR level and the level 10 dB below it.
 The noise column is the in-band noise of the RTL minus the linear prediction
@@ -1021,7 +1024,9 @@ is 1 dB for it and 2 dB for the noise.
      - +0.5 (-0.3)
      - yes
 
-No run restarted, in the RTL or in the floating-point model. The widest
+No run restarted, in the RTL or in the floating-point model. The four
+dithered runs of ``run-snr_dual_shape`` equal the bit-exact model in every
+sample. The widest
 spread of the phase differences is 1.09 dB (standard deviation, Chebyshev
 point at 0.2, -6 dBFS). The two bands of the Chebyshev point peak at
 different levels, so that point runs at four levels.

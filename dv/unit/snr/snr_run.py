@@ -625,6 +625,7 @@ def check_dual_points(runs, results):
 
 def check_dual_shape(runs, results):
     failures = []
+    notes = []
     print(f"{'point':34} {'band':>5} {'dither':>6} {'level':>6} {'RTL - pred':>10} "
           f"{'float - pred':>12} {'kappa':>5} {'SNR':>5}  in-band noise against the linear "
           f"prediction, target |diff| <= {SHAPE_LIMIT_DB} dB")
@@ -648,6 +649,15 @@ def check_dual_shape(runs, results):
                   f"{'ok' if ok else 'FAIL'}")
             if not ok:
                 failures.append(f"{run['case']} band {center} dither {state}")
+        if run["dither"]:
+            expected, _ = model_bits(case.image, run["x"], events["swap"], dither=True)
+            differ = int(np.sum(y != expected))
+            notes.append(f"{run['case']} dither on at {run['level_db']:.0f} dBFS: {differ} samples "
+                         f"differ from the bit-exact model")
+            if differ:
+                failures.append(f"{run['case']} dither on differs from the bit-exact model")
+    for note in notes:
+        print(note)
     return failures
 
 
