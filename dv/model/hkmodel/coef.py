@@ -540,8 +540,9 @@ def register_image(image, bank=1):
 
 
 def format_image(image, header):
+    """Bank file text. KC2 and KC3 are written only for an image that has them."""
     lines = [f"# {header}"]
-    for name in loop.BANK_FIELDS:
+    for name in loop.BANK_FIELDS + [name for name in loop.KC_B_FIELDS if name in image]:
         lines.append(f"{name} {image.get(name, 0):08x}")
     return "\n".join(lines) + "\n"
 

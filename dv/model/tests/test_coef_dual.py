@@ -78,3 +78,12 @@ def test_dual_engine_matches_matrix_powers(point):
     assert np.allclose(cset.f[:n, :n] / one, np.linalg.matrix_power(a_mat, 8), atol=tolerance)
     h = [c_vec @ np.linalg.matrix_power(a_mat, t) @ b_vec for t in range(15)]
     assert np.allclose(cset.h / one, h, atol=tolerance)
+
+
+def test_bank_file_round_trip(point, tmp_path):
+    realized, _ = point
+    path = tmp_path / "bank.txt"
+    path.write_text(coef.format_image(realized.image, "dual"))
+    assert coef.read_image(path) == realized.image
+    single = coef.design_bank("butter", 0.3, 0.02, 6).image
+    assert "KC2" not in coef.format_image(single, "single")
