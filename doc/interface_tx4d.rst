@@ -347,8 +347,9 @@ stays its center plus and minus half its nominal bandwidth.
      - 4
 
 Each band has its own tone, on the odd bin next to ``(center + bandwidth / 4)
-N`` for an FFT of N samples. Both tones have one level per tone, swept
-together from -40 to 0 dBFS, and each band's peak-SNR level is taken on its
-own. The targets of each band are those of one band: SNR within 1 dB of the
-floating-point loop at its peak-SNR level and 10 dB below, and in-band noise
-within 2 dB of the linear prediction.
+N`` for an FFT of N samples. Both tones have the same level, given per tone
+in dBFS, and they are swept together from -40 to 0 dBFS. Each band's
+peak-SNR level is taken on its own. Every band must meet the targets of a
+single band, so its SNR is within 1 dB of the floating-point loop at its
+peak-SNR level and 10 dB below, and its in-band noise is within 2 dB of the
+linear prediction.
