@@ -5,9 +5,12 @@ import sys
 import numpy as np
 import pytest
 
-sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "unit" / "eng"))
 
 from hkmodel import coef, loop  # noqa: E402
+import eng_ref  # noqa: E402
 
 ZERO_TOLERANCE = 0.0005
 POINTS = [("butter", (0.15, 0.35), 8), ("cheby1", (0.2, 0.23), 8), ("butter", (0.05, 0.45), 4)]
@@ -87,3 +90,31 @@ def test_bank_file_round_trip(point, tmp_path):
     assert coef.read_image(path) == realized.image
     single = coef.design_bank("butter", 0.3, 0.02, 6).image
     assert "KC2" not in coef.format_image(single, "single")
+
+
+def read_records(name):
+    banks = {}
+    for line in (ROOT / "dv" / "tests" / "cases" / name).read_text().splitlines():
+        if not line.startswith("#"):
+            parts = line.split()
+            banks[parts[0]] = {field: int(v, 16) for field, v in zip(loop.RECORD_FIELDS, parts[1:])}
+    return banks
+
+
+def test_dual_bank_files_match_engine_reference():
+    """The model and the engine reference of the engine tests agree on every dual bank file."""
+    banks = {**read_records("loop_banks_dual.txt"), **read_records("loop_banks_dual_error.txt")}
+    for name, image in banks.items():
+        bank = eng_ref.Bank(image["CFG"], [image["KC0"], image["KC1"]],
+                            [image[f"D{i}"] for i in range(4)], [image[f"A{i}"] for i in range(4)],
+                            [image[f"B{i}"] for i in range(4)], kc_b=[image["KC2"], image["KC3"]])
+        res = eng_ref.prepare(bank)
+        cset = loop.prepare(image)
+        assert cset.cause == res["cause"], name
+        if res["unspecified"]:
+            continue
+        words = [w & 0xFFFFFF for w in eng_ref.word_list(res)]
+        model = [int(v) & 0xFFFFFF for table in (cset.f, cset.r, cset.g) for v in table.ravel()]
+        model += [int(v) & 0xFFFFFF for v in cset.h]
+        assert words == model, name
+        assert res["thr"] is None or res["thr"] == cset.thr, name
