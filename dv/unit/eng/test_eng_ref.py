@@ -179,3 +179,38 @@ def test_second_center_used_words():
         ignored = eng_ref.Bank(1, [0, 0], d, used.a, used.b, kc_b=used.kc_b)
         assert not ignored.dual()
         assert eng_ref.prepare(ignored)["cause"] == 0
+
+
+def test_dual_band_matches_the_model_engine():
+    """The reference and the model agree on dual-band banks and on unused second centers."""
+    sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+    from hkmodel import loop
+
+    rng = random.Random(23)
+    band = 1 << eng_ref.BAND_BIT
+    duals = 0
+    for number in range(40):
+        single = eng_ref.random_bank(rng, 1 + number % 3)
+        bits = [rng.randint(0, 1) for _ in range(4)]
+        kc_b = [eng_ref.random_word(rng, 1, 3), eng_ref.random_word(rng, 3, 12)]
+        if number % 5 == 4:
+            # a digit below the format in KC3
+            kc_b[1] = kc_b[1] & 0xFFFF00 | 0x80 | (-9 & 0x3F)
+        d = [word | (band if bit else 0) for word, bit in zip(single.d, bits)]
+        bank = eng_ref.Bank(single.cfg, single.kc, d, single.a, single.b, kc_b)
+        duals += bank.dual()
+        res = eng_ref.prepare(bank)
+        names = ["CFG", "KC0", "KC1"] + [f"{n}{i}" for n in "DAB" for i in range(4)] + ["KC2", "KC3"]
+        image = dict(zip(names, [bank.cfg] + bank.kc + bank.d + bank.a + bank.b + bank.kc_b))
+        cset = loop.prepare(image)
+        assert cset.error == res["error"], number
+        assert cset.cause == res["cause"], number
+        if res["unspecified"]:
+            continue
+        if res["thr"] is not None:
+            assert cset.thr == res["thr"], number
+        words = [w & 0xFFFFFF for w in eng_ref.word_list(res)]
+        model = [int(v) & 0xFFFFFF for table in (cset.f, cset.r, cset.g) for v in table.ravel()]
+        model += [int(v) & 0xFFFFFF for v in cset.h]
+        assert words == model, number
+    assert 10 < duals < 40

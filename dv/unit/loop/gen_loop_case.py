@@ -21,7 +21,9 @@ X_ONE = 1 << 18
 X_MAX = (1 << 19) - 1
 X_MIN = -(1 << 19)
 
-# Bank record of the text files and banks.hex: the single-band words, then KC2 and KC3
+# Bank record of the text files and banks.hex: the single-band words, then KC2 and KC3.
+# The band bit of resonator i + 1 is bit 24 of D_i.
+BAND_BIT = 24
 BANK_RECORD = [name for name in loop.BANK_FIELDS if name not in ("KC2", "KC3")] + ["KC2", "KC3"]
 
 
@@ -84,6 +86,12 @@ class Case:
         if not self.pools["points"]:
             # No test point is of order 2, so the random banks stand in
             self.pools["points"] = list(self.pools["random"])
+        # Dual-band banks of the bank files, if there are any
+        first = len(self.banks)
+        for path in sorted(CASES.glob("loop_banks_dual*.txt")):
+            self.banks.extend(read_banks(path.name))
+        self.pools["dual"] = [i for i in range(first, len(self.banks))
+                              if bank_order(self.banks[i][1]) <= 2 * resonators]
         self.segments = []
         self.phase = self.rng.uniform(0, 2 * math.pi)
 
@@ -289,6 +297,49 @@ def plan_edge_banks(case):
     plan_random_banks(case, str(len(edges)), edges)
 
 
+def _second_center(case, bands):
+    """A random bank of order 4 or more with KC2 and KC3 taken from another bank's center.
+
+    bands gives the band bits as a function of the resonator count, or None for a
+    count it does not take. The bank is drawn again until the model prepares it
+    without error.
+    """
+    for _ in range(1000):
+        name, first = case.banks[case.pick("random")]
+        second = case.banks[case.pick("random")][1]
+        m = (first.get("CFG", 0) & 3) + 1
+        chosen = bands(m) if m >= 2 else None
+        if chosen is None:
+            continue
+        image = dict(first, KC2=second.get("KC0", 0), KC3=second.get("KC1", 0))
+        for i, band in enumerate(chosen):
+            image[f"D{i}"] = image.get(f"D{i}", 0) | band << BAND_BIT
+        if not loop.prepare(image, case.resonators).error:
+            case.banks.append((f"dual_{name}", image))
+            return len(case.banks) - 1
+    raise RuntimeError("no bank with a second center prepares")
+
+
+def plan_dual_banks(case, count="2"):
+    """Dual-band banks with both bands in use, and banks whose used band bits are all zero.
+
+    The banks with the second center unused carry KC2 and KC3 and a band bit on an
+    unused resonator, which must change nothing.
+    """
+    def mixed(m):
+        while True:
+            bands = [case.rng.randint(0, 1) for _ in range(m)]
+            if 0 < sum(bands) < m:
+                return bands
+
+    order = [_second_center(case, mixed) for _ in range(int(count))]
+    order.append(_second_center(case, lambda m: [0] * m + [1] * (4 - m) if m < 4 else None))
+    ready = [i for i in case.pools["dual"] if not loop.prepare(case.banks[i][1], case.resonators).error]
+    order += case.rng.sample(ready, min(int(count), len(ready)))
+    case.rng.shuffle(order)
+    plan_random_banks(case, str(len(order)), order)
+
+
 def plan_swap_lanes(case, *lanes):
     lanes = [int(lane) for lane in lanes] or [0, 1, 2, 3]
     first, second = case.rng.sample(case.pools["points"], 2)
@@ -452,6 +503,7 @@ PLANS = {
     "zero": plan_zero,
     "random_banks": plan_random_banks,
     "edge_banks": plan_edge_banks,
+    "dual_banks": plan_dual_banks,
     "higher_banks": plan_higher_banks,
     "swap_lanes": plan_swap_lanes,
     "dither": plan_dither,

@@ -35,6 +35,10 @@ $(eval $(call LOOPTB_TEST,overload,overload$(LOOPTB_COMMA)overload_swap,1))
 $(eval $(call LOOPTB_TEST,full_scale,full_scale,1))
 $(eval $(call LOOPTB_TEST,recovery,recovery,1))
 
+# Dual-band banks: the designed ones of the bank files, random ones with both bands in
+# use, and one whose second center is set but unused
+$(eval $(call LOOPTB_TEST,dual,dual_banks:3,1))
+
 # A reduced loop: the same testbench and model with fewer resonators. Its
 # random banks are those of order 2 * RES and below, and higher_banks runs
 # larger ones on their first resonators.
