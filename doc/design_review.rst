@@ -16,6 +16,9 @@ Rows T1 to T9 are faults in later specification and design changes that were
 found by working concrete cases during verification and synthesis, not by a
 separate review round. They are kept here in the same form.
 
+Rows DB1 to DB5 come from the review of the TX4D plan, which was worked
+through in the same way before the TX4D design work began.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 34 12 27 22
@@ -220,6 +223,31 @@ separate review round. They are kept here in the same form.
      - minor
      - The access or beat is taken as if first presented in the first cycle after reset, and nothing of an access or burst cut by the reset is kept (*Hakodate-DSM interface specification*, section "Clock and reset"). The RTL already behaved so.
      - ``tx4_reset_access``, ``ing_reset_beats``
+   * - DB1
+     - With one command queue for both bands, a band B retune 2.4 million samples ahead refuses every earlier band A push as out of order, a queue filled with band B hops refuses band A pushes as full, and two drivers that write the shared command registers mix their words.
+     - breaks exact-sample commands
+     - Each band has its own queue, command registers and counters (*Hakodate-DSM interface specification*, section "TX4D build", Commands). The queues never refuse or delay each other.
+     - ``tx4d_queue_independence`` (band A pushes beside a band B retune about 2.4 million samples ahead and beside a full band B queue, the command registers of both queues written alternately before each push)
+   * - DB2
+     - The cell budget of the TX4D plan did not add up.
+     - misses the area budget
+     - TX4D is counted from the measured 976,000 cells of TX4, plus a second front end (ingress, interpolator and NCO) and a second queue.
+     - ``make synth-tx4d``
+   * - DB3
+     - A band bit held in a register that TX4 software never writes would survive when the bank is rewritten for one band, so the rewritten bank would keep a stale second center.
+     - wrong result in a common case
+     - The band bit is bit 24 of ``D_i``, so the 24-bit ``D_i`` write of TX4 software clears it (*Hakodate-DSM interface specification*, section "TX4D build", Dual-band banks).
+     - ``tx4_dual_bank``
+   * - DB4
+     - Two center changes 100 samples apart cannot both be made, because every swap restarts the loop and the inactive bank is locked until the swap has passed.
+     - restricts a use case
+     - Both centers go into one bank and one swap. The specification gives the shortest spacing of two swaps that both take effect, ``T2 - T1 >= 4 (Nw + Np) + 128``, and a closer second swap is rejected at its time.
+     - ``tx4d_swap_spacing`` (two swaps at that spacing with ``Np`` = 4096, then a swap 64 samples after another, rejected and counted in ``CNT_SWAP_REJECT``)
+   * - DB5
+     - The new sequencer logic (a queue per band, a parameter for the types a queue takes) had neither proofs nor tests, and the sum stage was never laid out.
+     - unverified logic, may miss the clock
+     - The queue proof and the sequencer unit tests also run at band B's parameter, and ``hk_sum`` has a layout run of its own.
+     - ``make formal`` and the sequencer tests at band B's parameter, ``make pnr-hk_sum``
 
 Smaller points were folded into the plan without a row of their own. Each is
 covered as follows.
