@@ -7,6 +7,8 @@ import pathlib
 import random
 import sys
 
+import numpy as np
+
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "model"))
 sys.path.insert(0, str(HERE))
@@ -75,9 +77,9 @@ def single_bank():
     return tx4.bank_image()
 
 
-def dual_bank(order=4):
+def dual_bank(order=4, bandwidth=0.02):
     """Dual-band bank with its first center at band A's carrier and its second at band B's."""
-    return coef.design_dual_bank("butter", (CARRIER_A, CARRIER_B), (0.02, 0.02), order).image
+    return coef.design_dual_bank("butter", (CARRIER_A, CARRIER_B), (bandwidth, bandwidth), order).image
 
 
 def prepare(sc, cycle=None):
@@ -114,9 +116,13 @@ def steady(sc, rng, band, cycle, slot, until, lead=600, load=6, value=0):
     return cycle
 
 
+def port_beats(sc, band):
+    return sc.beats_b if band else sc.beats
+
+
 def pulse_train(sc, rng, band, cycle, slot, pulses, width=8.0, spacing=150, amplitude=0.9):
     """Bursts with a Gaussian envelope on one port, returns the beat range and the next slot."""
-    first = len([beat for beat in sc.beats if getattr(beat, "band", 0) == band])
+    first = len(port_beats(sc, band))
     for n in range(pulses):
         angle = rng.random() * 2 * math.pi
         samples = []
@@ -124,8 +130,7 @@ def pulse_train(sc, rng, band, cycle, slot, pulses, width=8.0, spacing=150, ampl
             level = amplitude * math.exp(-((k - spacing // 2) / width) ** 2 / 2)
             samples.append((int(level * FULL * math.cos(angle)), int(level * FULL * math.sin(angle))))
         sc.burst(cycle + spacing * n, slot + 16 * spacing * n, samples, band=band)
-    last = len([beat for beat in sc.beats if getattr(beat, "band", 0) == band])
-    return (first, last), slot + 16 * spacing * pulses
+    return (first, len(port_beats(sc, band))), slot + 16 * spacing * pulses
 
 
 def push_all(sc, plan):
@@ -297,14 +302,20 @@ def latency_windows(sc, rng, windows, label, slot, carriers):
 
 
 def tx4d_ingress_events(rng):
-    """Underflow, late samples and a dropped burst on band B and then on band A, with both latencies."""
-    bank = dual_bank()
+    """Underflow, late samples and a dropped burst on band B and then on band A, with both latencies.
+
+    The pulses need a high loop gain across their band to keep the bitstream
+    envelope free of delay, so we use the dual-band bank of order 8 with
+    bandwidth 0.04 at both centers. The one of order 4 and bandwidth 0.02
+    reads about 44.5 samples on the model in both bands.
+    """
+    bank = dual_bank(8, 0.04)
     sc = top.Scenario(100)
     windows = []
     sc.write(rg.IRQ_ENABLE, IRQ_ALL)
     program_bank(sc, 1, bank)
     prepare(sc)
-    base = slot_after(time_of(sc.next_apb), 800)
+    base = slot_after(time_of(sc.next_apb), 1400)
     push_all(sc, [(base, sq.SWAP, 0, 0, 0), (base + 1, sq.GAIN, GAIN, 0, 0),
                   (base + 2, sq.RETUNE, ftw(CARRIER_A), 0, 0), (base + 3, sq.MUTE, 0, 0, 0),
                   (base + 1, sq.GAIN, GAIN, 0, 1), (base + 3, sq.RETUNE, ftw(CARRIER_B), 0, 1)])
@@ -486,12 +497,12 @@ def tx4d_sync_pending(rng):
     load = cycle_of(base + 3 - 56) + 4
     sc.sync(load - 5)
 
-    # open bursts on both ports at the load, one of them misaligned and being dropped
+    # an open burst on each port at the load, with samples of both in the memories
     for band in (0, 1):
         first = slot_after(time_of(load - 60), 40)
         gaps = [0] * 80
-        gaps[30] = 40
-        sc.burst(load - 60 + band, first + 8 * band, tone_samples(rng, 80, 0.45), gaps, band=band)
+        gaps[30 + 5 * band] = 40
+        sc.burst(load - 60 + band, first + 16 * band, tone_samples(rng, 80, 0.45), gaps, band=band)
     sc.next_apb = max(sc.next_apb, load + 20)
     reads(sc, (rg.STATUS, STATUS_B, CNT_CMD_FLUSH, CNT_ING_FLUSH, CNT_B_CMD_FLUSH, CNT_B_ING_FLUSH,
                CNT_BURST_DROP, CNT_B_BURST_DROP, CNT_SYNC_LOAD, rg.IRQ_STATUS))
@@ -606,31 +617,36 @@ def tx4d_two_instance(rng):
 # Swaps between single-band and dual-band banks
 
 def overload_restarts(sc, until):
+    """Overload restart samples of the scenario so far, up to cycle until."""
     cycles = sc.cycles
     sc.cycles = until
-    restarts = top.Top4D(sc).overload_restarts()
+    model = top.Top4D(sc).run()
     sc.cycles = cycles
-    return restarts
+    return sorted(model.t_out[c + 4] for c in model.overloads
+                  if c + 4 < until and model.epoch_of[c + 4] is model.epoch_of[c])
 
 
 def tx4d_swap_overload(rng):
-    """Swaps between a single-band and a dual-band bank, two of them in the block of an overload restart.
+    """Swaps between a dual-band and a single-band bank, two of them in the block of an overload restart.
 
-    Both bands run at a level past the stable amplitude of the dual-band
-    bank, so restarts come often. The time of each swap on a restart comes
-    from a model run of the scenario up to that point.
+    Both bands run at about 0.79 with the dual-band bank of order 8, past its
+    stable amplitude, so restarts come often. The single-band bank of order 2
+    does not overload at this level, so the swaps on a restart leave the
+    dual-band bank, on lane 0 and on lane 2. The time of each comes from a
+    model run of the scenario up to that point.
     """
     single = single_bank()
     dual = dual_bank(8)
     sc = top.Scenario(20000)
     sc.write(rg.IRQ_ENABLE, IRQ_ALL)
     start = slot_after(time_of(sc.next_apb), 1000)
+    slots = [stream(sc, rng, band, 10 + band, start, sc.cycles, 0.9) for band in (0, 1)]
     carriers_on(sc, start, (0x7000, 0x7000))
-    program_bank(sc, 1, single)
+    program_bank(sc, 1, dual)
     prepare(sc)
-    swap = swap_in(sc, 0)
+    swap = swap_in(sc, 1)
     placed = []
-    plan = ((dual, 0, True), (single, 1, False), (dual, 2, True), (single, 3, False))
+    plan = ((single, 0, True), (dual, 1, False), (single, 2, True), (dual, 3, False))
     for index, (image, lane, on_restart) in enumerate(plan):
         after_sample(sc, swap)
         if index < 2:
@@ -657,7 +673,7 @@ def tx4d_swap_overload(rng):
     reads(sc, (rg.STATUS, rg.IRQ_STATUS, CNT_SWAP_REJECT, CNT_OVERLOAD, CNT_CLAMP))
     sc.cycles = sc.next_apb + 100
     for band in (0, 1):
-        stream(sc, rng, band, 10 + band, start, sc.cycles, 0.9)
+        stream(sc, rng, band, cycle_of(slots[band] - 900) + band, slots[band], sc.cycles, 0.9)
     sc.placed = placed
     return sc
 
@@ -666,7 +682,7 @@ def tx4d_swap_overload(rng):
 
 def tx4d_overload_fullscale(rng):
     """Full-scale tones on both bands past the stable amplitude, then pulses that measure both latencies."""
-    bank = dual_bank(8)
+    bank = dual_bank(8, 0.04)
     sc = top.Scenario(100)
     sc.write(rg.IRQ_ENABLE, IRQ_ALL)
     program_bank(sc, 1, bank)
@@ -771,6 +787,106 @@ def spacing_checks(sc, model):
     return messages
 
 
+# Latency of band B's windows
+
+def amplifier_taps(length=257, cutoff=0.02):
+    """Blackman windowed-sinc lowpass of the testbench's amplifier, normalized to unit gain."""
+    u = np.arange(length) - (length - 1) / 2.0
+    n = np.arange(length)
+    window = 0.42 - 0.5 * np.cos(2 * np.pi * n / (length - 1)) + 0.08 * np.cos(4 * np.pi * n / (length - 1))
+    sinc = np.where(u == 0, 1.0, np.sin(2 * np.pi * cutoff * np.where(u == 0, 1, u))
+                    / (2 * np.pi * cutoff * np.where(u == 0, 1, u)))
+    taps = sinc * window
+    return taps / taps.sum()
+
+
+def taken_slots(beats, first, last):
+    """(slot, i, q) of the accepted beats first to last - 1 of one port."""
+    out = []
+    start = None
+    index = 0
+    for number, beat in enumerate(beats[:last]):
+        if beat.cycle is None:
+            continue
+        if start is None:
+            start = beat.user
+            index = 0
+        if number >= first:
+            i = beat.data & 0xFFFF
+            q = beat.data >> 16
+            out.append((start + 16 * index, i - (i >> 15 << 16), q - (q >> 15 << 16)))
+        index += 1
+        if beat.last:
+            start = None
+    return out
+
+
+def amplifier_latency(model, first_cycle, count, time_first, freq, beats, lag_min, lag_max):
+    """The testbench's amplifier latency, taken on the model's bitstream."""
+    levels = []
+    for cycle in range(first_cycle, first_cycle + count // 4):
+        bits = model.lanes[cycle]
+        levels.extend(1.0 if bits >> k & 1 else -1.0 for k in range(4))
+    levels = np.array(levels)
+    phase = 2 * np.pi * freq * np.arange(count)
+    demod = levels * np.cos(phase) - 1j * levels * np.sin(phase)
+    envelope = np.convolve(demod, amplifier_taps(), mode="same")
+    corr = []
+    for lag in range(lag_min, lag_max + 1):
+        total = 0j
+        for slot, i, q in beats:
+            position = slot - time_first + lag
+            if 0 <= position < count:
+                total += np.conj(envelope[position]) * (i + 1j * q)
+        corr.append(abs(total))
+    best = int(np.argmax(corr))
+    span = 15
+    if best < span or best + span >= len(corr):
+        return float(lag_min + best)
+    u = np.arange(-span, span + 1)
+    y = np.array(corr[best - span:best + span + 1])
+    n = 2 * span + 1
+    slope = (u * y).sum() / (u * u).sum()
+    curve = (n * (u * u * y).sum() - (u * u).sum() * y.sum()) / (n * (u ** 4).sum() - (u * u).sum() ** 2)
+    offset = -slope / (2 * curve) if curve < 0 else 0.0
+    return lag_min + best + offset
+
+
+def latency_checks(sc, model):
+    """Band B's latency windows, measured on the model's bitstream.
+
+    The testbench measures band A's windows on the RTL. The RTL bitstream is
+    compared with the model's in every cycle, so a band B figure taken here
+    holds for the RTL as well.
+    """
+    messages = []
+    for label, after, time, samples, freq, beats, expected, band in sc.measure_all:
+        first = model.cycle_of(time, after)
+        count = samples // 4 * 4
+        slots = taken_slots(port_beats(sc, band), beats[0], beats[1])
+        value = amplifier_latency(model, first, count, time, freq, slots, expected - 40, expected + 40)
+        print("model latency %s: %.2f samples (expected %d)" % (label, value, expected))
+        if band and abs(value - expected) > 0.5:
+            messages.append("latency %s measured %.2f on the model, expected %d" % (label, value, expected))
+    return messages
+
+
+def pair_checks(first, one, other):
+    """The two instances' lanes and markers are equal in every cycle from the first shared load on.
+
+    Each instance runs in its own simulation against its own model, bit for
+    bit, so equal models make equal bitstreams of the two instances.
+    """
+    if one.sc.cycles != other.sc.cycles:
+        return ["the instances run %d and %d cycles" % (one.sc.cycles, other.sc.cycles)]
+    differ = [c for c in range(first, one.sc.cycles) if one.expected(c)[:2] != other.expected(c)[:2]]
+    if differ:
+        return ["%d cycles differ between the instances from cycle %d, the first at %d"
+                % (len(differ), first, differ[0])]
+    print("instances equal in all %d cycles from cycle %d" % (one.sc.cycles - first, first))
+    return []
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test")
@@ -783,8 +899,10 @@ def main():
     pairs = result if isinstance(result, tuple) else (result,)
     suffixes = ["", "_b"]
     failed = False
+    models = []
     for index, scenario in enumerate(pairs):
         model = top.Top4D(scenario).run()
+        models.append(model)
         model.write_files(out / f"stim{suffixes[index]}.txt", out / f"apb{suffixes[index]}.txt")
         for line in model.log:
             print(line)
@@ -799,7 +917,11 @@ def main():
                     access.cycle, "write" if access.write else "read", access.addr, access.data))
                 failed = True
         if getattr(scenario, "measure", None):
-            model.write_measure(out / "meas.txt", scenario.measure)
+            scenario.measure_all = scenario.measure
+            model.write_measure(out / "meas.txt", [window[:7] for window in scenario.measure if window[7] == 0])
+            for message in latency_checks(scenario, model):
+                print(message)
+                failed = True
         if getattr(scenario, "placed", None):
             print("swaps placed at", " ".join(str(t) for t in scenario.placed))
             restarts = {model.t_out[c + 4] for c in model.overloads if c + 4 < scenario.cycles}
@@ -813,6 +935,10 @@ def main():
             failed = True
         if getattr(scenario, "pair_from", None) is not None:
             (out / "pair.txt").write_text("%d\n" % scenario.pair_from)
+    if len(models) == 2:
+        for message in pair_checks(pairs[0].pair_from, *models):
+            print(message)
+            failed = True
     print("wrote", args.test)
     return 1 if failed else 0
 
