@@ -872,11 +872,7 @@ def latency_checks(sc, model):
 
 
 def pair_checks(first, one, other):
-    """The two instances' lanes and markers are equal in every cycle from the first shared load on.
-
-    Each instance runs in its own simulation against its own model, bit for
-    bit, so equal models make equal bitstreams of the two instances.
-    """
+    """The two models' lanes and markers are equal in every cycle from the first shared load on."""
     if one.sc.cycles != other.sc.cycles:
         return ["the instances run %d and %d cycles" % (one.sc.cycles, other.sc.cycles)]
     differ = [c for c in range(first, one.sc.cycles) if one.expected(c)[:2] != other.expected(c)[:2]]
