@@ -453,6 +453,64 @@ side of the read, as every counter is.
    * - ``py:dv/model/tests/test_top_model.py``
      - the TX4D register map and its absence in TX4, the band bit and ``KC2``, ``KC3`` per build, band B's queue types, the clamped sum and its count, per-band flush counters, and a silent band B that leaves the TX4 bitstream unchanged
 
+Events, resets, sync and alignment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests take both stream ports and both command queues through the events
+that the TX4 tests cover for one port. The scenarios are in
+``dv/tests/cases/tx4d_event_scenarios.py``, and every test runs in
+``tb_hk_tx4d`` against ``top.Top4D`` with checks B and R, that is every output
+bit, ``s_axis_tready``, ``s_axis_b_tready``, ``irq`` and every APB access.
+
+Latency is measured per band with each band's pulses alone in its own band,
+on the dual-band bank of order 8 with bandwidth 0.04 at centers 0.3 and 0.2.
+The testbench measures band A's windows on the RTL bitstream. Its
+``amplifier`` takes band A's beats only, so the scenario script measures band
+B's windows with the same filter and correlation on the model's bitstream and
+fails the test when a figure is more than 0.5 samples off 58. In a passing run
+the RTL bitstream equals the model's in every cycle, so the band B figures
+hold for the RTL too. The same script reads 58.04 samples on the four windows
+of ``tx4_latency``, where the testbench reads the RTL.
+
+``tx4d_two_instance`` runs on the testbench's instance pair, which compares
+the two bitstreams in every cycle from the first shared load on. The script
+also fails when the two models differ there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 62 14
+
+   * - test
+     - stimulus
+     - check
+   * - ``tx4d_queue_independence``
+     - command registers of both queues written alternately before each push, also for one sample. A band B retune about 2.4 million samples ahead, then band A rounds and a band B push refused for order. Band B's queue filled to 32, then band A pushes, band B pushes refused as full, late and of type 2, and a band A push refused as late. Queue levels and both banks of counters read back
+     - B, R
+   * - ``tx4d_ingress_events``
+     - a misaligned burst, a burst that arrives ten slots late and an open burst whose beats stop for 100 cycles, on band B while band A streams and then on band A while band B streams. Pulses on each band before and after each set of events
+     - B, R, M
+   * - ``tx4d_backpressure``
+     - sample memory full on port A alone, on port B alone and on both, with the beats held, then one-beat bursts at full rate on both ports near a full memory. No sample is late and no slot underflows
+     - B, R
+   * - ``tx4d_reset_traffic``
+     - three resets while both ports are in a burst and both queues hold commands, with a read and a beat on each port in the first cycle after each. At the third reset the master and both sources present them from inside the reset and hold them
+     - B, R
+   * - ``tx4d_sync_pending``
+     - an armed load while both queues hold commands that are queued, staged and applied at the command stage, and both memories hold an open burst. The flush counters of both bands, ``NCO_PHASE0_B`` and pushes at small times in the new timebase
+     - B, R
+   * - ``tx4d_two_instance``
+     - two instances, one with six rounds of history on both ports and both queues, then 13 shared loads, each after a command of either band that only the first instance holds
+     - B, R
+   * - ``tx4d_swap_overload``
+     - both bands at about 0.79 on the dual-band bank of order 8, with swaps to the single-band bank of order 2 in the block of an overload restart on lanes 0 and 2, and swaps back to the dual-band bank on lanes 1 and 3
+     - B, R
+   * - ``tx4d_overload_fullscale``
+     - two episodes of full-scale tones on both bands at a gain of 0x7FFF, so the sum clamps and the dual-band loop restarts, then pulses on each band that measure both latencies
+     - B, R, M
+   * - ``tx4d_swap_spacing``
+     - a swap to the dual-band bank at T1, band A's bank rewritten with 24-bit ``D`` words from the first cycle it takes a write, prepared, and a swap back pushed with the minimum lead for ``T2 = T1 + 4 (Nw + 4096) + 128``. Then two swaps 64 samples apart, with ``PREPARE`` refused in between, and the second rejected at its time
+     - B, R
+
 Coverage
 --------
 
