@@ -462,15 +462,12 @@ that the TX4 tests cover for one port. The scenarios are in
 ``tb_hk_tx4d`` against ``top.Top4D`` with checks B and R, that is every output
 bit, ``s_axis_tready``, ``s_axis_b_tready``, ``irq`` and every APB access.
 
-Latency is measured per band with each band's pulses alone in its own band,
-on the dual-band bank of order 8 with bandwidth 0.04 at centers 0.3 and 0.2.
-The testbench measures band A's windows on the RTL bitstream. Its
-``amplifier`` takes band A's beats only, so the scenario script measures band
-B's windows with the same filter and correlation on the model's bitstream and
-fails the test when a figure is more than 0.5 samples off 58. In a passing run
-the RTL bitstream equals the model's in every cycle, so the band B figures
-hold for the RTL too. The same script reads 58.04 samples on the four windows
-of ``tx4_latency``, where the testbench reads the RTL.
+Latency is measured per band on the RTL bitstream, with each band's pulses
+alone in its own band, on the dual-band bank of order 8 with bandwidth 0.04 at
+centers 0.3 and 0.2. A window names its band, and the testbench's
+``amplifier`` correlates with the beats of that port. With the bank of order
+4 and bandwidth 0.02 the same pulses read about 44.5 samples on the model's
+bitstream in both bands, so the latency windows use the wider bank.
 
 ``tx4d_two_instance`` runs on the testbench's instance pair, which compares
 the two bitstreams in every cycle from the first shared load on. The script

@@ -7,8 +7,6 @@ import pathlib
 import random
 import sys
 
-import numpy as np
-
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "model"))
 sys.path.insert(0, str(HERE))
@@ -116,13 +114,9 @@ def steady(sc, rng, band, cycle, slot, until, lead=600, load=6, value=0):
     return cycle
 
 
-def port_beats(sc, band):
-    return sc.beats_b if band else sc.beats
-
-
 def pulse_train(sc, rng, band, cycle, slot, pulses, width=8.0, spacing=150, amplitude=0.9):
     """Bursts with a Gaussian envelope on one port, returns the beat range and the next slot."""
-    first = len(port_beats(sc, band))
+    first = len(sc.port_beats(band))
     for n in range(pulses):
         angle = rng.random() * 2 * math.pi
         samples = []
@@ -130,7 +124,7 @@ def pulse_train(sc, rng, band, cycle, slot, pulses, width=8.0, spacing=150, ampl
             level = amplitude * math.exp(-((k - spacing // 2) / width) ** 2 / 2)
             samples.append((int(level * FULL * math.cos(angle)), int(level * FULL * math.sin(angle))))
         sc.burst(cycle + spacing * n, slot + 16 * spacing * n, samples, band=band)
-    return (first, len(port_beats(sc, band))), slot + 16 * spacing * pulses
+    return (first, len(sc.port_beats(band))), slot + 16 * spacing * pulses
 
 
 def push_all(sc, plan):
@@ -304,10 +298,9 @@ def latency_windows(sc, rng, windows, label, slot, carriers):
 def tx4d_ingress_events(rng):
     """Underflow, late samples and a dropped burst on band B and then on band A, with both latencies.
 
-    The pulses need a high loop gain across their band to keep the bitstream
-    envelope free of delay, so we use the dual-band bank of order 8 with
-    bandwidth 0.04 at both centers. The one of order 4 and bandwidth 0.02
-    reads about 44.5 samples on the model in both bands.
+    We use the dual-band bank of order 8 with bandwidth 0.04 at both
+    centers. With the one of order 4 and bandwidth 0.02 the pulses read about
+    44.5 samples in both bands.
     """
     bank = dual_bank(8, 0.04)
     sc = top.Scenario(100)
@@ -787,90 +780,6 @@ def spacing_checks(sc, model):
     return messages
 
 
-# Latency of band B's windows
-
-def amplifier_taps(length=257, cutoff=0.02):
-    """Blackman windowed-sinc lowpass of the testbench's amplifier, normalized to unit gain."""
-    u = np.arange(length) - (length - 1) / 2.0
-    n = np.arange(length)
-    window = 0.42 - 0.5 * np.cos(2 * np.pi * n / (length - 1)) + 0.08 * np.cos(4 * np.pi * n / (length - 1))
-    sinc = np.where(u == 0, 1.0, np.sin(2 * np.pi * cutoff * np.where(u == 0, 1, u))
-                    / (2 * np.pi * cutoff * np.where(u == 0, 1, u)))
-    taps = sinc * window
-    return taps / taps.sum()
-
-
-def taken_slots(beats, first, last):
-    """(slot, i, q) of the accepted beats first to last - 1 of one port."""
-    out = []
-    start = None
-    index = 0
-    for number, beat in enumerate(beats[:last]):
-        if beat.cycle is None:
-            continue
-        if start is None:
-            start = beat.user
-            index = 0
-        if number >= first:
-            i = beat.data & 0xFFFF
-            q = beat.data >> 16
-            out.append((start + 16 * index, i - (i >> 15 << 16), q - (q >> 15 << 16)))
-        index += 1
-        if beat.last:
-            start = None
-    return out
-
-
-def amplifier_latency(model, first_cycle, count, time_first, freq, beats, lag_min, lag_max):
-    """The testbench's amplifier latency, taken on the model's bitstream."""
-    levels = []
-    for cycle in range(first_cycle, first_cycle + count // 4):
-        bits = model.lanes[cycle]
-        levels.extend(1.0 if bits >> k & 1 else -1.0 for k in range(4))
-    levels = np.array(levels)
-    phase = 2 * np.pi * freq * np.arange(count)
-    demod = levels * np.cos(phase) - 1j * levels * np.sin(phase)
-    envelope = np.convolve(demod, amplifier_taps(), mode="same")
-    corr = []
-    for lag in range(lag_min, lag_max + 1):
-        total = 0j
-        for slot, i, q in beats:
-            position = slot - time_first + lag
-            if 0 <= position < count:
-                total += np.conj(envelope[position]) * (i + 1j * q)
-        corr.append(abs(total))
-    best = int(np.argmax(corr))
-    span = 15
-    if best < span or best + span >= len(corr):
-        return float(lag_min + best)
-    u = np.arange(-span, span + 1)
-    y = np.array(corr[best - span:best + span + 1])
-    n = 2 * span + 1
-    slope = (u * y).sum() / (u * u).sum()
-    curve = (n * (u * u * y).sum() - (u * u).sum() * y.sum()) / (n * (u ** 4).sum() - (u * u).sum() ** 2)
-    offset = -slope / (2 * curve) if curve < 0 else 0.0
-    return lag_min + best + offset
-
-
-def latency_checks(sc, model):
-    """Band B's latency windows, measured on the model's bitstream.
-
-    The testbench measures band A's windows on the RTL. The RTL bitstream is
-    compared with the model's in every cycle, so a band B figure taken here
-    holds for the RTL as well.
-    """
-    messages = []
-    for label, after, time, samples, freq, beats, expected, band in sc.measure_all:
-        first = model.cycle_of(time, after)
-        count = samples // 4 * 4
-        slots = taken_slots(port_beats(sc, band), beats[0], beats[1])
-        value = amplifier_latency(model, first, count, time, freq, slots, expected - 40, expected + 40)
-        print("model latency %s: %.2f samples (expected %d)" % (label, value, expected))
-        if band and abs(value - expected) > 0.5:
-            messages.append("latency %s measured %.2f on the model, expected %d" % (label, value, expected))
-    return messages
-
-
 def pair_checks(first, one, other):
     """The two models' lanes and markers are equal in every cycle from the first shared load on."""
     if one.sc.cycles != other.sc.cycles:
@@ -913,11 +822,7 @@ def main():
                     access.cycle, "write" if access.write else "read", access.addr, access.data))
                 failed = True
         if getattr(scenario, "measure", None):
-            scenario.measure_all = scenario.measure
-            model.write_measure(out / "meas.txt", [window[:7] for window in scenario.measure if window[7] == 0])
-            for message in latency_checks(scenario, model):
-                print(message)
-                failed = True
+            model.write_measure(out / "meas.txt", scenario.measure)
         if getattr(scenario, "placed", None):
             print("swaps placed at", " ".join(str(t) for t in scenario.placed))
             restarts = {model.t_out[c + 4] for c in model.overloads if c + 4 < scenario.cycles}
