@@ -97,7 +97,7 @@ each design review finding are named in the last column of *Design review*.
      - latency after the reset at the start of a run, after a retune, after an underflow, after a sync load, after an overload episode, after a swap to another order, after a second reset in mid-traffic. Two instances with different histories, one load at each of 15 offsets from a command's stage to its sample
    * - T2
      - every timed command on its exact sample
-     - ``tx4_cmd_timing``, ``tx4_e2e_order2`` to ``tx4_e2e_order8``, ``tx4_sync_pending``, ``seq_pairs``, ``seq_limits``, ``seq_random_1``, ``seq_random_2``, ``nco_retune``, ``nco_gain``, ``out_mute``, ``osc1_start_slots``, ``osc1_sync_pending``
+     - ``tx4_cmd_timing``, ``tx4_e2e_order2`` to ``tx4_e2e_order8``, ``tx4d_cmd_timing``, ``tx4d_e2e_order4``, ``tx4d_e2e_order8``, ``tx4_sync_pending``, ``seq_pairs``, ``seq_limits``, ``seq_random_1``, ``seq_random_2``, ``nco_retune``, ``nco_gain``, ``out_mute``, ``osc1_start_slots``, ``osc1_sync_pending``
      - B
      - each of retune, gain, swap, mute and dither on each lane (20 points). Retune with phase reset. Two types on one sample. An OSC1 start on each slot, with ``OSC_STATUS`` read in the cycle of its sample
    * - T3
@@ -112,7 +112,7 @@ each design review finding are named in the last column of *Design review*.
      - overload flagged by a state entry, by a base value, by both in one cycle. The ``snr_recovery`` schedule with the range assertions (``loop_recovery``, 19 restarts)
    * - I1
      - every output bit equals the model's
-     - every ``tx4_*`` test but ``tx4_apb_master``, every ``osc1_*``, ``loop_*``, ``loop1_*`` and ``lf_core_*`` test
+     - every ``tx4_*`` test but ``tx4_apb_master``, every ``tx4d_*``, ``osc1_*``, ``loop_*``, ``loop1_*`` and ``lf_core_*`` test
      - B
      - none beyond the rows below
    * - I2
@@ -127,7 +127,7 @@ each design review finding are named in the last column of *Design review*.
      - queue full, push as the head leaves, flush of queued, staged and in-flight commands
    * - C1
      - retune on the last path of a cycle
-     - ``tx4_cmd_timing``, ``tx4_e2e_order4`` to ``tx4_e2e_order8`` (every retune of their setting rounds is on lane 3), ``tx4_center_edges_o8``
+     - ``tx4_cmd_timing``, ``tx4_e2e_order4`` to ``tx4_e2e_order8`` (every retune of their setting rounds is on lane 3), ``tx4_center_edges_o8``, ``tx4d_cmd_timing`` (retunes of both bands on lane 3 of one sample)
      - B
      - retune on lane 3, retune with phase reset on lane 3
    * - C2
@@ -419,9 +419,9 @@ each design review finding are named in the last column of *Design review*.
 TX4D tests
 ----------
 
-The TX4D tests run on ``tb_hk_tx4d``, which is the TX4 testbench with a second
-stream source on ``s_axis_b_*``, also with an instance pair. Their scenarios come from
-``dv/tests/cases/tx4d_scenarios.py`` and the model ``top.Top4D``, which adds
+The TX4D tests run on ``tb_hk_tx4d``, which is the TX4 testbench (instance
+pair included) with a second stream source on ``s_axis_b_*``. Their scenarios
+come from ``dv/tests/cases/tx4d_scenarios.py`` and the model ``top.Top4D``, which adds
 band B's sample memory, front end and queue, the clamped sum and the TX4D
 register rows to the TX4 model. Each line of the stream file carries band B's
 beat, its expected ``s_axis_b_tready`` and whether it is taken after the TX4
@@ -430,11 +430,12 @@ scenario script calls ``burst`` and ``push`` with ``band=1`` for band B, and a
 test is added with ``TX4D_TEST`` in ``dv/tb/tests_tx4d.mk``, which takes the
 arguments of ``TX4_TEST`` and, sixth, the name of its case file.
 
-The sum is clamped in front of the x-term register, so the model counts the
-clamped samples of the block of samples t to t + 3 at the end of the cycle
-with ``t_out = t - 24``. Clamps go on while the gains stay high, so
-``CNT_CLAMP`` is compared only where it holds still for three cycles either
-side of the read, as every counter is.
+The model counts the clamped samples of the block of samples t to t + 3 at
+the end of the cycle with ``t_out = t - 24``, one cycle after the block is on
+``nco_x``. While the gains stay high the count moves in most cycles, and a
+read of ``CNT_CLAMP`` is compared only where the count holds still for three
+cycles either side of it, as for every counter. The clamp scenarios therefore
+read it after the gains have come down.
 
 .. list-table::
    :header-rows: 1
