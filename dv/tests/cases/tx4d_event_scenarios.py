@@ -750,8 +750,8 @@ def tx4d_swap_spacing(rng):
     sc.read(rg.STATUS, cycle=push_begin + 8)
     sc.next_apb = push_begin + 16
     after_sample(sc, second, 20)
-    reads(sc, (rg.STATUS, CNT_SWAP_REJECT, rg.IRQ_STATUS))
-    sc.spacing = (first, second, write_cycles)
+    sc.spacing = (first, second, write_cycles, sc.read(rg.STATUS), sc.read(CNT_SWAP_REJECT))
+    sc.read(rg.IRQ_STATUS)
 
     # a swap 64 samples after another, with PREPARE refused in between
     sc.write(rg.IRQ_STATUS, IRQ_ALL)
@@ -763,7 +763,8 @@ def tx4d_swap_spacing(rng):
     sc.write(rg.CTRL, 0x2, note="error prepare")
     sc.write(rg.CTRL, 0x2, cycle=cycle_of(third) - 1, note="error prepare")
     after_sample(sc, third + 64, 20)
-    reads(sc, (rg.STATUS, CNT_SWAP_REJECT, rg.IRQ_STATUS))
+    sc.rejected = sc.read(CNT_SWAP_REJECT)
+    reads(sc, (rg.STATUS, rg.IRQ_STATUS))
     sc.cycles = sc.next_apb + 100
     for band in (0, 1):
         stream(sc, rng, band, 10 + band, start, sc.cycles, 0.45)
@@ -772,11 +773,17 @@ def tx4d_swap_spacing(rng):
 
 
 def spacing_checks(sc, model):
-    """Both swaps of the shortest spacing took effect, by the model's active bank."""
-    first, second, write_cycles = sc.spacing
-    messages = []
+    """Both swaps of the shortest spacing took effect, and only the closer one was rejected."""
+    first, second, write_cycles, status, rejects = sc.spacing
     print("swaps at %d and %d, spacing %d samples, Nw = %d cycles" % (first, second, second - first,
                                                                      write_cycles))
+    messages = []
+    if second - first != 4 * (write_cycles + top.PREP_CYCLES) + 128:
+        messages.append("the swaps are %d samples apart, not the shortest spacing" % (second - first))
+    if status.rmask & 1 == 0 or status.rdata & 1 != 0 or rejects.rdata != 0:
+        messages.append("the second swap of the shortest spacing did not take effect in the model")
+    if sc.rejected.rdata != 1:
+        messages.append("the model counts %d rejected swaps, not one" % sc.rejected.rdata)
     return messages
 
 
