@@ -31,7 +31,7 @@ CNT_CLAMP = 0x0B4
 CNT_CMD_LATE, CNT_CMD_ORDER, CNT_CMD_SPACING, CNT_CMD_FULL = 0x080, 0x084, 0x088, 0x08C
 CNT_SWAP_REJECT, CNT_CMD_FLUSH, CNT_ING_FLUSH = 0x090, 0x094, 0x098
 CNT_BURST_DROP, CNT_LATE, CNT_UNDERFLOW = 0x09C, 0x0A0, 0x0A4
-CNT_OVERLOAD, CNT_SYNC_UNARMED, CNT_SYNC_LOAD = 0x0A8, 0x0AC, 0x0B0
+CNT_OVERLOAD, CNT_SYNC_LOAD = 0x0A8, 0x0B0
 
 IRQ_ALL = 0x1FFFF
 BANK_KC2 = (0x180, 0x1C0)
@@ -44,7 +44,7 @@ INGRESS_B = (CNT_B_ING_FLUSH, CNT_B_BURST_DROP, CNT_B_LATE, CNT_B_UNDERFLOW)
 QUEUE_A = (CNT_CMD_LATE, CNT_CMD_ORDER, CNT_CMD_SPACING, CNT_CMD_FULL)
 QUEUE_B = (CNT_B_CMD_LATE, CNT_B_CMD_ORDER, CNT_B_CMD_SPACING, CNT_B_CMD_FULL)
 
-# carriers of the two bands, and the single-band bank of band A's carrier
+# carriers and gain of both bands
 CARRIER_A = tx4.CARRIER
 CARRIER_B = 0.2
 GAIN = 0x5000
@@ -359,9 +359,8 @@ def tx4d_backpressure(rng):
         for band in (0, 1):
             cycle = max(cycles[band], cycle_of(first - 600))
             if band in full:
-                end = cycle_of(first - 2400)
                 cycles[band] = steady(sc, rng, band, cycle, slots[band], first)
-                cycles[band], slot = fill(sc, rng, band, max(cycles[band], end), first)
+                cycles[band], slot = fill(sc, rng, band, cycles[band], first)
                 cycles[band] = steady(sc, rng, band, cycles[band], slot, until)
             else:
                 cycles[band] = steady(sc, rng, band, cycle, slots[band], until)
