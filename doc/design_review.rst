@@ -227,12 +227,12 @@ through in the same way before the TX4D design work began.
      - With one command queue for both bands, a band B retune 2.4 million samples ahead refuses every earlier band A push as out of order, a queue filled with band B hops refuses band A pushes as full, and two drivers that write the shared command registers mix their words.
      - breaks exact-sample commands
      - Each band has its own queue, command registers and counters (*Hakodate-DSM interface specification*, section "TX4D build", Commands). The queues never refuse or delay each other.
-     - ``tx4d_queue_independence`` (band A pushes beside a band B retune about 2.4 million samples ahead and beside a full band B queue, the command registers of both queues written alternately before each push)
+     - ``tx4d_queue_independence`` (band A pushes beside a band B retune about 2.4 million samples ahead and beside a full band B queue, the command registers of both queues written alternately before each push), ``tx4d_cmd_timing``
    * - DB2
      - The cell budget of the TX4D plan did not add up.
      - misses the area budget
      - TX4D is counted from the measured 976,000 cells of TX4, plus a second front end (ingress, interpolator and NCO) and a second queue.
-     - ``make synth-tx4d``
+     - ``make synth-tx4d``. Missing: no result of this run is recorded yet
    * - DB3
      - A band bit held in a register that TX4 software never writes would survive when the bank is rewritten for one band, so the rewritten bank would keep a stale second center.
      - wrong result in a common case
@@ -247,7 +247,7 @@ through in the same way before the TX4D design work began.
      - The new sequencer logic (a queue per band, a parameter for the types a queue takes) had neither proofs nor tests, and the sum stage was never laid out.
      - unverified logic, may miss the clock
      - The queue proof and the sequencer unit tests also run at band B's parameter, and ``hk_sum`` has a layout run of its own.
-     - ``make formal`` (the queue proof at band B's parameter), ``seq_band_b_pairs``, ``seq_band_b_limits``, ``seq_band_b_full``, ``seq_band_b_flush``, ``seq_band_b_random_1`` and ``seq_band_b_random_2``, ``make pnr-hk_sum``
+     - ``make formal`` (the queue proof at band B's parameter), ``seq_band_b_pairs``, ``seq_band_b_limits``, ``seq_band_b_full``, ``seq_band_b_flush``, ``seq_band_b_random_1`` and ``seq_band_b_random_2``, ``make pnr-hk_sum``. Missing: no layout result of ``hk_sum`` is recorded yet
 
 Smaller points were folded into the plan without a row of their own. Each is
 covered as follows.
