@@ -509,7 +509,7 @@ also fails when the two models differ there.
      - a swap to the dual-band bank at T1, band A's bank rewritten with 24-bit ``D`` words from the first cycle it takes a write, prepared, and a swap back pushed with the minimum lead for ``T2 = T1 + 4 (Nw + 4096) + 128``. Then two swaps 64 samples apart, with ``PREPARE`` refused in between, and the second rejected at its time
      - B, R
 
-Every test passed on the merge commit ``2e7cd55``, each run alone with
+Every test passed on the merge commit ``f8a80dc``, each run alone with
 ``make run-<test>`` and every compare without a mismatch. The script placed
 the two swaps of ``tx4d_swap_overload`` on overload restarts at samples
 36072 (lane 0) and 71130 (lane 2), and ``tx4d_swap_spacing`` spaced its two
@@ -525,39 +525,39 @@ swaps by 16,756 samples with ``Nw`` = 61 cycles.
      - figures
    * - ``tx4d_queue_independence``
      - 7,786
-     - 5.8 s
+     - 5.9 s
      - every read as the model
    * - ``tx4d_ingress_events``
      - 18,278
-     - 17.8 s
+     - 14.6 s
      - latency 57.88 to 58.00 samples in band A and 57.88 to 57.99 in band B, over six windows
    * - ``tx4d_backpressure``
      - 6,490
-     - 5.1 s
+     - 4.4 s
      - no late sample, no underflow
    * - ``tx4d_reset_traffic``
      - 5,199
-     - 3.3 s
+     - 4.1 s
      - every read as the model
    * - ``tx4d_sync_pending``
      - 10,314
-     - 7.6 s
+     - 6.8 s
      - 4 band A and 2 band B commands flushed and counted
    * - ``tx4d_two_instance``
      - 11,135
-     - 17.5 s
+     - 15.4 s
      - no cycle differs between the instances from cycle 9665 on
    * - ``tx4d_swap_overload``
      - 22,318
-     - 14.9 s
+     - 12.6 s
      - 13 overload restarts, no swap rejected
    * - ``tx4d_overload_fullscale``
      - 15,126
-     - 12.8 s
+     - 11.2 s
      - 186 overload restarts, 2 clamped samples, latency 57.84 to 58.00 samples in both bands
    * - ``tx4d_swap_spacing``
      - 13,474
-     - 9.5 s
+     - 8.8 s
      - both swaps of the shortest spacing take effect, the closer swap counts once in ``CNT_SWAP_REJECT``
 
 Coverage
