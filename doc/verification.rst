@@ -509,8 +509,8 @@ also fails when the two models differ there.
      - a swap to the dual-band bank at T1, band A's bank rewritten with 24-bit ``D`` words from the first cycle it takes a write, prepared, and a swap back pushed with the minimum lead for ``T2 = T1 + 4 (Nw + 4096) + 128``. Then two swaps 64 samples apart, with ``PREPARE`` refused in between, and the second rejected at its time
      - B, R
 
-Every test passed on the merge commit ``f8a80dc``, each run alone with
-``make run-<test>`` and every compare without a mismatch. The script placed
+Every test passed on the merge commit ``f8a80dc`` with ``make run-<test>``,
+up to three at a time, with no mismatch in any compare. The script placed
 the two swaps of ``tx4d_swap_overload`` on overload restarts at samples
 36072 (lane 0) and 71130 (lane 2), and ``tx4d_swap_spacing`` spaced its two
 swaps by 16,756 samples with ``Nw`` = 61 cycles.
