@@ -31,7 +31,7 @@ CNT_CLAMP = 0x0B4
 CNT_CMD_LATE, CNT_CMD_ORDER, CNT_CMD_SPACING, CNT_CMD_FULL = 0x080, 0x084, 0x088, 0x08C
 CNT_SWAP_REJECT, CNT_CMD_FLUSH, CNT_ING_FLUSH = 0x090, 0x094, 0x098
 CNT_BURST_DROP, CNT_LATE, CNT_UNDERFLOW = 0x09C, 0x0A0, 0x0A4
-CNT_OVERLOAD, CNT_SYNC_UNARMED, CNT_SYNC_LOAD = 0x0A8, 0x0AC, 0x0B0
+CNT_OVERLOAD, CNT_SYNC_LOAD = 0x0A8, 0x0B0
 
 IRQ_ALL = 0x1FFFF
 BANK_KC2 = (0x180, 0x1C0)
@@ -44,7 +44,7 @@ INGRESS_B = (CNT_B_ING_FLUSH, CNT_B_BURST_DROP, CNT_B_LATE, CNT_B_UNDERFLOW)
 QUEUE_A = (CNT_CMD_LATE, CNT_CMD_ORDER, CNT_CMD_SPACING, CNT_CMD_FULL)
 QUEUE_B = (CNT_B_CMD_LATE, CNT_B_CMD_ORDER, CNT_B_CMD_SPACING, CNT_B_CMD_FULL)
 
-# carriers of the two bands, and the single-band bank of band A's carrier
+# carriers and gain of both bands
 CARRIER_A = tx4.CARRIER
 CARRIER_B = 0.2
 GAIN = 0x5000
@@ -359,9 +359,8 @@ def tx4d_backpressure(rng):
         for band in (0, 1):
             cycle = max(cycles[band], cycle_of(first - 600))
             if band in full:
-                end = cycle_of(first - 2400)
                 cycles[band] = steady(sc, rng, band, cycle, slots[band], first)
-                cycles[band], slot = fill(sc, rng, band, max(cycles[band], end), first)
+                cycles[band], slot = fill(sc, rng, band, cycles[band], first)
                 cycles[band] = steady(sc, rng, band, cycles[band], slot, until)
             else:
                 cycles[band] = steady(sc, rng, band, cycle, slots[band], until)
@@ -750,8 +749,8 @@ def tx4d_swap_spacing(rng):
     sc.read(rg.STATUS, cycle=push_begin + 8)
     sc.next_apb = push_begin + 16
     after_sample(sc, second, 20)
-    reads(sc, (rg.STATUS, CNT_SWAP_REJECT, rg.IRQ_STATUS))
-    sc.spacing = (first, second, write_cycles)
+    sc.spacing = (first, second, write_cycles, sc.read(rg.STATUS), sc.read(CNT_SWAP_REJECT))
+    sc.read(rg.IRQ_STATUS)
 
     # a swap 64 samples after another, with PREPARE refused in between
     sc.write(rg.IRQ_STATUS, IRQ_ALL)
@@ -763,7 +762,8 @@ def tx4d_swap_spacing(rng):
     sc.write(rg.CTRL, 0x2, note="error prepare")
     sc.write(rg.CTRL, 0x2, cycle=cycle_of(third) - 1, note="error prepare")
     after_sample(sc, third + 64, 20)
-    reads(sc, (rg.STATUS, CNT_SWAP_REJECT, rg.IRQ_STATUS))
+    sc.rejected = sc.read(CNT_SWAP_REJECT)
+    reads(sc, (rg.STATUS, rg.IRQ_STATUS))
     sc.cycles = sc.next_apb + 100
     for band in (0, 1):
         stream(sc, rng, band, 10 + band, start, sc.cycles, 0.45)
@@ -772,11 +772,17 @@ def tx4d_swap_spacing(rng):
 
 
 def spacing_checks(sc, model):
-    """Both swaps of the shortest spacing took effect, by the model's active bank."""
-    first, second, write_cycles = sc.spacing
-    messages = []
+    """Both swaps of the shortest spacing took effect, and only the closer one was rejected."""
+    first, second, write_cycles, status, rejects = sc.spacing
     print("swaps at %d and %d, spacing %d samples, Nw = %d cycles" % (first, second, second - first,
                                                                      write_cycles))
+    messages = []
+    if second - first != 4 * (write_cycles + top.PREP_CYCLES) + 128:
+        messages.append("the swaps are %d samples apart, not the shortest spacing" % (second - first))
+    if status.rmask & 1 == 0 or status.rdata & 1 != 0 or rejects.rdata != 0:
+        messages.append("the second swap of the shortest spacing did not take effect in the model")
+    if sc.rejected.rdata != 1:
+        messages.append("the model counts %d rejected swaps, not one" % sc.rejected.rdata)
     return messages
 
 
