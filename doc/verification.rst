@@ -415,6 +415,11 @@ each design review finding are named in the last column of *Design review*.
      - ``osc1_*`` (27 tests), ``osc_*`` (8 tests), ``loop1_*`` (19 tests), ``eng1_slot_sets``, ``eng1_slot_extremes``, ``eng1_slot_errors``, ``eng1_slot_causes``, ``reg_osc1_*``
      - B, R, M
      - start on each slot for N = 1 to 3, off-slot start, stop of a stopped slot, ``OSC_SLOTS`` write rules, tone frequency, amplitude and phase. Nonzero ``k0`` of both signs up to 5e-5 at orders 4 and 6, across a swap and a stop and start of one slot (``osc1_k0``)
+   * - F13
+     - TX4D: second stream channel with its own ingress, interpolator, NCO and queue, the clamped band sum, dual-band banks, band B registers
+     - ``tx4d_*`` (13 tests), ``tx4_dual_bank``, ``sum_random_s1``, ``sum_random_s2``, ``seq_band_b_*`` (6 tests), ``reg_tx4d_*`` (10 tests), ``eng_cset_dual``, ``eng_cset_dual_seed12``, ``loop_dual``, ``snr_dual_points``, ``snr_dual_shape``, ``snr_dual_recovery``, ``make formal`` (band B queue tasks)
+     - B, R, M, A
+     - clamp high and low, a band B command of each type refused, retunes of both bands on lane 3 of one sample, both memories full, a sync load flushing both bands, a swap between a single-band and a dual-band bank on an overload restart
 
 TX4D tests
 ----------
@@ -560,6 +565,39 @@ swaps by 16,756 samples with ``Nw`` = 61 cycles.
      - 8.8 s
      - both swaps of the shortest spacing take effect, the closer swap counts once in ``CNT_SWAP_REJECT``
 
+Unit tests and proofs of the TX4D changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units that changed for TX4D carry their own tests beside the top-level
+ones above. Each checks against a reference written from the specification
+(the engine reference, the queue model, the register model of its
+testbench), and the old tests of each unit run unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it runs
+   * - ``eng_cset_dual``, ``eng_cset_dual_seed12``
+     - the constant set of random dual-band banks of orders 4, 6 and 8 with mixed band bits, banks with every band bit zero and nonzero ``KC2``, ``KC3`` (equal to the single-band set), a band bit on an unused resonator only, and reserved digits in ``KC2`` or ``KC3`` with and without a used band-1 resonator (cause 2 or none), against the engine reference
+   * - ``loop_dual``
+     - ``hk_loop`` against the bit-exact model with the designed dual-band banks of ``loop_banks_dual.txt``, random banks with both bands in use and a bank with ``KC2``, ``KC3`` set and no used band bit
+   * - ``py:dv/unit/eng/test_eng_ref.py``
+     - a hand-computed dual-band case, the used-word rule of ``KC2`` and ``KC3``, and 40 dual-band banks of the engine reference against the model's engine
+   * - ``seq_band_b_pairs``, ``seq_band_b_limits``, ``seq_band_b_full``, ``seq_band_b_flush``, ``seq_band_b_random_1``, ``seq_band_b_random_2``
+     - ``hk_seq`` at band B's type set against the reference queue: random pushes of every code (refused codes answered with PSLVERR and counted nowhere), lead, order, spacing and full limits, retune and gain on one sample on every lane, sync flush
+   * - ``make formal``, tasks ``prove_band_b`` and ``cover_band_b``
+     - the queue proof at band B's type set (depth 4, 10-bit time word), proved without bound by k-induction in 4 steps, with the added property that a code outside the set is refused and never staged, and 9 of 9 covers
+   * - ``reg_tx4d_*`` (10 tests), ``reg_band``, ``reg_dual``, ``reg_osc1_band``, ``reg_osc1_dual``
+     - ``hk_reg`` in all three builds: every TX4D address and hole, the band B push handshake against a stub queue with each refusal, band B and clamp counters with saturation and clear, IRQ bits 11 to 16 with the enable mask, ``KC2``, ``KC3`` and bit 24 of ``D`` with their locks and ``READY``, and their absence in OSC1
+   * - ``sum_random_s1``, ``sum_random_s2``
+     - ``hk_sum`` with random and extreme lanes against sat20 of the sum, and the clamp count one cycle later
+   * - ``snr_dual_points``, ``snr_dual_shape``, ``snr_dual_recovery``
+     - the three dual-band test points on the loop RTL: per band, SNR within 1 dB of the floating-point model at its peak-SNR level and 10 dB below, in-band noise within 2 dB of the linear prediction, and recovery after overload restarts (figures in *Modulator loop results*)
+   * - ``py:dv/model/tests/test_coef_dual.py``
+     - the dual-band coefficient design: realized zeros at both centers, the split of resonators between the bands and the stability rule
+
 Coverage
 --------
 
@@ -578,7 +616,7 @@ testbenches and checkers are built with line coverage off
 (``dv/coverage.vlt``), so only the RTL carries line points, and the cover
 properties of the checkers stay.
 
-The figures count the files of ``rtl/hk_tx4.f`` and ``rtl/hk_osc1.f`` only.
+The figures count the files of ``rtl/hk_tx4.f``, ``rtl/hk_osc1.f`` and ``rtl/hk_tx4d.f`` only.
 Verilator's line coverage writes a point for each block of statements and for
 each arm of a decision. A point has a source line (``l``), a type (``t``,
 ``line`` or ``branch``) and a kind (``o``), and we count it as follows.
