@@ -247,7 +247,7 @@ through in the same way before the TX4D design work began.
      - The new sequencer logic (a queue per band, a parameter for the types a queue takes) had neither proofs nor tests, and the sum stage was never laid out.
      - unverified logic, may miss the clock
      - The queue proof and the sequencer unit tests also run at band B's parameter, and ``hk_sum`` has a layout run of its own.
-     - ``make formal`` (the queue proof at band B's parameter), ``seq_band_b_pairs``, ``seq_band_b_limits``, ``seq_band_b_full``, ``seq_band_b_flush``, ``seq_band_b_random_1`` and ``seq_band_b_random_2``, ``make pnr-hk_sum``. Missing: no layout result of ``hk_sum`` is recorded yet
+     - ``make formal`` (the queue proof at band B's parameter), ``seq_band_b_pairs``, ``seq_band_b_limits``, ``seq_band_b_full``, ``seq_band_b_flush``, ``seq_band_b_random_1`` and ``seq_band_b_random_2``, ``make pnr-hk_sum`` (passes with +115.0 ps of setup slack at WC and +10.8 ps of hold, see the README's layout table)
 
 Smaller points were folded into the plan without a row of their own. Each is
 covered as follows.

@@ -15,6 +15,13 @@ up to three time-multiplexed delta-sigma oscillators drive the same loop, so
 it produces programmable multitones, for example for ADC self-test. It is
 built from the same unit files as TX4, with the lane count as a parameter.
 
+A third build, TX4D, puts two carriers into one bitstream. It is TX4 with a
+second AXI4-Stream port: each band has its own ingress, interpolator, NCO and
+command queue, the two upconverted outputs are added and clamped in front of
+the loop, and a dual-band coefficient bank places the loop's noise zeros at
+both carriers. Both bands keep L_TX = 58 samples. TX4D came after release 1.0
+and is described in the section "TX4D build" below.
+
 The specification is `doc/interface.rst`, with the unit ports in
 `doc/units.rst`. It decides every disagreement between the RTL, the reference
 model and the tests. The test plan, which maps every requirement and feature
@@ -58,6 +65,12 @@ reason under Known issues:
  APB4 ----> hk_reg (registers, banks, counters, irq) <---------------------- hk_obs (2 x LO, CIC, power)
  sync_in -> hk_time (timebase, sync load) --> hk_seq (timed command queue, taps to each stage)
  OSC1: hk_osc (slots, starts, initial conditions) takes the place of hk_ing, hk_int and hk_nco, with one lane
+
+ TX4D:
+ AXI4-S A --> hk_ing --> hk_int --> hk_nco (word A, gain A) --+
+                                                               +--> hk_sum (add, clamp) --> hk_loop --> hk_out
+ AXI4-S B --> hk_ing --> hk_int --> hk_nco (word B, gain B) --+
+              band B queue: a second hk_seq that takes retune and gain only
 ```
 
 The loop is a chain of resonators with local feedback in the unity-STF
@@ -113,6 +126,36 @@ top level, the loop testbenches and the timing slice all use it.
   floating-point and bit-exact models cover the oscillators, the slots, the
   restart rules and the linear prediction of the oscillator noise.
 
+## TX4D build
+
+TX4D (`hk_tx4d`, file list `rtl/hk_tx4d.f`) is the dual-band build that
+followed release 1.0. It is specified in `doc/interface.rst`, section "TX4D
+build", and `BUILD` reads 0x01000204 (build 2, four lanes, with the release
+fields of the tree).
+
+* A second AXI4-Stream slave (`s_axis_b_*`) with its own `hk_ing`, `hk_int`
+  and `hk_nco`, the same modules instanced again, and every rule of the first
+  port. An underflow, late sample or dropped burst of one band leaves the
+  other band and both latencies alone.
+* `hk_sum` adds the two four-lane NCO outputs and clamps them to the 20-bit
+  loop input in front of the x-term section's first register, so no pipeline
+  stage is added and both bands keep L_TX = 58 samples. Clamped samples are
+  counted in `CNT_CLAMP`.
+* Band B has its own command queue, a second `hk_seq` whose accepted types
+  are a parameter (`SEQ_TYPES`). It takes band B's retune, phase-reset hop and
+  gain with TX4's write-time checks, and refuses every other type. Band A's
+  queue is TX4's at TX4's addresses, so TX4 software runs unchanged on band A.
+* Dual-band banks: a second center `KC2 + KC3` and a band bit per resonator
+  in bit 24 of `D_i`, selected per resonator by the expansion engine. TX4
+  accepts dual-band banks too, and a bank whose band bits are zero runs bit for
+  bit as before. OSC1 keeps the single-center format.
+* The band B register rows sit 0x400 above the band A rows they mirror, with
+  IRQ bits 11 to 16 and the TX4D rows in `sw/hk_regs.h`.
+* The models cover TX4D: `top.Top4D` for the bit-exact top level, the
+  dual-band coefficient design (the product of two band-stop halves, each
+  normalized to NTF(inf) = 1, orders 4, 6 and 8) in `coef.py`, and the
+  floating-point loop and linear prediction per band.
+
 ## Building and testing
 
 Everything runs from the Makefile. Verilator, slang, Yosys, Icarus and Verible
@@ -121,18 +164,18 @@ come with the machine image, and the Python packages are listed in
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each build, `hk_tx4` from `rtl/hk_tx4.f` and `hk_osc1` from `rtl/hk_osc1.f`, waivers with reasons in `rtl/lint_waivers.vlt`, and `verible-verilog-format --verify` on every Verilog and SystemVerilog file of the tree |
+| `make lint` | Verilator `-Wall` and slang on each build, `hk_tx4` from `rtl/hk_tx4.f`, `hk_osc1` from `rtl/hk_osc1.f` and `hk_tx4d` from `rtl/hk_tx4d.f`, waivers with reasons in `rtl/lint_waivers.vlt`, and `verible-verilog-format --verify` on every Verilog and SystemVerilog file of the tree |
 | `make test` | every unit and top-level test and the Python model tests, ending with a line `N passed, N failed` |
-| `make coverage` | line and branch coverage of the RTL of both builds and the cover points of the checkers, merged from the data that every Verilator test leaves (tests without data are run first). Fails below 90 % of lines or of branches and on a missed cover point that is not a known miss (`doc/verification.rst`, section "Coverage") |
-| `make elab` | Yosys reads each build (`hk_tx4` and `hk_osc1`) and fails on latches, combinational loops, undriven or multiply driven nets |
+| `make coverage` | line and branch coverage of the RTL of the three builds and the cover points of the checkers, merged from the data that every Verilator test leaves (tests without data are run first). Fails below 90 % of lines or of branches and on a missed cover point that is not a known miss (`doc/verification.rst`, section "Coverage") |
+| `make elab` | Yosys reads each build (`hk_tx4`, `hk_osc1` and `hk_tx4d`) and fails on latches, combinational loops, undriven or multiply driven nets |
 | `make mutants` | the deliberate one-line faults of `dv/mutants.tsv`, each on a copy, against its test |
 | `make formal` | SymbiYosys proofs without bound of the overload detector (four lanes and one lane) and of the command queue, with their covers, work folders in `build/formal` (see `doc/formal.rst`) |
-| `make loop-snr` | the twelve SNR test points on the floating-point model |
+| `make loop-snr` | the twelve SNR test points and the three dual-band points on the floating-point model |
 | `make loop-edges` | the band-edge banks at centers 0.02 and 0.48, with their thresholds |
 | `make snr-points-long` | the SNR test points over eight tone phases of 262,144 samples (about 30 minutes, outside CI) |
 | `make snr-const-rounding` | the loop's block machine in floating point with exact and with rounded constants at the inverse-Chebyshev order-4 point (about 3 minutes, outside CI) |
 | `make snr-const-width` | the block machine with wider constant and state words and with other constant roundings, against the floating-point loop (about 9 minutes, outside CI) |
-| `make timing-loop`, `make synth`, `make synth-osc1` | OpenROAD flow synthesis and slow-corner timing of the loop slice, `hk_tx4` and `hk_osc1` (outside CI, see `doc/timing.rst`) |
+| `make timing-loop`, `make synth`, `make synth-osc1`, `make synth-tx4d` | OpenROAD flow synthesis and slow-corner timing of the loop slice, `hk_tx4`, `hk_osc1` and `hk_tx4d` (outside CI, see `doc/timing.rst`) |
 | `make timing-loop-closure`, `make pnr-hk_loop_closure` | synthesis and timing of the four-lane loop closure at one resonator, and its layout up to the global route (outside CI, see `doc/timing.rst`, section "Layout") |
 | `make pnr`, `make pnr-hk_reg` (one target per unit) | OpenROAD flow layouts of the units on ASAP7 at 600 MHz, then a table of their cells, area, slack at both corners, DRC violations and unrouted nets, failing on any miss (outside CI, see `doc/timing.rst`) |
 | `make netlist-sim`, `make netlist-xreset` | the `hk_tx4` netlist of `make synth` with the ASAP7 cells (`NETLIST_BUILD=osc1`: the `hk_osc1` netlist of `make synth-osc1`): `tx4_e2e_order2` (`osc1_tones_n1`) against the model in Verilator, and the control outputs from unknown flip-flops through reset in Icarus (outside CI, see `doc/timing.rst`, section "Netlist simulation") |
@@ -230,6 +273,15 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | synthesized netlists against the model | `tx4_e2e_order2` on the whole `hk_tx4` netlist (976,399 cells, commit `93d44e9`): 44,076 checks, 0 errors. `osc1_tones_n1` on the whole `hk_osc1` netlist (664,135 cells, same commit): pass. From unknown flip-flops through reset, the whole `hk_tx4` and `hk_osc1` netlists in Icarus: every control output known in all 339 cycles, reset values, `ID` read and refused write | every bit, every control output known | `make netlist-sim`, `NETLIST_BUILD=osc1 make netlist-sim`, `NETLIST_RTL_PATH= make netlist-xreset`, `NETLIST_BUILD=osc1 NETLIST_RTL_PATH= make netlist-xreset` |
 | whole block (`hk_tx4`), before placement | 976,399 cells, 129,992 um2 (RTL of commit `93d44e9`, restart clears at the point of use). With the unbuffered synchronized reset left out of timing, worst setup slack at WC +64.5 ps reg2reg (the NCO mixer), +285.2 ps in2reg, +339.6 ps reg2out and +244.2 ps in2out, the loop core +193.0 ps and the x-term section +111.3 ps. Worst hold slack at BC +2.4 ps. The first run, on commit `2691674`, missed by 45.5 ps from `paddr` through the push into the flush interrupt, which `hk_seq` now selects after its add. With the reset net, -335,033.4 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` |
 | OSC1 build (`hk_osc1`), before placement | 664,135 cells, 88,760 um2 (RTL of commit `93d44e9`, the same commit as TX4). With the reset net left out, worst setup slack at WC +94.4 ps reg2reg (the slot core's tree cycle), +220.8 ps in2reg, +644.3 ps reg2out and +168.6 ps in2out. Worst hold slack at BC +28.3 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1` |
+| TX4D latency of each band, before and after an underflow, late samples and a dropped burst on the other band, and after full-scale overload episodes | band A 57.88 to 58.00 samples, band B 57.88 to 57.99 samples over six windows; 57.84 to 58.00 after the overload episodes (correlation of the amplifier model's output with each band's input on its own port) | fixed L_TX of 58 samples in both bands | `run-tx4d_ingress_events`, `run-tx4d_overload_fullscale` |
+| TX4D bitstream against the model, orders 4 and 8 | a tone in each band from its own port, retunes, phase-reset hops and gain changes of both bands on exact samples, swaps to a bank that moves band B's zeros: every bit, both treadys, irq and read equal | every bit | `run-tx4d_e2e_order4`, `run-tx4d_e2e_order8` |
+| TX4D commands of both queues | retunes of both bands on lane 3 of one sample, both queues on one sample on every lane, band B refusals of every other type (PSLVERR, no counter), band A pushes accepted beside a band B command 2.4 million samples ahead and beside a full band B queue, interleaved command registers: every bit and read equal | exact sample, no command lost | `run-tx4d_cmd_timing`, `run-tx4d_queue_independence` |
+| TX4D sync, reset, backpressure and two instances | a load flushing 4 band A and 2 band B commands and both memories, three resets in mid-burst with an access and a beat on each port in the first cycle after reset, each memory full alone and both, two instances with different histories: every bit equal, zero skew | every bit, zero skew | `run-tx4d_sync_pending`, `run-tx4d_reset_traffic`, `run-tx4d_backpressure`, `run-tx4d_two_instance` |
+| TX4D swaps and overload | swaps between a single-band and a dual-band bank on overload restarts at lane 0 and lane 2, full scale on both bands beyond the stable amplitude (186 restarts), every bit equal from each restart on; two swaps 16,756 samples apart both take effect and a swap 64 samples after another is rejected once | every bit, recovery within 64 samples, the specified swap spacing | `run-tx4d_swap_overload`, `run-tx4d_overload_fullscale`, `run-tx4d_swap_spacing` |
+| TX4D clamp | gains up to 0xFFFF in both bands: 209 clamped samples, `CNT_CLAMP`, `IRQ.CLAMP` and `irq` equal to the model | counted as specified | `run-tx4d_clamp` |
+| dual-band bank in TX4, then rewritten for one band | every bit equal before and after the rewrite with 24-bit `D` words | every bit | `run-tx4_dual_bank` |
+| dual-band SNR points on the loop RTL (Butterworth order 8 at 0.15 and 0.35, Chebyshev order 8 at 0.2 and 0.23, Butterworth order 4 at 0.05 and 0.45, bandwidth 0.01 each) | per band, SNR within -0.65 to +0.36 dB of the floating-point model at the peak-SNR level and 10 dB below (peak SNR 35.9 to 38.2 dB), in-band noise -0.7 to +0.8 dB from the linear prediction, recovery 0 samples after 17 overloads | 1 dB, 2 dB, 64 samples | `run-snr_dual_points`, `run-snr_dual_shape`, `run-snr_dual_recovery`, `make loop-snr` |
+| `hk_sum` layout | 978 cells, setup +115.0 ps at WC, hold +10.8 ps (WC) and +43.2 ps (BC), no DRC violation or unrouted net | no negative slack at either corner | `make pnr-hk_sum` |
 
 A fresh clone with an empty HOME ran all of `.ci/run` on commit `bb9f33d`
 in 18 minutes 60 seconds on 8 cores, with 7,160 s of CPU time, while a unit
@@ -278,10 +330,16 @@ slack, no DRC violation and no unrouted net.
 | `hk_osc` | as shipped, three slots | nothing | 7,927 | +19.9, +13.7 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_osc` |
 | `hk_time` | as shipped | nothing | 3,431 | +325.4, +8.2 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_time` |
 | `hk_out` | as shipped, four lanes | nothing | 238 | +545.1, +23.2 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_out` |
+| `hk_sum` | as shipped, four lanes, TX4D | nothing | 978 | +115.0, +10.8 | 0, 0 | pass | `3612bfd` | `make pnr-hk_sum` |
 | loop closure (`hk_loop_closure`) | `LANES = 4`, `RES = 1`, every word at full width (bit-exact test `loop_res1`) | the x-term section, the constant sets and the engine (registers drive their outputs), and resonators 2 to 4 | 79,024 after synthesis, 100,340 instances after the clock tree | +4.8, +0.0 after the clock tree | global route failed with congestion (overflow 13,070), not detail-routed | miss | `2691674` | `make pnr-hk_loop_closure` |
 
-Later commits changed `hk_reg` only in the release number that `BUILD`
-reads. `hk_nco` (84,619 cells), `hk_obs` (96,979 cells), the whole loop, the
+The TX4D work changed two laid-out units. `hk_reg` gained the second center
+words and band bits of the banks, and in TX4D the band B rows of
+`hk_reg_band`, so its layout above is of the release 1.0 map and the TX4D
+register block has no layout. `hk_seq` gained the `SEQ_TYPES` parameter, and
+at its default a Yosys equivalence check proved it equal to the laid-out
+version. Band B's queue, the same module with fewer types, was not laid
+out. `hk_nco` (84,619 cells), `hk_obs` (96,979 cells), the whole loop, the
 one-lane slot core of OSC1 (206,918 generic gates at `RES = 1`) and the two
 whole builds were not laid out, because they are past what the flow routes
 in the memory of our machines.
