@@ -1,8 +1,8 @@
 Unit ports
 ==========
 
-This page fixes the ports between the units of ``hk_tx4`` and ``hk_osc1``.
-Every unit has
+This page fixes the ports between the units of ``hk_tx4``, ``hk_osc1`` and
+``hk_tx4d``. Every unit has
 ``clk`` and ``rst_n``, the internal reset from ``hk_rst_sync`` (asserted
 asynchronously, released on a clock edge). A signal is named after the unit
 that drives it. Lane k of a lane-packed bus sits in bits ``[W*k+W-1:W*k]``.
