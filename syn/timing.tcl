@@ -48,10 +48,10 @@ foreach group $path_groups {
 # Worst setup path into each unit
 set unit_pins [dict create]
 foreach pin $register_data {
-  # hk_core, its build block and the loop wrapper are looked through, and hk_lf
-  # is split into its sections
+  # hk_core, its build and band blocks and the loop wrapper are looked through,
+  # and hk_lf is split into its sections
   set levels [split [get_full_name $pin] ./]
-  while {[lindex $levels 0] in {u_core g_tx4 g_osc1 u_loop}} {
+  while {[lindex $levels 0] in {u_core g_tx4 g_osc1 g_band_b u_loop}} {
     set levels [lrange $levels 1 end]
   }
   set unit [lindex $levels 0]
