@@ -1381,6 +1381,61 @@ In ``make synth`` on ``2691674`` and on ``93d44e9`` the x-term section has
 against 337,047 cells and 44,264 um2 on ``a43c4ee``. Its worst path,
 +111.3 ps, runs from ``ag_carry_d4`` to ``xt_st_d3``.
 
+TX4D build before placement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth-tx4d`` was run on the RTL of
+commit ``4a4f82d``. Later commits up to the TX4D merge changed the RTL only in
+comments. The netlist has 1,125,735 cells and 148,461 um2 before placement,
+against 976,399 cells and 129,992 um2 of TX4 on ``93d44e9``, so the second
+front end, the second queue, the sum and the register rows take about
+149,000 cells. The run took 1 h 26 min on three cores of a shared machine and
+peaked at 4.9 GB. With the driver of the synchronized reset left out of
+timing, TX4D meets 600 MHz at the slow corner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - setup slack, WC
+     - hold slack, BC
+     - worst setup endpoint
+   * - ``reg2reg``
+     - 64.5
+     - 2.4
+     - ``i_err_s4[14]`` of a band B NCO mixer lane, the same path as band A's
+   * - ``in2reg``
+     - 179.8
+     - 73.4
+     - ``irq_status_q[4]`` of ``hk_reg``, from ``paddr[6]``
+   * - ``reg2out``
+     - 392.0
+     - 121.8
+     - ``s_axis_tready``
+   * - ``in2out``
+     - 220.3
+     - 180.5
+     - ``pslverr``
+
+The worst setup path into each unit, with the TX4 figure of ``93d44e9`` in
+parentheses: ``u_nco`` +64.5 (+64.5), ``u_lf.u_xterm`` +91.1 (+111.3),
+``u_lf.u_core`` +157.6 (+193.0), ``u_reg`` +179.8 (+285.2), ``u_seq`` +323.9
+(+448.6), ``u_int`` +370.3 (+370.3), ``u_obs`` +507.7 (+507.7), ``u_ing``
++644.1 (+552.7), ``u_stab`` +673.8 (+691.8), ``u_lf.u_cset`` +708.8 (+712.9),
+``u_out`` +818.0 (+857.6), ``u_qz`` +832.8 (+923.0), ``u_time`` +1,040.1
+(+1,040.1) and ``u_lf.u_seg`` +1,351.3 ps (+1,296.2). The loop core and the
+x-term section did not change beyond their new ports and still lost 35.4 and
+20.2 ps against the TX4 run. We have not traced which cells differ, and both
+keep their margin. ``hk_reg`` lost 105.4 ps on the same path from ``paddr``
+into the flush bit of ``irq_status_q``, whose address decode now also holds
+the second center words and the band B range. With the reset net the figures
+are those of one unbuffered net (-407,297.2 ps).
+
+The timing script of that run did not look into the band B block
+(``g_band_b``), so the units of band B and the sum had no lines of their own.
+It now does, and ``syn/paths_hk_tx4d.tcl`` reports the band sum from both NCO
+outputs through ``hk_sum`` into ``x_d6`` of the x-term section. SUMPATH
+
 Next steps
 ----------
 

@@ -1,19 +1,21 @@
-# Band sum of hk_tx4d, sourced by timing.tcl: from the NCO outputs of both bands
-# through hk_sum into the first register of the x-term section
+# Band sum of hk_tx4d, sourced by timing.tcl: from the NCO output registers of
+# both bands through the add and clamp into the first register of the x-term
+# section. Synthesis flattens hk_sum into hk_core, so the path is found by its
+# ends.
 set sum_ends [get_pins -quiet u_core/u_loop.u_lf.g_four.u_xterm/x_d6*/D]
 if {[llength $sum_ends] == 0} {
   puts "error: no x_d6 register of the x-term section in the netlist"
   exit 1
 }
-foreach port {nco_x nco_b_x} {
-  set sum_inputs [get_pins -quiet u_core/g_band_b.u_sum/${port}*]
-  if {[llength $sum_inputs] == 0} {
-    puts "error: no $port input of u_core/g_band_b.u_sum in the netlist"
+foreach nco {g_tx4.u_nco g_band_b.u_nco_b} {
+  set sum_starts [get_cells -quiet u_core/$nco/*]
+  if {[llength $sum_starts] == 0} {
+    puts "error: no cell of u_core/$nco in the netlist"
     exit 1
   }
-  puts "\n==== band sum from $port setup at WC"
-  report_checks -through $sum_inputs -to $sum_ends -path_delay max -scenes [get_scenes WC] \
+  puts "\n==== band sum from $nco setup at WC"
+  report_checks -from $sum_starts -to $sum_ends -path_delay max -scenes [get_scenes WC] \
     -fields {fanout slew cap} -digits 1
-  puts "\n==== band sum from $port hold at BC"
-  report_checks -through $sum_inputs -to $sum_ends -path_delay min -scenes [get_scenes BC] -digits 1
+  puts "\n==== band sum from $nco hold at BC"
+  report_checks -from $sum_starts -to $sum_ends -path_delay min -scenes [get_scenes BC] -digits 1
 }

@@ -263,9 +263,9 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | front-end arithmetic error | -120.4 dBFS in 20 MHz, largest spur -116.0 dBc. In the 24 MHz band of the tightest test point (inverse Chebyshev order 8) the error is 17.9 dB below the modulator's in-band noise, taken from its peak SNR in `run-snr_points` | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
 | OSC1 bank preparation time, three slot sets | 2,969 cycles at order 8 | at most 4,096 cycles | `run-eng1_slot_sets`, `run-eng1_slot_extremes`, `run-eng1_slot_errors` |
-| line and branch coverage of the RTL of both builds, cover points of the checkers | over the 210 Verilator tests of the CI run of commit `bb9f33d`, on instrumented images: 2,419 of 2,419 line points and 2,092 of 2,092 branch points, with the points of 6 exclusions with reasons left out, and 17 of 17 cover points hit. The instrumented images take about 60 % more CPU time to build at the top and 60 to 100 % more to simulate | 90 % of lines and of branches, every cover point | `make coverage` |
-| mutants | 43 rows, all run in CI. 37 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43, the `hk_lf_eng_slot` rows M44 to M46 and M48, and the x-term and loop core rows M49 and M50, 5 proved equivalent with eqy, 1 waived with its reason (M19). Rows that left the table: three that slang refuses, and M01, M16, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
-| formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction) in about 20 s each, every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes and one lane: push outcomes, level, every command on its sample with its arguments or rejected, flush, proved without bound (k-induction, 4 steps) in 201 s and 235 s of CPU time, 10 of 10 covers reached. All seven tasks in 4 min 9 s | proofs at small sizes | `make formal` |
+| line and branch coverage of the RTL of the three builds, cover points of the checkers | over the 252 Verilator tests of the CI run of commit `f13a120`, on instrumented images: 2,456 of 2,456 line points and 2,122 of 2,122 branch points, with the points of 7 exclusions with reasons left out, and 21 of 21 cover points hit (the `hk_sum` clamp points among them). The instrumented images take about 60 % more CPU time to build at the top and 60 to 100 % more to simulate | 90 % of lines and of branches, every cover point | `make coverage` |
+| mutants | 49 rows, all run in CI. 44 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43, the `hk_lf_eng_slot` rows M44 to M46 and M48, the x-term and loop core rows M49 and M50, and the rows M51 to M57 drawn on the lines that the TX4D work added to `hk_sum`, `hk_reg`, `hk_seq` and the engine, 3 proved equivalent with eqy, 2 waived with their reasons (M19, and M23, whose eqy proof no longer closes since `hk_seq` reads its type set from `SEQ_TYPES`). Rows that left the table: three that slang refuses, and M01, M16, M28, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
+| formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction), every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes, at one lane and at band B's type set: push outcomes, level, every command on its sample with its arguments or rejected, flush, and at band B's set every other code refused and never staged, proved without bound (k-induction, 4 steps) in 218 s, 228 s and 68 s of CPU time, every cover reached. All nine tasks pass in the CI run of commit `f13a120` | proofs at small sizes | `make formal` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | unit layouts on ASAP7 at 600 MHz (RTL commits in the layout table below) | worst setup slack at WC and worst hold slack at either corner: `hk_int` (21,113 cells) +136.8 and +24.1 ps, `hk_reg` (14,700 cells) +66.9 and +23.8 ps, `hk_ing` (9,004 cells, fresh run) +65.7 and +9.1 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +19.9 and +13.7 ps. `hk_seq` (30,718 cells) +12.4 and +34.0 ps in its second run, after the first missed setup by 76.0 ps on the push into the flush count. No DRC violation, global route overflow or unrouted net in any of them. The loop closure at one resonator fails its global route with congestion | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_int`, `make pnr-hk_reg`, `make pnr-hk_ing`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_seq`, `make pnr-hk_loop_closure` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
@@ -283,15 +283,18 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | dual-band SNR points on the loop RTL (Butterworth order 8 at 0.15 and 0.35, Chebyshev order 8 at 0.2 and 0.23, Butterworth order 4 at 0.05 and 0.45, bandwidth 0.01 each) | per band, SNR within -0.65 to +0.36 dB of the floating-point model at the peak-SNR level and 10 dB below (peak SNR 35.9 to 38.2 dB), in-band noise -0.7 to +0.8 dB from the linear prediction, recovery 0 samples after 17 overloads | 1 dB, 2 dB, 64 samples | `run-snr_dual_points`, `run-snr_dual_shape`, `run-snr_dual_recovery`, `make loop-snr` |
 | `hk_sum` layout | 978 cells, setup +115.0 ps at WC, hold +10.8 ps (WC) and +43.2 ps (BC), no DRC violation or unrouted net | no negative slack at either corner | `make pnr-hk_sum` |
 
-A fresh clone with an empty HOME ran all of `.ci/run` on commit `bb9f33d`
-in 18 minutes 60 seconds on 8 cores, with 7,160 s of CPU time, while a unit
-layout shared the machine. Lint (with the Verible format check), elab and the
-formal proofs passed (7 of 7 tasks), `make test` ran 228 entries, 226 passed
-and the 2 known failures below failed as listed, `make coverage` passed
-(lines and branches 100 %, 17 of 17 cover points, 210 tests), and the mutants
-gave 37 killed, 5 proved equivalent and 1 waived. A run of the commit before
-it failed in `reg_osc1_top`, whose expected `BUILD` value had not followed the
-release number, and in `make coverage`, which then lacked that test's data.
+A fresh clone with an empty HOME ran all of `.ci/run` on commit `f13a120`
+in 24 minutes 33 seconds on 8 cores, with 7,386 s of user CPU time, while two
+unit layouts and a timing run shared the machine. Lint (with the Verible
+format check) and elab of the three builds and the formal proofs passed (9 of
+9 tasks), `make test` ran 271 entries, 269 passed and the 2 known failures
+below failed as listed, `make coverage` passed (lines and branches 100 %, 21
+of 21 cover points, 252 tests), and the mutants gave 44 killed, 4 proved
+equivalent and 1 waived. After that run the eqy proof of M23 was found not
+to close any more, so M23 moved to the waivers and was run on its own
+(survived, waived); later commits changed only that list, the timing script,
+documents and the layout targets. The release run on commit `bb9f33d` took
+18 minutes 60 seconds on 8 cores for the two builds of release 1.0.
 
 On two cores of the same shared machine (`taskset -c 4,5`, so `make test`
 runs two jobs), a fresh clone with an empty HOME ran all of `.ci/run` on
@@ -300,7 +303,10 @@ commit `bc8b04e`, with coverage and the formal proofs in CI, in 62 minutes
 machine was loaded for the first 40 minutes of that run and quiet after. An
 earlier two-core run of commit `a89d256`, before coverage, the formal proofs
 and the compiler cache joined CI, took 56 minutes 20 seconds. Both are well
-inside the 120-minute limit of CI.
+inside the 120-minute limit of CI. A two-core run of the tree with TX4D was not
+made. Its CI run used 8,150 s of CPU time (user and system) against 7,160 s
+for the release run, so we expect about 70 minutes on two cores, an estimate
+and not a measurement.
 
 Three changes cut work that was done twice. Every image compiles through
 ccache, and the mutant copies share the cache of the tree, so a mutant
@@ -347,6 +353,24 @@ in the memory of our machines.
 ## Known issues
 
 Each line is also in `dv/known_failures.txt` when it is a failing test.
+
+* TX4D meets 600 MHz at the slow corner only before placement and with the
+  synchronized reset left out of timing (+64.5 ps, `SYNTH_HIERARCHICAL=1
+  NUM_CORES=3 make synth-tx4d` on the RTL of commit `4a4f82d`,
+  `doc/timing.rst`, section "TX4D build before placement"). Of the units that
+  TX4D added or changed, only `hk_sum` has a layout. The TX4D register block
+  (`hk_reg` with `hk_reg_band`) and band B's queue (`hk_seq` at band B's type
+  set) were not laid out, and the layout of `hk_reg` in the table is of the
+  release 1.0 map.
+* The latency windows of the TX4D tests use a dual-band Butterworth bank of
+  order 8 and bandwidth 0.04. With an order-4 bank of bandwidth 0.02, a Python
+  copy of the testbench's correlation read about 44.5 samples in both bands on
+  the model's bitstream, so the latency figure of that measurement depends on
+  the bank. The bitstream itself equals the model in every TX4D test, and the
+  copy was not kept.
+* Mutant M23 in `hk_seq` is waived. Its eqy proof held until `hk_seq` took
+  its type set from `SEQ_TYPES`; the mutated loop now reads one bit past the
+  five type bits, which simulation reads as zero and eqy leaves undefined.
 
 * `snr_points`: the inverse-Chebyshev bank of order 4 at -10 dBFS, its
   peak-SNR level, differs from the floating-point model by -4.77 dB on the mean
