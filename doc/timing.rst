@@ -1432,9 +1432,17 @@ the second center words and the band B range. With the reset net the figures
 are those of one unbuffered net (-407,297.2 ps).
 
 The timing script of that run did not look into the band B block
-(``g_band_b``), so the units of band B and the sum had no lines of their own.
-It now does, and ``syn/paths_hk_tx4d.tcl`` reports the band sum from both NCO
-outputs through ``hk_sum`` into ``x_d6`` of the x-term section. SUMPATH
+(``g_band_b``), so the units of band B had no lines of their own. It now does,
+and a second timing run on the same netlist gives the worst setup path into
+each band B unit: ``u_nco_b`` +64.5 (the mixer, as in band A), ``u_int_b``
++444.0, ``u_seq_b`` +459.3 (from ``paddr``) and ``u_ing_b`` +583.7 ps. Synthesis
+flattens ``hk_sum`` into ``hk_core``, and its only register, the clamp count,
+has +1,015.7 ps from an NCO output register. ``syn/paths_hk_tx4d.tcl`` reports
+the band sum itself, from the NCO output registers of both bands through the
+add and clamp into ``x_d6`` of the x-term section. On the same netlist
+it has +1,019.8 ps of setup slack at WC from band B and +1,024.2 ps from band
+A (arrival 613.0 ps, 15 cells, ending in the clamp select), and +50.7 ps of
+hold at BC. The mixer stage of the NCO is not on this path.
 
 Next steps
 ----------

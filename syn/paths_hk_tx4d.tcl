@@ -8,9 +8,9 @@ if {[llength $sum_ends] == 0} {
   exit 1
 }
 foreach nco {g_tx4.u_nco g_band_b.u_nco_b} {
-  set sum_starts [get_cells -quiet u_core/$nco/*]
+  set sum_starts [get_pins -quiet u_core/$nco/*/lane_x*/CLK]
   if {[llength $sum_starts] == 0} {
-    puts "error: no cell of u_core/$nco in the netlist"
+    puts "error: no output register of u_core/$nco in the netlist"
     exit 1
   }
   puts "\n==== band sum from $nco setup at WC"
