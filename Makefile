@@ -196,11 +196,14 @@ restart-loads:
 
 # Unit layouts on ASAP7 (outside CI). Each unit is read with the file list of
 # the build that holds it, two layouts at a time by default, largest first.
-# hk_nco, hk_obs and the loop are too large to lay out whole.
+# hk_nco and hk_obs are too large to lay out whole, so their submodules are
+# laid out one by one at the parameters they ship with. The loop is too large
+# either way.
 PNR_TX4_UNITS  := hk_seq hk_int hk_reg hk_ing hk_time hk_out
+PNR_TX4_PIECES := hk_obs_cic hk_nco_mix hk_obs_presum hk_obs_mix hk_obs_power hk_nco_phase
 PNR_OSC1_UNITS := hk_osc
 PNR_TX4D_UNITS := hk_sum
-PNR_UNITS      := $(PNR_TX4_UNITS) $(PNR_OSC1_UNITS) $(PNR_TX4D_UNITS)
+PNR_UNITS      := $(PNR_TX4_UNITS) $(PNR_TX4_PIECES) $(PNR_OSC1_UNITS) $(PNR_TX4D_UNITS)
 PNR_JOBS       ?= 2
 
 pnr_filelist = $(if $(filter $(1),$(PNR_OSC1_UNITS)),$(OSC1_F),$(if $(filter $(1),$(PNR_TX4D_UNITS)),$(TX4D_F),$(TX4_F)))
