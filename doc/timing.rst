@@ -1666,6 +1666,19 @@ in ps, and the total negative slack is zero wherever it is positive.
      - 0
      - 0
      - ``make pnr-hk_out``
+   * - ``hk_nco_mix`` (commit ``efe5899``)
+     - 21,211
+     - 2418.0
+     - 41.3
+     - 79.0
+     - 26.4
+     - 676.3
+     - 39.6
+     - 885.0
+     - 48.2
+     - 0
+     - 0
+     - ``make pnr-hk_nco_mix``
 
 The worst setup path of ``hk_reg`` is still the one of the synthesis run,
 from ``pwdata`` through the address decode to ``reg_obs_start[0]``. It is an
@@ -1710,6 +1723,128 @@ the first attempt and of the fresh run is the in2out path from ``time_ing``
 to ``s_axis_tready``, which met by 89.7 and 65.7 ps. In ``hk_tx4``
 ``time_ing`` comes from a register of ``hk_time``, so the block gives that
 path more than the unit's input budget.
+
+Submodules of hk_nco and hk_obs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hk_nco`` and ``hk_obs`` are too large to lay out whole, so we lay out the
+modules they are built from instead. Each one is read with ``rtl/hk_tx4.f`` at
+the parameters it has in TX4, has its own target (``make pnr-hk_nco_mix`` and
+so on) and is part of ``make pnr``. It is timed with the same constraints and
+port budgets as the other units and must pass the same rule. A module that is
+instanced several times, such as the four lane mixers of ``hk_nco`` or the two
+channels of ``hk_obs``, is laid out once.
+
+We sized the candidates first with ``NUM_CORES=2 syn/run_flow.sh <module>
+synth`` and the TX4 file list (``NUM_CORES=1`` for ``hk_nco``), on the RTL of
+commit ``efe5899``. A channel of ``hk_obs`` is still past 40,000 cells, so it
+is split into its mixer, CIC and power accumulator. Slack is in ps before
+placement, setup at WC and hold at BC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - instances in ``hk_tx4``
+     - cells
+     - area, um2
+     - setup WC
+     - hold BC
+     - worst setup path
+   * - ``hk_nco``
+     - 1
+     - 82,926
+     - 10,001.5
+     - -217.5
+     - 30.8
+     - ``int_i[4]`` into the gain product ``i_lo_s1`` of lane 0
+   * - ``hk_nco_mix``
+     - 4
+     - 19,805
+     - 2,349.2
+     - -44.9
+     - 30.8
+     - ``lane_gain[1]`` into the gain product ``q_lo_s1``
+   * - ``hk_nco_phase``
+     - 1
+     - 3,408
+     - 461.5
+     - 374.0
+     - 48.4
+     - ``preset_lane`` into ``pair_s1``
+   * - ``hk_obs_chan``
+     - 2
+     - 49,024
+     - 6,506.1
+     - 199.3
+     - 30.8
+     - the squarer of ``hk_obs_power``
+   * - ``hk_obs_mix``
+     - 2
+     - 10,417
+     - 1,136.2
+     - 542.0
+     - 30.8
+     - ``mix_run_ftw`` into the table address of lane 3
+   * - ``hk_obs_presum``
+     - 2
+     - 11,794
+     - 1,770.9
+     - 440.6
+     - 30.8
+     - ``presum_in_i`` into the first stage
+   * - ``hk_obs_cic``
+     - 2
+     - 26,407
+     - 3,289.3
+     - 357.3
+     - 30.8
+     - ``cic_in_i`` into the integrators of part 0
+   * - ``hk_obs_power``
+     - 2
+     - 6,760
+     - 843.7
+     - 442.6
+     - 30.8
+     - ``power_q`` into ``mag_q``
+
+The pieces of a channel add up to more cells than the channel, because
+synthesis of the whole channel shares logic across their ports. The logic that
+``hk_nco`` and ``hk_obs_chan`` hold outside these modules has no module of its
+own and is not laid out. In ``hk_nco`` these are the tap registers, lane words,
+gains and their port copies, and in a channel the start, the setup copies, the
+span count, the status flags and the result select.
+
+The first stage of ``hk_nco_mix`` multiplies the lane gain with the two halves
+of each sample straight from the ports, so in the unit that product has only
+the 1,167 ps that the input budget leaves. In ``hk_tx4`` both operands come from
+flops (the gain register of ``hk_nco`` and ``int_lanes`` of ``hk_int_poly``),
+so there the path has the whole cycle.
+
+The layouts ran one at a time with ``NUM_CORES=2``, each under
+``/usr/bin/time -v``, on the RTL of commit ``efe5899``. Their figures are
+in the results table above. Run time is the wall clock of the whole make
+target, and memory is the peak resident set of its largest process, which is
+the detailed router in every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - run time
+     - peak memory
+     - worst setup path, WC
+     - worst hold path, BC
+   * - ``hk_nco_mix``
+     - 53 min
+     - 5.8 GB
+     - ``lane_gain[4]`` to ``q_lo_s1[23]``
+     - ``sine_s3[10]`` to ``sine_s4[10]``
+
+The mixer met with 79.0 ps on the gain product, although that path missed by
+44.9 ps in its synthesis run. The resizer of the floorplan step sized it up to
+-2.9 ps, and the flow's reports give +95.3 ps of setup slack after the clock
+tree and +54.3 ps after the global route.
 
 Loop closure at one resonator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
