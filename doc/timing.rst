@@ -2005,10 +2005,12 @@ RTL of commit ``a89d256``, before the restart copies, unless noted).
      - why it was not laid out
    * - ``hk_nco``
      - 84,619
-     - too large to lay out whole
+     - too large to lay out whole, its submodules are laid out instead
+       (section "Submodules of hk_nco and hk_obs")
    * - ``hk_obs``
      - 96,979 (earlier run, see above)
-     - too large to lay out whole
+     - too large to lay out whole, its submodules are laid out instead
+       (section "Submodules of hk_nco and hk_obs")
    * - loop slice (``hk_loop`` with ``hk_lf``, ``hk_qz`` and ``hk_stab``)
      - 714,961 (earlier run)
      - too large, and the slice is not a unit of the block
