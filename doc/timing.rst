@@ -1679,6 +1679,19 @@ in ps, and the total negative slack is zero wherever it is positive.
      - 0
      - 0
      - ``make pnr-hk_nco_mix``
+   * - ``hk_obs_power`` (commit ``222c40c``)
+     - 7,523
+     - 881.0
+     - 42.1
+     - 337.8
+     - 28.5
+     - 855.5
+     - 13.5
+     - 900.4
+     - 39.0
+     - 0
+     - 0
+     - ``make pnr-hk_obs_power``
 
 The worst setup path of ``hk_reg`` is still the one of the synthesis run,
 from ``pwdata`` through the address decode to ``reg_obs_start[0]``. It is an
@@ -1822,8 +1835,9 @@ flops (the gain register of ``hk_nco`` and ``int_lanes`` of ``hk_int_poly``),
 so there the path has the whole cycle.
 
 The layouts ran one at a time with ``NUM_CORES=2``, each under
-``/usr/bin/time -v``, on the RTL of commit ``efe5899``. Their figures are
-in the results table above. Run time is the wall clock of the whole make
+``/usr/bin/time -v``, on the RTL of commit ``efe5899`` (the later commits
+change only the Makefile and this document). Their figures are in the results
+table above. Run time is the wall clock of the whole make
 target, and memory is the peak resident set of its largest process, which is
 the detailed router in every run.
 
@@ -1834,12 +1848,17 @@ the detailed router in every run.
      - run time
      - peak memory
      - worst setup path, WC
-     - worst hold path, BC
+     - worst hold path
    * - ``hk_nco_mix``
      - 53 min
      - 5.8 GB
      - ``lane_gain[4]`` to ``q_lo_s1[23]``
-     - ``sine_s3[10]`` to ``sine_s4[10]``
+     - ``sine_s3[10]`` to ``sine_s4[10]``, BC
+   * - ``hk_obs_power``
+     - 16 min
+     - 2.6 GB
+     - ``mag_q[2]`` to ``hl_q[21]``
+     - ``power_i[21]`` to ``mag_i[21]``, WC
 
 The mixer met with 79.0 ps on the gain product, although that path missed by
 44.9 ps in its synthesis run. The resizer of the floorplan step sized it up to
