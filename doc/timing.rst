@@ -1692,6 +1692,19 @@ in ps, and the total negative slack is zero wherever it is positive.
      - 0
      - 0
      - ``make pnr-hk_obs_power``
+   * - ``hk_nco_phase`` (commit ``1710bc2``)
+     - 4,585
+     - 529.6
+     - 46.3
+     - 327.8
+     - 39.2
+     - 782.0
+     - 9.2
+     - 915.4
+     - 45.7
+     - 0
+     - 0
+     - ``make pnr-hk_nco_phase``
 
 The worst setup path of ``hk_reg`` is still the one of the synthesis run,
 from ``pwdata`` through the address decode to ``reg_obs_start[0]``. It is an
@@ -1859,6 +1872,11 @@ the detailed router in every run.
      - 2.6 GB
      - ``mag_q[2]`` to ``hl_q[21]``
      - ``power_i[21]`` to ``mag_i[21]``, WC
+   * - ``hk_nco_phase``
+     - 12 min
+     - 1.9 GB
+     - ``preset_lane[0]`` to ``pair_s1[93]``
+     - ``lane_word[5]`` to ``pair_s1[101]``, WC
 
 The mixer met with 79.0 ps on the gain product, although that path missed by
 44.9 ps in its synthesis run. The resizer of the floorplan step sized it up to
