@@ -1878,6 +1878,14 @@ the detailed router in every run.
      - ``preset_lane[0]`` to ``pair_s1[93]``
      - ``lane_word[5]`` to ``pair_s1[101]``, WC
 
+Every module of ``hk_nco`` (``hk_nco_mix`` and ``hk_nco_phase``) and the power
+accumulator of ``hk_obs`` meet with no DRC violation and no unrouted net.
+``hk_obs_mix`` was started last and had not finished its detailed route when
+we stopped. ``hk_obs_cic`` and ``hk_obs_presum`` have not been laid out,
+because one layout at a time left no room for them, so they have targets but
+no figures yet. The CIC is the largest piece, and at about 26,000 cells it is
+expected to take about an hour.
+
 The mixer met with 79.0 ps on the gain product, although that path missed by
 44.9 ps in its synthesis run. The resizer of the floorplan step sized it up to
 -2.9 ps, and the flow's reports give +95.3 ps of setup slack after the clock
