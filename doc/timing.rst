@@ -1880,8 +1880,11 @@ the detailed router in every run.
 
 Every module of ``hk_nco`` (``hk_nco_mix`` and ``hk_nco_phase``) and the power
 accumulator of ``hk_obs`` meet with no DRC violation and no unrouted net.
-``hk_obs_mix`` was started last and had not finished its detailed route when
-we stopped. ``hk_obs_cic`` and ``hk_obs_presum`` have not been laid out,
+``hk_obs_mix`` was started last and stopped by us after 25 min, in the second
+iteration of its detailed route (4,472 violations after the first). Its global
+route had no overflow and +575.7 ps of setup slack, but it has no routed
+figure, so it is not laid out yet. ``hk_obs_cic`` and ``hk_obs_presum`` have
+not been laid out either,
 because one layout at a time left no room for them, so they have targets but
 no figures yet. The CIC is the largest piece, and at about 26,000 cells it is
 expected to take about an hour.
