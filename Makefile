@@ -199,7 +199,7 @@ restart-loads:
 # hk_nco and hk_obs are too large to lay out whole, so their submodules are
 # laid out one by one at the parameters they ship with. The loop is too large
 # either way.
-PNR_TX4_UNITS  := hk_seq hk_int hk_reg hk_ing hk_time hk_out
+PNR_TX4_UNITS  := hk_seq hk_int hk_reg hk_ing hk_time hk_out hk_lf_engine
 PNR_TX4_PIECES := hk_obs_cic hk_nco_mix hk_obs_presum hk_obs_mix hk_obs_power hk_nco_phase
 PNR_OSC1_UNITS := hk_osc
 PNR_TX4D_UNITS := hk_sum

@@ -1813,6 +1813,64 @@ to ``s_axis_tready``, which met by 89.7 and 65.7 ps. In ``hk_tx4``
 ``time_ing`` comes from a register of ``hk_time``, so the block gives that
 path more than the unit's input budget.
 
+Units of the TX4D work
+~~~~~~~~~~~~~~~~~~~~~~
+
+Two units that TX4D added or changed were laid out with ``NUM_CORES=2`` while
+other layouts, a timing run and CI shared the machine. ``hk_sum`` is read
+with ``rtl/hk_tx4d.f`` and the expansion engine ``hk_lf_engine`` with
+``rtl/hk_tx4.f``. The engine has no RTL change after commit ``3612bfd``, and
+the layout ran on ``515332e``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - cells
+     - area, um2
+     - util., %
+     - setup WC
+     - hold BC
+     - setup BC
+     - hold WC
+     - DRC
+     - unrouted
+     - run time, peak memory
+     - make target
+   * - ``hk_sum``
+     - 978
+     - 97.2
+     - 50.9
+     - 115.0
+     - 43.2
+     - 411.3
+     - 10.8
+     - 0
+     - 0
+     - a few minutes
+     - ``make pnr-hk_sum``
+   * - ``hk_lf_engine``
+     - 37,780
+     - 4,672.1
+     - 43.1
+     - 346.8
+     - 19.5
+     - 528.9
+     - 50.9
+     - 0
+     - 0
+     - 1 h 59 min, 10.6 GB
+     - ``make pnr-hk_lf_engine``
+
+``hk_sum`` has no register on the sum, so its worst setup path is the in2out
+path of the add and clamp, which the unit's two 500 ps port budgets leave
+667 ps for. In the build the same path runs from the NCO output registers
+into ``x_d6`` with +1,019.8 ps before placement (section "TX4D build before
+placement"). The engine had never been laid out before. Its detailed route
+peaked at 10.6 GB, and it meets with a wide margin, so the band select in
+front of its pass costs nothing visible. Band B's queue (``hk_seq`` at band
+B's type set) and the TX4D register block were not laid out.
+
 Submodules of hk_nco and hk_obs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -281,7 +281,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | TX4D clamp | gains up to 0xFFFF in both bands: 209 clamped samples, `CNT_CLAMP`, `IRQ.CLAMP` and `irq` equal to the model | counted as specified | `run-tx4d_clamp` |
 | dual-band bank in TX4, then rewritten for one band | every bit equal before and after the rewrite with 24-bit `D` words | every bit | `run-tx4_dual_bank` |
 | dual-band SNR points on the loop RTL (Butterworth order 8 at 0.15 and 0.35, Chebyshev order 8 at 0.2 and 0.23, Butterworth order 4 at 0.05 and 0.45, bandwidth 0.01 each) | per band, SNR within -0.65 to +0.36 dB of the floating-point model at the peak-SNR level and 10 dB below (peak SNR 35.9 to 38.2 dB), in-band noise -0.7 to +0.8 dB from the linear prediction, recovery 0 samples after 17 overloads | 1 dB, 2 dB, 64 samples | `run-snr_dual_points`, `run-snr_dual_shape`, `run-snr_dual_recovery`, `make loop-snr` |
-| `hk_sum` layout | 978 cells, setup +115.0 ps at WC, hold +10.8 ps (WC) and +43.2 ps (BC), no DRC violation or unrouted net | no negative slack at either corner | `make pnr-hk_sum` |
+| `hk_sum` and expansion engine layouts | `hk_sum` 978 cells, setup +115.0 ps at WC, hold +10.8 ps (WC) and +43.2 ps (BC). `hk_lf_engine` 37,780 cells, setup +346.8 ps at WC, hold +19.5 ps (BC). No DRC violation or unrouted net in either | no negative slack at either corner | `make pnr-hk_sum`, `make pnr-hk_lf_engine` |
 
 A fresh clone with an empty HOME ran all of `.ci/run` on commit `f13a120`
 in 24 minutes 33 seconds on 8 cores, with 7,386 s of user CPU time, while two
@@ -337,6 +337,10 @@ slack, no DRC violation and no unrouted net.
 | `hk_time` | as shipped | nothing | 3,431 | +325.4, +8.2 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_time` |
 | `hk_out` | as shipped, four lanes | nothing | 238 | +545.1, +23.2 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_out` |
 | `hk_sum` | as shipped, four lanes, TX4D | nothing | 978 | +115.0, +10.8 | 0, 0 | pass | `3612bfd` | `make pnr-hk_sum` |
+| `hk_nco_mix` (one of the four lanes of `hk_nco`) | as shipped | the phase generator and the taps of `hk_nco` | 21,211 | +79.0, +26.4 | 0, 0 | pass | `efe5899` | `make pnr-hk_nco_mix` |
+| `hk_nco_phase` (phase generator of `hk_nco`) | as shipped | the mixers and the taps of `hk_nco` | 4,585 | +327.8, +9.2 | 0, 0 | pass | `efe5899` | `make pnr-hk_nco_phase` |
+| `hk_obs_power` (power accumulator of one `hk_obs` channel) | as shipped | the rest of the channel and the shared part | 7,523 | +337.8, +13.5 | 0, 0 | pass | `efe5899` | `make pnr-hk_obs_power` |
+| `hk_lf_engine` (expansion engine, with the dual-band center select) | as shipped | the constant sets of `hk_lf_cset` around it | 37,780 | +346.8, +19.5 | 0, 0 | pass | `515332e` | `make pnr-hk_lf_engine` |
 | loop closure (`hk_loop_closure`) | `LANES = 4`, `RES = 1`, every word at full width (bit-exact test `loop_res1`) | the x-term section, the constant sets and the engine (registers drive their outputs), and resonators 2 to 4 | 79,024 after synthesis, 100,340 instances after the clock tree | +4.8, +0.0 after the clock tree | global route failed with congestion (overflow 13,070), not detail-routed | miss | `2691674` | `make pnr-hk_loop_closure` |
 
 The TX4D work changed two laid-out units. `hk_reg` gained the second center
@@ -345,10 +349,14 @@ words and band bits of the banks, and in TX4D the band B rows of
 register block has no layout. `hk_seq` gained the `SEQ_TYPES` parameter, and
 at its default a Yosys equivalence check proved it equal to the laid-out
 version. Band B's queue, the same module with fewer types, was not laid
-out. `hk_nco` (84,619 cells), `hk_obs` (96,979 cells), the whole loop, the
-one-lane slot core of OSC1 (206,918 generic gates at `RES = 1`) and the two
-whole builds were not laid out, because they are past what the flow routes
-in the memory of our machines.
+out. `hk_nco` (84,619 cells) and `hk_obs` (96,979 cells) are laid out piece by
+piece (`doc/timing.rst`, section "Submodules of hk_nco and hk_obs"). Of their
+pieces, `hk_obs_mix` was stopped in its detailed route and `hk_obs_cic` and
+`hk_obs_presum` were not run, and the logic that `hk_nco` and `hk_obs_chan`
+hold outside their submodules has no layout. The whole loop, the one-lane
+slot core of OSC1 (206,918 generic gates at `RES = 1`) and the three whole
+builds were not laid out, because they are past what the flow routes in the
+memory of our machines.
 
 ## Known issues
 
@@ -358,7 +366,7 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   synchronized reset left out of timing (+64.5 ps, `SYNTH_HIERARCHICAL=1
   NUM_CORES=3 make synth-tx4d` on the RTL of commit `4a4f82d`,
   `doc/timing.rst`, section "TX4D build before placement"). Of the units that
-  TX4D added or changed, only `hk_sum` has a layout. The TX4D register block
+  TX4D added or changed, `hk_sum` and the expansion engine have layouts. The TX4D register block
   (`hk_reg` with `hk_reg_band`) and band B's queue (`hk_seq` at band B's type
   set) were not laid out, and the layout of `hk_reg` in the table is of the
   release 1.0 map.
@@ -467,6 +475,9 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   that every bit of a datapath has moved.
 * Only the units in the layout table are laid out (`make pnr`,
   `doc/timing.rst`, section "Layout"). `hk_nco` (84,619 cells), `hk_obs`,
-  the loop and the whole builds are too large to lay out whole here. Every
+  the loop and the whole builds are too large to lay out whole here.
+  `hk_nco` and `hk_obs` are laid out in pieces, of which `hk_obs_mix`,
+  `hk_obs_cic` and `hk_obs_presum` have no routed result yet, so `make pnr`
+  and `make pnr-report` fail until they are run. Every
   layout uses the unit's own 500 ps port budgets, so the in2out paths of
   `hk_reg`, `hk_ing` and `hk_osc` are tighter than in the block.
