@@ -1847,7 +1847,7 @@ the layout ran on ``515332e``.
      - 10.8
      - 0
      - 0
-     - a few minutes
+     - 3 min 51 s, 1.2 GB
      - ``make pnr-hk_sum``
    * - ``hk_lf_engine``
      - 37,780
