@@ -121,7 +121,6 @@ module hk_reg (
   localparam [0:0] TX4D = BUILD_TYPE == HK_BUILD_TX4D;
   localparam integer CNT_NUM = OSC1 ? HK_CNT_NUM_OSC1 : TX4D ? HK_CNT_NUM_TX4D : HK_CNT_NUM;
   localparam integer IRQ_NUM = TX4D ? HK_IRQ_NUM_TX4D : HK_IRQ_NUM;
-  localparam integer IRQ_B_NUM = HK_IRQ_CLAMP - HK_IRQ_B_CMD_REJECT;
   localparam [HK_DATA_W-1:0] BUILD_VALUE = OSC1 ? HK_BUILD_OSC1_VALUE :
       TX4D ? HK_BUILD_TX4D_VALUE : HK_BUILD_VALUE;
   localparam integer OSC_ADDR_W = 6;
@@ -428,7 +427,7 @@ module hk_reg (
   wire [HK_DATA_W-1:0] band_rd_data;
   // Taken by IRQ_STATUS only in TX4D
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [IRQ_B_NUM-1:0] band_irq_set;
+  wire [HK_IRQ_B_NUM-1:0] band_irq_set;
   /* verilator lint_on UNUSEDSIGNAL */
 
   generate
@@ -474,7 +473,7 @@ module hk_reg (
       assign band_push_wait = 1'b0;
       assign band_push_error = 1'b0;
       assign band_rd_data = {HK_DATA_W{1'b0}};
-      assign band_irq_set = {IRQ_B_NUM{1'b0}};
+      assign band_irq_set = {HK_IRQ_B_NUM{1'b0}};
       assign reg_b_cmd_push = 1'b0;
       assign reg_b_cmd_type = {HK_CMD_TYPE_W{1'b0}};
       assign reg_b_cmd_time = {HK_TIME_W{1'b0}};
@@ -657,7 +656,7 @@ module hk_reg (
 
   generate
     if (TX4D) begin : g_irq_band
-      assign irq_set[HK_IRQ_B_CMD_REJECT+:IRQ_B_NUM] = band_irq_set;
+      assign irq_set[HK_IRQ_B_CMD_REJECT+:HK_IRQ_B_NUM] = band_irq_set;
       assign irq_set[HK_IRQ_CLAMP] = |sum_clamp_inc;
     end
   endgenerate

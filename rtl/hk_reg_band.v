@@ -44,7 +44,6 @@ module hk_reg_band (
   `include "hk_reg_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer IRQ_B_NUM = HK_IRQ_CLAMP - HK_IRQ_B_CMD_REJECT;
   localparam integer CNT_INDEX_W = 4;
   localparam integer PULSE_PAD = HK_EV_INC_W - 1;
   localparam integer LEVEL_PAD = HK_EV_INC_W - HK_QLEVEL_W;
@@ -85,7 +84,7 @@ module hk_reg_band (
   output wire band_push_wait;
   output wire band_push_error;
   output reg [HK_DATA_W-1:0] band_rd_data;
-  output wire [IRQ_B_NUM-1:0] band_irq_set;
+  output wire [HK_IRQ_B_NUM-1:0] band_irq_set;
 
   // Band B settings and push
   output wire reg_b_cmd_push;

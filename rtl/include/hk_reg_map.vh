@@ -162,6 +162,8 @@ localparam integer HK_IRQ_B_BURST_DROP = 13;
 localparam integer HK_IRQ_B_LATE = 14;
 localparam integer HK_IRQ_B_UNDERFLOW = 15;
 localparam integer HK_IRQ_CLAMP = 16;
+// Band B bits, from B_CMD_REJECT up to the clamp bit
+localparam integer HK_IRQ_B_NUM = HK_IRQ_CLAMP - HK_IRQ_B_CMD_REJECT;
 
 // Field widths and masks
 localparam integer HK_SYNC_LOAD_ALIGN = 4;
