@@ -44,7 +44,7 @@ include dv/tb/tests_tx4d.mk
 include dv/tb/tests_tx4d_events.mk
 
 .PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 synth-tx4d timing-loop restart-loads \
-        timing-loop-closure pnr pnr-report pnr-hk_loop_closure
+        timing-loop-closure pnr pnr-report pnr-hk_loop_closure pnr-hk_loop_closure_r4
 
 all: lint test elab
 
@@ -187,8 +187,20 @@ timing-loop-closure:
 
 LOOP_CLOSURE_STAGE ?= grt
 
+# Both closure layouts keep the flow's snapshot of the clock tree before its
+# timing repair, and report the loop path groups at each placement stage
+# (syn/stage_report.tcl) in build/pnr/<name>/reports/.../hk_stage_*.txt.
+LOOP_STAGE_REPORTS := 3_place 4_1_pre_repair_hold_setup 4_1_cts
+
 pnr-hk_loop_closure:
-	syn/run_layout.sh hk_loop_closure $(LOOP_CLOSURE_F) $(LOOP_CLOSURE_STAGE)
+	CTS_SNAPSHOTS=1 HK_STAGE_REPORTS="$(LOOP_STAGE_REPORTS)" \
+	  syn/run_layout.sh hk_loop_closure $(LOOP_CLOSURE_F) $(LOOP_CLOSURE_STAGE)
+
+# The closure at the shipped resonator count, placed up to the clock tree and
+# not routed
+pnr-hk_loop_closure_r4:
+	CTS_SNAPSHOTS=1 HK_STAGE_REPORTS="$(LOOP_STAGE_REPORTS)" HK_TOP=hk_loop_closure \
+	  HK_TOP_PARAMS="RES 4" syn/run_layout.sh hk_loop_closure_r4 $(LOOP_CLOSURE_F) cts
 
 # Restart copy loads and synchronous clears of every unit, generic netlist
 restart-loads:
@@ -202,16 +214,24 @@ restart-loads:
 PNR_TX4_UNITS  := hk_seq hk_int hk_reg hk_ing hk_time hk_out hk_lf_engine
 PNR_TX4_PIECES := hk_obs_cic hk_nco_mix hk_obs_presum hk_obs_mix hk_obs_power hk_nco_phase
 PNR_OSC1_UNITS := hk_osc
-PNR_TX4D_UNITS := hk_sum
+PNR_TX4D_UNITS := hk_sum hk_seq_b hk_reg_tx4d
 PNR_UNITS      := $(PNR_TX4_UNITS) $(PNR_TX4_PIECES) $(PNR_OSC1_UNITS) $(PNR_TX4D_UNITS)
 PNR_JOBS       ?= 2
+
+# Layouts of a shipped module at the parameters of one build: band B's queue
+# and the TX4D register block, with values read from the include files
+PNR_TOP_hk_seq_b       := hk_seq
+PNR_PARAMS_hk_seq_b    := SEQ_TYPES $(shell sed -n "s/^localparam .* HK_CMD_TYPES_BAND_B = \(.*\);/\1/p" rtl/include/hk_defs.vh)
+PNR_TOP_hk_reg_tx4d    := hk_reg
+PNR_PARAMS_hk_reg_tx4d := BUILD_TYPE $(shell sed -n "s/^localparam integer HK_BUILD_TX4D = \(.*\);/\1/p" rtl/include/hk_reg_map.vh)
 
 pnr_filelist = $(if $(filter $(1),$(PNR_OSC1_UNITS)),$(OSC1_F),$(if $(filter $(1),$(PNR_TX4D_UNITS)),$(TX4D_F),$(TX4_F)))
 
 .PHONY: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-layout-,$(PNR_UNITS))
 
 $(addprefix pnr-layout-,$(PNR_UNITS)): pnr-layout-%:
-	syn/run_layout.sh $* $(call pnr_filelist,$*)
+	HK_TOP=$(or $(PNR_TOP_$*),$*) HK_TOP_PARAMS="$(PNR_PARAMS_$*)" \
+	  syn/run_layout.sh $* $(call pnr_filelist,$*)
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-layout-%
 	$(PYTHON) syn/layout_report.py $*

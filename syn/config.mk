@@ -1,6 +1,7 @@
 # OpenROAD flow settings for every Hakodate-DSM design
 export PLATFORM             = asap7
-export DESIGN_NICKNAME      = $(DESIGN_NAME)
+# A layout of a module at other parameters takes its own name (run_layout.sh)
+export DESIGN_NICKNAME      = $(or $(HK_LAYOUT_NAME),$(DESIGN_NAME))
 export VERILOG_FILES        = $(HK_SRC_FILES)
 export VERILOG_INCLUDE_DIRS = $(HK_ROOT)/rtl/include
 export VERILOG_DEFINES      = -DHK_ASAP7

@@ -10,31 +10,7 @@ set sta_recovery_removal_checks_enabled 1
 
 set out [open $::env(REPORTS_DIR)/hk_layout_checks.txt w]
 
-# Worst and total negative slack of one corner, from the worst path per endpoint
-proc corner_slack {corner delay to} {
-  set args [list -path_delay $delay -scenes [get_scenes $corner] \
-    -group_path_count 1000000 -endpoint_path_count 1]
-  if {$to ne ""} {
-    lappend args -to $to
-  }
-  set worst ""
-  set total 0.0
-  set endpoints 0
-  foreach path [find_timing_paths {*}$args] {
-    set slack [sta::time_sta_ui [$path slack]]
-    if {$worst eq "" || $slack < $worst} {
-      set worst $slack
-    }
-    if {$slack < 0} {
-      set total [expr {$total + $slack}]
-    }
-    incr endpoints
-  }
-  if {$worst eq ""} {
-    return "- 0.0 0"
-  }
-  return [format "%.2f %.2f %d" $worst $total $endpoints]
-}
+source $::env(HK_ROOT)/syn/slack.tcl
 
 # Setup and hold of every path at both corners
 foreach corner {WC BC} {

@@ -113,3 +113,10 @@ foreach {name selection} $loop_paths {
   report_checks {*}$selection -path_delay max -scenes [get_scenes WC] \
     -format summary -digits 1
 }
+
+puts "\nloop hold summary"
+foreach {name selection} $loop_paths {
+  puts "-- $name"
+  report_checks {*}$selection -path_delay min -scenes [get_scenes BC] \
+    -format summary -digits 1
+}

@@ -1,19 +1,26 @@
 #!/usr/bin/env bash
-# usage: syn/run_layout.sh DESIGN FILELIST [STAGE]  (STAGE: a flow target, finish by default)
+# usage: syn/run_layout.sh NAME FILELIST [STAGE]  (STAGE: a flow target, finish by default)
+#
+# NAME is the layout's name and, unless HK_TOP names another, its top module.
+# HK_TOP_PARAMS sets parameters of the top module ("NAME VALUE ..."), so a
+# shipped module is laid out at the parameters one build gives it.
+# HK_STAGE_REPORTS lists snapshots to report with syn/stage_report.tcl after
+# the flow (3_place, 4_1_pre_repair_hold_setup, 4_1_cts).
 set -euo pipefail
 
-design=$1
+name=$1
 filelist=$2
 stage=${3:-finish}
+design=${HK_TOP:-$name}
 root=$(cd "$(dirname "$0")/.." && pwd)
-work="$root/build/pnr/$design"
+work="$root/build/pnr/$name"
 
 # Every layout starts from an empty work folder, because the flow's make
 # rules do not see a change of the constraints or of config.mk. RESUME=1
 # goes on in the existing folder from the last stage the flow finished.
 if [ "${RESUME:-0}" = 1 ]; then
   [ -d "$work/results" ] || {
-    echo "$design: no earlier layout in build/pnr/$design to resume"
+    echo "$name: no earlier layout in build/pnr/$name to resume"
     exit 1
   }
   if [ -f "$work/flow.log" ]; then
@@ -38,6 +45,8 @@ done <"$root/$filelist"
 export TMPDIR="$work/tmp"
 export HK_ROOT="$root"
 export DESIGN_NAME="$design"
+export HK_LAYOUT_NAME="$name"
+export VERILOG_TOP_PARAMS="${HK_TOP_PARAMS:-}"
 export HK_SRC_FILES="${sources[*]}"
 export WORK_HOME="$work"
 export NUM_CORES="${NUM_CORES:-2}"
@@ -47,8 +56,9 @@ flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.
 if [ "${RESUME:-0}" != 1 ]; then
   git -C "$root" rev-parse --short HEAD >"$work/commit.txt"
   git -C "$root" status --porcelain -- rtl syn >>"$work/commit.txt"
+  echo "top $design ${HK_TOP_PARAMS:-}" >>"$work/commit.txt"
 fi
-echo "$design: layout from $filelist to $stage, log in build/pnr/$design/flow.log"
+echo "$name: layout of $design from $filelist to $stage, log in build/pnr/$name/flow.log"
 {
   if [ "$stage" = finish ]; then
     "${flow[@]}" finish &&
@@ -62,4 +72,21 @@ echo "$design: layout from $filelist to $stage, log in build/pnr/$design/flow.lo
     tail -30 "$work/flow.log"
     exit 1
   }
-echo "$design: done"
+
+# Stage reports, each in reports/asap7/NAME/base/hk_stage_<snapshot>.txt
+reports="$work/reports/asap7/$name/base"
+for snapshot in ${HK_STAGE_REPORTS:-}; do
+  export HK_STAGE=$snapshot
+  "${flow[@]}" run RUN_SCRIPT="$root/syn/stage_report.tcl" RUN_LOG_NAME_STEM="hk_stage_$snapshot" \
+    >"$reports/hk_stage_$snapshot.txt" 2>&1 ||
+    {
+      tail -30 "$reports/hk_stage_$snapshot.txt"
+      exit 1
+    }
+  grep -q '^stage report end' "$reports/hk_stage_$snapshot.txt" ||
+    {
+      echo "$name: stage report of $snapshot has no end line"
+      exit 1
+    }
+done
+echo "$name: done"
