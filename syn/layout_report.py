@@ -163,8 +163,12 @@ def commit_of(base):
     path = base / "commit.txt"
     if not path.is_file():
         raise Miss("no commit.txt")
-    lines = path.read_text().split("\n")
-    return lines[0] + ("+" if any(lines[1:]) else "")
+    # The first line is the commit, then changed files of rtl and syn, and a
+    # last line naming the top module and its parameters
+    lines = [line for line in path.read_text().split("\n") if line and not line.startswith("top ")]
+    if not lines:
+        raise Miss("commit.txt names no commit")
+    return lines[0] + ("+" if lines[1:] else "")
 
 
 def row(work, design):
@@ -237,8 +241,9 @@ def main():
     parser.add_argument("designs", nargs="+")
     args = parser.parse_args()
 
+    width = max(len(name) for name in ["design", *args.designs])
     header = (
-        f"{'design':<8} {'commit':<9} {'cells':>7} {'area um2':>9} {'util %':>6}"
+        f"{'design':<{width}} {'commit':<9} {'cells':>7} {'area um2':>9} {'util %':>6}"
         f" {'setup WC':>17} {'hold BC':>15} {'setup BC':>17} {'hold WC':>15}"
         f" {'recovery WC':>15} {'removal BC':>15} {'DRC':>4} {'unrouted':>8}  result"
     )
@@ -249,12 +254,12 @@ def main():
         try:
             values, misses = row(args.work, design)
         except (Miss, OSError, ValueError) as error:
-            print(f"{design:<8} error: {error}")
+            print(f"{design:<{width}} error: {error}")
             failed += 1
             continue
         timing = values["timing"]
         print(
-            f"{design:<8} {values['commit']:<9} {values['cells']:>7} {values['area']:>9.1f}"
+            f"{design:<{width}} {values['commit']:<9} {values['cells']:>7} {values['area']:>9.1f}"
             f" {values['util']:>6.1f}"
             f" {slack(timing, ('setup', 'WC')):>17} {slack(timing, ('hold', 'BC')):>15}"
             f" {slack(timing, ('setup', 'BC')):>17} {slack(timing, ('hold', 'WC')):>15}"
