@@ -1137,3 +1137,79 @@ the point, per tone.
 
 Every point is stable from -40 dBFS up to at least -2 dBFS per tone, and
 every band is predicted within 1 dB at 10 dB below its peak.
+
+Late decision term after the base register (plan)
+-------------------------------------------------
+
+This section is a plan under review, and the RTL does not implement it yet.
+
+In the loop core today the decisions of the block at D = 2 leave ``hk_qz``
+without a register and enter the last compressor level of every base tree and
+every state tree (section "hk_lf" of the unit page). The quantizer loop is
+therefore the base register, the candidate sign, the three-level decision
+chain, the fanout of each decision bit to all trees (4 base trees and
+``2 RES`` state trees), the 8:1 select of the decision word, the last 3:2 level
+and the restart mux in front of the base register. In the placed loop closure
+at one resonator (``make pnr-hk_loop_closure``, stage report of detailed
+placement) this path keeps 9.7 ps of setup slack at WC, and about 420 ps of it
+are in the buffers that placement put on the base words and on the decisions
+to carry them across the core. The fanout is global by construction, because every tree needs every
+decision, so register copies cannot shorten it.
+
+The plan moves the late decision term out of the trees and adds it after the
+base and state registers, from the registered decisions:
+
+* The tree cycle computes the base and state words without the decision word
+  of the block at D = 2. The eight half decision words of each base lane and
+  of each state entry (the ``combos`` of today, formed from the registered pair
+  words) are registered at D = 2 beside the base and state pairs.
+* In the next cycle the decisions of that block are in the decision register
+  (``y_d1``). A copy of that register next to the quantizer selects each base
+  lane's word (8:1 and the negation by ``y_3``), and one 3:2 level adds it to
+  the base pair. ``lf_base_sum`` and ``lf_base_carry`` are the outputs of
+  that level, so ``hk_qz`` and the base compare of ``hk_stab`` see the same
+  values as today, one 3:2 level after the registers instead of at them.
+* Stage A does the same for the chain state with its own copy of the decision
+  register. ``lf_state_sum`` and ``lf_state_carry`` are the outputs of its 3:2
+  level, the pair that ``lf_state`` resolves, as today.
+* A load or an overload restart clears the registered half words with the
+  base and state pairs, so the dropped decision term is an exact zero. A swap
+  masks the term through the pair words, as today.
+
+The quantizer loop becomes the decision register, the 8:1 select, two 3:2
+levels (the late word and the candidate offset), the sign and the decision
+chain, all within ``hk_qz`` and the four base lanes. Its only fanout is to the
+decision registers and the 28 select lines of each lane. The recursion stays
+one block per cycle, and no new pipeline stage is added, so ``L_TX`` and every
+value of the block machine (section "Block machine" of the specification)
+stay as they are. The bit-exact model needs no change, and every test must
+stay bit-exact.
+
+What it costs and what it risks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - estimate at ``RES = 4``
+   * - registers of the half words
+     - 4 x 8 x B_W (base) and 8 x 8 x S_W (state), about 2,600 flops
+   * - quantizer loop
+     - about 1,050 ps of logic against about 1,550 ps today, and no decision
+       wire longer than one lane of ``hk_qz``
+   * - stage A
+     - one 8:1 select and one 3:2 level more, about 150 ps, in front of the
+       carry-propagate adder; at one resonator stage A keeps 192.0 ps after
+       placement
+   * - base to flag
+     - the base compare of ``hk_stab`` starts one 3:2 level later
+
+Stage A is the risk. If it falls short, the stage A sum can be split so that
+the 3:2 level of the late word and the first levels of the adder overlap, or
+the state trees keep the decision in their last level while only the base
+trees drop it, if the path from ``hk_qz`` into the state trees meets timing
+with its wires.
+
+After the change, ``make synth``, ``make synth-osc1`` and the placement of
+the loop closure at four resonators (``make pnr-hk_loop_closure_r4``) are run
+on one commit and their loop path groups recorded.

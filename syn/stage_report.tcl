@@ -43,21 +43,21 @@ if {$stage ne "3_place"} {
   report_clock_latency -scenes [get_scenes BC] -digits 1
 }
 
-# Hold misses at BC by the start of their path: an input port, or the
-# register's first name component (a unit instance or a register of the
-# harness)
+# Hold misses at BC by the start of their path: an input port, or a
+# register bus with its bit and generate indices left out
 set starts [dict create]
 set misses 0
 foreach path [find_timing_paths -path_delay min -scenes [get_scenes BC] \
   -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0.0] {
-  set pin [$path startpoint]
+  set pin [get_property $path startpoint]
   set name [get_full_name $pin]
-  if {[sta::is_top_level_port $pin]} {
+  if {[llength [get_ports -quiet $name]] > 0} {
     regsub {\[.*} $name {} key
     set key "port $key"
   } else {
     regsub {^\\} $name {} key
-    regsub {[./\[].*} $key {} key
+    regsub {(\$_[A-Z0-9_]+_)?/[A-Z]+$} $key {} key
+    regsub -all {\[[0-9]+\]} $key {[*]} key
     set key "register $key"
   }
   set slack [sta::time_sta_ui [$path slack]]
@@ -72,7 +72,7 @@ foreach path [find_timing_paths -path_delay min -scenes [get_scenes BC] \
 puts "\nhold misses at BC by start: $misses endpoints"
 dict for {key value} $starts {
   lassign $value count worst
-  puts [format "  %-40s %7d endpoints, worst %.1f ps" $key $count $worst]
+  puts [format "  %-60s %7d endpoints, worst %.1f ps" $key $count $worst]
 }
 
 puts "\n==== worst hold paths at BC"
