@@ -424,8 +424,9 @@ each design review finding are named in the last column of *Design review*.
 TX4D tests
 ----------
 
-The TX4D tests run on ``tb_hk_tx4d``, which is the TX4 testbench (instance
-pair included) with a second stream source on ``s_axis_b_*``. Their scenarios
+The TX4D tests run on the TX4 testbench ``tb_hk_tx4`` (instance pair
+included) compiled with the define ``HK_TB_TX4D``, which puts ``hk_tx4d`` in
+place of ``hk_tx4`` and adds a second stream source on ``s_axis_b_*``. Their scenarios
 come from ``dv/tests/cases/tx4d_scenarios.py`` and the model ``top.Top4D``, which adds
 band B's sample memory, front end and queue, the clamped sum and the TX4D
 register rows to the TX4 model. Each line of the stream file carries band B's
@@ -464,8 +465,8 @@ Events, resets, sync and alignment
 
 These tests take both stream ports and both command queues through the events
 that the TX4 tests cover for one port. The scenarios are in
-``dv/tests/cases/tx4d_event_scenarios.py``, and every test runs in
-``tb_hk_tx4d`` against ``top.Top4D`` with checks B and R, that is every output
+``dv/tests/cases/tx4d_event_scenarios.py``, and every test runs in the TX4D
+build of ``tb_hk_tx4`` against ``top.Top4D`` with checks B and R, that is every output
 bit, ``s_axis_tready``, ``s_axis_b_tready``, ``irq`` and every APB access.
 
 Latency is measured per band on the RTL bitstream, with each band's pulses

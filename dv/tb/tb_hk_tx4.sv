@@ -1,4 +1,4 @@
-// Top-level testbench of hk_tx4, scripted by the Python model
+// Top-level testbench of hk_tx4, and of hk_tx4d with HK_TB_TX4D defined
 
 `timescale 1ns / 1ps
 
@@ -11,6 +11,13 @@ module tb_hk_tx4;
 `else
   localparam int Instances = 1;
 `endif
+`ifdef HK_TB_TX4D
+  localparam int StimColumns = 19;
+  localparam int MeasColumns = 11;
+`else
+  localparam int StimColumns = 13;
+  localparam int MeasColumns = 10;
+`endif
 
   logic clk = 0;
   always #(HalfPeriod) clk = ~clk;
@@ -18,6 +25,36 @@ module tb_hk_tx4;
   hk_tb_if bus[Instances] (.clk(clk));
 
   for (genvar n = 0; n < Instances; n++) begin : g_dut
+`ifdef HK_TB_TX4D
+    hk_tx4d u_dut (
+        .clk            (clk),
+        .rst_n          (bus[n].rst_n),
+        .paddr          (bus[n].paddr),
+        .psel           (bus[n].psel),
+        .penable        (bus[n].penable),
+        .pwrite         (bus[n].pwrite),
+        .pwdata         (bus[n].pwdata),
+        .pstrb          (bus[n].pstrb),
+        .pprot          (bus[n].pprot),
+        .prdata         (bus[n].prdata),
+        .pready         (bus[n].pready),
+        .pslverr        (bus[n].pslverr),
+        .s_axis_tvalid  (bus[n].s_axis_tvalid),
+        .s_axis_tready  (bus[n].s_axis_tready),
+        .s_axis_tdata   (bus[n].s_axis_tdata),
+        .s_axis_tlast   (bus[n].s_axis_tlast),
+        .s_axis_tuser   (bus[n].s_axis_tuser),
+        .s_axis_b_tvalid(bus[n].s_axis_b_tvalid),
+        .s_axis_b_tready(bus[n].s_axis_b_tready),
+        .s_axis_b_tdata (bus[n].s_axis_b_tdata),
+        .s_axis_b_tlast (bus[n].s_axis_b_tlast),
+        .s_axis_b_tuser (bus[n].s_axis_b_tuser),
+        .sync_in        (bus[n].sync_in),
+        .out_lane       (bus[n].out_lane),
+        .out_marker     (bus[n].out_marker),
+        .irq            (bus[n].irq)
+    );
+`else
     hk_tx4 u_dut (
         .clk          (clk),
         .rst_n        (bus[n].rst_n),
@@ -41,6 +78,7 @@ module tb_hk_tx4;
         .out_marker   (bus[n].out_marker),
         .irq          (bus[n].irq)
     );
+`endif
   end
 
   // cycle script of one instance
@@ -58,6 +96,14 @@ module tb_hk_tx4;
     bit [4:0] check[];
     bit restart[];
     bit accept[];
+`ifdef HK_TB_TX4D
+    bit valid_b[];
+    bit last_b[];
+    bit [31:0] data_b[];
+    bit [63:0] user_b[];
+    bit ready_b[];
+    bit accept_b[];
+`endif
     int cycles;
 
     function void load(string path);
@@ -68,6 +114,11 @@ module tb_hk_tx4;
       bit [63:0] u;
       bit [ 3:0] lanes;
       bit [ 4:0] mask;
+`ifdef HK_TB_TX4D
+      int vb, lb, tb, ab;
+      bit [31:0] db;
+      bit [63:0] ub;
+`endif
       fd = $fopen(path, "r");
       if (fd == 0) $fatal(1, "TEST FAILED: cannot open %s", path);
       rst_n = new[1 << 18];
@@ -83,6 +134,14 @@ module tb_hk_tx4;
       check = new[1 << 18];
       restart = new[1 << 18];
       accept = new[1 << 18];
+`ifdef HK_TB_TX4D
+      valid_b  = new[1 << 18];
+      last_b   = new[1 << 18];
+      data_b   = new[1 << 18];
+      user_b   = new[1 << 18];
+      ready_b  = new[1 << 18];
+      accept_b = new[1 << 18];
+`endif
       cycles = 0;
       while (!$feof(
           fd
@@ -104,7 +163,10 @@ module tb_hk_tx4;
             x,
             a
         );
-        if (count != 13) break;
+`ifdef HK_TB_TX4D
+        count += $fscanf(fd, "%d %d %h %h %d %d\n", vb, lb, db, ub, tb, ab);
+`endif
+        if (count != StimColumns) break;
         rst_n[cycles] = r[0];
         sync[cycles] = s[0];
         valid[cycles] = v[0];
@@ -118,6 +180,14 @@ module tb_hk_tx4;
         check[cycles] = mask;
         restart[cycles] = x[0];
         accept[cycles] = a[0];
+`ifdef HK_TB_TX4D
+        valid_b[cycles]  = vb[0];
+        last_b[cycles]   = lb[0];
+        data_b[cycles]   = db;
+        user_b[cycles]   = ub;
+        ready_b[cycles]  = tb[0];
+        accept_b[cycles] = ab[0];
+`endif
         cycles++;
       end
       $fclose(fd);
@@ -128,6 +198,9 @@ module tb_hk_tx4;
   scoreboard boards[Instances];
   apb_master masters[Instances];
   stream_source sources[Instances];
+`ifdef HK_TB_TX4D
+  stream_source sources_b[Instances];
+`endif
   serializer serials[Instances];
   virtual hk_tb_if vifs[2];
   int cycle = 0;
@@ -155,6 +228,10 @@ module tb_hk_tx4;
     vif.sync_in = sc.sync[c];
     if (!sc.rst_n[c]) sources[n].reset();
     sources[n].drive(c);
+`ifdef HK_TB_TX4D
+    if (!sc.rst_n[c]) sources_b[n].reset();
+    sources_b[n].drive(c);
+`endif
     if (sc.restart[c]) serials[n].restart();
     masters[n].drive(c);
   endfunction
@@ -166,9 +243,15 @@ module tb_hk_tx4;
     if (sc.check[c][0]) sb.compare(c, "out_lane", vif.out_lane, sc.lane[c]);
     if (sc.check[c][1]) sb.compare(c, "out_marker", vif.out_marker, sc.marker[c]);
     if (sc.check[c][2]) sb.compare(c, "s_axis_tready", vif.s_axis_tready, sc.ready[c]);
+`ifdef HK_TB_TX4D
+    if (sc.check[c][2]) sb.compare(c, "s_axis_b_tready", vif.s_axis_b_tready, sc.ready_b[c]);
+`endif
     if (sc.check[c][3]) sb.compare(c, "irq", vif.irq, sc.irq[c]);
     if (sc.check[c][4]) sb.compare(c, "pready in reset", vif.pready, 0);
     sources[n].sample();
+`ifdef HK_TB_TX4D
+    sources_b[n].sample();
+`endif
     serials[n].sample(c, vif.out_lane, vif.out_marker, sc.check[c][1]);
     masters[n].sample(c);
   endfunction
@@ -179,11 +262,13 @@ module tb_hk_tx4;
     int count;
     string label;
     int first, length, lag_min, lag_max, beat_from, beat_to, expected;
+    int band = 0;
     longint time_first;
     real freq, value;
     int windows;
     amplifier amp;
     stream_source part;
+    stream_source whole;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       boards[0].fail($sformatf("cannot open %s, so no latency was measured", path), "latency");
@@ -208,17 +293,24 @@ module tb_hk_tx4;
           beat_to,
           expected
       );
-      if (count != 10) begin
+`ifdef HK_TB_TX4D
+      count += $fscanf(fd, "%d\n", band);
+`endif
+      if (count != MeasColumns) begin
         if (!$feof(fd))
           boards[0].fail($sformatf("%s line %0d does not parse", path, windows + 1), "latency");
         break;
       end
       windows++;
+      whole = sources[0];
+`ifdef HK_TB_TX4D
+      if (band != 0) whole = sources_b[0];
+`endif
       part = new(vifs[0]);
-      for (int k = beat_from; k < beat_to && k < sources[0].slot.size(); k++) begin
-        part.slot.push_back(sources[0].slot[k]);
-        part.i_value.push_back(sources[0].i_value[k]);
-        part.q_value.push_back(sources[0].q_value[k]);
+      for (int k = beat_from; k < beat_to && k < whole.slot.size(); k++) begin
+        part.slot.push_back(whole.slot[k]);
+        part.i_value.push_back(whole.i_value[k]);
+        part.q_value.push_back(whole.q_value[k]);
       end
       value = amp.latency(part, 4 * first, 4 * length, time_first, freq, lag_min, lag_max);
       $display("latency %s: %.2f samples (expected %0d)", label, value, expected);
@@ -237,6 +329,7 @@ module tb_hk_tx4;
     string meas_path_pair;
     int period;
     bit failed;
+    string beats;
 
     // let the interface handles settle before the first drive
     #0.01;
@@ -265,6 +358,9 @@ module tb_hk_tx4;
       masters[n].load(apb_path[n]);
       masters[n].idle();
       sources[n] = new(vifs[n]);
+`ifdef HK_TB_TX4D
+      sources_b[n] = new(vifs[n], 1);
+`endif
       begin
         int first;
         first = -1;
@@ -278,6 +374,21 @@ module tb_hk_tx4;
           end
         end
       end
+`ifdef HK_TB_TX4D
+      begin
+        int first;
+        first = -1;
+        for (int c = 0; c < scripts[n].cycles; c++) begin
+          if (!scripts[n].valid_b[c]) first = -1;
+          else if (first < 0) first = c;
+          if (scripts[n].accept_b[c]) begin
+            sources_b[n].add(scripts[n].data_b[c], scripts[n].last_b[c], scripts[n].user_b[c],
+                             first);
+            first = -1;
+          end
+        end
+      end
+`endif
       serials[n] = new(boards[n], scripts[n].cycles);
       serials[n].period = period;
       vifs[n].rst_n = 1;
@@ -286,6 +397,12 @@ module tb_hk_tx4;
       vifs[n].s_axis_tlast = 0;
       vifs[n].s_axis_tdata = 0;
       vifs[n].s_axis_tuser = 0;
+`ifdef HK_TB_TX4D
+      vifs[n].s_axis_b_tvalid = 0;
+      vifs[n].s_axis_b_tlast  = 0;
+      vifs[n].s_axis_b_tdata  = 0;
+      vifs[n].s_axis_b_tuser  = 0;
+`endif
     end
     // a real falling edge, so the asynchronous reset acts before the first clock
     #0.2;
@@ -323,10 +440,14 @@ module tb_hk_tx4;
     failed = 0;
     for (int n = 0; n < Instances; n++) begin
       if (!masters[n].done()) boards[n].fail("APB script not finished");
+      beats = $sformatf("%0d", sources[n].accepted);
+`ifdef HK_TB_TX4D
+      beats = $sformatf("%s and %0d", beats, sources_b[n].accepted);
+`endif
       $display(
-          "[%s] %0d checks, %0d errors, %0d APB accesses (%0d with wait states, at most %0d), %0d beats, %0d markers",
+          "[%s] %0d checks, %0d errors, %0d APB accesses (%0d with wait states, at most %0d), %s beats, %0d markers",
           boards[n].name, boards[n].checks, boards[n].errors, masters[n].completed,
-          masters[n].waited_accesses, masters[n].max_wait, sources[n].accepted, serials[n].frames);
+          masters[n].waited_accesses, masters[n].max_wait, beats, serials[n].frames);
       boards[n].summary();
       if (boards[n].errors != 0) failed = 1;
     end
