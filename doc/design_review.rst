@@ -19,6 +19,12 @@ separate review round. They are kept here in the same form.
 Rows DB1 to DB5 come from the review of the TX4D plan, which was worked
 through in the same way before the TX4D design work began.
 
+Rows LD1 to LD3 come from the review of the plan to add the late decision term
+after the base register (*Loop coefficient design*, section "Late decision
+term after the base register (plan)"). The reviewer had the requirements, the
+specification, the loop sections of the unit page and the plan, and found
+three serious faults.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 34 12 27 22
@@ -248,6 +254,21 @@ through in the same way before the TX4D design work began.
      - unverified logic, may miss the clock
      - The queue proof and the sequencer unit tests also run at band B's parameter, and ``hk_sum`` has a layout run of its own.
      - ``make formal`` (the queue proof at band B's parameter), ``seq_band_b_pairs``, ``seq_band_b_limits``, ``seq_band_b_full``, ``seq_band_b_flush``, ``seq_band_b_random_1`` and ``seq_band_b_random_2``, ``make pnr-hk_sum`` (passes with +115.0 ps of setup slack at WC and +10.8 ps of hold, see the README's layout table)
+   * - LD1
+     - OSC1 at two or three slots: a late word selected by the decision register would take the decision of another slot, because that register holds the previous sample's decision, which is another slot's unless N = 1.
+     - breaks bit-exactness
+     - The change is limited to the four-lane loop core of TX4 and TX4D. The OSC1 slot core keeps its previous-round decision in its last tree level, and ``hk_qz`` and ``hk_stab`` are not changed.
+     - none yet, the RTL is not written. The OSC1 tests (``osc1_*``) must pass unchanged after it
+   * - LD2
+     - An oscillator start, stop or slot-count restart in OSC1 must drop the previous decision term, and the plan named only the load and overload clears.
+     - breaks bit-exactness
+     - Follows from LD1 for OSC1. In the four-lane core each group of half words is cleared exactly when its pair is, and a swap masks the term through the pair words.
+     - none yet, the RTL is not written. Directed loop core tests of an overload on an even and an odd block, a load and a swap at each lane are planned
+   * - LD3
+     - The stage A budget left out the wire from the decision register to the state entries, which today costs part of the 420 ps of buffers on the decision fanout.
+     - may miss the clock
+     - One decision copy per resonator, placed beside its state entries. The path from ``hk_qz`` to those copies ends at a register and is budgeted apart from the recursion.
+     - none yet. ``make synth``, ``make synth-osc1`` and ``make pnr-hk_loop_closure_r4`` after the change
 
 Smaller points were folded into the plan without a row of their own. Each is
 covered as follows.

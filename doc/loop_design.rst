@@ -1141,49 +1141,62 @@ every band is predicted within 1 dB at 10 dB below its peak.
 Late decision term after the base register (plan)
 -------------------------------------------------
 
-This section is a plan under review, and the RTL does not implement it yet.
+This section is a plan. It was reviewed (rows LD1 to LD3 of the design review
+notes), and the RTL does not implement it yet.
 
-In the loop core today the decisions of the block at D = 2 leave ``hk_qz``
-without a register and enter the last compressor level of every base tree and
-every state tree (section "hk_lf" of the unit page). The quantizer loop is
-therefore the base register, the candidate sign, the three-level decision
-chain, the fanout of each decision bit to all trees (4 base trees and
-``2 RES`` state trees), the 8:1 select of the decision word, the last 3:2 level
-and the restart mux in front of the base register. In the placed loop closure
-at one resonator (``make pnr-hk_loop_closure``, stage report of detailed
-placement) this path keeps 9.7 ps of setup slack at WC, and about 420 ps of it
-are in the buffers that placement put on the base words and on the decisions
-to carry them across the core. The fanout is global by construction, because every tree needs every
-decision, so register copies cannot shorten it.
+In the four-lane loop core today the decisions of the block at D = 2 leave
+``hk_qz`` without a register and enter the last compressor level of every base
+tree and every state tree (section "hk_lf" of the unit page). The quantizer
+loop is therefore the base register, the candidate sign, the three-level
+decision chain, the fanout of each decision bit to all trees (4 base trees and
+``2 RES`` state trees), the 8:1 select of the decision word, the last 3:2
+level and the restart mux in front of the base register. In the placed loop
+closure at one resonator (``make pnr-hk_loop_closure``, stage report of
+detailed placement) this path keeps 9.7 ps of setup slack at WC, and about
+420 ps of it are in the buffers that placement put on the base words and on
+the decisions to carry them across the core. The fanout is global by
+construction, because every tree needs every decision, so register copies
+cannot shorten it.
 
 The plan moves the late decision term out of the trees and adds it after the
-base and state registers, from the registered decisions:
+base and state registers, from registered decisions. It changes only
+``hk_lf_core``, the four-lane loop core of TX4 and TX4D. The OSC1 slot core,
+whose decision of the previous round comes from its own slot register at two
+and three slots, keeps the decision in its last tree level, and ``hk_qz`` and
+``hk_stab`` keep their ports and logic.
 
 * The tree cycle computes the base and state words without the decision word
   of the block at D = 2. The eight half decision words of each base lane and
   of each state entry (the ``combos`` of today, formed from the registered pair
-  words) are registered at D = 2 beside the base and state pairs.
-* In the next cycle the decisions of that block are in the decision register
-  (``y_d1``). A copy of that register next to the quantizer selects each base
-  lane's word (8:1 and the negation by ``y_3``), and one 3:2 level adds it to
-  the base pair. ``lf_base_sum`` and ``lf_base_carry`` are the outputs of
-  that level, so ``hk_qz`` and the base compare of ``hk_stab`` see the same
-  values as today, one 3:2 level after the registers instead of at them.
-* Stage A does the same for the chain state with its own copy of the decision
-  register. ``lf_state_sum`` and ``lf_state_carry`` are the outputs of its 3:2
-  level, the pair that ``lf_state`` resolves, as today.
-* A load or an overload restart clears the registered half words with the
-  base and state pairs, so the dropped decision term is an exact zero. A swap
-  masks the term through the pair words, as today.
+  words) are registered at D = 2. Their adders and registers sit beside the
+  quantizer (base lanes) and beside stage A (state entries).
+* In the next cycle the decisions of that block are in the decision register.
+  A copy of that register next to each base lane selects the lane's word (8:1,
+  and the negation by ``y_3``), and one 3:2 level adds it to the base pair.
+  The +1 of the negation enters the free low bit of the 3:2 carry word.
+  ``lf_base_sum`` and ``lf_base_carry`` are the outputs of that level, so
+  ``hk_qz`` and the base compare of ``hk_stab`` see the same values as today,
+  one select and one 3:2 level after the registers instead of at them.
+* Stage A does the same for the chain state, with one decision copy per
+  resonator placed beside its state entries. ``lf_state_sum`` and
+  ``lf_state_carry`` are the outputs of its 3:2 level, the pair that
+  ``lf_state`` resolves, as today.
+* Each group of half words is cleared exactly when its pair is: the base half
+  words with the base pair (the load clear, and the restart words of an
+  overload), the state half words with the state pair (the load clear, and an
+  overload restart that zeroes the chain state). A cleared word gives an exact
+  zero term for either value of ``y_3``. A swap masks the term through the
+  pair words, as today.
 
-The quantizer loop becomes the decision register, the 8:1 select, two 3:2
-levels (the late word and the candidate offset), the sign and the decision
-chain, all within ``hk_qz`` and the four base lanes. Its only fanout is to the
-decision registers and the 28 select lines of each lane. The recursion stays
-one block per cycle, and no new pipeline stage is added, so ``L_TX`` and every
-value of the block machine (section "Block machine" of the specification)
-stay as they are. The bit-exact model needs no change, and every test must
-stay bit-exact.
+The quantizer loop becomes the decision copy of a lane, its 8:1 select and
+negation, two 3:2 levels (the late word and the candidate offset), the sign
+and the decision chain. Its recursion stays within ``hk_qz`` and the four
+base lanes. The decisions still travel to the copies at the state entries,
+but that path ends at a register and is not part of the recursion. The
+recursion stays one block per cycle, and no new pipeline stage is added, so
+``L_TX`` and every value of the block machine (section "Block machine" of the
+specification) stay as they are. The bit-exact model needs no change, and
+every test must stay bit-exact.
 
 What it costs and what it risks:
 
@@ -1192,24 +1205,36 @@ What it costs and what it risks:
 
    * - item
      - estimate at ``RES = 4``
-   * - registers of the half words
-     - 4 x 8 x B_W (base) and 8 x 8 x S_W (state), about 2,600 flops
-   * - quantizer loop
-     - about 1,050 ps of logic against about 1,550 ps today, and no decision
-       wire longer than one lane of ``hk_qz``
+   * - registers
+     - 4 x 8 x B_W (base) and 8 x 8 x S_W (state) half words, about 2,600
+       reset flops, and the decision copies (four base lanes and four
+       resonators, 4 bits each)
+   * - quantizer recursion
+     - about 1,050 ps of logic against about 1,550 ps today, with no decision
+       wire longer than one base lane
+   * - quantizer to the state decision copies
+     - the same logic up to the decision chain, then the wire to each
+       resonator
    * - stage A
-     - one 8:1 select and one 3:2 level more, about 150 ps, in front of the
-       carry-propagate adder; at one resonator stage A keeps 192.0 ps after
-       placement
+     - one 8:1 select, the negation and one 3:2 level more, about 150 ps to
+       200 ps, in front of the carry-propagate adder. At one resonator stage A
+       keeps 192.0 ps after placement
    * - base to flag
-     - the base compare of ``hk_stab`` starts one 3:2 level later
+     - the base compare of ``hk_stab`` starts one select and one 3:2 level
+       later, about 150 ps. It keeps 357.3 ps after placement at one resonator
+   * - routing
+     - the half words (about 2,600 bits) are registered where they are used,
+       so only their pair words cross from the constant selection, as today
 
-Stage A is the risk. If it falls short, the stage A sum can be split so that
-the 3:2 level of the late word and the first levels of the adder overlap, or
-the state trees keep the decision in their last level while only the base
-trees drop it, if the path from ``hk_qz`` into the state trees meets timing
-with its wires.
+Stage A is the risk. If it falls short, the 3:2 level of the late word can be
+merged into the first level of the stage A adder, or only the base trees drop
+the late word while the state trees keep it, if the path from ``hk_qz`` into
+the state trees meets timing with its wires.
 
-After the change, ``make synth``, ``make synth-osc1`` and the placement of
-the loop closure at four resonators (``make pnr-hk_loop_closure_r4``) are run
-on one commit and their loop path groups recorded.
+The change is covered by the existing bit-exact tests (``lf_core_*``,
+``loop_*``, and the TX4 and TX4D top-level tests), and by directed loop core
+tests of an overload flagged on an even and on an odd block, a load, and a
+swap at each lane including one exactly at a chain point. After the change,
+``make synth``, ``make synth-osc1`` and the placement of the loop closure at
+four resonators (``make pnr-hk_loop_closure_r4``) are run on one commit and
+their loop path groups recorded.
