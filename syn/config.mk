@@ -40,3 +40,9 @@ export PLACE_DENSITY        = 0.55
 ifeq ($(DESIGN_NAME),hk_ing)
 export HOLD_SLACK_MARGIN    = 20
 endif
+
+# The loop closures measure their port budgets from a register of the harness
+# on the clock tree (constraint_closure.sdc)
+ifeq ($(DESIGN_NAME),hk_loop_closure)
+export SDC_FILE             = $(HK_ROOT)/syn/constraint_closure.sdc
+endif
