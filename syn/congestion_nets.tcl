@@ -55,14 +55,14 @@ foreach name $names {
   if {[llength $drivers] == 0} {
     set from [register_groups [get_ports -quiet -of_objects $net]]
     set driver "port"
-    set to [register_groups [all_fanout -from [get_ports -of_objects $net] -endpoints_only -flat]]
+    set to [register_groups [get_fanout -from [get_ports -of_objects $net] -endpoints_only -flat]]
   } else {
     set pin [lindex $drivers 0]
     set cell [get_cells -of_objects $pin]
     set driver "[get_full_name $cell] ([get_property $cell ref_name])"
     set inputs [get_pins -quiet -of_objects $cell -filter "direction == input"]
-    set from [register_groups [all_fanin -to $inputs -startpoints_only -flat]]
-    set to [register_groups [all_fanout -from $pin -endpoints_only -flat]]
+    set from [register_groups [get_fanin -to $inputs -startpoints_only -flat]]
+    set to [register_groups [get_fanout -from $pin -endpoints_only -flat]]
   }
   puts "$name: driver $driver, $loads loads"
   puts "  from [dict keys $from]"

@@ -77,8 +77,8 @@ def instances_inside(path, entries):
         if not found:
             continue
         masters[re.sub(r"_ASAP7.*$", "", master)] += 1
-        if not re.match(r"^(_\d+_|hold\d+|input\d+|output\d+|rebuffer\d+|split\d+|wire\d+|load_slew\d+|max_length\d+|TAP_|PHY_|FILLER|clkbuf|clkload)", name):
-            groups[re.sub(r"\[\d+\]", "", re.sub(r"\$_[A-Z0-9_]+_$", "", name))] += 1
+        if not re.match(r"^(_\d+_|hold\d+|place\d+|input\d+|output\d+|rebuffer\d+|split\d+|wire\d+|load_slew\d+|max_length\d+|TAP_|PHY_|FILLER|clkbuf|clkload)", name):
+            groups[re.sub(r"\\?\[\d+\\?\]", "", re.sub(r"\$_[A-Z0-9_]+_$", "", name))] += 1
     return masters, groups
 
 
