@@ -161,7 +161,7 @@ clean:
 	rm -rf $(BUILD)
 
 # Synthesis and timing at the ASAP7 slow corner (outside CI)
-LOOP_SRC := syn/hk_loop_slice.v rtl/hk_copy_reg.v rtl/hk_loop.v $(sort $(wildcard rtl/hk_lf*.v rtl/hk_qz*.v)) rtl/hk_stab.v
+LOOP_SRC := syn/hk_loop_slice.v rtl/hk_copy_reg.v rtl/hk_copy_en.v rtl/hk_loop.v $(sort $(wildcard rtl/hk_lf*.v rtl/hk_qz*.v)) rtl/hk_stab.v
 
 synth:
 	syn/run_flow.sh hk_tx4 synth $(abspath $(shell grep -v '^#' $(TX4_F)))

@@ -23,18 +23,25 @@ module hk_lf_prod (
   output wire [LF_ROWS*W-1:0] prod_rows;
 
   // Own copy of the resolved state word
-  // Stage A loads a copy into every product. The hierarchical synthesis does
-  // not buffer a net that leaves its module, and a single resolved register
-  // would drive each bit into all twelve trees. A tree reads each state word
-  // in one product only, which makes this as many flops as one copy per tree.
-  // A load needs no clear here. The digits of the load cycle are all zero,
-  // and stage A reloads the copy from the cleared state pair in that cycle.
-  reg [HK_S_W-1:0] state_res;
+  // Stage A loads a copy into every product. A single resolved register
+  // would drive each bit into all twelve trees across the core. A tree reads
+  // each state word in one product only, which makes this as many flops as
+  // one copy per tree. The copy is a kept module, because the copies of one
+  // word have the same inputs and a flat synthesis would merge them back
+  // into one register. A load needs no clear here. The digits of the load
+  // cycle are all zero, and stage A reloads the copy from the cleared state
+  // pair in that cycle.
+  wire [HK_S_W-1:0] state_res;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) state_res <= {HK_S_W{1'b0}};
-    else if (prod_load) state_res <= prod_state;
-  end
+  hk_copy_en #(
+      .WIDTH(HK_S_W)
+  ) u_state (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .copy_load(prod_load),
+      .copy_d   (prod_state),
+      .copy_q   (state_res)
+  );
 
   wire signed [W-1:0] state_ext;
 

@@ -1,4 +1,5 @@
 rtl/hk_copy_reg.v
+rtl/hk_copy_en.v
 rtl/hk_core.v
 rtl/hk_ing.v
 rtl/hk_int.v

@@ -1,6 +1,7 @@
 # Four-lane loop closure at reduced order, for its layout
 syn/hk_loop_closure.v
 rtl/hk_copy_reg.v
+rtl/hk_copy_en.v
 rtl/hk_lf_seg.v
 rtl/hk_lf_core.v
 rtl/hk_lf_tree.v
