@@ -46,7 +46,7 @@ NETLIST_RTL_PATH ?= hk_osc1.u_core.u_loop.u_lf.g_one.u_slot
 else
 NETLIST_RTL_PATH ?= hk_tx4.u_core.u_loop.u_lf.g_four.u_core hk_tx4.u_core.u_loop.u_lf.g_four.u_xterm
 endif
-NETLIST_RTL_SRC  ?= $(sort $(wildcard rtl/hk_lf*.v)) rtl/hk_copy_reg.v
+NETLIST_RTL_SRC  ?= $(sort $(wildcard rtl/hk_lf*.v)) rtl/hk_copy_reg.v rtl/hk_copy_en.v
 NETLIST_PIECE    := $(NETLIST_DIR)/xreset/piece.v
 
 .PHONY: netlist-sim netlist-xreset netlist-platform netlist-force

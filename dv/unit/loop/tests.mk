@@ -1,5 +1,5 @@
 # Loop unit tests (hk_loop against the bit-exact model)
-LOOPTB_SRC := $(sort $(wildcard rtl/hk_copy_reg.v rtl/hk_loop.v rtl/hk_lf.v rtl/hk_lf_*.v rtl/hk_qz.v rtl/hk_qz_*.v rtl/hk_stab.v)) \
+LOOPTB_SRC := $(sort $(wildcard rtl/hk_copy_reg.v rtl/hk_copy_en.v rtl/hk_loop.v rtl/hk_lf.v rtl/hk_lf_*.v rtl/hk_qz.v rtl/hk_qz_*.v rtl/hk_stab.v)) \
             $(wildcard dv/checkers/hk_lf_sva.sv dv/checkers/hk_lf_bind.sv dv/checkers/hk_restart_sva.sv \
                        dv/checkers/hk_lf_core_sva.sv dv/checkers/hk_lf_core_bind.sv \
                        dv/checkers/hk_qz_sva.sv dv/checkers/hk_qz_bind.sv \

@@ -1,7 +1,7 @@
 # Loop bitstream figures: SNR at the test points, noise shape, fs/4 spurs, overload recovery
 # The bound checkers are left out because they slow these long runs by a
 # quarter, and the loop unit tests already run them.
-SNR_SRC := $(sort $(wildcard rtl/hk_copy_reg.v rtl/hk_lf.v rtl/hk_lf_*.v rtl/hk_qz.v rtl/hk_qz_*.v rtl/hk_stab.v)) \
+SNR_SRC := $(sort $(wildcard rtl/hk_copy_reg.v rtl/hk_copy_en.v rtl/hk_lf.v rtl/hk_lf_*.v rtl/hk_qz.v rtl/hk_qz_*.v rtl/hk_stab.v)) \
            rtl/hk_loop.v dv/unit/snr/tb_hk_snr.sv
 
 # Same build settings as the loop unit tests, because hk_lf generates very large functions
