@@ -3,8 +3,9 @@
 // Constants, restart masks and the block parity are all registered one cycle
 // ahead, so the trees start from flops. An overload restart is known only at
 // the start of the tree cycle, so it overrides the tree results at the
-// registers instead. The decisions of the block at D = 2 enter through the
-// last compressor level.
+// registers instead. The decision word of the block at D = 2 is added one
+// cycle later, after the pair registers, from registered half words and
+// register copies of the decisions (hk_lf_late).
 module hk_lf_core (
     clk,
     rst_n,
@@ -66,9 +67,7 @@ module hk_lf_core (
   localparam integer FIXED_TERMS = STATES * (LF_DIGITS - LF_ROUNDED);
   localparam integer BASE_DECISIONS = 2 * HK_LANES;
   localparam integer STATE_WORDS = 3;
-  localparam integer HALF_COMBOS = LF_COMBOS / 2;
   localparam integer G_EARLY_W = HK_LANES * STATES * HK_K_W;
-  localparam integer EARLY_LANES = HK_LANES - 1;
 
   input wire clk;
   input wire rst_n;
@@ -99,8 +98,8 @@ module hk_lf_core (
   input wire [BBLOCK_W-1:0] xt_t3_d0;
   input wire [SBLOCK_W-1:0] xt_st_d2;
   input wire [SBLOCK_W-1:0] xt_st_d1;
-  output reg [BBLOCK_W-1:0] lf_base_sum;
-  output reg [BBLOCK_W-1:0] lf_base_carry;
+  output wire [BBLOCK_W-1:0] lf_base_sum;
+  output wire [BBLOCK_W-1:0] lf_base_carry;
   output reg [HK_OFFSETS*HK_B_W-1:0] lf_offset;
   output wire [SBLOCK_W-1:0] lf_state;
   output wire [SBLOCK_W-1:0] lf_state_sum;
@@ -110,9 +109,10 @@ module hk_lf_core (
   output wire [STATES-1:0] lf_state_mask;
 
   // Restart copies
-  // One for the lane bookkeeping, one for the output registers and one for
-  // the state pair. The trees take no copy, because the masks of the load
-  // cycle already zero every digit that would read an old resolved state.
+  // One for the lane bookkeeping, one for the base pair and its half words and
+  // one for the state pair and its half words. The trees take no copy, because
+  // the masks of the load cycle already zero every digit that would read an
+  // old resolved state.
   localparam integer RESTART_OUT = 1;
   localparam integer RESTART_STATE = 2;
   localparam integer RESTART_COPIES = 3;
@@ -428,11 +428,9 @@ module hk_lf_core (
     end
   end
 
-  // Decision history and chain state
+  // Decision history
   reg [HK_LANES-1:0] y_d1;
   reg [HK_LANES-1:0] y_d2;
-  reg [SBLOCK_W-1:0] state_sum;
-  reg [SBLOCK_W-1:0] state_carry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -447,19 +445,34 @@ module hk_lf_core (
     end
   end
 
-  // Decision word of the block at D = 2
-  // The sixteen sign patterns come in negated pairs, so we form the eight
-  // with y_3 = -1 and take the other half as ~w + 1. The late y_3 picks the
-  // half in the last mux level, and its +1 goes into the free low bit of the
-  // carry word.
-  wire [EARLY_LANES-1:0] y_low = qz_y[EARLY_LANES-1:0];
-  wire [EARLY_LANES-1:0] y_flip = ~qz_y[EARLY_LANES-1:0];
+  // Late terms
+  // Every base lane and every resonator takes its own register copy of the
+  // decisions of the block at D = 2, placed beside its late terms. The copies
+  // have no load clear, because a cleared late term ignores its decisions.
+  wire base_clear = restart_copy[RESTART_OUT] | stab_restart;
+  wire state_clear = restart_copy[RESTART_STATE] | stab_restart;
+  wire [RES*HK_LANES-1:0] y_res;
+
+  generate
+    for (j = 0; j < RES; j = j + 1) begin : decision_res
+      hk_copy_reg #(
+          .WIDTH(HK_LANES)
+      ) u_y_state (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .copy_d(qz_y),
+          .copy_q(y_res[j*HK_LANES+:HK_LANES])
+      );
+    end
+  endgenerate
 
   // Base trees
   wire [BBLOCK_W-1:0] base_sum_next;
   wire [BBLOCK_W-1:0] base_carry_next;
   wire [BBLOCK_W-1:0] restart_sum;
   wire [BBLOCK_W-1:0] restart_carry;
+  reg [BBLOCK_W-1:0] base_sum;
+  reg [BBLOCK_W-1:0] base_carry;
 
   generate
     for (k = 0; k < HK_LANES; k = k + 1) begin : base
@@ -503,21 +516,6 @@ module hk_lf_core (
         assign dec_const[(HK_LANES+i)*HK_K_W+:HK_K_W] = h[(11+k-i)*HK_K_W+:HK_K_W];
       end
 
-      // Half of the decision words of the block at D = 2, for y_3 = -1
-      wire [PAIRS*HK_B_W-1:0] pair = base_pair_d3[k*PAIRS*HK_B_W+:PAIRS*HK_B_W];
-      wire [HALF_COMBOS*HK_B_W-1:0] combos;
-      for (c = 0; c < HALF_COMBOS; c = c + 1) begin : combo
-        localparam integer NEG_0 = c & 1;
-        localparam integer NEG_1 = (c >> 1) & 1;
-        localparam integer NEG_2 = (c >> 2) & 1;
-        wire [HK_B_W-1:0] low = pair[((NEG_0==NEG_1)?0 : 1)*HK_B_W+:HK_B_W];
-        wire [HK_B_W-1:0] high = pair[((NEG_2!=0)?3 : 2)*HK_B_W+:HK_B_W];
-        wire [HK_B_W-1:0] low_word = (NEG_0 != 0) ? ~low : low;
-        assign combos[c*HK_B_W+:HK_B_W] = low_word + high + {{(HK_B_W - 1) {1'b0}}, NEG_0 != 0};
-      end
-      wire [HK_B_W-1:0] last_word = qz_y[HK_LANES-1] ? ~combos[y_flip*HK_B_W+:HK_B_W] :
-          combos[y_low*HK_B_W+:HK_B_W];
-
       hk_lf_tree #(
           .W        (HK_B_W),
           .PRODUCTS (STATES),
@@ -533,10 +531,33 @@ module hk_lf_core (
           .tree_dec_const(dec_const),
           .tree_dec_y    ({y_d2, y_d1}),
           .tree_dec_inc  (dec_inc),
-          .tree_last     (last_word),
-          .tree_last_one (qz_y[HK_LANES-1]),
           .tree_sum      (base_sum_next[k*HK_B_W+:HK_B_W]),
           .tree_carry    (base_carry_next[k*HK_B_W+:HK_B_W])
+      );
+
+      wire [HK_LANES-1:0] y_base;
+
+      hk_copy_reg #(
+          .WIDTH(HK_LANES)
+      ) u_y_base (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .copy_d(qz_y),
+          .copy_q(y_base)
+      );
+
+      hk_lf_late #(
+          .W(HK_B_W)
+      ) u_late_base (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .late_clear     (base_clear),
+          .late_pair      (base_pair_d3[k*PAIRS*HK_B_W+:PAIRS*HK_B_W]),
+          .late_y         (y_base),
+          .late_tree_sum  (base_sum[k*HK_B_W+:HK_B_W]),
+          .late_tree_carry(base_carry[k*HK_B_W+:HK_B_W]),
+          .late_sum       (lf_base_sum[k*HK_B_W+:HK_B_W]),
+          .late_carry     (lf_base_carry[k*HK_B_W+:HK_B_W])
       );
     end
   endgenerate
@@ -547,6 +568,8 @@ module hk_lf_core (
   wire [HK_LANES-1:0] state_dec_inc = state_dec_inc_d3;
   wire [SBLOCK_W-1:0] state_sum_next;
   wire [SBLOCK_W-1:0] state_carry_next;
+  reg [SBLOCK_W-1:0] state_sum;
+  reg [SBLOCK_W-1:0] state_carry;
 
   generate
     for (i = 0; i < STATES; i = i + 1) begin : state
@@ -565,20 +588,6 @@ module hk_lf_core (
         assign dec_const[j*HK_K_W+:HK_K_W] = g_d3[(STATES*j+i)*HK_K_W+:HK_K_W];
       end
 
-      wire [PAIRS*HK_S_W-1:0] pair = state_pair_d3[i*PAIRS*HK_S_W+:PAIRS*HK_S_W];
-      wire [HALF_COMBOS*HK_S_W-1:0] combos;
-      for (c = 0; c < HALF_COMBOS; c = c + 1) begin : combo
-        localparam integer NEG_0 = c & 1;
-        localparam integer NEG_1 = (c >> 1) & 1;
-        localparam integer NEG_2 = (c >> 2) & 1;
-        wire [HK_S_W-1:0] low = pair[((NEG_0==NEG_1)?0 : 1)*HK_S_W+:HK_S_W];
-        wire [HK_S_W-1:0] high = pair[((NEG_2!=0)?3 : 2)*HK_S_W+:HK_S_W];
-        wire [HK_S_W-1:0] low_word = (NEG_0 != 0) ? ~low : low;
-        assign combos[c*HK_S_W+:HK_S_W] = low_word + high + {{(HK_S_W - 1) {1'b0}}, NEG_0 != 0};
-      end
-      wire [HK_S_W-1:0] last_word = qz_y[HK_LANES-1] ? ~combos[y_flip*HK_S_W+:HK_S_W] :
-          combos[y_low*HK_S_W+:HK_S_W];
-
       hk_lf_tree #(
           .W        (HK_S_W),
           .PRODUCTS (PRODUCTS),
@@ -594,10 +603,22 @@ module hk_lf_core (
           .tree_dec_const(dec_const),
           .tree_dec_y    (y_d1),
           .tree_dec_inc  (state_dec_inc),
-          .tree_last     (last_word),
-          .tree_last_one (qz_y[HK_LANES-1]),
           .tree_sum      (state_sum_next[i*HK_S_W+:HK_S_W]),
           .tree_carry    (state_carry_next[i*HK_S_W+:HK_S_W])
+      );
+
+      hk_lf_late #(
+          .W(HK_S_W)
+      ) u_late_state (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .late_clear     (state_clear),
+          .late_pair      (state_pair_d3[i*PAIRS*HK_S_W+:PAIRS*HK_S_W]),
+          .late_y         (y_res[(i/RES_STATES)*HK_LANES+:HK_LANES]),
+          .late_tree_sum  (state_sum[i*HK_S_W+:HK_S_W]),
+          .late_tree_carry(state_carry[i*HK_S_W+:HK_S_W]),
+          .late_sum       (lf_state_sum[i*HK_S_W+:HK_S_W]),
+          .late_carry     (lf_state_carry[i*HK_S_W+:HK_S_W])
       );
     end
   endgenerate
@@ -647,19 +668,19 @@ module hk_lf_core (
     end
   endgenerate
 
-  // Output registers
+  // Base pair
   // The overload restart selects its base values at the register, which
   // costs one mux on the base paths and keeps its fanout out of the trees.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lf_base_sum   <= {BBLOCK_W{1'b0}};
-      lf_base_carry <= {BBLOCK_W{1'b0}};
+      base_sum   <= {BBLOCK_W{1'b0}};
+      base_carry <= {BBLOCK_W{1'b0}};
     end else if (restart_copy[RESTART_OUT]) begin
-      lf_base_sum   <= {BBLOCK_W{1'b0}};
-      lf_base_carry <= {BBLOCK_W{1'b0}};
+      base_sum   <= {BBLOCK_W{1'b0}};
+      base_carry <= {BBLOCK_W{1'b0}};
     end else begin
-      lf_base_sum   <= stab_restart ? restart_sum : base_sum_next;
-      lf_base_carry <= stab_restart ? restart_carry : base_carry_next;
+      base_sum   <= stab_restart ? restart_sum : base_sum_next;
+      base_carry <= stab_restart ? restart_carry : base_carry_next;
     end
   end
 
@@ -685,15 +706,13 @@ module hk_lf_core (
     end
   end
 
-  assign lf_state_sum   = state_sum;
-  assign lf_state_carry = state_carry;
-
   // Stage A
   // The resolved state is registered inside the products, one copy each,
   // and the trees read it for the two cycles that follow.
   generate
     for (i = 0; i < STATES; i = i + 1) begin : resolve
-      assign lf_state[i*HK_S_W+:HK_S_W] = state_sum[i*HK_S_W+:HK_S_W] + state_carry[i*HK_S_W+:HK_S_W];
+      assign lf_state[i*HK_S_W+:HK_S_W] = lf_state_sum[i*HK_S_W+:HK_S_W] +
+          lf_state_carry[i*HK_S_W+:HK_S_W];
     end
   endgenerate
 

@@ -1,7 +1,6 @@
-// Loop tree for one target word: products, plain words and decision rows in
-// the early levels, then the decision word of the block at D = 2 in the last
-// 3:2 level so the quantizer loop sees only one compressor before the register.
-// The +1 of a negated decision word takes the free low bit of the carry word.
+// Loop tree for one target word: products, plain words and the rows of the
+// decisions already registered, reduced to a carry-save pair. The decision
+// word of the block at D = 2 is added after the pair register (hk_lf_late).
 // Every product holds its own copy of the resolved state, loaded by stage A.
 module hk_lf_tree (
     clk,
@@ -13,8 +12,6 @@ module hk_lf_tree (
     tree_dec_const,
     tree_dec_y,
     tree_dec_inc,
-    tree_last,
-    tree_last_one,
     tree_sum,
     tree_carry
 );
@@ -41,14 +38,10 @@ module hk_lf_tree (
   input wire [DECISIONS*HK_K_W-1:0] tree_dec_const;
   input wire [DECISIONS-1:0] tree_dec_y;
   input wire [DECISIONS-1:0] tree_dec_inc;
-  input wire [W-1:0] tree_last;
-  input wire tree_last_one;
   output wire [W-1:0] tree_sum;
   output wire [W-1:0] tree_carry;
 
   wire [OPERANDS*W-1:0] operands;
-  wire [W-1:0] early_sum;
-  wire [W-1:0] early_carry;
 
   // Product rows
   genvar p;
@@ -88,15 +81,8 @@ module hk_lf_tree (
       .W(W)
   ) u_early (
       .csa_in   (operands),
-      .csa_sum  (early_sum),
-      .csa_carry(early_carry)
+      .csa_sum  (tree_sum),
+      .csa_carry(tree_carry)
   );
-
-  // Last level
-  wire [W-2:0] majority = (early_sum[W-2:0] & early_carry[W-2:0]) |
-      (early_sum[W-2:0] & tree_last[W-2:0]) | (early_carry[W-2:0] & tree_last[W-2:0]);
-
-  assign tree_sum   = early_sum ^ early_carry ^ tree_last;
-  assign tree_carry = {majority, tree_last_one};
 
 endmodule

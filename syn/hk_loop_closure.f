@@ -3,6 +3,7 @@ syn/hk_loop_closure.v
 rtl/hk_copy_reg.v
 rtl/hk_lf_seg.v
 rtl/hk_lf_core.v
+rtl/hk_lf_late.v
 rtl/hk_lf_tree.v
 rtl/hk_lf_prod.v
 rtl/hk_lf_csa.v

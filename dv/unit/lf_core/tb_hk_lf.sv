@@ -132,7 +132,8 @@ module tb_hk_lf;
     return y;
   endfunction
 
-  // Carry-save splits of a small value into two large halves of opposite sign
+  // Carry-save splits of a small value into two large halves of opposite sign,
+  // in the pair registers ahead of the late decision term
   bit split_state = 1'b0;
   bit split_base = 1'b0;
   int splits = 0;
@@ -153,10 +154,10 @@ module tb_hk_lf;
       for (int k = 0; k < LANES; k++) begin
         logic [B_W-1:0] value;
         logic [B_W-1:0] big;
-        value = lf_base_sum[k*B_W+:B_W] + lf_base_carry[k*B_W+:B_W];
+        value = u_lf.g_four.u_core.base_sum[k*B_W+:B_W] + u_lf.g_four.u_core.base_carry[k*B_W+:B_W];
         big = (k % 2) ? 29'hfff_fff3 : 29'h1000_0005;
-        u_lf.g_four.u_core.lf_base_sum[k*B_W+:B_W] = value + big;
-        u_lf.g_four.u_core.lf_base_carry[k*B_W+:B_W] = -big;
+        u_lf.g_four.u_core.base_sum[k*B_W+:B_W] = value + big;
+        u_lf.g_four.u_core.base_carry[k*B_W+:B_W] = -big;
       end
     end
   endtask
