@@ -471,8 +471,8 @@ module hk_lf_core (
   wire [BBLOCK_W-1:0] base_carry_next;
   wire [BBLOCK_W-1:0] restart_sum;
   wire [BBLOCK_W-1:0] restart_carry;
-  reg [BBLOCK_W-1:0] base_sum;
-  reg [BBLOCK_W-1:0] base_carry;
+  reg  [BBLOCK_W-1:0] base_sum;
+  reg  [BBLOCK_W-1:0] base_carry;
 
   generate
     for (k = 0; k < HK_LANES; k = k + 1) begin : base

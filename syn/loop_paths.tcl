@@ -37,24 +37,43 @@ proc unit_pins {unit name} {
   return {}
 }
 
-set base [concat [registers $core_unit lf_base_sum] \
-  [registers $core_unit lf_base_carry]]
-set state [concat [registers $core_unit state_sum] \
+set base_pair [concat [registers $core_unit base_sum] \
+  [registers $core_unit base_carry]]
+set state_pair [concat [registers $core_unit state_sum] \
   [registers $core_unit state_carry]]
-if {[llength $state] == 0} {
-  # The chain state flops can take the name of the output they drive
-  set state [concat [registers $core_unit lf_state_sum] \
-    [registers $core_unit lf_state_carry]]
-}
 # Every product of the trees holds its own copy of the resolved state, and
-# those are its only registers. Some copies take the name of a net they
-# drive, so they are found by instance and not by name.
+# those are its only registers. The half words of the late terms and the
+# decision copies sit in their own instances beside the base lanes and the
+# state entries. Some of these registers take the name of a net they drive,
+# so they are found by instance and not by name, and a pair register named
+# after the input of its late term joins its pair.
 set resolved {}
+set base_half {}
+set state_half {}
+set base_copies {}
+set state_copies {}
 foreach cell [all_registers -cells] {
-  if {[string match *u_prod* [get_full_name $cell]]} {
+  set name [get_full_name $cell]
+  if {[string match *u_prod* $name]} {
     lappend resolved $cell
+  } elseif {[string match *u_late_base*late_tree* $name]} {
+    lappend base_pair $cell
+  } elseif {[string match *u_late_base* $name]} {
+    lappend base_half $cell
+  } elseif {[string match *u_late_state*late_tree* $name]} {
+    lappend state_pair $cell
+  } elseif {[string match *u_late_state* $name]} {
+    lappend state_half $cell
+  } elseif {[string match *u_y_base* $name]} {
+    lappend base_copies $cell
+  } elseif {[string match *u_y_state* $name]} {
+    lappend state_copies $cell
   }
 }
+# The late term is added after these registers, so a loop path starts at
+# any of them and the quantizer loop ends at the decision copies
+set base [concat $base_pair $base_half $base_copies]
+set state [concat $state_pair $state_half $state_copies]
 set flag [registers $stab_unit stab_restart]
 if {[llength $flag] == 0} {
   # stab_overload is the same flop under its output name
@@ -70,13 +89,18 @@ foreach name {tree_even keep_ dec_inc_d3 state_dec_inc_d3 base_pair_d3 state_pai
   set masks [concat $masks [registers $core_unit $name]]
 }
 set decisions [unit_pins $qz_unit qz_y]
-puts "\nloop registers: base [llength $base], state [llength $state],\
-  resolved [llength $resolved], flag [llength $flag], restart [llength $restart],\
-  masks [llength $masks], decision nets [llength $decisions]"
+puts "\nloop registers: base [llength $base] (pair [llength $base_pair],\
+  half words [llength $base_half], decision copies [llength $base_copies]),\
+  state [llength $state] (pair [llength $state_pair], half words [llength $state_half],\
+  decision copies [llength $state_copies]), resolved [llength $resolved],\
+  flag [llength $flag], restart [llength $restart], masks [llength $masks],\
+  decision nets [llength $decisions]"
 
 # A missing register group would drop its paths from the report unnoticed
-foreach {label cells} [list base $base state $state resolved $resolved flag $flag \
-  restart $restart masks $masks] {
+foreach {label cells} [list "base pair" $base_pair "base half word" $base_half \
+  "base decision copy" $base_copies "state pair" $state_pair \
+  "state half word" $state_half "state decision copy" $state_copies \
+  resolved $resolved flag $flag restart $restart masks $masks] {
   if {[llength $cells] == 0} {
     puts "error: no $label registers in the netlist"
     exit 1

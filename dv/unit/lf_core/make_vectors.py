@@ -64,7 +64,9 @@ class Case:
         self.overload_blocks = []
         self.stats = {"overload with swap at lane 0": 0, "overload and swap in one block": 0,
                       "load with swap one stage before the port": 0,
-                      "load with swap at the port": 0}
+                      "load with swap at the port": 0, "loads": 0}
+        self.restart_counts = {}
+        self.base_peak = 0
 
     # Constant sets
     def prepare_set(self, index, name):
@@ -75,7 +77,13 @@ class Case:
         self.lines.append("P " + " ".join(str(w) for w in words))
 
     def write_set(self, index, name):
-        if name:
+        if name == "h-only":
+            # Hand-made set without states. With taps of alternating sign and
+            # x at half the sample rate every x term of a base adds up, which
+            # takes the base past the overload limit with no state to flag first.
+            cset = loop.ConstSet()
+            cset.h[:] = [self.args.h_word * (-1) ** t for t in range(len(cset.h))]
+        elif name:
             cset = loop.prepare(bank_image(name))
             assert not cset.error, name
         else:
@@ -110,6 +118,11 @@ class Case:
         y4 = self.model.run_block(self.x[n], swap_lane=self.swap.get(n))
         self.active_after[n] = self.model.active
         kinds = [kind for _, kind in self.model.last.restarts]
+        # An overload flagged on block n restarts lane 0 of block n + 2, which has the same parity
+        for lane, kind in self.model.last.restarts:
+            if kind in ("overload", "swap"):
+                key = f"{kind} restart at lane {lane} of an {'odd' if n % 2 else 'even'} block"
+                self.restart_counts[key] = self.restart_counts.get(key, 0) + 1
         if "overload" in kinds and "swap" in kinds:
             lanes = [lane for lane, kind in self.model.last.restarts if kind == "swap"]
             self.stats["overload with swap at lane 0" if lanes[0] == 0 else "overload and swap in one block"] += 1
@@ -140,6 +153,7 @@ class Case:
         y4, view = self.run_model(p + 2)
         if view.valid:
             base = list(view.base)
+            self.base_peak = max([self.base_peak] + [abs(b) for b in base])
             offs = list(view.offsets)
         else:
             base = [0] * 4
@@ -178,6 +192,7 @@ class Case:
         # persists is the one after the block that was at D = 0
         self.model.active = self.active_after[self.t_out // 4 - 1]
         self.model.load(v)
+        self.stats["loads"] += 1
         self.model.dither_source = FixedDither(self.dither)
         self.start(v)
 
@@ -234,7 +249,8 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cycles", type=int, default=2000)
-    parser.add_argument("--bank1", default="o2")
+    parser.add_argument("--bank1", default="o2", help="bank name, or h-only")
+    parser.add_argument("--h-word", type=int, default=1 << 21, help="h tap magnitude of the h-only set")
     parser.add_argument("--bank0", default="")
     parser.add_argument("--prep", default="")
     parser.add_argument("--swap-start", type=int, default=0)
@@ -266,9 +282,12 @@ def main():
         lane += 1
         case = build(args, swap_at)
     pathlib.Path(args.out).write_text("\n".join(case.lines) + "\nE\n")
-    print(f"cycles {args.cycles} overload cycles {case.overloads} swaps {case.swaps}")
+    print(f"cycles {args.cycles} overload cycles {case.overloads} swaps {case.swaps}"
+          f" largest base magnitude {case.base_peak}")
     for name, count in case.stats.items():
         print(f"{name}: {count}")
+    for name in sorted(case.restart_counts):
+        print(f"{name}: {case.restart_counts[name]}")
 
 
 if __name__ == "__main__":

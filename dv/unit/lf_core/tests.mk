@@ -72,3 +72,14 @@ lf_core_overload_swap_VFLAGS := $(LF_CORE_FLAGS)
 lf_core_overload_swap_PRE    := $(LF_CORE_GEN) --seed 7 --cycles 2500 --bank1 o8 --bank0 o4 \
                                 --bank0-cycle 30 --amp 1.5 --swap-every 20 --swap-limit 1 \
                                 --overload-swaps 8 --load 2200
+
+# Overloads flagged on even and odd blocks by the base compare alone, from a
+# hand-made set without states, with swaps through every lane and loads
+TESTS += lf_core_overload_odd
+lf_core_overload_odd_TOP    := tb_hk_lf
+lf_core_overload_odd_SRC    := $(LF_CORE_SRC)
+lf_core_overload_odd_ARGS   := +vectors=vectors.txt
+lf_core_overload_odd_VFLAGS := $(LF_CORE_FLAGS)
+lf_core_overload_odd_PRE    := $(LF_CORE_GEN) --seed 8 --cycles 3000 --bank1 h-only --h-word 5000000 \
+                               --amp 1.9 --freq 0.5 --bank0 o4 --bank0-cycle 30 --swap-every 60 \
+                               --swap-lanes cycle --swap-then-load 4
