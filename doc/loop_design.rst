@@ -1138,103 +1138,151 @@ the point, per tone.
 Every point is stable from -40 dBFS up to at least -2 dBFS per tone, and
 every band is predicted within 1 dB at 10 dB below its peak.
 
-Late decision term after the base register (plan)
--------------------------------------------------
+Late decision term after the base register
+------------------------------------------
 
-This section is a plan. It was reviewed (rows LD1 to LD3 of the design review
-notes), and the RTL does not implement it yet.
-
-In the four-lane loop core today the decisions of the block at D = 2 leave
-``hk_qz`` without a register and enter the last compressor level of every base
-tree and every state tree (section "hk_lf" of the unit page). The quantizer
-loop is therefore the base register, the candidate sign, the three-level
-decision chain, the fanout of each decision bit to all trees (4 base trees and
-``2 RES`` state trees), the 8:1 select of the decision word, the last 3:2
-level and the restart mux in front of the base register. In the placed loop
+In the four-lane loop core (``hk_lf_core``, TX4 and TX4D) the decisions of the
+block at D = 2 leave ``hk_qz`` without a register in the tree cycle. Until
+this change they entered the last compressor level of every base tree and
+every state tree, so the quantizer loop ran from the base register through the
+candidate sign and the three-level decision chain, then fanned out to all
+``4 + 2 RES`` trees, through the 8:1 select of the decision word, the last 3:2
+level and the restart mux back into the base register. In the placed loop
 closure at one resonator (``make pnr-hk_loop_closure``, stage report of
-detailed placement) this path keeps 9.7 ps of setup slack at WC, and about
-420 ps of it are in the buffers that placement put on the base words and on
-the decisions to carry them across the core. The fanout is global by
-construction, because every tree needs every decision, so register copies
-cannot shorten it.
+detailed placement) that path kept 9.7 ps of setup slack at WC, and about
+420 ps of it were buffers that placement put on the base words and on the
+decisions to carry them across the core. Every tree needs every decision, so
+register copies could not shorten that fanout.
 
-The plan moves the late decision term out of the trees and adds it after the
-base and state registers, from registered decisions. It changes only
-``hk_lf_core``, the four-lane loop core of TX4 and TX4D. The OSC1 slot core,
-whose decision of the previous round comes from its own slot register at two
-and three slots, keeps the decision in its last tree level, and ``hk_qz`` and
-``hk_stab`` keep their ports and logic.
+We now add the late decision term one cycle later, after the pair registers,
+from registered decisions:
 
-* The tree cycle computes the base and state words without the decision word
-  of the block at D = 2. The eight half decision words of each base lane and
-  of each state entry (the ``combos`` of today, formed from the registered pair
-  words) are registered at D = 2. Their adders and registers sit beside the
-  quantizer (base lanes) and beside stage A (state entries).
-* In the next cycle the decisions of that block are in the decision register.
-  A copy of that register next to each base lane selects the lane's word (8:1,
-  and the negation by ``y_3``), and one 3:2 level adds it to the base pair.
-  The +1 of the negation enters the free low bit of the 3:2 carry word.
-  ``lf_base_sum`` and ``lf_base_carry`` are the outputs of that level, so
-  ``hk_qz`` and the base compare of ``hk_stab`` see the same values as today,
-  one select and one 3:2 level after the registers instead of at them.
-* Stage A does the same for the chain state, with one decision copy per
-  resonator placed beside its state entries. ``lf_state_sum`` and
-  ``lf_state_carry`` are the outputs of its 3:2 level, the pair that
-  ``lf_state`` resolves, as today.
-* Each group of half words is cleared exactly when its pair is: the base half
-  words with the base pair (the load clear, and the restart words of an
-  overload), the state half words with the state pair (the load clear, and an
-  overload restart that zeroes the chain state). A cleared word gives an exact
-  zero term for either value of ``y_3``. A swap masks the term through the
-  pair words, as today.
+* The trees reduce everything but the decision word of the block at D = 2 to
+  a carry-save pair, which is registered as before (``base_sum`` and
+  ``base_carry`` per base lane, ``state_sum`` and ``state_carry`` per state
+  entry). ``hk_lf_tree`` no longer has a last level.
+* In the same cycle ``hk_lf_late`` forms the eight decision words with
+  ``y_3 = -1`` from the four registered pair words (``a_0 + a_1``,
+  ``a_0 - a_1``, ``a_2 + a_3`` and ``a_3 - a_2`` of the masked constants) and
+  registers them. There is one
+  instance per base lane and one per state entry, placed beside the quantizer
+  and beside stage A.
+* Each base lane and each resonator has its own register copy of ``qz_y``.
+  In the next cycle the copy selects the word (8:1 by ``y_0`` to ``y_2``, and
+  ``~w + 1`` when ``y_3`` is +1, with the +1 in the free low bit of the carry
+  word), and one 3:2 level adds it to the registered pair.
+* ``lf_base_sum``, ``lf_base_carry``, ``lf_state_sum`` and ``lf_state_carry``
+  are the outputs of those 3:2 levels. ``hk_qz``, ``hk_stab`` and stage A read
+  the same values as before, one select and one 3:2 level after the registers
+  instead of at them.
 
-The quantizer loop becomes the decision copy of a lane, its 8:1 select and
-negation, two 3:2 levels (the late word and the candidate offset), the sign
-and the decision chain. Its recursion stays within ``hk_qz`` and the four
-base lanes. The decisions still travel to the copies at the state entries,
-but that path ends at a register and is not part of the recursion. The
-recursion stays one block per cycle, and no new pipeline stage is added, so
-``L_TX`` and every value of the block machine (section "Block machine" of the
-specification) stay as they are. The bit-exact model needs no change, and
-every test must stay bit-exact.
-
-What it costs and what it risks:
+In normal cycles both words of each output pair are bit for bit what the old
+last level produced. The recursion stays one block per cycle and no pipeline
+stage was added, so ``L_TX``, every value of the block machine (section "Block
+machine" of the specification) and the bit-exact model are unchanged.
 
 .. list-table::
    :header-rows: 1
+   :widths: 28 16 20 36
 
-   * - item
-     - estimate at ``RES = 4``
-   * - registers
-     - 4 x 8 x B_W (base) and 8 x 8 x S_W (state) half words, about 2,600
-       reset flops, and the decision copies (four base lanes and four
-       resonators, 4 bits each)
-   * - quantizer recursion
-     - about 1,050 ps of logic against about 1,550 ps today, with no decision
-       wire longer than one base lane
-   * - quantizer to the state decision copies
-     - the same logic up to the decision chain, then the wire to each
-       resonator
-   * - stage A
-     - one 8:1 select, the negation and one 3:2 level more, about 150 ps to
-       200 ps, in front of the carry-propagate adder. At one resonator stage A
-       keeps 192.0 ps after placement
-   * - base to flag
-     - the base compare of ``hk_stab`` starts one select and one 3:2 level
-       later, about 150 ps. It keeps 357.3 ps after placement at one resonator
-   * - routing
-     - the half words (about 2,600 bits) are registered where they are used,
-       so only their pair words cross from the constant selection, as today
+   * - register
+     - one per
+     - bits at ``RES = 4``
+     - cleared by
+   * - base pair
+     - base lane
+     - 4 x 2 x B_W
+     - load, and an overload restart loads its restart words
+   * - base half words and their kept flag (``hk_lf_late``)
+     - base lane
+     - 4 x (8 x B_W + 1)
+     - load and overload restart, with the base pair
+   * - state pair
+     - state entry
+     - 8 x 2 x S_W
+     - load and overload restart
+   * - state half words and their kept flag (``hk_lf_late``)
+     - state entry
+     - 8 x (8 x S_W + 1)
+     - load and overload restart, with the state pair
+   * - decision copies (``hk_copy_reg``)
+     - base lane and resonator
+     - 8 x 4
+     - reset only
 
-Stage A is the risk. If it falls short, the 3:2 level of the late word can be
-merged into the first level of the stage A adder, or only the base trees drop
-the late word while the state trees keep it, if the path from ``hk_qz`` into
-the state trees meets timing with its wires.
+The half words and kept flags add 2,604 flops at ``RES = 4`` and the
+decision copies 32. The copies are separate ``hk_copy_reg`` instances, whose
+hierarchy the synthesis script keeps, so they are not merged with each other
+or with the decision history ``y_d1``.
 
-The change is covered by the existing bit-exact tests (``lf_core_*``,
-``loop_*``, and the TX4 and TX4D top-level tests), and by directed loop core
-tests of an overload flagged on an even and on an odd block, a load, and a
-swap at each lane including one exactly at a chain point. After the change,
-``make synth``, ``make synth-osc1`` and the placement of the loop closure at
-four resonators (``make pnr-hk_loop_closure_r4``) are run on one commit and
-their loop path groups recorded.
+Each group of half words is cleared exactly when its pair is. The load uses
+the restart copies of the base and state pairs, and an overload restart uses
+``stab_restart``, which zeroes the chain state and gives the base its
+restart words. A bank swap needs no clear, because the masks of the next tree
+cycle already drop the pair words of the lanes before the swap, as they did
+when the word entered the trees.
+
+A cleared term must be zero in both words whatever the decision copy holds.
+Take a load while the copy holds ``y_3 = +1``. A zero half word would come
+out as ``~0`` with a carry-in of 1, which is zero modulo 2^W but not in its
+bits, and the load assertion of the ``hk_lf`` checker compares both words
+with zero. So the clear also drops the kept flag, and the kept flag gates the
+negation. The gate sits on ``y_3``, which drives only the last XOR and the
+carry bit, in parallel with the three mux levels, so it costs the loop
+nothing. Unlike ``y_d1``, the copies need no load clear.
+
+After an overload restart the base pair holds the restart words and the late
+term is zero, so the output pair is ``(s ^ c, (s & c) << 1)`` rather than
+``(s, c)``. The value is the same, and every reader (``hk_qz_sign``, the base
+and state compares of ``hk_stab``, stage A) adds the pair modulo 2^W, so no
+output changes.
+
+The quantizer loop is now the decision copy of a lane, its select and
+negation, two 3:2 levels (the late word and the candidate offset), the sign
+and the decision chain, and it stays within ``hk_qz`` and the four base lanes.
+The decisions still travel to the copies at the state entries, but that path
+ends at a register. Stage A and the base compare of ``hk_stab`` start one
+select and one 3:2 level later. Stage A is the path to watch. If it falls
+short, the 3:2 level of the late word can be merged into the first level of
+the stage A adder, or only the base trees can drop the late word while the
+state trees keep it. The OSC1 slot core takes the decision of its previous
+round from its own slot register at two and three slots, keeps that decision
+in its last tree level and is not changed.
+
+Tests of the change
+~~~~~~~~~~~~~~~~~~~
+
+Every ``lf_core_*`` and ``loop_*`` test and the TX4 and TX4D top-level tests
+stay bit-exact against the unchanged model. ``lf_core_r1`` now splits the
+base and state pair registers, the ones in front of the late term. The vector
+generator of the loop core tests prints the restarts it drives per lane and
+block parity. An overload flagged on block n restarts lane 0 of block n + 2,
+which has the same parity, and a swap at lane 0 of an even block lies exactly
+on a chain point. These are the counts of the directed cases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - tests and count
+   * - overload flagged on an even block
+     - ``lf_core_o8`` 35, ``lf_core_r1`` 18, ``lf_core_overload_swap`` 92, ``lf_core_overload_odd`` 239
+   * - overload flagged on an odd block
+     - ``lf_core_overload_odd`` 239
+   * - load
+     - ``lf_core_o8`` 35, ``lf_core_restart_lanes`` 20, ``lf_core_overload_odd`` 15, ``lf_core_o2``, ``lf_core_prep`` and ``lf_core_overload_swap`` 1 each
+   * - swap at each lane, both parities
+     - ``lf_core_restart_lanes``, 20 to 27 per lane and parity
+   * - swap at lane 0 of an even block
+     - ``lf_core_restart_lanes`` 20, ``lf_core_overload_swap`` 2
+
+With the prepared banks the state compare always fires first, and states are
+compared only on even blocks, so no earlier test flagged an odd block.
+``lf_core_overload_odd`` therefore runs a hand-made set with no states, whose
+15 h taps alternate between +5,000,000 and -5,000,000. With x at half the
+sample rate and amplitude 1.9, every x term of a base adds up, and the base
+crosses 2^27 on blocks of both parities. Its largest base magnitude is
+195,667,782, well inside the 29-bit register, so the range assertions hold.
+The test also swaps through every lane to an order-4 bank and back, and loads
+next to swaps.

@@ -412,7 +412,7 @@ hk_lf
    * - ``qz_y``
      - in
      - 4
-     - decisions of the block at D = 2, combinational, for the last compressor level
+     - decisions of the block at D = 2, combinational, into the decision copies of the late terms
    * - ``qz_dither``
      - in
      - 4 x DITH_W
@@ -424,7 +424,7 @@ hk_lf
    * - ``lf_base_sum``, ``lf_base_carry``
      - out
      - 4 x B_W each
-     - carry-save base values of the block at D = 2, registered
+     - carry-save base values of the block at D = 2, one select and one 3:2 level after the pair registers
    * - ``lf_offset``
      - out
      - 14 x B_W
@@ -436,7 +436,7 @@ hk_lf
    * - ``lf_state_sum``, ``lf_state_carry``
      - out
      - 8 x S_W each
-     - the carry-save pair that ``lf_state`` resolves, for the overload compare
+     - the carry-save pair that ``lf_state`` resolves, for the overload compare, one select and one 3:2 level after the pair registers
    * - ``lf_state_valid``
      - out
      - 1
@@ -457,6 +457,19 @@ hk_lf
      - out
      - PREP_CAUSE_W
      - ``STATUS.PREP_CAUSE`` of the preparation, valid with ``done`` and held until the next request, nonzero exactly when ``error`` is set
+
+In the four-lane core (``hk_lf_core``) the trees add the state products, the
+x words, the dither and the decisions already in the decision history
+registers (blocks at D = 1 and 0). The decisions of the block at D = 2 come
+from ``hk_qz`` late in the tree cycle, so they do not enter the trees. For each
+base lane and each state entry ``hk_lf_late`` registers the eight decision
+words with ``y_3 = -1`` beside the tree pair. In the next cycle a register copy
+of ``qz_y`` (one per base lane and one per resonator) selects the word, and
+one 3:2 level adds it to the pair, which gives ``lf_base_*`` and
+``lf_state_*``. The half words are cleared together with their pair, at a
+load and at an overload restart. The design and its tests are described in
+*Loop coefficient design*, section "Late decision term after the base
+register".
 
 Inside ``hk_lf`` the constant sets and the expansion engine sit in
 ``hk_lf_cset``. Its inputs are ``reg_prep_*``, its outputs

@@ -397,7 +397,7 @@ each design review finding are named in the last column of *Design review*.
      - dither change on each lane, each level from 0 to 11, reseed at a load
    * - F9
      - ``hk_stab``: overload detection on every state and base value, restart and re-entry as the model
-     - ``loop_overload``, ``loop_full_scale``, ``loop_recovery``, ``lf_core_restart_lanes``, ``lf_core_overload_swap``, ``snr_recovery``, ``tx4_overload_fullscale``, ``tx4_swap_overload``, ``tx4_swap_overload_lanes``, ``osc1_overload``, ``tx4_sync_repeat``, ``osc1_sync_repeat``, ``make formal``
+     - ``loop_overload``, ``loop_full_scale``, ``loop_recovery``, ``lf_core_restart_lanes``, ``lf_core_overload_swap``, ``lf_core_overload_odd``, ``snr_recovery``, ``tx4_overload_fullscale``, ``tx4_swap_overload``, ``tx4_swap_overload_lanes``, ``osc1_overload``, ``tx4_sync_repeat``, ``osc1_sync_repeat``, ``make formal``
      - B, M, A
      - as T4 and C2. A flag in the two cycles before a load cycle is not counted (``tx4_sync_repeat``, ``osc1_sync_repeat``)
    * - F10
@@ -941,6 +941,9 @@ copy of the load restart, high in the last cycle before the load cycle.
    * - ``hk_lf_core_sva``
      - ``a_load_reloads_state``
      - ``lf_state_valid`` is high in the load cycle
+   * - ``hk_lf_core_sva``
+     - ``a_late_cleared_base``, ``a_late_cleared_state``
+     - after a load or an overload restart the late decision term adds zero in both words: ``lf_base_sum`` is ``base_sum ^ base_carry`` and ``lf_base_carry`` their majority shifted left, per lane, and likewise for the state pair
    * - ``hk_lf_sva``
      - ``a_load_flushes_xterm``
      - ``xt_x_d3`` and ``xt_own_d3`` are zero in the load cycle and the three cycles after it
