@@ -30,6 +30,7 @@ module hk_lf_core_sva (
   input logic clk;
   input logic rst_n;
   input logic time_restart;
+  input logic stab_restart;
   input logic [HK_LANES*STATES*LF_DSEL_W-1:0] r_digits_d3;
   input logic [STATES*STATES*LF_DSEL_W-1:0] f_digits_d3;
   input logic lf_state_valid;
