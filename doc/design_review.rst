@@ -258,12 +258,12 @@ the unit page and the plan, and found three serious faults.
      - OSC1 at two or three slots: a late word selected by the decision register would take the decision of another slot, because that register holds the previous sample's decision, which is another slot's unless N = 1.
      - breaks bit-exactness
      - The change is limited to the four-lane loop core of TX4 and TX4D. The OSC1 slot core keeps its previous-round decision in its last tree level, and ``hk_qz`` and ``hk_stab`` are not changed.
-     - none yet, the RTL is not written. The OSC1 tests (``osc1_*``) must pass unchanged after it
+     - ``hk_lf_slot``, ``hk_qz`` and ``hk_stab`` are not changed. ``osc1_overload``, ``osc1_overload_swap``, ``osc1_swap``, ``osc1_start_restart`` and ``osc1_random_1`` pass after the change, and the other ``osc1_*`` tests were not rerun
    * - LD2
      - An oscillator start, stop or slot-count restart in OSC1 must drop the previous decision term, and the plan named only the load and overload clears.
      - breaks bit-exactness
      - Follows from LD1 for OSC1. In the four-lane core each group of half words is cleared exactly when its pair is, and a swap masks the term through the pair words.
-     - none yet, the RTL is not written. Directed loop core tests of an overload on an even and an odd block, a load and a swap at each lane are planned
+     - ``lf_core_overload_odd`` (base overloads on odd and even blocks), the restart counts per lane and block parity of the other ``lf_core_*`` tests (*Loop coefficient design*, section "Late decision term after the base register"), and ``a_late_cleared_base`` and ``a_late_cleared_state`` of the ``hk_lf_core`` checker
    * - LD3
      - The stage A budget left out the wire from the decision register to the state entries, which today costs part of the 420 ps of buffers on the decision fanout.
      - may miss the clock
