@@ -1252,9 +1252,14 @@ in its last tree level and is not changed.
 Tests of the change
 ~~~~~~~~~~~~~~~~~~~
 
-Every ``lf_core_*`` and ``loop_*`` test and the TX4 and TX4D top-level tests
-stay bit-exact against the unchanged model. ``lf_core_r1`` now splits the
-base and state pair registers, the ones in front of the late term. The vector
+After the change we ran every ``lf_core_*`` and ``loop_*`` test, the TX4
+tests ``tx4_e2e_order2``, ``tx4_e2e_order8``, ``tx4_swap_overload``,
+``tx4_swap_overload_lanes``, ``tx4_overload_fullscale``, ``tx4_sync_pending``,
+``tx4_latency_swap`` and ``tx4_center_edges_o8``, the TX4D tests
+``tx4d_e2e_order8``, ``tx4d_swap_overload`` and ``tx4d_overload_fullscale``,
+and five ``osc1_*`` tests. All of them pass bit-exact against the unchanged
+model. ``lf_core_r1`` now splits the base and state pair registers, the ones
+in front of the late term. The vector
 generator of the loop core tests prints the restarts it drives per lane and
 block parity. An overload flagged on block n restarts lane 0 of block n + 2,
 which has the same parity, and a swap at lane 0 of an even block lies exactly
