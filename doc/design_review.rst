@@ -268,7 +268,7 @@ the unit page and the plan, and found three serious faults.
      - The stage A budget left out the wire from the decision register to the state entries, which today costs part of the 420 ps of buffers on the decision fanout.
      - may miss the clock
      - One decision copy per resonator, placed beside its state entries. The path from ``hk_qz`` to those copies ends at a register and is budgeted apart from the recursion.
-     - none yet. ``make synth``, ``make synth-osc1`` and ``make pnr-hk_loop_closure_r4`` after the change
+     - ``NUM_CORES=1 make timing-loop-closure`` on commit ``ab294d7``, where stage A to the flag keeps 360.5 ps before placement (*Synthesis and timing*, section "Loop closure at one resonator"). ``make synth``, ``make synth-osc1`` and ``make pnr-hk_loop_closure_r4`` have not been run on the change
 
 Smaller points were folded into the plan without a row of their own. Each is
 covered as follows.

@@ -1242,10 +1242,15 @@ negation, two 3:2 levels (the late word and the candidate offset), the sign
 and the decision chain, and it stays within ``hk_qz`` and the four base lanes.
 The decisions still travel to the copies at the state entries, but that path
 ends at a register. Stage A and the base compare of ``hk_stab`` start one
-select and one 3:2 level later. Stage A is the path to watch. If it falls
-short, the 3:2 level of the late word can be merged into the first level of
-the stage A adder, or only the base trees can drop the late word while the
-state trees keep it. The OSC1 slot core takes the decision of its previous
+select and one 3:2 level later. In the synthesis of the loop closure at one
+resonator, before placement, stage A to the flag keeps 360.5 ps and is now
+the worst loop path, and the quantizer loop keeps 385.9 ps (*Synthesis and
+timing*, section "Loop closure at one resonator"). ``make synth``, ``make
+synth-osc1`` and the placement of the closure at four resonators (``make
+pnr-hk_loop_closure_r4``) have not been run on the change. If stage A falls
+short after placement, the 3:2 level of the late word can be merged into the
+first level of the stage A adder, or only the base trees can drop the late
+word while the state trees keep it. The OSC1 slot core takes the decision of its previous
 round from its own slot register at two and three slots, keeps that decision
 in its last tree level and is not changed.
 

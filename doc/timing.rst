@@ -2104,6 +2104,65 @@ before placement (setup at WC, hold at BC):
    * - reg2reg, in2reg, reg2out (hold)
      - 230.6, 882.9, 857.9 (32.6, 73.4, 121.8)
 
+After the late decision term moved behind the pair registers (*Loop
+coefficient design*, section "Late decision term after the base register"),
+we ran the same synthesis on commit ``ab294d7``. It gives 82,437 cells and
+11,441 um2. The base and state groups of ``syn/loop_paths.tcl`` now also hold
+the half words of the late terms and the decision copies, so the quantizer
+loops end at the decision copies and stage A starts at them. At ``RES = 1``
+the base group has 1,173 registers (228 pair, 929 half word and 16 copy
+flops) and the state group 519 (98, 417 and 4). Slack in ps before placement:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path group of ``syn/loop_paths.tcl``
+     - before, as above
+     - with the late decision term
+   * - quantizer loop to base
+     - 332.0
+     - 385.9
+   * - quantizer loop to state
+     - 337.5
+     - 385.9
+   * - stage A to flag
+     - 485.7
+     - 360.5
+   * - stage A to resolved state
+     - 328.1
+     - 429.7
+   * - stage B to state
+     - 369.4
+     - 402.7
+   * - stage B to base
+     - 230.6
+     - 365.7
+   * - base to flag
+     - 471.1
+     - 462.8
+   * - restart control to masks
+     - 264.9
+     - 385.3
+   * - restart control to trees
+     - 237.5
+     - 391.6
+   * - overload restart to trees
+     - 1279.5
+     - 1278.7
+   * - reg2reg, in2reg, reg2out (hold)
+     - 230.6, 882.9, 857.9 (32.6, 73.4, 121.8)
+     - 360.5, 883.0, 820.2 (32.6, 73.4, 121.8)
+
+The worst register path is now stage A to the flag, from a state decision
+copy through the select, the late 3:2 level and the state compare of
+``hk_stab``. The quantizer loop starts at a base decision copy. Each of its
+bits selects among the eight half words in every bit of the lane, and before
+placement synthesis drives it through five buffers (about 250 ps of the
+path). The restart control to masks group has the same logic as before and
+still moved by 120 ps, because ABC maps the whole design against its own
+worst path, so a difference of that size between two runs is not due to the
+change alone. The closure was not laid out again after the change.
+
 The layout of the closure (``NUM_CORES=2 make pnr-hk_loop_closure``) runs
 the stock flow up to the global route (``grt``) and stops there, because the
 detailed router needs more memory than these machines have at this size. The
