@@ -109,13 +109,14 @@ module hk_lf_core (
   output wire [STATES-1:0] lf_state_mask;
 
   // Restart copies
-  // One for the lane bookkeeping, one for the base pair and its half words and
-  // one for the state pair and its half words. The trees take no copy, because
-  // the masks of the load cycle already zero every digit that would read an
-  // old resolved state.
+  // One for the lane bookkeeping, one for the base pair, one for the state
+  // pair and one for the half words of each late term, so no clear net
+  // passes 500 loads. The trees take no copy, because the masks of the load
+  // cycle already zero every digit that would read an old resolved state.
   localparam integer RESTART_OUT = 1;
   localparam integer RESTART_STATE = 2;
-  localparam integer RESTART_COPIES = 3;
+  localparam integer RESTART_LATE = 3;
+  localparam integer RESTART_COPIES = RESTART_LATE + HK_LANES + STATES;
 
   wire [RESTART_COPIES-1:0] restart_copy;
   wire time_restart = restart_copy[0];
@@ -449,8 +450,6 @@ module hk_lf_core (
   // Every base lane and every resonator takes its own register copy of the
   // decisions of the block at D = 2, placed beside its late terms. The copies
   // have no load clear, because a cleared late term ignores its decisions.
-  wire base_clear = restart_copy[RESTART_OUT] | stab_restart;
-  wire state_clear = restart_copy[RESTART_STATE] | stab_restart;
   wire [RES*HK_LANES-1:0] y_res;
 
   generate
@@ -551,7 +550,7 @@ module hk_lf_core (
       ) u_late_base (
           .clk            (clk),
           .rst_n          (rst_n),
-          .late_clear     (base_clear),
+          .late_clear     (restart_copy[RESTART_LATE+k] | stab_restart),
           .late_pair      (base_pair_d3[k*PAIRS*HK_B_W+:PAIRS*HK_B_W]),
           .late_y         (y_base),
           .late_tree_sum  (base_sum[k*HK_B_W+:HK_B_W]),
@@ -612,7 +611,7 @@ module hk_lf_core (
       ) u_late_state (
           .clk            (clk),
           .rst_n          (rst_n),
-          .late_clear     (state_clear),
+          .late_clear     (restart_copy[RESTART_LATE+HK_LANES+i] | stab_restart),
           .late_pair      (state_pair_d3[i*PAIRS*HK_S_W+:PAIRS*HK_S_W]),
           .late_y         (y_res[(i/RES_STATES)*HK_LANES+:HK_LANES]),
           .late_tree_sum  (state_sum[i*HK_S_W+:HK_S_W]),
