@@ -1215,10 +1215,12 @@ decision copies 32. The copies are separate ``hk_copy_reg`` instances, whose
 hierarchy the synthesis script keeps, so they are not merged with each other
 or with the decision history ``y_d1``.
 
-Each group of half words is cleared exactly when its pair is. The load uses
-the restart copies of the base and state pairs, and an overload restart uses
-``stab_restart``, which zeroes the chain state and gives the base its
-restart words. A bank swap needs no clear, because the masks of the next tree
+Each group of half words is cleared exactly when its pair is, at a load and
+at an overload restart (``stab_restart``, which zeroes the chain state and
+gives the base its restart words). Each late term takes the load from a
+restart copy of its own, because a copy shared by all half words of the state
+entries would drive about 1,700 clear inputs through one gate at ``RES = 4``,
+far above the 500 loads that the restart copies are held to. A bank swap needs no clear, because the masks of the next tree
 cycle already drop the pair words of the lanes before the swap, as they did
 when the word entered the trees.
 

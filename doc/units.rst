@@ -828,8 +828,8 @@ mapping, with a multiplexer select counted once per bit.
      - 1
      - 7, into a flush register whose flags zero the section outputs at D = 3, 2, 1 and 0 (197, 325, 325 and 116 loads). The stages in front of the outputs run without a clear
    * - ``hk_lf_core``
-     - 3
-     - 21 (lane bookkeeping), 233 (base registers and offset terms), 1 (state pair)
+     - 3 + 4 + 2 RES
+     - 21 (lane bookkeeping), 233 (base registers and offset terms), 1 (state pair), measured before the late decision terms. Each late term has its own copy, which clears the half words of one base lane (233 flops) or state entry (209 flops) through one gate. ``make restart-loads`` has not been run on those copies
    * - ``hk_lf_slot``
      - 3
      - 416 (chain state pair), 306 (oscillator pair and base), 15 (slot control)
