@@ -2161,7 +2161,11 @@ placement synthesis drives it through five buffers (about 250 ps of the
 path). The restart control to masks group has the same logic as before and
 still moved by 120 ps, because ABC maps the whole design against its own
 worst path, so a difference of that size between two runs is not due to the
-change alone. The closure was not laid out again after the change.
+change alone. The closure was not laid out again after the change. The
+run came before each late term took a restart copy of its own (commit
+``b5e42bf``), so in its netlist the half words of the base lanes share one
+clear net, as do those of the state entries. No synthesis was run after that
+commit.
 
 The layout of the closure (``NUM_CORES=2 make pnr-hk_loop_closure``) runs
 the stock flow up to the global route (``grt``) and stops there, because the
