@@ -1164,9 +1164,8 @@ from registered decisions:
 * In the same cycle ``hk_lf_late`` forms the eight decision words with
   ``y_3 = -1`` from the four registered pair words (``a_0 + a_1``,
   ``a_0 - a_1``, ``a_2 + a_3`` and ``a_3 - a_2`` of the masked constants) and
-  registers them. There is one
-  instance per base lane and one per state entry, placed beside the quantizer
-  and beside stage A.
+  registers them. There is one instance per base lane and one per state
+  entry, placed beside the quantizer and beside stage A.
 * Each base lane and each resonator has its own register copy of ``qz_y``.
   In the next cycle the copy selects the word (8:1 by ``y_0`` to ``y_2``, and
   ``~w + 1`` when ``y_3`` is +1, with the +1 in the free low bit of the carry
@@ -1215,23 +1214,23 @@ decision copies 32. The copies are separate ``hk_copy_reg`` instances, whose
 hierarchy the synthesis script keeps, so they are not merged with each other
 or with the decision history ``y_d1``.
 
-Each group of half words is cleared exactly when its pair is, at a load and
-at an overload restart (``stab_restart``, which zeroes the chain state and
-gives the base its restart words). Each late term takes the load from a
-restart copy of its own, because a copy shared by all half words of the state
-entries would drive about 1,700 clear inputs through one gate at ``RES = 4``,
-far above the 500 loads that the restart copies are held to. A bank swap needs no clear, because the masks of the next tree
-cycle already drop the pair words of the lanes before the swap, as they did
-when the word entered the trees.
+Each group of half words is cleared exactly when its pair is, at a load and at
+an overload restart (``stab_restart``, which zeroes the chain state and gives
+the base its restart words). Each late term takes the load from a restart copy
+of its own, because a copy shared by all half words of the state entries would
+drive about 1,700 clear inputs through one gate at ``RES = 4``, far above the
+500 loads that the restart copies are held to. A bank swap needs no clear,
+because the masks of the next tree cycle already drop the pair words of the
+lanes before the swap, as they did when the word entered the trees.
 
 A cleared term must be zero in both words whatever the decision copy holds.
-Take a load while the copy holds ``y_3 = +1``. A zero half word would come
-out as ``~0`` with a carry-in of 1, which is zero modulo 2^W but not in its
-bits, and the load assertion of the ``hk_lf`` checker compares both words
-with zero. So the clear also drops the kept flag, and the kept flag gates the
-negation. The gate sits on ``y_3``, which drives only the last XOR and the
-carry bit, in parallel with the three mux levels, so it costs the loop
-nothing. Unlike ``y_d1``, the copies need no load clear.
+Take a load while the copy holds ``y_3 = +1``. A zero half word would come out
+as ``~0`` with a carry-in of 1, which is zero modulo 2^W but not in its bits,
+and the load assertion of the ``hk_lf`` checker compares both words with zero.
+So the clear also drops the kept flag, and the kept flag gates the negation.
+The gate sits on ``y_3``, which only picks between the two halves after the
+8:1 select and sets the carry bit, so it is not on the select path. Unlike
+``y_d1``, the copies need no load clear.
 
 After an overload restart the base pair holds the restart words and the late
 term is zero, so the output pair is ``(s ^ c, (s & c) << 1)`` rather than
@@ -1245,32 +1244,32 @@ and the decision chain, and it stays within ``hk_qz`` and the four base lanes.
 The decisions still travel to the copies at the state entries, but that path
 ends at a register. Stage A and the base compare of ``hk_stab`` start one
 select and one 3:2 level later. In the synthesis of the loop closure at one
-resonator, before placement, stage A to the flag keeps 360.5 ps and is now
-the worst loop path, and the quantizer loop keeps 385.9 ps (*Synthesis and
+resonator, before placement, stage A to the flag keeps 360.5 ps and is now the
+worst loop path, and the quantizer loop keeps 385.9 ps (*Synthesis and
 timing*, section "Loop closure at one resonator"). ``make synth``, ``make
 synth-osc1`` and the placement of the closure at four resonators (``make
 pnr-hk_loop_closure_r4``) have not been run on the change. If stage A falls
 short after placement, the 3:2 level of the late word can be merged into the
 first level of the stage A adder, or only the base trees can drop the late
-word while the state trees keep it. The OSC1 slot core takes the decision of its previous
-round from its own slot register at two and three slots, keeps that decision
-in its last tree level and is not changed.
+word while the state trees keep it. The OSC1 slot core takes the decision of
+its previous round from its own slot register at two and three slots, keeps
+that decision in its last tree level and is not changed.
 
 Tests of the change
 ~~~~~~~~~~~~~~~~~~~
 
-After the change we ran every ``lf_core_*`` and ``loop_*`` test, the TX4
-tests ``tx4_e2e_order2``, ``tx4_e2e_order8``, ``tx4_swap_overload``,
+After the change we ran every ``lf_core_*`` and ``loop_*`` test, the TX4 tests
+``tx4_e2e_order2``, ``tx4_e2e_order8``, ``tx4_swap_overload``,
 ``tx4_swap_overload_lanes``, ``tx4_overload_fullscale``, ``tx4_sync_pending``,
 ``tx4_latency_swap`` and ``tx4_center_edges_o8``, the TX4D tests
 ``tx4d_e2e_order8``, ``tx4d_swap_overload`` and ``tx4d_overload_fullscale``,
 and five ``osc1_*`` tests. All of them pass bit-exact against the unchanged
 model. ``lf_core_r1`` now splits the base and state pair registers, the ones
-in front of the late term. The vector
-generator of the loop core tests prints the restarts it drives per lane and
-block parity. An overload flagged on block n restarts lane 0 of block n + 2,
-which has the same parity, and a swap at lane 0 of an even block lies exactly
-on a chain point. These are the counts of the directed cases:
+in front of the late term. The vector generator of the loop core tests prints
+the restarts it drives per lane and block parity. An overload flagged on block
+n restarts lane 0 of block n + 2, which has the same parity, and a swap at
+lane 0 of an even block lies exactly on a chain point. These are the counts of
+the directed cases:
 
 .. list-table::
    :header-rows: 1
@@ -1289,8 +1288,8 @@ on a chain point. These are the counts of the directed cases:
    * - swap at lane 0 of an even block
      - ``lf_core_restart_lanes`` 20, ``lf_core_overload_swap`` 2
 
-With the prepared banks the state compare always fires first, and states are
-compared only on even blocks, so no earlier test flagged an odd block.
+In the earlier tests the state compare fired first every time, and states are
+compared only on even blocks, so none of them flagged an odd block.
 ``lf_core_overload_odd`` therefore runs a hand-made set with no states, whose
 15 h taps alternate between +5,000,000 and -5,000,000. With x at half the
 sample rate and amplitude 1.9, every x term of a base adds up, and the base
