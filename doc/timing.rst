@@ -1816,11 +1816,18 @@ path more than the unit's input budget.
 Units of the TX4D work
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Two units that TX4D added or changed were laid out with ``NUM_CORES=2`` while
+The units that TX4D added or changed were laid out with ``NUM_CORES=2`` while
 other layouts, a timing run and CI shared the machine. ``hk_sum`` is read
 with ``rtl/hk_tx4d.f`` and the expansion engine ``hk_lf_engine`` with
 ``rtl/hk_tx4.f``. The engine has no RTL change after commit ``3612bfd``, and
-the layout ran on ``515332e``.
+the layout ran on ``515332e``. Band B's queue and the TX4D register block are
+shipped modules at the parameters that ``hk_tx4d`` gives them, so their
+layouts name the module and set its parameters (``syn/run_layout.sh`` with
+``HK_TOP`` and ``HK_TOP_PARAMS``, taken from the include files by the
+Makefile): ``hk_seq_b`` is ``hk_seq`` with ``SEQ_TYPES`` at
+``HK_CMD_TYPES_BAND_B``, and ``hk_reg_tx4d`` is ``hk_reg`` with
+``BUILD_TYPE`` at ``HK_BUILD_TX4D``, which holds ``hk_reg_band``. Both ran on
+``367b344``.
 
 .. list-table::
    :header-rows: 1
@@ -1861,6 +1868,30 @@ the layout ran on ``515332e``.
      - 0
      - 1 h 59 min, 10.6 GB
      - ``make pnr-hk_lf_engine``
+   * - ``hk_seq_b``
+     - 27,090
+     - 3,705.1
+     - 45.8
+     - 26.1
+     - 34.0
+     - 364.6
+     - 45.8
+     - 0
+     - 0
+     - 1 h 18 min, 8.5 GB
+     - ``make pnr-hk_seq_b``
+   * - ``hk_reg_tx4d``
+     - 19,729
+     - 2,360.5
+     - 46.4
+     - 50.3
+     - 33.3
+     - 384.1
+     - 26.4
+     - 0
+     - 0
+     - 40 min, 6.0 GB
+     - ``make pnr-hk_reg_tx4d``
 
 ``hk_sum`` has no register on the sum, so its worst setup path is the in2out
 path of the add and clamp, which the unit's two 500 ps port budgets leave
@@ -1868,8 +1899,13 @@ path of the add and clamp, which the unit's two 500 ps port budgets leave
 into ``x_d6`` with +1,019.8 ps before placement (section "TX4D build before
 placement"). The engine had never been laid out before. Its detailed route
 peaked at 10.6 GB, and it meets with a wide margin, so the band select in
-front of its pass costs nothing visible. Band B's queue (``hk_seq`` at band
-B's type set) and the TX4D register block were not laid out.
+front of its pass costs nothing visible. Band B's queue has 3,628 fewer
+cells than the queue of TX4 (30,718), because a queue that refuses the swap,
+dither and sync types drops their staging registers. Its worst setup path is
+the in2out path from ``reg_cmd_type`` to ``seq_flush_inc``. The TX4D register
+block's worst setup path runs from ``paddr`` into a bank word, an input budget
+path, and its worst hold path from ``time_out`` into the registered read data
+at WC.
 
 Submodules of hk_nco and hk_obs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -337,19 +337,23 @@ slack, no DRC violation and no unrouted net.
 | `hk_time` | as shipped | nothing | 3,431 | +325.4, +8.2 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_time` |
 | `hk_out` | as shipped, four lanes | nothing | 238 | +545.1, +23.2 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_out` |
 | `hk_sum` | as shipped, four lanes, TX4D | nothing | 978 | +115.0, +10.8 | 0, 0 | pass | `3612bfd` | `make pnr-hk_sum` |
+| `hk_seq_b` (band B's queue, `hk_seq` at `SEQ_TYPES` = `HK_CMD_TYPES_BAND_B`) | as shipped in TX4D, four lanes, 32 entries | nothing | 27,090 | +26.1, +34.0 | 0, 0 | pass | `367b344` | `make pnr-hk_seq_b` |
+| `hk_reg_tx4d` (`hk_reg` at `BUILD_TYPE` = `HK_BUILD_TX4D`, with `hk_reg_band`) | as shipped, TX4D map | nothing | 19,729 | +50.3, +26.4 | 0, 0 | pass | `367b344` | `make pnr-hk_reg_tx4d` |
 | `hk_nco_mix` (one of the four lanes of `hk_nco`) | as shipped | the phase generator and the taps of `hk_nco` | 21,211 | +79.0, +26.4 | 0, 0 | pass | `efe5899` | `make pnr-hk_nco_mix` |
 | `hk_nco_phase` (phase generator of `hk_nco`) | as shipped | the mixers and the taps of `hk_nco` | 4,585 | +327.8, +9.2 | 0, 0 | pass | `efe5899` | `make pnr-hk_nco_phase` |
 | `hk_obs_power` (power accumulator of one `hk_obs` channel) | as shipped | the rest of the channel and the shared part | 7,523 | +337.8, +13.5 | 0, 0 | pass | `efe5899` | `make pnr-hk_obs_power` |
+| `hk_obs_mix` (mixer of one `hk_obs` channel) | as shipped | the rest of the channel and the shared part | 10,676 | +561.6, +20.5 | 0, 0 | pass | `128753e` | `make pnr-hk_obs_mix` |
+| `hk_obs_presum` (presum of one `hk_obs` channel) | as shipped | the rest of the channel and the shared part | 14,417 | +466.5, +26.4 | 0, 0 | pass | `128753e` | `make pnr-hk_obs_presum` |
 | `hk_lf_engine` (expansion engine, with the dual-band center select) | as shipped | the constant sets of `hk_lf_cset` around it | 37,780 | +346.8, +19.5 | 0, 0 | pass | `515332e` | `make pnr-hk_lf_engine` |
 | loop closure (`hk_loop_closure`) | `LANES = 4`, `RES = 1`, every word at full width (bit-exact test `loop_res1`) | the x-term section, the constant sets and the engine (registers drive their outputs), and resonators 2 to 4 | 79,024 after synthesis, 100,340 instances after the clock tree | +4.8, +0.0 after the clock tree | global route failed with congestion (overflow 13,070), not detail-routed | miss | `2691674` | `make pnr-hk_loop_closure` |
 
 The TX4D work changed two laid-out units. `hk_reg` gained the second center
 words and band bits of the banks, and in TX4D the band B rows of
-`hk_reg_band`, so its layout above is of the release 1.0 map and the TX4D
-register block has no layout. `hk_seq` gained the `SEQ_TYPES` parameter, and
-at its default a Yosys equivalence check proved it equal to the laid-out
-version. Band B's queue, the same module with fewer types, was not laid
-out. `hk_nco` (84,619 cells) and `hk_obs` (96,979 cells) are laid out piece by
+`hk_reg_band`. The `hk_reg` row above is of the release 1.0 map, and the
+`hk_reg_tx4d` row is the TX4D register block. `hk_seq` gained the
+`SEQ_TYPES` parameter, and at its default a Yosys equivalence check proved it
+equal to the laid-out version. Band B's queue is laid out at its own type set
+(`hk_seq_b`). `hk_nco` (84,619 cells) and `hk_obs` (96,979 cells) are laid out piece by
 piece (`doc/timing.rst`, section "Submodules of hk_nco and hk_obs"). Of their
 pieces, `hk_obs_mix` was stopped in its detailed route and `hk_obs_cic` and
 `hk_obs_presum` were not run, and the logic that `hk_nco` and `hk_obs_chan`
@@ -365,11 +369,10 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
 * TX4D meets 600 MHz at the slow corner only before placement and with the
   synchronized reset left out of timing (+64.5 ps, `SYNTH_HIERARCHICAL=1
   NUM_CORES=3 make synth-tx4d` on the RTL of commit `4a4f82d`,
-  `doc/timing.rst`, section "TX4D build before placement"). Of the units that
-  TX4D added or changed, `hk_sum` and the expansion engine have layouts. The TX4D register block
-  (`hk_reg` with `hk_reg_band`) and band B's queue (`hk_seq` at band B's type
-  set) were not laid out, and the layout of `hk_reg` in the table is of the
-  release 1.0 map.
+  `doc/timing.rst`, section "TX4D build before placement"). Every unit that
+  TX4D added or changed has a layout that passes (`hk_sum`, the expansion
+  engine, band B's queue and the TX4D register block), but the build as a
+  whole was not placed.
 * The latency windows of the TX4D tests use a dual-band Butterworth bank of
   order 8 and bandwidth 0.04. With an order-4 bank of bandwidth 0.02, a Python
   copy of the testbench's correlation read about 44.5 samples in both bands on
