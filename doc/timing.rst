@@ -2252,10 +2252,217 @@ flow's own reports:
 The first run had +49.1 ps after placement and +37.5 ps after the clock tree
 (skew 56.1 ps, 13,990 hold buffers), with the quantizer loop from
 ``lf_base_carry`` to ``lf_base_sum`` as its worst path. The overflow is
-local, since the design uses 27 % of the routing resources in all, but where
-it sits was not examined, and no run with a lower utilization was made. So
-the routed margin of the loop closure is not known, and the loop is recorded
-as not laid out.
+local, since the design uses 27 % of the routing resources in all. The third
+and fourth runs below find where it sits and remove its cause.
+
+Hold buffers and congestion of the closure
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A third run of the same flow on the RTL of commit ``367b344`` (no file of
+``syn/hk_loop_closure.f`` differs from ``2691674``) reproduced the second run to the figure: 13,224 hold
+buffers and a total overflow of 13,070. With the flow's snapshot of the clock
+tree before its timing repair (``CTS_SNAPSHOTS=1``) and the stage reports of
+``syn/stage_report.tcl``, the cause is plain. Before the repair, 4,643
+endpoints missed hold at BC, by up to 233.1 ps, and every one of those paths
+started at an input port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start of the path
+     - endpoints
+     - worst hold slack at BC, ps
+   * - ``rst_n`` (removal at the asynchronous resets)
+     - 2,347
+     - -136.9
+   * - ``const_shift`` (enable of the constant chain)
+     - 1,580
+     - -121.4
+   * - ``xt_*`` (x-term words, 8 ports)
+     - 648
+     - -233.1
+   * - ``reg_dither_seed``, ``seq_*``, ``time_*``, ``const_word``
+     - 68
+     - -230.8
+
+No register-to-register path missed hold. The port budgets of
+``syn/constraint.sdc`` are measured from the clock edge at the ``clk`` pin, so
+an input may change 83.4 ps after that edge, while the clock tree reaches the
+registers 259 ps to 317 ps after it at BC. The repair step closed each gap
+with a chain of ``BUFx2`` cells at the register. In the failed global route,
+3,960 of the 6,353 cells inside congested routing cells are such buffers, and
+the congestion sits in a strip along the edge where the input pins are
+placed, 141 um to 166 um in x and 25 um to 78 um in y, around the harness's
+input registers (``xt_*_q``, ``reg_dither_seed_q``), the dither registers of
+``hk_qz`` and the reset buffers. The nets through it are the hold chains of
+the ``xt_*`` inputs and the buffered reset net (``syn/congestion_summary.py``
+and ``syn/congestion_nets.tcl`` on the failed route).
+
+In the block every closure port is driven or read by a register on the same
+clock tree: ``hk_lf_xterm``, ``hk_lf_cset``, ``hk_seq`` or the reset
+synchronizer. The closure layouts therefore measure their port budgets from
+the clock pin of one harness register (``syn/constraint_closure.sdc``, with
+``-reference_pin``), which the clock tree reaches like every other register.
+Timed that way, the same snapshot has no hold miss: +18.4 ps at BC and
++23.5 ps at WC before any repair.
+
+The fourth run (``NUM_CORES=2 make pnr-hk_loop_closure``, RTL of commit
+``cdbea75``, whose loop is still that of the second run) uses these
+constraints and is otherwise the same flow. It took 37 min and peaked at
+2.2 GB. The clock tree stage inserted no hold buffer, and the global route
+finished with no overflow at 17.4 % of the routing resources and 531,619 um of
+wire (814,842 um in the failed run). Slack in ps from the stage reports, setup
+at WC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path group
+     - detailed placement
+     - clock tree, before repair
+     - clock tree, after repair
+   * - quantizer loop to base
+     - 9.7
+     - -4.1
+     - 4.8
+   * - quantizer loop to state
+     - 52.2
+     - 27.5
+     - 39.6
+   * - stage A to flag
+     - 377.5
+     - 371.3
+     - 371.3
+   * - stage A to resolved state
+     - 192.0
+     - 177.8
+     - 177.8
+   * - stage B to state
+     - 83.4
+     - 66.5
+     - 66.5
+   * - stage B to base
+     - 43.6
+     - 23.7
+     - 23.7
+   * - base to flag
+     - 357.3
+     - 349.7
+     - 349.7
+   * - restart control to masks
+     - 118.0
+     - 81.0
+     - 81.0
+   * - restart control to trees
+     - 99.6
+     - 90.1
+     - 90.1
+   * - overload restart to trees
+     - 783.5
+     - 776.0
+     - 776.0
+   * - whole design, hold at BC
+     - 33.0
+     - 18.4
+     - 18.4
+
+Every loop group keeps at least 55.6 ps of hold slack at BC after the clock
+tree (restart control to masks), and the clock skew is 59.9 ps for setup at
+WC. After the global route and the flow's repair on its parasitics the worst
+setup slack is +1.2 ps (``y_d1`` into ``lf_state_sum``, a state tree's
+decision row) and the worst register hold slack +25.4 ps. So the closure at
+one resonator now routes globally, but three of its loop groups keep less than
+the 50 ps that the rule asks for after the clock tree. Its detailed route was
+not run. The detailed route of ``make pnr-hk_seq`` peaked at 9.8 GB for
+32,131 cells, and the closure has 84,083 cells after the global route.
+
+Loop closure at four resonators, placed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The closure at the shipped resonator count (``make pnr-hk_loop_closure_r4``,
+the same harness with ``RES = 4``) is placed and given its clock tree with the
+stock flow, and not routed. The flow's snapshot before the timing repair of
+the clock tree stage is kept, and ``syn/stage_report.tcl`` reports the loop
+path groups of ``syn/loop_paths.tcl`` on the detailed placement (estimated
+wires, ideal clock) and on the clock tree (estimated wires, propagated clock).
+
+The first run was on the RTL of commit ``367b344``, in which no file of
+``syn/hk_loop_closure.f`` differs from the runs at one resonator, with ``NUM_CORES=4`` while other layouts shared the machine. Synthesis gave
+268,931 cells and 36,391 um2, 3.4 times the closure at one resonator, and
+placement 312,882 cells with 18,112 registers at 40 % utilization. Synthesis
+to detailed placement took 1 h 22 min and peaked at 4.2 GB, and the clock tree
+(19,088 sinks, 8 to 9 buffer levels) took 3 min. Its port budgets were still
+measured from the ``clk`` pin up to the detailed placement, where the clock
+is ideal and the reference pin adds nothing. Before the clock tree, the
+placement's constraints were rewritten with ``syn/constraint_closure.sdc``
+and the flow was resumed at the clock tree. Slack in ps, setup at WC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path group
+     - detailed placement
+     - clock tree, before repair
+   * - quantizer loop to base
+     - -225.0
+     - -253.0
+   * - quantizer loop to state
+     - -266.9
+     - -302.6
+   * - stage A to flag
+     - 93.7
+     - 86.2
+   * - stage A to resolved state
+     - 41.3
+     - 14.3
+   * - stage B to state
+     - -361.5
+     - -408.7
+   * - stage B to base
+     - -385.5
+     - -411.5
+   * - base to flag
+     - 208.6
+     - 187.9
+   * - restart control to masks
+     - -121.1
+     - -140.7
+   * - restart control to trees
+     - -198.0
+     - -215.7
+   * - overload restart to trees
+     - 556.5
+     - 528.7
+   * - whole design, setup WC (TNS)
+     - -385.6 (-171,093.6)
+     - -411.5 (-196,891.4)
+   * - whole design, hold BC
+     - 33.3
+     - -17.2, at 63 endpoints of ``xt_st_d1`` and ``xt_st_d2``
+   * - clock skew, setup WC and hold BC
+     - ideal clock
+     - 97.4 and 99.7
+
+Every loop group keeps positive hold slack at BC after the clock tree (at
+least 57.9 ps, restart control to masks). The flow's timing repair of the
+clock tree stage ran for 29 min and left the worst setup slack at -259.2 ps
+after 1,500 iterations, and we stopped it there, so the repaired tree has no
+figures. So the shipped loop misses the rule of at least 50 ps after the
+clock tree in seven of its ten groups, by up to 461.5 ps.
+
+The worst path tells why. Stage B to base starts at a register in a product
+of the state tree of entry 5 and ends at ``lf_base_sum``, a register of a base
+tree. The first 580 ps of it are buffers that carry a resolved state bit
+across the core. Every product of the loop core is meant to hold its own copy
+of the resolved state word (72 products of 26 bits at ``RES = 4``), but a
+flat synthesis merged the copies of each word into one register, because
+they have the same inputs. The netlist has 208 such registers at
+``RES = 4`` (8 words of 26 bits) and 52 at ``RES = 1``, one per state bit,
+and each of them drives products in up to twelve trees. The copies are now
+kept as modules of their own (``hk_copy_en``, commit ``03ab178``). The
+quantizer loop loses its margin the same way, on the buffers of the base
+words and of the decisions, which the late decision term takes out of the
+recursion.
 
 What was not laid out
 ~~~~~~~~~~~~~~~~~~~~~
