@@ -744,7 +744,10 @@ Wrappers
 
 ``hk_rst_sync`` (``rst_n_in``, ``rst_n_out``): two-flop reset synchronizer.
 ``hk_copy_reg`` (parameter ``WIDTH``, ports ``copy_d``, ``copy_q``): a register
-that resets to zero, used for the restart copies.
+that resets to zero, used for the restart copies and the decision copies of
+the loop core.
+``hk_copy_en`` (the same, with a load enable ``copy_load``): the copy of the
+resolved state word in each product of the loop trees.
 ``hk_ram_1r1w`` (parameters ``DEPTH``, ``ADDR_W``, ``WIDTH``, and ports
 ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``, ``rd_data`` with
 one cycle of read latency): behavioral array in simulation, the ASAP7
@@ -766,8 +769,11 @@ Every copy is an ``hk_copy_reg``. Yosys merges flops with equal inputs, and
 also equal module instances, so plain copies would collapse back into one
 flop. The synthesis flow reads every instance as its own module, and
 ``syn/keep_copies.tcl`` (hooked in as ``SYNTH_CANONICALIZE_TCL``) marks every
-module whose name starts with ``hk_copy_reg`` as ``keep_hierarchy``, so the
-copies are neither flattened nor merged. Each unit's bound checker asserts that
+module whose name starts with ``hk_copy_reg`` or ``hk_copy_en`` as
+``keep_hierarchy``, so the copies are neither flattened nor merged. The
+product copies of the resolved state were plain registers until the placed
+loop closure at four resonators showed them merged into one register per
+state bit (*Timing*, section "Loop closure at four resonators, placed"). Each unit's bound checker asserts that
 its copies equal ``time_restart_early`` of the previous cycle.
 
 A load clears a pipeline only where its contents reach state that outlives

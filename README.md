@@ -111,7 +111,8 @@ top level, the loop testbenches and the timing slice all use it.
   wrap of the timebase.
 * The restart of a sync load is given one cycle early, and every unit
   registers its own copies through `hk_copy_reg`, which synthesis keeps, so
-  no restart path starts at a shared net.
+  no restart path starts at a shared net. The loop trees keep one copy of the
+  resolved state per product in the same way (`hk_copy_en`).
 * Both builds are `hk_core` behind their own pins: `hk_time`, `hk_reg`,
   `hk_seq`, the loop, `hk_out` and `hk_obs` are wired once, and the build
   parameter picks the stream front end or the oscillators.
