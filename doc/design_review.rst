@@ -238,7 +238,7 @@ the unit page and the plan, and found three serious faults.
      - The cell budget of the TX4D plan did not add up.
      - misses the area budget
      - TX4D is counted from the measured 976,000 cells of TX4, plus a second front end (ingress, interpolator and NCO) and a second queue.
-     - ``make synth-tx4d``: 1,125,735 cells and 148,461 um2 before placement, +64.5 ps of setup slack at WC with the reset net left out (*Timing*, section "TX4D build before placement")
+     - ``make synth-tx4d``: 1,125,735 cells and 148,461 um2 before placement, +64.5 ps of setup slack at WC with the reset net left out (*Synthesis and timing*, section "TX4D build before placement")
    * - DB3
      - A band bit held in a register that TX4 software never writes would survive when the bank is rewritten for one band, so the rewritten bank would keep a stale second center.
      - wrong result in a common case

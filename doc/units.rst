@@ -773,7 +773,7 @@ module whose name starts with ``hk_copy_reg`` or ``hk_copy_en`` as
 ``keep_hierarchy``, so the copies are neither flattened nor merged. The
 product copies of the resolved state were plain registers until the placed
 loop closure at four resonators showed them merged into one register per
-state bit (*Timing*, section "Loop closure at four resonators, placed"). Each unit's bound checker asserts that
+state bit (*Synthesis and timing*, section "Loop closure at four resonators, placed"). Each unit's bound checker asserts that
 its copies equal ``time_restart_early`` of the previous cycle.
 
 A load clears a pipeline only where its contents reach state that outlives
