@@ -2034,17 +2034,66 @@ the detailed router in every run.
      - 1.9 GB
      - ``preset_lane[0]`` to ``pair_s1[93]``
      - ``lane_word[5]`` to ``pair_s1[101]``, WC
+   * - ``hk_obs_mix``
+     - 39 min
+     - 3.9 GB
+     - ``odd_quadrant`` of lane 0 to ``sin_s2[51]``
+     - ``first_s1`` to ``first_s2``, BC
+   * - ``hk_obs_presum``
+     - 28 min
+     - 4.6 GB
+     - ``presum_in_q[0]`` to ``previous[20]`` of stage 1
+     - ``first_out`` of stage 3 to stage 4, BC
+   * - ``hk_obs_cic``
+     - 21 min, then 28 min
+     - 6.7 GB, then 8.3 GB
+     - ``cic_in_first`` to ``int_low[162]`` of part 0
+     - ``comb_first_high[0]`` to ``window_first``, BC
 
-Every module of ``hk_nco`` (``hk_nco_mix`` and ``hk_nco_phase``) and the power
-accumulator of ``hk_obs`` meet with no DRC violation and no unrouted net.
-``hk_obs_mix`` was started last and stopped by us after 25 min, in the second
-iteration of its detailed route (4,472 violations after the first). Its global
-route had no overflow and +575.7 ps of setup slack, but it has no routed
-figure, so it is not laid out yet. ``hk_obs_cic`` and ``hk_obs_presum`` have
-not been laid out either,
-because one layout at a time left no room for them, so they have targets but
-no figures yet. The CIC is the largest piece, and at about 26,000 cells it is
-expected to take about an hour.
+Every module of ``hk_nco`` and ``hk_obs`` in the tables meets with no DRC
+violation and no unrouted net. ``hk_obs_mix``, ``hk_obs_presum`` and
+``hk_obs_cic`` ran on commit ``128753e`` (no change of the observation RTL
+after ``efe5899``),
+beside the loop closure layouts. The first CIC run was stopped by the kernel's
+out-of-memory killer at 60 % of the first detailed-route iteration, when
+several layouts peaked at once, and the second run resumed it from the global
+route (``RESUME=1``). Their results, from ``make pnr-report``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area, um2
+     - setup WC
+     - hold BC
+     - setup BC
+     - hold WC
+     - DRC, unrouted
+   * - ``hk_obs_mix``
+     - 10,676
+     - 1,134.1
+     - 561.6
+     - 30.8
+     - 910.2
+     - 20.5
+     - 0, 0
+   * - ``hk_obs_presum``
+     - 14,417
+     - 1,925.3
+     - 466.5
+     - 26.4
+     - 860.5
+     - 30.5
+     - 0, 0
+   * - ``hk_obs_cic``
+     - 28,618
+     - 3,404.6
+     - 319.2
+     - 30.7
+     - 798.5
+     - 43.2
+     - 0, 0
 
 The mixer met with 79.0 ps on the gain product, although that path missed by
 44.9 ps in its synthesis run. The resizer of the floorplan step sized it up to

@@ -345,6 +345,7 @@ slack, no DRC violation and no unrouted net.
 | `hk_obs_power` (power accumulator of one `hk_obs` channel) | as shipped | the rest of the channel and the shared part | 7,523 | +337.8, +13.5 | 0, 0 | pass | `efe5899` | `make pnr-hk_obs_power` |
 | `hk_obs_mix` (mixer of one `hk_obs` channel) | as shipped | the rest of the channel and the shared part | 10,676 | +561.6, +20.5 | 0, 0 | pass | `128753e` | `make pnr-hk_obs_mix` |
 | `hk_obs_presum` (presum of one `hk_obs` channel) | as shipped | the rest of the channel and the shared part | 14,417 | +466.5, +26.4 | 0, 0 | pass | `128753e` | `make pnr-hk_obs_presum` |
+| `hk_obs_cic` (CIC of one `hk_obs` channel) | as shipped | the rest of the channel and the shared part | 28,618 | +319.2, +30.7 | 0, 0 | pass | `128753e` | `make pnr-hk_obs_cic` |
 | `hk_lf_engine` (expansion engine, with the dual-band center select) | as shipped | the constant sets of `hk_lf_cset` around it | 37,780 | +346.8, +19.5 | 0, 0 | pass | `515332e` | `make pnr-hk_lf_engine` |
 | loop closure (`hk_loop_closure`) | `LANES = 4`, `RES = 1`, every word at full width (bit-exact test `loop_res1`) | the x-term section, the constant sets and the engine (registers drive their outputs), and resonators 2 to 4 | 79,024 after synthesis, 100,340 instances after the clock tree | +4.8, +0.0 after the clock tree | global route failed with congestion (overflow 13,070), not detail-routed | miss | `2691674` | `make pnr-hk_loop_closure` |
 
@@ -355,10 +356,9 @@ words and band bits of the banks, and in TX4D the band B rows of
 `SEQ_TYPES` parameter, and at its default a Yosys equivalence check proved it
 equal to the laid-out version. Band B's queue is laid out at its own type set
 (`hk_seq_b`). `hk_nco` (84,619 cells) and `hk_obs` (96,979 cells) are laid out piece by
-piece (`doc/timing.rst`, section "Submodules of hk_nco and hk_obs"). Of their
-pieces, `hk_obs_mix` was stopped in its detailed route and `hk_obs_cic` and
-`hk_obs_presum` were not run, and the logic that `hk_nco` and `hk_obs_chan`
-hold outside their submodules has no layout. The whole loop, the one-lane
+piece (`doc/timing.rst`, section "Submodules of hk_nco and hk_obs"). Every
+piece passes, and the logic that `hk_nco` and `hk_obs_chan` hold outside
+their submodules has no layout. The whole loop, the one-lane
 slot core of OSC1 (206,918 generic gates at `RES = 1`) and the three whole
 builds were not laid out, because they are past what the flow routes in the
 memory of our machines.
@@ -480,8 +480,7 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
 * Only the units in the layout table are laid out (`make pnr`,
   `doc/timing.rst`, section "Layout"). `hk_nco` (84,619 cells), `hk_obs`,
   the loop and the whole builds are too large to lay out whole here.
-  `hk_nco` and `hk_obs` are laid out in pieces, of which `hk_obs_mix`,
-  `hk_obs_cic` and `hk_obs_presum` have no routed result yet, so `make pnr`
-  and `make pnr-report` fail until they are run. Every
+  `hk_nco` and `hk_obs` are laid out in pieces, and the glue logic of
+  `hk_nco` and of an `hk_obs` channel outside those pieces has no layout. Every
   layout uses the unit's own 500 ps port budgets, so the in2out paths of
   `hk_reg`, `hk_ing` and `hk_osc` are tighter than in the block.
