@@ -2513,6 +2513,139 @@ quantizer loop loses its margin the same way, on the buffers of the base
 words and of the decisions, which the late decision term takes out of the
 recursion.
 
+Two changes followed, and each was placed the same way, with the closure
+constraints from the start and ``NUM_CORES=3``. The second run (commit
+``03ab178``) keeps the product copies of the resolved state. The third run
+(commit ``1436624``) has the kept copies and the late decision term (*Loop
+coefficient design*, section "Late decision term after the base register").
+Each took about 1 h from synthesis to the clock tree snapshot. Slack in ps,
+setup at WC, on the detailed placement and on the clock tree before the
+flow's repair:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path group
+     - first run, placement
+     - first run, clock tree
+     - kept copies, placement
+     - kept copies, clock tree
+     - with the late term, placement
+     - with the late term, clock tree
+   * - quantizer loop to base
+     - -225.0
+     - -253.0
+     - -336.3
+     - -355.2
+     - -139.6
+     - -150.7
+   * - quantizer loop to state
+     - -266.9
+     - -302.6
+     - -312.3
+     - -351.6
+     - -124.6
+     - -155.8
+   * - stage A to flag
+     - 93.7
+     - 86.2
+     - 115.3
+     - 91.6
+     - -147.1
+     - -163.7
+   * - stage A to resolved state
+     - 41.3
+     - 14.3
+     - -174.8
+     - -178.9
+     - -117.9
+     - -157.1
+   * - stage B to state
+     - -361.5
+     - -408.7
+     - -7.5
+     - -43.3
+     - 28.1
+     - 2.2
+   * - stage B to base
+     - -385.5
+     - -411.5
+     - -228.2
+     - -250.6
+     - -183.5
+     - -192.7
+   * - base to flag
+     - 208.6
+     - 187.9
+     - -185.7
+     - -211.6
+     - -31.2
+     - -56.2
+   * - restart control to masks
+     - -121.1
+     - -140.7
+     - -29.0
+     - -57.4
+     - -31.0
+     - -78.5
+   * - restart control to trees
+     - -198.0
+     - -215.7
+     - -238.3
+     - -247.4
+     - -56.0
+     - -71.3
+   * - overload restart to trees
+     - 556.5
+     - 528.7
+     - 766.5
+     - 736.4
+     - 723.9
+     - 702.7
+   * - whole design, setup WC (TNS)
+     - -385.6 (-171,093.6)
+     - -411.5 (-196,891.4)
+     - -336.3 (-141,390.4)
+     - -355.2 (-165,398.8)
+     - -183.5 (-13,695.9)
+     - -192.7 (-26,915.9)
+   * - whole design, hold BC
+     - 33.3
+     - -17.2
+     - 33.0
+     - -25.6
+     - 33.0
+     - 11.6
+   * - cells after placement, registers
+     - 312,882, 18,112
+     - \-
+     - 292,071, 19,776
+     - \-
+     - 284,737, 22,410
+     - \-
+
+The kept copies (1,872 product registers in the netlist instead of 208) take
+stage B from -411.5 to -43.3 ps, because each tree now reads the resolved
+state from registers beside it. The wire moves into stage A, which now loads
+up to nine copies of each word across the core, so stage A to the resolved
+state drops from +14.3 to -178.9 ps, and the whole design gains only 56 ps.
+The late decision term takes the decision fanout out of the quantizer
+recursion. With it the total negative slack at the clock tree falls from
+-165,398.8 to -26,915.9 ps, and the quantizer loop moves from -355.2 to
+-150.7 ps. Its worst path now runs from the decision copy of base lane 1
+through the select, the two 3:2 levels, the sign and the decision chain to
+the decision copy of lane 0. Stage A, which gained the late word of the
+state, and the decision copies of the state entries, which are a register
+across the core from ``hk_qz``, are now as short as the quantizer loop.
+Placement spread the 285,000 cells of the closure over a core of 95,107 um2
+(about 308 um on a side), and
+every loop path that crosses the core still loses 150 ps to 400 ps to wires
+and buffers between the estimate before placement and the clock tree. No
+closure at four resonators meets the rule of at least 50 ps after the clock
+tree. The hold misses of the first two runs at the clock tree (at most
+-25.6 ps at BC, before the repair) are all on the harness's inputs and its
+constant chain.
+
 What was not laid out
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -2540,7 +2673,13 @@ RTL of commit ``a89d256``, before the restart copies, unless noted).
      - too large, and the slice is not a unit of the block
    * - loop closure at one resonator (``hk_loop_closure``)
      - 79,024
-     - its global route fails with congestion, see above
+     - routed globally with no overflow since the closure constraints, and
+       not detail-routed (section "Hold buffers and congestion of the
+       closure")
+   * - loop closure at four resonators (``make pnr-hk_loop_closure_r4``)
+     - 268,931 (first run)
+     - placed with its clock tree and not routed, far past what the detailed
+       router fits here (section "Loop closure at four resonators, placed")
    * - slot core at one resonator (``hk_lf_slot`` with ``RES = 1``)
      - 206,918 generic gates (Yosys ``synth`` with the hierarchy kept, RTL of commit ``5f52449``, not mapped)
      - too large at any order, because the two 62-bit oscillator rows (about
