@@ -83,7 +83,7 @@ the unit page and the plan, and found three serious faults.
      - hk_lf is about 2.5 times the first estimate, and a reduced-order layout would not contain the real critical loop.
      - misses the layout budget
      - Re-estimated at about 250,000 cells. Layout unit by unit, with a timing slice of hk_lf, hk_qz and hk_stab at full order 8.
-     - ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``: 714,961 cells and +134.5 ps of setup slack at the slow corner before placement, with every loop path at +182.6 ps or more (747,115 cells and -1054.4 ps before the loop timing changes), so the clock is met before placement and the cell budget is missed (see *Synthesis and timing*). ``NUM_CORES=1 make timing-loop-closure``: the four-lane closure at one resonator and full word widths before placement, every loop path group at +230.6 ps or more. ``make pnr-hk_loop_closure``, run twice: +4.8 ps of setup slack after the clock tree in the second run, and the global route failed with congestion (total overflow 13,070), so the closure was never detail-routed. Missing: the loop has not been laid out, so its margin after placement is not known. The units in the layout table of *Synthesis and timing* have layouts (``make pnr-hk_int`` and the other unit targets of ``make pnr``), and ``hk_nco``, ``hk_obs`` and the whole builds are too large to lay out here
+     - ``SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop``: 714,961 cells and +134.5 ps of setup slack at the slow corner before placement, with every loop path at +182.6 ps or more (747,115 cells and -1054.4 ps before the loop timing changes), so the clock is met before placement and the cell budget is missed (see *Synthesis and timing*). ``NUM_CORES=1 make timing-loop-closure``: the four-lane closure at one resonator and full word widths before placement, every loop path group at +230.6 ps or more. ``make pnr-hk_loop_closure``: +4.8 ps of setup slack after the clock tree, and with the closure constraints the global route has no overflow and +1.2 ps of setup slack, so the closure at one resonator is not detail-routed. ``make pnr-hk_loop_closure_r4``, the closure at the full resonator count placed with its clock tree: -411.5 ps with the loop of release 1.0 and -192.7 ps with the kept product copies and the late decision term, so the fault stands (*Synthesis and timing*, section "Loop closure at four resonators, placed"). Missing: a routed loop. The units in the layout table of *Synthesis and timing* have layouts (``make pnr-hk_int`` and the other unit targets of ``make pnr``), and ``hk_nco``, ``hk_obs`` and the whole builds are too large to lay out here
    * - R11
      - Spacing was per unit, so a retune and a gain change on one sample were refused. Order and spacing looked only at queued entries.
      - wrong result in a common case
@@ -268,7 +268,7 @@ the unit page and the plan, and found three serious faults.
      - The stage A budget left out the wire from the decision register to the state entries, which today costs part of the 420 ps of buffers on the decision fanout.
      - may miss the clock
      - One decision copy per resonator, placed beside its state entries. The path from ``hk_qz`` to those copies ends at a register and is budgeted apart from the recursion.
-     - ``NUM_CORES=1 make timing-loop-closure`` on commit ``ab294d7``, where stage A to the flag keeps 360.5 ps before placement (*Synthesis and timing*, section "Loop closure at one resonator"). ``make synth``, ``make synth-osc1`` and ``make pnr-hk_loop_closure_r4`` have not been run on the change
+     - ``NUM_CORES=1 make timing-loop-closure`` on commit ``ab294d7``, where stage A to the flag keeps 360.5 ps before placement (*Synthesis and timing*, section "Loop closure at one resonator"). ``make pnr-hk_loop_closure_r4`` on commit ``1436624``: after the clock tree stage A to the flag has -163.7 ps and stage A to the resolved state -157.1 ps, so the fault stands after placement, and the quantizer loop has -150.7 ps (*Synthesis and timing*, section "Loop closure at four resonators, placed"). ``make synth`` and ``make synth-osc1`` have not been run on the change
 
 Smaller points were folded into the plan without a row of their own. Each is
 covered as follows.
