@@ -2624,6 +2624,10 @@ flow's repair:
      - 284,737, 22,410
      - \-
 
+The flow's timing repair of the clock tree stage finished in 25 min in the
+second run, at -184.9 ps of setup slack at WC (TNS -92,559.9 ps) with 156 hold
+buffers (the flow's own report, ``4_cts_final.rpt``).
+
 The kept copies (1,872 product registers in the netlist instead of 208) take
 stage B from -411.5 to -43.3 ps, because each tree now reads the resolved
 state from registers beside it. The wire moves into stage A, which now loads
