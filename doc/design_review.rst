@@ -22,8 +22,8 @@ through in the same way before the TX4D design work began.
 Rows LD1 to LD3 come from the review of the plan to add the late decision term
 after the base register, which is now built and described in *Loop
 coefficient design*, section "Late decision term after the base register".
-The reviewer had the requirements, the specification, the loop sections of
-the unit page and the plan, and found three serious faults.
+The review worked from the requirements, the specification, the loop sections
+of the unit page and the plan alone, and found three serious faults.
 
 .. list-table::
    :header-rows: 1
