@@ -2628,6 +2628,49 @@ The flow's timing repair of the clock tree stage finished in 25 min in the
 second run, at -184.9 ps of setup slack at WC (TNS -92,559.9 ps) with 156 hold
 buffers (the flow's own report, ``4_cts_final.rpt``).
 
+The third run's repair took 39 min and ended at -102.5 ps in the flow's
+report (-106.5 ps and TNS -2,376.2 ps in the stage report, which estimates
+the wires again), with no hold buffer. The whole run took 1 h 44 min with its
+three stage reports and peaked at 4.6 GB. After that repair, in ps, setup at
+WC and hold at BC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path group
+     - setup WC
+     - hold BC
+   * - quantizer loop to base
+     - -63.4
+     - 188.5
+   * - quantizer loop to state
+     - -106.5
+     - 228.3
+   * - stage A to flag
+     - -12.2
+     - 166.6
+   * - stage A to resolved state
+     - -41.4
+     - 129.2
+   * - stage B to state
+     - 2.2
+     - 186.8
+   * - stage B to base
+     - -23.3
+     - 210.9
+   * - base to flag
+     - 3.5
+     - 232.2
+   * - restart control to masks
+     - -2.3
+     - 49.6
+   * - restart control to trees
+     - -6.6
+     - 44.8
+   * - overload restart to trees
+     - 702.7
+     - 129.5
+
 The kept copies (1,872 product registers in the netlist instead of 208) take
 stage B from -411.5 to -43.3 ps, because each tree now reads the resolved
 state from registers beside it. The wire moves into stage A, which now loads
