@@ -268,7 +268,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | mutants | 51 rows, all run in CI. 46 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43, the `hk_lf_eng_slot` rows M44 to M46 and M48, the x-term and loop core rows M49 and M50, the rows M51 to M57 drawn on the lines that the TX4D work added to `hk_sum`, `hk_reg`, `hk_seq` and the engine, and M58 and M59 drawn on the late decision term (`hk_lf_late`), 3 proved equivalent with eqy, 2 waived with their reasons (M19, and M23, whose eqy proof no longer closes since `hk_seq` reads its type set from `SEQ_TYPES`). M03 was killed in a run of the `hk_reg` rows on their own after its line moved, and the other 50 rows in the CI run of `f19d704`. Rows that left the table: three that slang refuses, and M01, M16, M28, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
 | formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction), every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes, at one lane and at band B's type set: push outcomes, level, every command on its sample with its arguments or rejected, flush, and at band B's set every other code refused and never staged, proved without bound (k-induction, 4 steps) in 218 s, 228 s and 68 s of CPU time, every cover reached. All nine tasks pass in the CI run of commit `f13a120` | proofs at small sizes | `make formal` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
-| unit layouts on ASAP7 at 600 MHz (RTL commits in the layout table below) | worst setup slack at WC and worst hold slack at either corner: `hk_int` (21,113 cells) +136.8 and +24.1 ps, `hk_reg` (14,700 cells) +66.9 and +23.8 ps, `hk_ing` (9,004 cells, fresh run) +65.7 and +9.1 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +19.9 and +13.7 ps. `hk_seq` (30,718 cells) +12.4 and +34.0 ps in its second run, after the first missed setup by 76.0 ps on the push into the flush count. No DRC violation, global route overflow or unrouted net in any of them. The loop closure at one resonator routes globally with no overflow since its ports are timed from the clock tree, and is not detail-routed. The closure at four resonators is placed with -192.7 ps of setup slack after the clock tree | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_int`, `make pnr-hk_reg`, `make pnr-hk_ing`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_seq`, `make pnr-hk_loop_closure` |
+| unit layouts on ASAP7 at 600 MHz (RTL commits in the layout table below) | worst setup slack at WC and worst hold slack at either corner: `hk_int` (21,113 cells) +136.8 and +24.1 ps, `hk_reg` (14,700 cells) +66.9 and +23.8 ps, `hk_ing` (9,004 cells, fresh run) +65.7 and +9.1 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +19.9 and +13.7 ps. `hk_seq` (30,718 cells) +12.4 and +34.0 ps in its second run, after the first missed setup by 76.0 ps on the push into the flush count. No DRC violation, global route overflow or unrouted net in any of them. The loop closure at one resonator routes globally with no overflow since its ports are timed from the clock tree, and is not detail-routed. The closure at four resonators is placed with -102.5 ps of setup slack after the clock tree and its repair | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_int`, `make pnr-hk_reg`, `make pnr-hk_ing`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_seq`, `make pnr-hk_loop_closure` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
 | synthesized netlists against the model | `tx4_e2e_order2` on the whole `hk_tx4` netlist (976,399 cells, commit `93d44e9`): 44,076 checks, 0 errors. `osc1_tones_n1` on the whole `hk_osc1` netlist (664,135 cells, same commit): pass. From unknown flip-flops through reset, the whole `hk_tx4` and `hk_osc1` netlists in Icarus: every control output known in all 339 cycles, reset values, `ID` read and refused write | every bit, every control output known | `make netlist-sim`, `NETLIST_BUILD=osc1 make netlist-sim`, `NETLIST_RTL_PATH= make netlist-xreset`, `NETLIST_BUILD=osc1 NETLIST_RTL_PATH= make netlist-xreset` |
@@ -351,7 +351,7 @@ slack, no DRC violation and no unrouted net.
 | `hk_obs_cic` (CIC of one `hk_obs` channel) | as shipped | the rest of the channel and the shared part | 28,618 | +319.2, +30.7 | 0, 0 | pass | `128753e` | `make pnr-hk_obs_cic` |
 | `hk_lf_engine` (expansion engine, with the dual-band center select) | as shipped | the constant sets of `hk_lf_cset` around it | 37,780 | +346.8, +19.5 | 0, 0 | pass | `515332e` | `make pnr-hk_lf_engine` |
 | loop closure (`hk_loop_closure`) | `LANES = 4`, `RES = 1`, every word at full width (bit-exact test `loop_res1`) | the x-term section, the constant sets and the engine (registers drive their outputs), and resonators 2 to 4 | 79,024 after synthesis, 84,083 after the global route | +4.8, +18.4 after the clock tree; +1.2 after the global route | global route with no overflow, not detail-routed | miss (not routed, and three loop groups under the 50 ps the closure rule asks for after the clock tree) | `cdbea75` | `make pnr-hk_loop_closure` |
-| loop closure at the shipped order | as above with `RES = 4`, the late decision term and kept product copies | the x-term section, the constant sets and the engine | 268,822 after synthesis, 284,737 after placement | -192.7, +11.6 after the clock tree, before the flow's repair | placed only | miss | `1436624` | `make pnr-hk_loop_closure_r4` |
+| loop closure at the shipped order | as above with `RES = 4`, the late decision term and kept product copies | the x-term section, the constant sets and the engine | 268,822 after synthesis, 284,737 after placement | -192.7, +11.6 after the clock tree, -102.5, +11.6 after the flow's repair | placed only | miss | `1436624` | `make pnr-hk_loop_closure_r4` |
 
 The TX4D work changed two laid-out units. `hk_reg` gained the second center
 words and band bits of the banks, and in TX4D the band B rows of
@@ -428,9 +428,10 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   restart control paths. Keeping one resolved state copy per product
   (`hk_copy_en`) and adding the late decision term after the base register
   (`doc/loop_design.rst`, section "Late decision term after the base
-  register") brought it to -192.7 ps (commit `1436624`, before the flow's
-  timing repair), with nine of the ten loop path groups below the 50 ps that
-  the closure rule asks for after the clock tree. Wires across the 308 um
+  register") brought it to -192.7 ps (commit `1436624`), and to -102.5 ps
+  after the flow's timing repair of the clock tree stage, with nine of the
+  ten loop path groups below the 50 ps that the closure rule asks for after
+  the clock tree. Wires across the 308 um
   core take 150 ps to 400 ps from every loop path that crosses it, so the
   loop needs a longer recursion (for example a third interleaved chain, which
   gives the state recursion three cycles) or a placement that keeps each
