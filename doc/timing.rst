@@ -2421,8 +2421,12 @@ WC. After the global route and the flow's repair on its parasitics the worst
 setup slack is +1.2 ps (``y_d1`` into ``lf_state_sum``, a state tree's
 decision row) and the worst register hold slack +25.4 ps. So the closure at
 one resonator now routes globally, but three of its loop groups keep less than
-the 50 ps that the rule asks for after the clock tree. Its detailed route was
-not run. The detailed route of ``make pnr-hk_seq`` peaked at 9.8 GB for
+the 50 ps that the rule asks for after the clock tree. Its detailed route
+(``RESUME=1 NUM_CORES=6 make pnr-hk_loop_closure LOOP_CLOSURE_STAGE=finish``,
+alone on the machine) does not fit. The kernel's out-of-memory killer stopped
+it after 13 min 37 s at 24.2 GB, all the memory of the machine, after 90 % of
+the first iteration with 10,137 violations left for the later iterations to
+repair. The detailed route of ``make pnr-hk_seq`` peaked at 9.8 GB for
 32,131 cells, and the closure has 84,083 cells after the global route.
 
 Loop closure at four resonators, placed

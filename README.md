@@ -350,7 +350,7 @@ slack, no DRC violation and no unrouted net.
 | `hk_obs_presum` (presum of one `hk_obs` channel) | as shipped | the rest of the channel and the shared part | 14,417 | +466.5, +26.4 | 0, 0 | pass | `128753e` | `make pnr-hk_obs_presum` |
 | `hk_obs_cic` (CIC of one `hk_obs` channel) | as shipped | the rest of the channel and the shared part | 28,618 | +319.2, +30.7 | 0, 0 | pass | `128753e` | `make pnr-hk_obs_cic` |
 | `hk_lf_engine` (expansion engine, with the dual-band center select) | as shipped | the constant sets of `hk_lf_cset` around it | 37,780 | +346.8, +19.5 | 0, 0 | pass | `515332e` | `make pnr-hk_lf_engine` |
-| loop closure (`hk_loop_closure`) | `LANES = 4`, `RES = 1`, every word at full width (bit-exact test `loop_res1`) | the x-term section, the constant sets and the engine (registers drive their outputs), and resonators 2 to 4 | 79,024 after synthesis, 84,083 after the global route | +4.8, +18.4 after the clock tree; +1.2 after the global route | global route with no overflow, not detail-routed | miss (not routed, and three loop groups under the 50 ps the closure rule asks for after the clock tree) | `cdbea75` | `make pnr-hk_loop_closure` |
+| loop closure (`hk_loop_closure`) | `LANES = 4`, `RES = 1`, every word at full width (bit-exact test `loop_res1`) | the x-term section, the constant sets and the engine (registers drive their outputs), and resonators 2 to 4 | 79,024 after synthesis, 84,083 after the global route | +4.8, +18.4 after the clock tree; +1.2 after the global route | global route with no overflow; the detailed route needs more than the 24 GB of the machine (killed at 24.2 GB in its first iteration) | miss (not routed, and three loop groups under the 50 ps the closure rule asks for after the clock tree) | `cdbea75` | `make pnr-hk_loop_closure` |
 | loop closure at the shipped order | as above with `RES = 4`, the late decision term and kept product copies | the x-term section, the constant sets and the engine | 268,822 after synthesis, 284,737 after placement | -192.7, +11.6 after the clock tree, -102.5, +11.6 after the flow's repair | placed only | miss | `1436624` | `make pnr-hk_loop_closure_r4` |
 
 The TX4D work changed two laid-out units. `hk_reg` gained the second center
@@ -438,8 +438,9 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   tree with its registers. Neither was tried. The closure at one resonator
   now routes globally with no overflow (+1.2 ps of setup slack after the
   global route) since its ports are timed from the clock tree, but three of
-  its loop groups keep less than 50 ps after the clock tree and it was not
-  detail-routed. The slice has 714,961 cells, about three times the estimate
+  its loop groups keep less than 50 ps after the clock tree, and its detailed
+  route was stopped by the out-of-memory killer at 24.2 GB in its first
+  iteration, so it has no routed figure. The slice has 714,961 cells, about three times the estimate
   of 250,000 cells, and its x-term section is 44 % of the area.
 * `make synth`, `make synth-osc1` and `make synth-tx4d` were not run after the
   late decision term and the kept product copies, so the whole-build
