@@ -24,9 +24,15 @@ module tb_hk_tx4;
 
   hk_tb_if bus[Instances] (.clk(clk));
 
-  for (genvar n = 0; n < Instances; n++) begin : g_dut
 `ifdef HK_TB_TX4D
-    hk_tx4d u_dut (
+  `define HK_TB_DUT hk_tx4d
+`else
+  `define HK_TB_DUT hk_tx4
+`endif
+
+  // One DUT per instance, with band B's stream port in TX4D
+  for (genvar n = 0; n < Instances; n++) begin : g_dut
+    `HK_TB_DUT u_dut (
         .clk            (clk),
         .rst_n          (bus[n].rst_n),
         .paddr          (bus[n].paddr),
@@ -44,41 +50,18 @@ module tb_hk_tx4;
         .s_axis_tdata   (bus[n].s_axis_tdata),
         .s_axis_tlast   (bus[n].s_axis_tlast),
         .s_axis_tuser   (bus[n].s_axis_tuser),
+`ifdef HK_TB_TX4D
         .s_axis_b_tvalid(bus[n].s_axis_b_tvalid),
         .s_axis_b_tready(bus[n].s_axis_b_tready),
         .s_axis_b_tdata (bus[n].s_axis_b_tdata),
         .s_axis_b_tlast (bus[n].s_axis_b_tlast),
         .s_axis_b_tuser (bus[n].s_axis_b_tuser),
+`endif
         .sync_in        (bus[n].sync_in),
         .out_lane       (bus[n].out_lane),
         .out_marker     (bus[n].out_marker),
         .irq            (bus[n].irq)
     );
-`else
-    hk_tx4 u_dut (
-        .clk          (clk),
-        .rst_n        (bus[n].rst_n),
-        .paddr        (bus[n].paddr),
-        .psel         (bus[n].psel),
-        .penable      (bus[n].penable),
-        .pwrite       (bus[n].pwrite),
-        .pwdata       (bus[n].pwdata),
-        .pstrb        (bus[n].pstrb),
-        .pprot        (bus[n].pprot),
-        .prdata       (bus[n].prdata),
-        .pready       (bus[n].pready),
-        .pslverr      (bus[n].pslverr),
-        .s_axis_tvalid(bus[n].s_axis_tvalid),
-        .s_axis_tready(bus[n].s_axis_tready),
-        .s_axis_tdata (bus[n].s_axis_tdata),
-        .s_axis_tlast (bus[n].s_axis_tlast),
-        .s_axis_tuser (bus[n].s_axis_tuser),
-        .sync_in      (bus[n].sync_in),
-        .out_lane     (bus[n].out_lane),
-        .out_marker   (bus[n].out_marker),
-        .irq          (bus[n].irq)
-    );
-`endif
   end
 
   // cycle script of one instance
