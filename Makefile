@@ -44,7 +44,7 @@ include dv/tb/tests_tx4d.mk
 include dv/tb/tests_tx4d_events.mk
 
 .PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 synth-tx4d timing-loop restart-loads \
-        timing-loop-closure pnr pnr-report pnr-hk_loop_closure pnr-hk_loop_closure_r4
+        timing-loop-closure pnr pnr-report pnr-hk_loop_closure pnr-hk_loop_closure_r4 pnr-hk_lf_slot
 
 all: lint test elab
 
@@ -201,6 +201,12 @@ pnr-hk_loop_closure:
 pnr-hk_loop_closure_r4:
 	CTS_SNAPSHOTS=1 HK_STAGE_REPORTS="$(LOOP_STAGE_REPORTS)" HK_TOP=hk_loop_closure \
 	  HK_TOP_PARAMS="RES 4" syn/run_layout.sh hk_loop_closure_r4 $(LOOP_CLOSURE_F) cts
+
+# The OSC1 slot core at its shipped size (RES = HK_RES), placed up to the
+# clock tree and not routed, with the same stage reports
+pnr-hk_lf_slot:
+	CTS_SNAPSHOTS=1 HK_STAGE_REPORTS="$(LOOP_STAGE_REPORTS)" \
+	  syn/run_layout.sh hk_lf_slot $(OSC1_F) cts
 
 # Restart copy loads and synchronous clears of every unit, generic netlist
 restart-loads:
