@@ -68,6 +68,9 @@ $$($(1)_IMAGE)_TEST ?= $(1)
 endef
 $(foreach t,$(TESTS),$(eval $(call TEST_KEY,$(t))))
 
+# Once an image is linked its object folder is removed, because the images of
+# a CI run would otherwise keep several gigabytes of objects. A rebuild
+# compiles again through the compiler cache.
 define IMAGE_RULES
 $(BUILD)/images/$(1)/V$$($$($(1)_TEST)_TOP): $$($$($(1)_TEST)_SRC) $$(wildcard $(RTL_INC)/*.vh) \
     $$(if $$(VFLAGS_COV),$$(COV_VLT))
@@ -77,7 +80,7 @@ $(BUILD)/images/$(1)/V$$($$($(1)_TEST)_TOP): $$($$($(1)_TEST)_SRC) $$(wildcard $
 	  $(VERILATOR) $(VFLAGS_SIM) $$($$($(1)_TEST)_VFLAGS) --top-module $$($$($(1)_TEST)_TOP) \
 	    --Mdir $(BUILD)/images/$(1)/obj -o ../V$$($$($(1)_TEST)_TOP).part $$($$($(1)_TEST)_SRC) \
 	    > $(BUILD)/images/$(1)/build.log 2>&1 || { tail -40 $(BUILD)/images/$(1)/build.log; exit 1; }; \
-	  mv -f $$@.part $$@'
+	  mv -f $$@.part $$@; rm -rf $(BUILD)/images/$(1)/obj'
 endef
 $(foreach i,$(sort $(IMAGES)),$(eval $(call IMAGE_RULES,$(i))))
 

@@ -286,7 +286,23 @@ def file_list(name):
             if line.strip() and not line.startswith("#")]
 
 
-def run_one(row, build):
+def run_one(row, build, keep=False):
+    """Run one row in its own copy of the tree. The copy with its image is
+    removed once the row is decided, unless keep is set, and the row's status
+    and output tail stay in <build>/<id>.log."""
+    try:
+        result = try_row(row, build)
+    except OSError as err:
+        # A copy or build that the machine cannot hold (a full disk) is no result
+        result = (row, "error", f"{type(err).__name__}: {str(err)[:400]}")
+    _, status, tail = result
+    (build / f"{row['id']}.log").write_text(f"{row['id']} {status}\n{tail}\n")
+    if not keep:
+        shutil.rmtree(build / row["id"], ignore_errors=True)
+    return result
+
+
+def try_row(row, build):
     work = build / row["id"]
     if work.exists():
         shutil.rmtree(work)
@@ -324,7 +340,9 @@ def run_one(row, build):
                  f"build-{row['test']}"]
     proc = subprocess.run(build_cmd, cwd=work, capture_output=True, text=True, env=CACHE_ENV)
     if proc.returncode != 0:
-        return row, "no-build", proc.stdout[-400:] + proc.stderr[-400:]
+        # Slang took the line, so an image that does not build is a fault of
+        # the run (a full disk, say) and not a result
+        return row, "build-error", proc.stdout[-400:] + proc.stderr[-400:]
     code, out = run_group(["make", "-s", "--no-print-directory", f"BUILD={work}/build",
                            f"run-{row['test']}"], work, 1200)
     if code is None:
@@ -373,7 +391,7 @@ def run(args):
         # Longest rows are started first, and results are still printed in table order
         futures = {}
         for row in sorted(rows, key=lambda r: -expected[r["test"]]):
-            futures[row["id"]] = pool.submit(run_one, row, build)
+            futures[row["id"]] = pool.submit(run_one, row, build, args.keep)
         for row, status, tail in (futures[r["id"]].result() for r in rows):
             results.append((row, status))
             print(f"{row['id']} {row['unit']:8} {row['file']}:{row['line']} {row['operator']:15} "
@@ -397,7 +415,7 @@ def run(args):
     unbuilt = [i for i, s in other if s == "no-file-list"]
     if unbuilt:
         print("rows whose file is in no build were not run: " + ", ".join(unbuilt))
-    unrun = [i for i, s in other if s in ("no-run", "timeout")]
+    unrun = [i for i, s in other if s in ("no-run", "timeout", "error", "build-error")]
     if unrun:
         print("rows whose test did not run or did not end: " + ", ".join(unrun))
     return 1 if unwaived or unbuilt or unrun else 0
@@ -419,6 +437,8 @@ def main():
     p_run.add_argument("--units", nargs="*")
     p_run.add_argument("--units-file", help="list of units, one a line")
     p_run.add_argument("--times", help="measured seconds that order the run")
+    p_run.add_argument("--keep", action="store_true",
+                       help="keep each row's copy of the tree and its image")
     args = parser.parse_args()
     return draw(args) if args.cmd == "draw" else run(args)
 

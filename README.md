@@ -191,7 +191,9 @@ listed in `dv/known_failures.txt` and below. They are run and reported, and
 they do not fail CI.
 
 `make test` builds the Verilator images before the tests that use them and
-starts the longest work first. Every image is built with line and cover-point
+starts the longest work first. An image keeps only its binary and build log:
+the object folder is removed once it is linked, and a rebuild compiles again
+through the compiler cache. Every image is built with line and cover-point
 coverage, and each run writes `coverage.dat` in its test folder, so the tests
 run once for both (`COVERAGE=0` builds images without it, as the mutants do). It takes the seconds of an earlier run from
 `dv/scripts/test_times.tsv` when that file exists (`make test
@@ -212,8 +214,12 @@ between two signals. The new rows are committed before any run. A run applies
 each row to a copy of the tree, builds the copy with slang in every build
 whose file list names the file (`rtl/hk_tx4.f` with `hk_tx4`, `rtl/hk_osc1.f`
 with `hk_osc1`), and runs the row's test. The row is killed only when the
-test's simulation ran and failed. A row whose stimulus step failed or whose
-run did not end within 1,200 s is reported as not run, and the run fails. A
+test's simulation ran and failed. A row whose stimulus step failed, whose
+image did not build after slang took the line, whose copy could not be written
+(a full disk, say) or whose run did not end within 1,200 s is reported as not
+run, and the run fails. Each copy is removed once its row is decided, and the
+row's status and output tail stay in `<build>/<id>.log` (`--keep` keeps the
+copies). A
 unit drawn after the first 30 rows gets four rows, two in control and two in
 data, as `hk_obs`, `hk_osc`, `hk_lf_slot` and `hk_lf_eng_slot` did. Its rows
 join `make mutants-ci` through `dv/mutants_ci.txt` in the landing where its
