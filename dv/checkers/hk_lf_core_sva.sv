@@ -57,37 +57,41 @@ module hk_lf_core_sva (
   a_load_offsets_zero :
   assert property (@(posedge clk) disable iff (!rst_n) time_restart |=> lf_offset == '0);
 
-  // A 3:2 level with a zero third word, per lane or entry
-  function automatic bit base_term_zero();
-    for (int k = 0; k < HK_LANES; k++) begin
-      logic [HK_B_W-1:0] s, c;
-      s = base_sum[k*HK_B_W+:HK_B_W];
-      c = base_carry[k*HK_B_W+:HK_B_W];
-      if (lf_base_sum[k*HK_B_W+:HK_B_W] != (s ^ c)) return 1'b0;
-      if (lf_base_carry[k*HK_B_W+:HK_B_W] != {s[HK_B_W-2:0] & c[HK_B_W-2:0], 1'b0}) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
+  // A 3:2 level with a zero third word: sum and carry of the pair alone, at
+  // the width of a base lane or a state entry
+  localparam int TERM_W = (HK_B_W > HK_S_W) ? HK_B_W : HK_S_W;
 
-  function automatic bit state_term_zero();
-    for (int i = 0; i < STATES; i++) begin
-      logic [HK_S_W-1:0] s, c;
-      s = state_sum[i*HK_S_W+:HK_S_W];
-      c = state_carry[i*HK_S_W+:HK_S_W];
-      if (lf_state_sum[i*HK_S_W+:HK_S_W] != (s ^ c)) return 1'b0;
-      if (lf_state_carry[i*HK_S_W+:HK_S_W] != {s[HK_S_W-2:0] & c[HK_S_W-2:0], 1'b0}) return 1'b0;
-    end
-    return 1'b1;
+  function automatic bit term_zero(
+      input logic [TERM_W-1:0] pair_sum, input logic [TERM_W-1:0] pair_carry,
+      input logic [TERM_W-1:0] out_sum, input logic [TERM_W-1:0] out_carry, input int width);
+    logic [TERM_W-1:0] mask;
+    mask = (TERM_W'(1) << width) - 1'b1;
+    return out_sum == ((pair_sum ^ pair_carry) & mask)
+        && out_carry == ({pair_sum[TERM_W-2:0] & pair_carry[TERM_W-2:0], 1'b0} & mask);
   endfunction
 
   // The late terms are cleared with their pairs, and a cleared term adds
   // zero in both words whatever the decision copies hold
-  a_late_cleared_base :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      time_restart || stab_restart |=> base_term_zero());
+  for (genvar k = 0; k < HK_LANES; k++) begin : g_base
+    a_late_cleared_base :
+    assert property (@(posedge clk) disable iff (!rst_n) time_restart || stab_restart |=> term_zero(
+        base_sum[k*HK_B_W+:HK_B_W],
+        base_carry[k*HK_B_W+:HK_B_W],
+        lf_base_sum[k*HK_B_W+:HK_B_W],
+        lf_base_carry[k*HK_B_W+:HK_B_W],
+        HK_B_W
+    ));
+  end
 
-  a_late_cleared_state :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      time_restart || stab_restart |=> state_term_zero());
+  for (genvar i = 0; i < STATES; i++) begin : g_state
+    a_late_cleared_state :
+    assert property (@(posedge clk) disable iff (!rst_n) time_restart || stab_restart |=> term_zero(
+        state_sum[i*HK_S_W+:HK_S_W],
+        state_carry[i*HK_S_W+:HK_S_W],
+        lf_state_sum[i*HK_S_W+:HK_S_W],
+        lf_state_carry[i*HK_S_W+:HK_S_W],
+        HK_S_W
+    ));
+  end
 
 endmodule
