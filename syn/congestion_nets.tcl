@@ -8,21 +8,16 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 5_1_grt-failed.odb 4_cts.sdc
 
-proc group_of {name} {
-  regsub {^\\} $name {} name
-  regsub {(\[[0-9]+\])?(\$_[A-Z0-9_]+_)?(/[A-Z]+)?$} $name {} name
-  regsub {\[[0-9]+\]$} $name {} name
-  return $name
-}
+source $::env(HK_ROOT)/syn/slack.tcl
 
 proc register_groups {pins} {
   set groups [dict create]
   foreach pin $pins {
     set inst [get_cells -quiet -of_objects $pin]
     if {$inst eq ""} {
-      set key "port [group_of [get_full_name $pin]]"
+      set key "port [register_group [get_full_name $pin]]"
     } else {
-      set key [group_of [get_full_name $inst]]
+      set key [register_group [get_full_name $inst]]
     }
     dict incr groups $key
   }

@@ -1,5 +1,15 @@
-# Slack helpers of the layout reports, sourced by layout_checks.tcl and
-# stage_report.tcl
+# Slack helpers of the layout reports, sourced by layout_checks.tcl,
+# stage_report.tcl and congestion_nets.tcl
+
+# The bus of a register, port or pin: the leading escape, the cell suffix of
+# Yosys, the pin and every bit or generate index are left out, so the bits of
+# one bus and the copies of one generate loop share one name
+proc register_group {name} {
+  regsub {^\\} $name {} name
+  regsub {(\$_[A-Z0-9_]+_)?(/[A-Z]+)?$} $name {} name
+  regsub -all {\[[0-9]+\]} $name {[*]} name
+  return $name
+}
 
 # Worst and total negative slack of one corner, from the worst path per endpoint
 proc corner_slack {corner delay to} {

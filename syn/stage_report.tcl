@@ -52,13 +52,9 @@ foreach path [find_timing_paths -path_delay min -scenes [get_scenes BC] \
   set pin [get_property $path startpoint]
   set name [get_full_name $pin]
   if {[llength [get_ports -quiet $name]] > 0} {
-    regsub {\[.*} $name {} key
-    set key "port $key"
+    set key "port [register_group $name]"
   } else {
-    regsub {^\\} $name {} key
-    regsub {(\$_[A-Z0-9_]+_)?/[A-Z]+$} $key {} key
-    regsub -all {\[[0-9]+\]} $key {[*]} key
-    set key "register $key"
+    set key "register [register_group $name]"
   }
   set slack [sta::time_sta_ui [$path slack]]
   if {[dict exists $starts $key]} {
