@@ -44,7 +44,7 @@ include dv/tb/tests_tx4d.mk
 include dv/tb/tests_tx4d_events.mk
 
 .PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 synth-tx4d timing-loop restart-loads \
-        timing-loop-closure pnr pnr-report pnr-hk_loop_closure pnr-hk_loop_closure_r4 pnr-hk_lf_slot
+        timing-loop-closure pnr pnr-report pnr-hk_loop_closure pnr-hk_loop_closure_r4 pnr-hk_slot_closure
 
 all: lint test elab
 
@@ -205,11 +205,15 @@ pnr-hk_loop_closure_r4:
 	CTS_SNAPSHOTS=1 HK_STAGE_REPORTS="$(LOOP_STAGE_REPORTS)" HK_TOP=hk_loop_closure \
 	  HK_TOP_PARAMS="RES 4" syn/run_layout.sh hk_loop_closure_r4 $(LOOP_CLOSURE_F) cts
 
-# The OSC1 slot core at its shipped size (RES = HK_RES), placed up to the
-# clock tree and not routed, with the same stage reports
-pnr-hk_lf_slot:
+# The one-lane loop closure of OSC1 (syn/hk_slot_closure.v: slot core,
+# quantizer and overload detector) at the shipped resonator count, placed up
+# to the clock tree and not routed, with the same stage reports. The slot
+# core alone has more constant input bits than its die has pin places.
+SLOT_CLOSURE_F := syn/hk_slot_closure.f
+
+pnr-hk_slot_closure:
 	CTS_SNAPSHOTS=1 HK_STAGE_REPORTS="$(LOOP_STAGE_REPORTS)" \
-	  syn/run_layout.sh hk_lf_slot $(OSC1_F) cts
+	  syn/run_layout.sh hk_slot_closure $(SLOT_CLOSURE_F) cts
 
 # Restart copy loads and synchronous clears of every unit, generic netlist
 restart-loads:

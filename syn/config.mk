@@ -41,14 +41,13 @@ ifeq ($(DESIGN_NAME),hk_ing)
 export HOLD_SLACK_MARGIN    = 20
 endif
 
-# The loop closures and the slot core measure their port budgets from a
-# register on the clock tree (constraint_closure.sdc): the closures from the
-# harness's phase register, the slot core from the copy load of its control
+# The loop closures measure their port budgets from an input register of
+# their harness on the clock tree (constraint_closure.sdc)
 ifeq ($(DESIGN_NAME),hk_loop_closure)
 export SDC_FILE             = $(HK_ROOT)/syn/constraint_closure.sdc
 export HK_REF_REGISTER      = time_phase_q*
 endif
-ifeq ($(DESIGN_NAME),hk_lf_slot)
+ifeq ($(DESIGN_NAME),hk_slot_closure)
 export SDC_FILE             = $(HK_ROOT)/syn/constraint_closure.sdc
-export HK_REF_REGISTER      = *ctl_copy_d4*
+export HK_REF_REGISTER      = time_restart_early_q*
 endif

@@ -1,14 +1,15 @@
-# Constraints of the loop closures and the slot core: the block constraints,
-# with the port budgets measured from the clock at one register of the
-# design, named by HK_REF_REGISTER in config.mk.
+# Constraints of the loop closures: the block constraints, with the port
+# budgets measured from the clock at one input register of the harness,
+# named by HK_REF_REGISTER in config.mk.
 #
 # In the block every closure port is driven or read by a flop of hk_lf_xterm,
 # hk_lf_cset, hk_seq or the reset synchronizer, on the same clock tree as the
-# closure, and every slot core port by a flop of hk_osc, hk_lf_cset or
-# hk_stab. Measured from the clk pin, the 83 ps minimum input delay falls
-# about 300 ps short of the tree's insertion delay, and the clock tree stage
-# filled that gap with hold buffers on every input bit and reset pin. With a
-# reference pin on the tree, both ends of a port path see the tree.
+# closure, and every port of the one-lane closure by a flop of hk_osc, hk_seq
+# or the reset synchronizer. Measured from the clk pin, the 83 ps minimum
+# input delay falls about 300 ps short of the tree's insertion delay, and the
+# clock tree stage filled that gap with hold buffers on every input bit and
+# reset pin. With a reference pin on the tree, both ends of a port path see
+# the tree.
 source $::env(HK_ROOT)/syn/constraint.sdc
 
 # A pattern may match copies of one flop that synthesis kept, or cells that

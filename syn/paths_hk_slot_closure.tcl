@@ -1,0 +1,108 @@
+# Path groups of the one-lane loop closure of OSC1 (hk_slot_closure), sourced
+# by stage_report.tcl. The registers of the slot core are sorted by name into
+# the tree results (state pair, base and oscillator pair, partial bases), the
+# tree inputs (state copies in the products, the selected digits and words,
+# the slot memory) and its control; the quantizer, the overload detector, the
+# constant chain and the harness input registers are groups of their own.
+
+set state {}
+set base {}
+set part {}
+set copies {}
+set sel {}
+set slot {}
+set control {}
+set quantizer {}
+set flag {}
+set chain {}
+set harness {}
+foreach cell [all_registers -cells] {
+  set name [get_full_name $cell]
+  if {[string match *u_qz* $name]} {
+    lappend quantizer $cell
+  } elseif {[string match *u_stab* $name]} {
+    lappend flag $cell
+  } elseif {[string match *const_q* $name]} {
+    lappend chain $cell
+  } elseif {![string match *u_slot* $name]} {
+    lappend harness $cell
+  } elseif {[string match *u_prod* $name]} {
+    lappend copies $cell
+  } elseif {[string match *part_sum* $name] || [string match *part_carry* $name]} {
+    lappend part $cell
+  } elseif {[string match *state_sum* $name] || [string match *state_carry* $name]} {
+    lappend state $cell
+  } elseif {[string match *base_sum* $name] || [string match *base_carry* $name] \
+      || [string match *osc_sum* $name] || [string match *osc_carry* $name]} {
+    lappend base $cell
+  } elseif {[string match *u_sel* $name] || [string match *sel_* $name]} {
+    lappend sel $cell
+  } elseif {[string match *slot_state* $name] || [string match *y_last* $name] \
+      || [string match *y_before* $name]} {
+    lappend slot $cell
+  } else {
+    lappend control $cell
+  }
+}
+set decisions [get_nets -quiet qz_y]
+puts "\nslot registers: state pair [llength $state], base and oscillator pair [llength $base],\
+  partial base [llength $part], state copies [llength $copies], selection [llength $sel],\
+  slot memory [llength $slot], control [llength $control], quantizer [llength $quantizer],\
+  overload detector [llength $flag], constant chain [llength $chain],\
+  harness inputs [llength $harness], decision nets [llength $decisions]"
+
+# A missing register group would drop its paths from the report unnoticed
+foreach {label cells} [list "state pair" $state "base pair" $base "partial base" $part \
+  "state copy" $copies selection $sel "slot memory" $slot control $control \
+  quantizer $quantizer "overload detector" $flag "constant chain" $chain \
+  "harness input" $harness] {
+  if {[llength $cells] == 0} {
+    puts "error: no $label registers in the netlist"
+    exit 1
+  }
+}
+
+# Without the decision net the quantizer loop is reported from the base alone
+set decision_through {}
+if {[llength $decisions] > 0} {
+  set decision_through [list -through $decisions]
+}
+
+set tree_inputs [concat $copies $sel $slot]
+set results [concat $state $base $part]
+set core [concat $results $tree_inputs $control]
+set slot_paths [list \
+  "tree cycle to state" [list -from $tree_inputs -to $state] \
+  "tree cycle to base" [list -from $tree_inputs -to $base] \
+  "tree cycle to partial base" [list -from $tree_inputs -to $part] \
+  "results to slot memory and copies" [list -from $results -to [concat $slot $copies]] \
+  "results to results" [list -from $results -to $results] \
+  "quantizer loop" [list -from [concat $base $part] {*}$decision_through -to $core] \
+  "base to quantizer" [list -from [concat $base $part] -to $quantizer] \
+  "quantizer to core" [list -from $quantizer -to $core] \
+  "state to overload flag" [list -from [concat $state $base] -to $flag] \
+  "overload restart to core" [list -from $flag -to $core] \
+  "control to core" [list -from $control -to $core] \
+  "constant chain to core" [list -from $chain -to $core] \
+  "harness inputs to core" [list -from $harness -to $core] \
+  "all register paths" [list -from [all_registers -cells] -to [all_registers -cells]]]
+
+foreach {name selection} $slot_paths {
+  puts "\n==== $name, setup at WC"
+  report_checks {*}$selection -path_delay max -scenes [get_scenes WC] \
+    -fields {fanout slew cap} -digits 1
+}
+
+puts "\nslot summary"
+foreach {name selection} $slot_paths {
+  puts "-- $name"
+  report_checks {*}$selection -path_delay max -scenes [get_scenes WC] \
+    -format summary -digits 1
+}
+
+puts "\nslot hold summary"
+foreach {name selection} $slot_paths {
+  puts "-- $name"
+  report_checks {*}$selection -path_delay min -scenes [get_scenes BC] \
+    -format summary -digits 1
+}
