@@ -44,28 +44,31 @@ foreach cell [all_registers -cells] {
     lappend control $cell
   }
 }
-set decisions [get_nets -quiet qz_y]
+# The base pair of the slot core is read only by the quantizer and the
+# overload detector, so every path from it into the core is the quantizer
+# loop. Flattening leaves no net named after the decision to pass through.
+set base_pair {}
+foreach cell $base {
+  set name [get_full_name $cell]
+  if {[string match *base_sum* $name] || [string match *base_carry* $name]} {
+    lappend base_pair $cell
+  }
+}
 puts "\nslot registers: state pair [llength $state], base and oscillator pair [llength $base],\
   partial base [llength $part], state copies [llength $copies], selection [llength $sel],\
   slot memory [llength $slot], control [llength $control], quantizer [llength $quantizer],\
   overload detector [llength $flag], constant chain [llength $chain],\
-  harness inputs [llength $harness], decision nets [llength $decisions]"
+  harness inputs [llength $harness]; base pair [llength $base_pair] of the first group"
 
 # A missing register group would drop its paths from the report unnoticed
 foreach {label cells} [list "state pair" $state "base pair" $base "partial base" $part \
   "state copy" $copies selection $sel "slot memory" $slot control $control \
   quantizer $quantizer "overload detector" $flag "constant chain" $chain \
-  "harness input" $harness] {
+  "harness input" $harness "base pair" $base_pair] {
   if {[llength $cells] == 0} {
     puts "error: no $label registers in the netlist"
     exit 1
   }
-}
-
-# Without the decision net the quantizer loop is reported from the base alone
-set decision_through {}
-if {[llength $decisions] > 0} {
-  set decision_through [list -through $decisions]
 }
 
 set tree_inputs [concat $copies $sel $slot]
@@ -77,8 +80,8 @@ set slot_paths [list \
   "tree cycle to partial base" [list -from $tree_inputs -to $part] \
   "results to slot memory and copies" [list -from $results -to [concat $slot $copies]] \
   "results to results" [list -from $results -to $results] \
-  "quantizer loop" [list -from [concat $base $part] {*}$decision_through -to $core] \
-  "base to quantizer" [list -from [concat $base $part] -to $quantizer] \
+  "quantizer loop" [list -from $base_pair -to $core] \
+  "base to quantizer" [list -from $base_pair -to $quantizer] \
   "quantizer to core" [list -from $quantizer -to $core] \
   "state to overload flag" [list -from [concat $state $base] -to $flag] \
   "overload restart to core" [list -from $flag -to $core] \

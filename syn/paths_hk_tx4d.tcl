@@ -19,3 +19,6 @@ foreach nco {g_tx4.u_nco g_band_b.u_nco_b} {
   puts "\n==== band sum from $nco hold at BC"
   report_checks -from $sum_starts -to $sum_ends -path_delay min -scenes [get_scenes BC] -digits 1
 }
+
+# The loop paths, with the instance names of TX4
+source $::env(HK_ROOT)/syn/paths_hk_tx4.tcl
