@@ -268,7 +268,7 @@ of the unit page and the plan alone, and found three serious faults.
      - The stage A budget left out the wire from the decision register to the state entries, which today costs part of the 420 ps of buffers on the decision fanout.
      - may miss the clock
      - One decision copy per resonator, placed beside its state entries. The path from ``hk_qz`` to those copies ends at a register and is budgeted apart from the recursion.
-     - ``NUM_CORES=1 make timing-loop-closure`` on commit ``ab294d7``, where stage A to the flag keeps 360.5 ps before placement (*Synthesis and timing*, section "Loop closure at one resonator"). ``make pnr-hk_loop_closure_r4`` on commit ``1436624``: after the clock tree stage A to the flag has -163.7 ps and stage A to the resolved state -157.1 ps, so the fault stands after placement, and the quantizer loop has -150.7 ps (*Synthesis and timing*, section "Loop closure at four resonators, placed"). ``make synth`` and ``make synth-osc1`` have not been run on the change
+     - ``NUM_CORES=1 make timing-loop-closure`` on commit ``ab294d7``, where stage A to the flag keeps 360.5 ps before placement (*Synthesis and timing*, section "Loop closure at one resonator"). ``make pnr-hk_loop_closure_r4`` on commit ``1436624``: after the clock tree stage A to the flag has -163.7 ps and stage A to the resolved state -157.1 ps, so the fault stands after placement, and the quantizer loop has -150.7 ps (*Synthesis and timing*, section "Loop closure at four resonators, placed"). ``SYNTH_HIERARCHICAL=1 make synth`` on commit ``828e3c1``: stage A to flag +476.6 ps, stage A to the resolved state -0.9 ps before placement, the worst path of TX4, from a state decision copy through the late term and the resolving adder (*Synthesis and timing*, section "Whole builds with the kept copies and the late decision term"); ``make synth-osc1`` on the same commit +72.0 ps
 
 Smaller points were folded into the plan without a row of their own. Each is
 covered as follows.

@@ -1444,16 +1444,149 @@ it has +1,019.8 ps of setup slack at WC from band B and +1,024.2 ps from band
 A (arrival 613.0 ps, 15 cells, ending in the clamp select), and +50.7 ps of
 hold at BC. The mixer stage of the NCO is not on this path.
 
+Whole builds with the kept copies and the late decision term
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the per-product copies became kept modules (``hk_copy_en``) and the
+late decision term moved after the base and state pair registers
+(``hk_lf_late``), the three builds were synthesized again on the RTL of
+commit ``828e3c1`` (later commits change no RTL): ``SYNTH_HIERARCHICAL=1
+NUM_CORES=2 make synth``, ``SYNTH_HIERARCHICAL=1 NUM_CORES=2 make
+synth-osc1`` and ``SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth-tx4d``, side by
+side on the shared machine. The timing step of TX4 and TX4D also reported the
+loop path groups of ``syn/loop_paths.tcl`` (``syn/paths_hk_tx4.tcl``). A
+first run of ``make synth`` and ``make synth-osc1`` without
+``SYNTH_HIERARCHICAL`` flattened both builds; it is not comparable with the
+runs above or below and its figures are not used. Figures in ps at 600 MHz,
+with the driver of the synchronized reset left out of timing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``hk_tx4``
+     - ``hk_osc1``
+     - ``hk_tx4d``
+   * - cells
+     - 988,049
+     - 659,613
+     - 1,128,644
+   * - area, um2
+     - 131,253
+     - 88,564
+     - 149,510
+   * - reg2reg setup WC, hold BC
+     - -0.9, 2.4
+     - 72.0, 30.8
+     - 27.9, 2.4
+   * - in2reg setup WC, hold BC
+     - 257.8, 73.4
+     - 153.0, 73.4
+     - 179.8, 73.4
+   * - reg2out setup WC, hold BC
+     - 392.0, 121.8
+     - 662.1, 121.8
+     - 392.0, 121.8
+   * - in2out setup WC, hold BC
+     - 249.2, 203.9
+     - 164.4, 190.2
+     - 220.3, 180.5
+   * - Yosys time and peak memory
+     - 37 min, 2.5 GB
+     - 23 min, 1.6 GB
+     - 46 min, 2.9 GB
+
+TX4 no longer meets 600 MHz before placement: it misses by 0.9 ps, and TX4D
+keeps 27.9 ps on the same path. OSC1 meets by 72.0 ps, its slot core's tree
+cycle (from a state copy of ``base_col[5].u_part`` to ``part_sum``), against
+94.4 ps on ``93d44e9``. The loop path groups of the four-lane loop:
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - ``hk_tx4`` setup WC, hold BC
+     - ``hk_tx4d`` setup WC, hold BC
+   * - quantizer loop to base
+     - 387.7, 151.0
+     - 469.0, 157.3
+   * - quantizer loop to state
+     - 387.7, 151.0
+     - 469.0, 157.3
+   * - stage A to flag
+     - 476.6, 124.0
+     - 476.2, 125.5
+   * - stage A to resolved state
+     - -0.9, 107.0
+     - 27.9, 101.4
+   * - stage B to state
+     - 346.4, 176.2
+     - 334.9, 176.4
+   * - stage B to base
+     - 260.3, 227.2
+     - 243.5, 224.7
+   * - base to flag
+     - 547.1, 122.1
+     - 541.2, 122.1
+   * - restart control to masks
+     - 278.3, 54.8
+     - 317.8, 54.3
+   * - restart control to trees
+     - 288.6, 63.1
+     - 273.0, 63.1
+   * - overload restart to trees
+     - 1,141.8, 107.5
+     - 1,149.9, 103.5
+
+The late decision term moved the quantizer loop into the base from +193.0 ps
+(``93d44e9``) to +387.7 ps. The cycle now ends at the resolved state copies:
+the worst path of TX4 runs from the state decision copy
+``decision_res[1].u_y_state``, through three buffers to the late term of
+state entry 3 (the select of its half word and the 3:2 level), then through
+the 26-bit adder that resolves the state pair, whose last ten carries ABC
+mapped as a ripple of MAJ cells, and the load enable into a product's copy
+``u_state``. A carry tree for that adder, as ``hk_qz_sign`` has for the sign,
+is the next step; it was not made.
+
+The worst setup path into each unit of TX4, with ``93d44e9`` in parentheses:
+``u_lf.u_core`` -0.9 (+193.0), ``u_lf.u_xterm`` +30.1 (+111.3), ``u_stab``
++49.9 (+691.8), ``u_nco`` +64.5 (+64.5), ``u_reg`` +257.8 (+285.2), ``u_int``
++370.3 (+370.3), ``u_seq`` +416.5 (+448.6), ``u_qz`` +429.9 (+923.0),
+``u_obs`` +507.7 (+507.7), ``u_ing`` +667.6 (+552.7), ``u_lf.u_cset`` +684.4
+(+712.9), ``u_out`` +818.1 (+857.6), ``u_time`` +1,040.1 (+1,040.1) and
+``u_lf.u_seg`` +1,366.1 ps (+1,296.2). ``u_stab`` now starts at
+``tree_even``, whose inverse is ``lf_state_valid``: the late term makes the
+state that ``hk_stab`` compares one 3:2 level and a select later. That path is
+in no loop group of the table, so ``syn/loop_paths.tcl`` now also reports
+"restart control to flag". ``u_lf.u_xterm`` lost 81.2 ps in TX4 (from
+``ag_carry_d4`` to ``xt_st_d3``) and 20.2 ps in TX4D (+91.1, from ``ah_d4``);
+we have not traced why, beyond the netlists being synthesized anew.
+
+The worst setup path into each unit of OSC1, with ``93d44e9`` in
+parentheses: ``u_lf.u_slot`` +72.0 (+94.4), ``u_reg`` +153.0 (+220.8, from
+``paddr`` into a counter increment), ``u_seq`` +333.1 (+306.5), ``u_obs``
++507.7 (+507.7), ``u_lf.u_cset`` +540.4 (+533.9), ``u_osc`` +586.1 (+640.1),
+``u_stab`` +709.2 (+716.6), ``u_out`` +940.8 (+913.4), ``u_qz`` +1,109.0
+(+1,074.6) and ``u_time`` +1,109.2 ps (+1,087.5). The slot core has no late
+decision term, and its RTL and that of ``hk_lf_csa`` did not change since
+``93d44e9``, so its 22.4 ps come from synthesis of the build around it; we
+have not traced which cells differ.
+
+In TX4D the worst path into each band B unit is ``u_nco_b`` +64.5,
+``u_int_b`` +444.0, ``u_seq_b`` +459.3 and ``u_ing_b`` +583.7 ps, as before,
+and ``u_sum`` +1,015.7 ps.
+
 Next steps
 ----------
 
-Both builds and the loop slice meet the clock before placement, TX4 by
-64.5 ps and OSC1 by 94.4 ps with the reset net left out, on the RTL with the
-restart clears at the point of use (commit ``93d44e9``). No restart copy
-drives more than 446 loads (see Restart clears at the point of use), and the
-resizer's buffering after placement decides what those nets cost. The whole
-builds have not been placed, so the margin with wires, the clock tree and the
-reset tree is known only for the units of the layout section below. The
+On the RTL with the kept product copies and the late decision term (commit
+``828e3c1``), TX4 misses the clock before placement by 0.9 ps on the loop
+core's path into the resolved state copies, TX4D meets by 27.9 ps on the same
+path and OSC1 by 72.0 ps, with the reset net left out. A carry tree for the
+adder that resolves the state pair is the next step there. The whole builds
+have not been placed, so the margin with wires, the clock tree and the reset
+tree is known only for the units of the layout section below and for the
+loop closures, where the four-lane loop misses after the clock tree. The
 x-term section is where area has to come from first.
 
 Layout

@@ -123,6 +123,7 @@ set loop_paths [list \
   "base to flag" [list -from $base -to $flag] \
   "restart control to masks" [list -from $restart -to $masks] \
   "restart control to trees" [list -from [concat $restart $masks] -to [concat $base $state]] \
+  "restart control to flag" [list -from [concat $restart $masks] -to $flag] \
   "overload restart to trees" [list -from $flag -to [concat $base $state]]]
 
 foreach {name selection} $loop_paths {

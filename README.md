@@ -278,8 +278,8 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
 | synthesized netlists against the model | `tx4_e2e_order2` on the whole `hk_tx4` netlist (976,399 cells, commit `93d44e9`): 44,076 checks, 0 errors. `osc1_tones_n1` on the whole `hk_osc1` netlist (664,135 cells, same commit): pass. From unknown flip-flops through reset, the whole `hk_tx4` and `hk_osc1` netlists in Icarus: every control output known in all 339 cycles, reset values, `ID` read and refused write | every bit, every control output known | `make netlist-sim`, `NETLIST_BUILD=osc1 make netlist-sim`, `NETLIST_RTL_PATH= make netlist-xreset`, `NETLIST_BUILD=osc1 NETLIST_RTL_PATH= make netlist-xreset` |
-| whole block (`hk_tx4`), before placement | 976,399 cells, 129,992 um2 (RTL of commit `93d44e9`, restart clears at the point of use). With the unbuffered synchronized reset left out of timing, worst setup slack at WC +64.5 ps reg2reg (the NCO mixer), +285.2 ps in2reg, +339.6 ps reg2out and +244.2 ps in2out, the loop core +193.0 ps and the x-term section +111.3 ps. Worst hold slack at BC +2.4 ps. The first run, on commit `2691674`, missed by 45.5 ps from `paddr` through the push into the flush interrupt, which `hk_seq` now selects after its add. With the reset net, -335,033.4 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` |
-| OSC1 build (`hk_osc1`), before placement | 664,135 cells, 88,760 um2 (RTL of commit `93d44e9`, the same commit as TX4). With the reset net left out, worst setup slack at WC +94.4 ps reg2reg (the slot core's tree cycle), +220.8 ps in2reg, +644.3 ps reg2out and +168.6 ps in2out. Worst hold slack at BC +28.3 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1` |
+| whole block (`hk_tx4`), before placement | With the kept product copies and the late decision term (RTL of commit `828e3c1`): 988,049 cells, 131,253 um2, worst setup slack at WC -0.9 ps reg2reg (the loop core, from a state decision copy through the late term and the adder that resolves the state into a product's resolved state copy), quantizer loop +387.7 ps, +257.8 ps in2reg, +392.0 ps reg2out, +249.2 ps in2out, hold at BC +2.4 ps, with the reset net left out (`doc/timing.rst`, section "Whole builds with the kept copies and the late decision term"). Before them: 976,399 cells, 129,992 um2 (RTL of commit `93d44e9`, restart clears at the point of use). With the unbuffered synchronized reset left out of timing, worst setup slack at WC +64.5 ps reg2reg (the NCO mixer), +285.2 ps in2reg, +339.6 ps reg2out and +244.2 ps in2out, the loop core +193.0 ps and the x-term section +111.3 ps. Worst hold slack at BC +2.4 ps. The first run, on commit `2691674`, missed by 45.5 ps from `paddr` through the push into the flush interrupt, which `hk_seq` now selects after its add. With the reset net, -335,033.4 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` (`NUM_CORES=2` for the run of `828e3c1`) |
+| OSC1 build (`hk_osc1`), before placement | On commit `828e3c1`, the same commit as the TX4 run above: 659,613 cells, 88,564 um2, worst setup slack at WC +72.0 ps reg2reg (the slot core's tree cycle), +153.0 ps in2reg, +662.1 ps reg2out, +164.4 ps in2out, hold at BC +30.8 ps, with the reset net left out. Before: 664,135 cells, 88,760 um2 (RTL of commit `93d44e9`, the same commit as TX4). With the reset net left out, worst setup slack at WC +94.4 ps reg2reg (the slot core's tree cycle), +220.8 ps in2reg, +644.3 ps reg2out and +168.6 ps in2out. Worst hold slack at BC +28.3 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1` |
 | TX4D latency of each band, before and after an underflow, late samples and a dropped burst on the other band, and after full-scale overload episodes | band A 57.88 to 58.00 samples, band B 57.88 to 57.99 samples over six windows; 57.84 to 58.00 after the overload episodes (correlation of the amplifier model's output with each band's input on its own port) | fixed L_TX of 58 samples in both bands | `run-tx4d_ingress_events`, `run-tx4d_overload_fullscale` |
 | TX4D bitstream against the model, orders 4 and 8 | a tone in each band from its own port, retunes, phase-reset hops and gain changes of both bands on exact samples, swaps to a bank that moves band B's zeros: every bit, both treadys, irq and read equal | every bit | `run-tx4d_e2e_order4`, `run-tx4d_e2e_order8` |
 | TX4D commands of both queues | retunes of both bands on lane 3 of one sample, both queues on one sample on every lane, band B refusals of every other type (PSLVERR, no counter), band A pushes accepted beside a band B command 2.4 million samples ahead and beside a full band B queue, interleaved command registers: every bit and read equal | exact sample, no command lost | `run-tx4d_cmd_timing`, `run-tx4d_queue_independence` |
@@ -378,12 +378,13 @@ memory of our machines.
 Each line is also in `dv/known_failures.txt` when it is a failing test.
 
 * TX4D meets 600 MHz at the slow corner only before placement and with the
-  synchronized reset left out of timing (+64.5 ps, `SYNTH_HIERARCHICAL=1
-  NUM_CORES=3 make synth-tx4d` on the RTL of commit `4a4f82d`,
-  `doc/timing.rst`, section "TX4D build before placement"). Every unit that
-  TX4D added or changed has a layout that passes (`hk_sum`, the expansion
-  engine, band B's queue and the TX4D register block), but the build as a
-  whole was not placed.
+  synchronized reset left out of timing (+27.9 ps, `SYNTH_HIERARCHICAL=1
+  NUM_CORES=3 make synth-tx4d` on the RTL of commit `828e3c1`, on the loop
+  core's path into the resolved state copies; `doc/timing.rst`, section
+  "Whole builds with the kept copies and the late decision term"). Every
+  unit that TX4D added or changed has a layout that passes (`hk_sum`, the
+  expansion engine, band B's queue and the TX4D register block), but the
+  build as a whole was not placed.
 * The latency windows of the TX4D tests use a dual-band Butterworth bank of
   order 8 and bandwidth 0.04. With an order-4 bank of bandwidth 0.02, a Python
   copy of the testbench's correlation read about 44.5 samples in both bands on
@@ -448,18 +449,21 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   route was stopped by the out-of-memory killer at 24.2 GB in its first
   iteration, so it has no routed figure. The slice has 714,961 cells, about three times the estimate
   of 250,000 cells, and its x-term section is 44 % of the area.
-* `make synth`, `make synth-osc1` and `make synth-tx4d` were not run after the
-  late decision term and the kept product copies, so the whole-build
-  synthesis figures in this README are of the loop before them.
 * The one-lane slot core cannot be laid out at any order here. Its two
   62-bit oscillator rows do not shrink with `RES`, and at `RES = 1` the core
   is still 206,918 generic gates in Yosys (about 106,000 of them in the
   oscillator rows).
-* Both builds meet 600 MHz at the slow corner only before placement and with
-  the synchronized reset left out of timing (`doc/timing.rst`, section "Runs
-  after the restart clears moved to the point of use"): `hk_tx4` +64.5 ps and
-  `hk_osc1` +94.4 ps, on the RTL of commit `93d44e9`. Neither build has been
-  placed.
+* TX4 misses 600 MHz at the slow corner by 0.9 ps before placement, with the
+  synchronized reset left out of timing (`SYNTH_HIERARCHICAL=1 NUM_CORES=2
+  make synth` on the RTL of commit `828e3c1`, `doc/timing.rst`, section
+  "Whole builds with the kept copies and the late decision term"). The path
+  runs from a state decision copy through the late term of a state entry and
+  the 26-bit adder that resolves the state pair, whose last ten carries are a
+  ripple of MAJ cells, into a product's resolved state copy. It met by
+  +64.5 ps on commit `93d44e9`, before the kept copies and the late decision
+  term, which moved the quantizer loop from +193.0 to +387.7 ps. A carry tree
+  for the resolving adder was not tried. OSC1 meets by +72.0 ps on the same
+  commit (its slot core's tree cycle), and neither build has been placed.
 * A sync load now clears only the registers whose contents outlive it, and
   no restart copy drives more than 446 loads in the generic netlist
   (`make restart-loads`, `doc/timing.rst`, section "Restart clears at the
