@@ -270,8 +270,8 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | front-end arithmetic error | -120.4 dBFS in 20 MHz, largest spur -116.0 dBc. In the 24 MHz band of the tightest test point (inverse Chebyshev order 8) the error is 17.9 dB below the modulator's in-band noise, taken from its peak SNR in `run-snr_points` | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
 | OSC1 bank preparation time, three slot sets | 2,969 cycles at order 8 | at most 4,096 cycles | `run-eng1_slot_sets`, `run-eng1_slot_extremes`, `run-eng1_slot_errors` |
-| line and branch coverage of the RTL of the three builds, cover points of the checkers | over the 252 Verilator tests of the CI run of commit `f13a120`, on instrumented images: 2,456 of 2,456 line points and 2,122 of 2,122 branch points, with the points of 7 exclusions with reasons left out, and 21 of 21 cover points hit (the `hk_sum` clamp points among them). The instrumented images take about 60 % more CPU time to build at the top and 60 to 100 % more to simulate | 90 % of lines and of branches, every cover point | `make coverage` |
-| mutants | 51 rows, all run in CI. 46 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43, the `hk_lf_eng_slot` rows M44 to M46 and M48, the x-term and loop core rows M49 and M50, the rows M51 to M57 drawn on the lines that the TX4D work added to `hk_sum`, `hk_reg`, `hk_seq` and the engine, and M58 and M59 drawn on the late decision term (`hk_lf_late`), 3 proved equivalent with eqy, 2 waived with their reasons (M19, and M23, whose eqy proof no longer closes since `hk_seq` reads its type set from `SEQ_TYPES`). M03 was killed in a run of the `hk_reg` rows on their own after its line moved, and the other 50 rows in the CI run of `f19d704`. Rows that left the table: three that slang refuses, and M01, M16, M28, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
+| line and branch coverage of the RTL of the three builds, cover points of the checkers | over the 253 Verilator tests of the CI run of commit `b940dcd`, on instrumented images: 2,456 of 2,456 line points and 2,121 of 2,121 branch points (2,122 in the run of `f13a120`, before the late decision term), with the points of 7 exclusions with reasons left out, and 21 of 21 cover points hit (the `hk_sum` clamp points among them). The instrumented images take about 60 % more CPU time to build at the top and 60 to 100 % more to simulate | 90 % of lines and of branches, every cover point | `make coverage` |
+| mutants | 51 rows, all run in CI. 46 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43, the `hk_lf_eng_slot` rows M44 to M46 and M48, the x-term and loop core rows M49 and M50, the rows M51 to M57 drawn on the lines that the TX4D work added to `hk_sum`, `hk_reg`, `hk_seq` and the engine, and M58 and M59 drawn on the late decision term (`hk_lf_late`), 3 proved equivalent with eqy, 2 waived with their reasons (M19, and M23, whose eqy proof no longer closes since `hk_seq` reads its type set from `SEQ_TYPES`). All 51 rows ran in the CI run of `b940dcd`. Rows that left the table: three that slang refuses, and M01, M16, M28, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
 | formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction), every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes, at one lane and at band B's type set: push outcomes, level, every command on its sample with its arguments or rejected, flush, and at band B's set every other code refused and never staged, proved without bound (k-induction, 4 steps) in 218 s, 228 s and 68 s of CPU time, every cover reached. All nine tasks pass in the CI run of commit `f13a120` | proofs at small sizes | `make formal` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | unit layouts on ASAP7 at 600 MHz (RTL commits in the layout table below) | worst setup slack at WC and worst hold slack at either corner: `hk_int` (21,113 cells) +136.8 and +24.1 ps, `hk_reg` (14,700 cells) +66.9 and +23.8 ps, `hk_ing` (9,004 cells, fresh run) +65.7 and +9.1 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +19.9 and +13.7 ps. `hk_seq` (30,718 cells) +12.4 and +34.0 ps in its second run, after the first missed setup by 76.0 ps on the push into the flush count. No DRC violation, global route overflow or unrouted net in any of them. The loop closure at one resonator routes globally with no overflow since its ports are timed from the clock tree, and is not detail-routed. The closure at four resonators is placed with -102.5 ps of setup slack after the clock tree and its repair | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_int`, `make pnr-hk_reg`, `make pnr-hk_ing`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_seq`, `make pnr-hk_loop_closure` |
@@ -290,18 +290,33 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | dual-band SNR points on the loop RTL (Butterworth order 8 at 0.15 and 0.35, Chebyshev order 8 at 0.2 and 0.23, Butterworth order 4 at 0.05 and 0.45, bandwidth 0.01 each) | per band, SNR within -0.65 to +0.36 dB of the floating-point model at the peak-SNR level and 10 dB below (peak SNR 35.9 to 38.2 dB), in-band noise -0.7 to +0.8 dB from the linear prediction, recovery 0 samples after 17 overloads | 1 dB, 2 dB, 64 samples | `run-snr_dual_points`, `run-snr_dual_shape`, `run-snr_dual_recovery`, `make loop-snr` |
 | `hk_sum` and expansion engine layouts | `hk_sum` 978 cells, setup +115.0 ps at WC, hold +10.8 ps (WC) and +43.2 ps (BC). `hk_lf_engine` 37,780 cells, setup +346.8 ps at WC, hold +19.5 ps (BC). No DRC violation or unrouted net in either | no negative slack at either corner | `make pnr-hk_sum`, `make pnr-hk_lf_engine` |
 
-A fresh clone with an empty HOME ran all of `.ci/run` on commit `f19d704`
-in 15 minutes 17 seconds on 8 cores, with 6,098 s of CPU time (user and
-system), while one loop closure layout shared the machine. Lint (with the
+A fresh clone with an empty HOME ran all of `.ci/run` on commit `b940dcd`
+in 14 minutes 17 seconds on 8 cores, with 5,898 s of CPU time (user and
+system), while the one-lane closure layout shared the machine. Lint (with the
 Verible format check) and elab of the three builds and the formal proofs
 passed (9 of 9 tasks), `make test` ran 272 entries, 270 passed and the 2 known
-failures below failed as listed, `make coverage` passed (lines and branches
-100 %, 21 of 21 cover points, 253 tests), and the mutants gave 45 killed, 3
-proved equivalent and 2 waived. Row M03 did not run, because a line removed
-above it in `hk_reg` moved its statement by one line and its text is not
-unique in the file; the row now names the new line, and it was run on its
-own afterwards (see the mutants row above). Later commits changed only
-documents and that row. The earlier TX4D run on commit `f13a120` took 24
+failures below failed as listed, `make coverage` passed (2,456 of 2,456 line
+points and 2,121 of 2,121 branch points, 21 of 21 cover points, 253 tests),
+and the mutants gave 46 killed, 3 proved equivalent and 2 waived. The build
+folder held 1.6 GB at the end and at most 2.4 GB in the samples taken every
+30 s. Commits after it change only documents and layout scripts outside CI.
+
+The CI run of an earlier submission (the tree of commit `828e3c1`) failed:
+the CI machine's disk filled during the mutants, so six mutant images did
+not build and the copy of a seventh raised an error. On this machine a fresh
+`.ci/run` of that tree left 15 GB in its build folder, 6.5 GB of it in the
+object folders of the test images and 6.8 GB in the mutant copies, each with
+its image. Since then an image keeps only its binary, a mutant copy is removed
+once its row is decided, a mutant image that does not build after slang took
+the line fails the run instead of leaving the table, and `.ci/run` prints the
+free disk before and after.
+
+On two cores (`taskset -c 6,7`) of the same machine, loaded by three
+whole-build syntheses and a layout, a fresh clone with a new, empty HOME
+folder ran all of `.ci/run` on
+commit `2bc52d3`, with the same code as `b940dcd`, in 52 minutes 38 seconds
+and passed with the same results, its build folder at most 2.0 GB.
+The earlier TX4D run on commit `f13a120` took 24
 minutes 33 seconds with 7,386 s of user CPU time.
 The release run on commit `bb9f33d` took
 18 minutes 60 seconds on 8 cores for the two builds of release 1.0.
@@ -313,10 +328,8 @@ commit `bc8b04e`, with coverage and the formal proofs in CI, in 62 minutes
 machine was loaded for the first 40 minutes of that run and quiet after. An
 earlier two-core run of commit `a89d256`, before coverage, the formal proofs
 and the compiler cache joined CI, took 56 minutes 20 seconds. Both are well
-inside the 120-minute limit of CI. A two-core run of the tree with TX4D was not
-made. Its CI run used 8,150 s of CPU time (user and system) against 7,160 s
-for the release run, so we expect about 70 minutes on two cores, an estimate
-and not a measurement.
+inside the 120-minute limit of CI, as is the two-core run of the tree with
+TX4D above.
 
 Three changes cut work that was done twice. Every image compiles through
 ccache, and the mutant copies share the cache of the tree, so a mutant
