@@ -1,8 +1,9 @@
 # Path groups of the one-lane loop closure of OSC1 (hk_slot_closure), sourced
 # by stage_report.tcl. The registers of the slot core are sorted by name into
 # the tree results (state pair, base and oscillator pair, partial bases), the
-# tree inputs (state copies in the products, the selected digits and words,
-# the slot memory) and its control; the quantizer, the overload detector, the
+# tree inputs (state copies in the products of the trees and of the base and
+# partial base columns, the selected digits and words, the slot memory) and
+# its control; the quantizer, the overload detector, the
 # constant chain and the harness input registers are groups of their own.
 
 set state {}
@@ -26,7 +27,7 @@ foreach cell [all_registers -cells] {
     lappend chain $cell
   } elseif {![string match *u_slot* $name]} {
     lappend harness $cell
-  } elseif {[string match *u_prod* $name]} {
+  } elseif {[string match *u_prod* $name] || [string match *state_copy* $name]} {
     lappend copies $cell
   } elseif {[string match *part_sum* $name] || [string match *part_carry* $name]} {
     lappend part $cell
