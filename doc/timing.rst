@@ -2830,6 +2830,104 @@ tree. The hold misses of the first two runs at the clock tree (at most
 -25.6 ps at BC, before the repair) are all on the harness's inputs and its
 constant chain.
 
+One-lane loop closure of OSC1, placed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slot core of OSC1 (``hk_lf_slot`` at ``RES = 4``, as OSC1 ships it) was
+placed with its clock tree like the four-lane loop, and not routed. The slot
+core alone could not be placed: the flow's pin placement refused it
+(``PPL-0024``), because its 26,443 ports, almost all constant set bits, need
+more than the 14,236 pin places of its die. So the one-lane closure
+``syn/hk_slot_closure.v`` (``make pnr-hk_slot_closure``) holds the slot core,
+``hk_qz`` at one lane and ``hk_stab`` at one lane, wired as ``hk_loop`` wires
+them at one lane. Its control inputs enter through registers, and the
+constant sets are one register chain of 25,444 bits loaded a word at a time,
+which stands in for the word registers of ``hk_lf_cset``. Its ports are timed
+from the clock pin of its input register ``time_restart_early_q``
+(``syn/constraint_closure.sdc``), and ``syn/paths_hk_slot_closure.tcl`` sorts
+its registers into the groups below.
+
+The run was on the RTL of commit ``413a339`` (the slot core's RTL is that of
+``93d44e9``), with ``NUM_CORES=4`` while three whole-build syntheses and CI
+shared the machine. Synthesis gave 430,495 cells and 61,916 um2 (the slot core
+322,476 cells and 49,300 um2), and the core is 393 um square at 40 %
+utilization. Placement ended with 422,690 core cells and 34,103 registers.
+Synthesis took 17 min, the floorplan 5 min and placement 52 min (global
+placement 26 min), with a peak of 5.9 GB. The clock tree, with 34,103
+sinks, took 3 min.
+The stage reports of the detailed placement and of the clock tree before
+repair were taken beside the flow with ``syn/stage_report.tcl``. Slack in ps,
+setup at WC and hold at BC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path group
+     - detailed placement, setup and hold
+     - clock tree before repair, setup and hold
+   * - tree cycle to state
+     - -154.5, 67.7
+     - -188.7, 41.3
+   * - tree cycle to base and oscillator pair
+     - -185.1, 68.8
+     - -231.5, 41.1
+   * - tree cycle to partial base
+     - -196.5, 79.0
+     - -269.3, 72.2
+   * - results to slot memory and copies
+     - -177.4, 74.6
+     - -201.9, 43.5
+   * - results to results
+     - -155.8, 47.2
+     - -164.2, 47.8
+   * - quantizer loop (base pair through ``hk_qz`` into the core)
+     - -155.8, 177.5
+     - -164.2, 167.8
+   * - base pair to quantizer
+     - 528.4, 162.1
+     - 532.2, 160.7
+   * - quantizer to core
+     - 212.5, 68.9
+     - 207.0, 53.3
+   * - state to overload flag
+     - -26.5, 110.6
+     - -46.4, 98.1
+   * - overload restart to core
+     - 145.8, 94.7
+     - 96.7, 89.5
+   * - control to core
+     - -96.1, 33.3
+     - -147.4, 33.4
+   * - constant chain to core (harness)
+     - 486.3, 54.7
+     - 452.2, -6.8
+   * - harness inputs to core
+     - 286.2, 32.8
+     - 244.0, 32.5
+   * - whole design, setup WC (TNS), hold BC
+     - -196.5 (-63,397.9), 32.8
+     - -269.3 (-99,323.6), -20.2 at 61 endpoints of the constant chain
+   * - clock skew, setup WC and hold BC
+     - ideal clock
+     - 94.1 and 109.8
+
+The tree cycle starts at the selection registers of ``hk_lf_slot_sel``
+(``sel_r1_digits``, ``sel_r0_digits``, ``sel_f_digits``) and the state copies,
+and it ends at the partial base, the base and the state pair. It had +72.0 ps
+in ``make synth-osc1`` and loses about 270 ps to wires and the clock tree
+across the 393 um core, so the slot core misses the rule of at least 50 ps
+after the clock tree in eight of its eleven groups (the two harness groups
+left out), by up to 319.3 ps. The only hold
+miss starts in the harness's constant chain. The flow's timing repair of the
+clock tree stage brought the worst setup slack from -269.3 to -221.5 ps in
+its first 86 iterations and no further: after 1,620 iterations and 40 min it
+stood at -222.5 ps (TNS -93,064.3 ps at 1,119 endpoints), and we stopped it
+there, so the repaired tree has no figures and no stage report.
+
+The cycle has no pipeline stage to spare (see Slot core tree cycle), so a fix
+changes the slot core's block machine, as the late decision term did for the
+four-lane core, and needs its own plan and review first.
+
 What was not laid out
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -2864,10 +2962,12 @@ RTL of commit ``a89d256``, before the restart copies, unless noted).
      - 268,931 (first run)
      - placed with its clock tree and not routed, far past what the detailed
        router fits here (section "Loop closure at four resonators, placed")
-   * - slot core at one resonator (``hk_lf_slot`` with ``RES = 1``)
-     - 206,918 generic gates (Yosys ``synth`` with the hierarchy kept, RTL of commit ``5f52449``, not mapped)
-     - too large at any order, because the two 62-bit oscillator rows (about
-       106,000 of those gates) do not shrink with ``RES``
+   * - slot core at the shipped order (``hk_lf_slot`` with ``RES = 4``)
+     - 322,476 in the one-lane closure (``make pnr-hk_slot_closure``, 430,495
+       with the harness)
+     - placed with its clock tree and not routed (section "One-lane loop
+       closure of OSC1, placed"); alone it has more ports than its die has
+       pin places
    * - ``hk_tx4`` and ``hk_osc1``
      - 976,399 and 664,135 (commit ``93d44e9``)
      - whole builds, far too large for this flow on two cores

@@ -371,6 +371,7 @@ slack, no DRC violation and no unrouted net.
 | `hk_lf_engine` (expansion engine, with the dual-band center select) | as shipped | the constant sets of `hk_lf_cset` around it | 37,780 | +346.8, +19.5 | 0, 0 | pass | `515332e` | `make pnr-hk_lf_engine` |
 | loop closure (`hk_loop_closure`) | `LANES = 4`, `RES = 1`, every word at full width (bit-exact test `loop_res1`) | the x-term section, the constant sets and the engine (registers drive their outputs), and resonators 2 to 4 | 79,024 after synthesis, 84,083 after the global route | +4.8, +18.4 after the clock tree; +1.2 after the global route | global route with no overflow; the detailed route needs more than the 24 GB of the machine (killed at 24.2 GB in its first iteration) | miss (not routed, and three loop groups under the 50 ps the closure rule asks for after the clock tree) | `cdbea75` | `make pnr-hk_loop_closure` |
 | loop closure at the shipped order | as above with `RES = 4`, the late decision term and kept product copies | the x-term section, the constant sets and the engine | 268,822 after synthesis, 284,737 after placement | -192.7, +11.6 after the clock tree, -102.5, +11.6 after the flow's repair | placed only | miss | `1436624` | `make pnr-hk_loop_closure_r4` |
+| one-lane loop closure of OSC1 (`hk_slot_closure`: slot core, quantizer and overload detector at one lane) | `RES = 4` as OSC1 ships it | the constant sets and the engine (a register chain of 25,444 bits drives the constant inputs), `hk_osc` and the rest of the build | 430,495 after synthesis (322,476 in the slot core), 422,690 after placement | -269.3 (tree cycle to the partial base), -20.2 (from the harness's constant chain) after the clock tree, before repair; the flow's repair stood at -222.5 after 40 min and was stopped | placed only | miss | `413a339` | `make pnr-hk_slot_closure` |
 
 The TX4D work changed two laid-out units. `hk_reg` gained the second center
 words and band bits of the banks, and in TX4D the band B rows of
@@ -381,10 +382,10 @@ equal to the laid-out version. Band B's queue is laid out at its own type set
 (`hk_seq_b`). `hk_nco` (84,619 cells) and `hk_obs` (96,979 cells) are laid out piece by
 piece (`doc/timing.rst`, section "Submodules of hk_nco and hk_obs"). Every
 piece passes, and the logic that `hk_nco` and `hk_obs_chan` hold outside
-their submodules has no layout. The whole loop, the one-lane
-slot core of OSC1 (206,918 generic gates at `RES = 1`) and the three whole
+their submodules has no layout. The whole loop and the three whole
 builds were not laid out, because they are past what the flow routes in the
-memory of our machines.
+memory of our machines. The slot core of OSC1 is placed in a one-lane closure
+and not routed, because alone it has more ports than its die has pin places.
 
 ## Known issues
 
@@ -462,10 +463,19 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   route was stopped by the out-of-memory killer at 24.2 GB in its first
   iteration, so it has no routed figure. The slice has 714,961 cells, about three times the estimate
   of 250,000 cells, and its x-term section is 44 % of the area.
-* The one-lane slot core cannot be laid out at any order here. Its two
-  62-bit oscillator rows do not shrink with `RES`, and at `RES = 1` the core
-  is still 206,918 generic gates in Yosys (about 106,000 of them in the
-  oscillator rows).
+* The slot core of OSC1 misses 600 MHz with wires. In the one-lane closure
+  at the shipped four resonators (`make pnr-hk_slot_closure`, commit
+  `413a339`, `doc/timing.rst`, section "One-lane loop closure of OSC1,
+  placed") its tree cycle has -269.3 ps of setup slack at the slow corner
+  after the clock tree, before the flow's repair, and eight of its eleven
+  groups are below the 50 ps that the closure rule asks for (the quantizer
+  loop -164.2 ps). The flow's repair of the clock tree stage stood at
+  -222.5 ps after 40 min and 1,620 iterations and was stopped. It had +72.0 ps before placement in
+  `make synth-osc1`. No fix was tried: the tree cycle computes S(r+2), the
+  base and the partial base from the state resolved in the cycle before, so
+  a fix changes the slot core's block machine and needs its own plan and
+  review. The harness's constant chain misses hold by 20.2 ps at 61 endpoints
+  before repair; in OSC1 those inputs are quasi-static words of `hk_lf_cset`.
 * TX4 misses 600 MHz at the slow corner by 0.9 ps before placement, with the
   synchronized reset left out of timing (`SYNTH_HIERARCHICAL=1 NUM_CORES=2
   make synth` on the RTL of commit `828e3c1`, `doc/timing.rst`, section
