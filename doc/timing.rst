@@ -2856,7 +2856,8 @@ Synthesis took 17 min, the floorplan 5 min and placement 52 min (global
 placement 26 min), with a peak of 5.9 GB. The clock tree, with 34,103
 sinks, took 3 min.
 The stage reports of the detailed placement and of the clock tree before
-repair were taken beside the flow with ``syn/stage_report.tcl``. Slack in ps,
+repair were taken beside the flow with ``syn/stage_report.tcl`` and the
+register groups of commit ``1319958``. Slack in ps,
 setup at WC and hold at BC:
 
 .. list-table::
