@@ -15,7 +15,7 @@ source $::env(HK_ROOT)/syn/constraint.sdc
 # A pattern may match copies of one flop that synthesis kept, or cells that
 # are not flops; the first flop in sorted name order is taken, so the choice
 # does not depend on netlist order.
-set ref_pins {}
+set tree_pin {}
 set ref_cells [dict create]
 foreach cell [get_cells -quiet $::env(HK_REF_REGISTER)] {
   dict set ref_cells [get_full_name $cell] $cell
@@ -24,14 +24,13 @@ foreach name [lsort [dict keys $ref_cells]] {
   set pins [get_pins -quiet -of_objects [dict get $ref_cells $name] \
     -filter "direction == input && is_clock"]
   if {[llength $pins] == 1} {
-    set ref_pins $pins
+    set tree_pin $pins
     break
   }
 }
-if {[llength $ref_pins] != 1} {
+if {[llength $tree_pin] != 1} {
   error "constraint_closure.sdc: no flop matches $::env(HK_REF_REGISTER)"
 }
-set tree_pin $ref_pins
 set_input_delay -max [expr {0.30 * $clk_period}] -clock clk -reference_pin $tree_pin $inputs
 set_input_delay -min [expr {0.05 * $clk_period}] -clock clk -reference_pin $tree_pin $inputs
 set_output_delay -max [expr {0.30 * $clk_period}] -clock clk -reference_pin $tree_pin [all_outputs]

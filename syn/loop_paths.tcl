@@ -126,22 +126,5 @@ set loop_paths [list \
   "restart control to flag" [list -from [concat $restart $masks] -to $flag] \
   "overload restart to trees" [list -from $flag -to [concat $base $state]]]
 
-foreach {name selection} $loop_paths {
-  puts "\n==== $name, setup at WC"
-  report_checks {*}$selection -path_delay max -scenes [get_scenes WC] \
-    -fields {fanout slew cap} -digits 1
-}
-
-puts "\nloop summary"
-foreach {name selection} $loop_paths {
-  puts "-- $name"
-  report_checks {*}$selection -path_delay max -scenes [get_scenes WC] \
-    -format summary -digits 1
-}
-
-puts "\nloop hold summary"
-foreach {name selection} $loop_paths {
-  puts "-- $name"
-  report_checks {*}$selection -path_delay min -scenes [get_scenes BC] \
-    -format summary -digits 1
-}
+source $::env(HK_ROOT)/syn/slack.tcl
+report_path_groups loop $loop_paths

@@ -62,7 +62,7 @@ puts "\nslot registers: state pair [llength $state], base and oscillator pair [l
   harness inputs [llength $harness]; base pair [llength $base_pair] of the first group"
 
 # A missing register group would drop its paths from the report unnoticed
-foreach {label cells} [list "state pair" $state "base pair" $base "partial base" $part \
+foreach {label cells} [list "state pair" $state "base and oscillator pair" $base "partial base" $part \
   "state copy" $copies selection $sel "slot memory" $slot control $control \
   quantizer $quantizer "overload detector" $flag "constant chain" $chain \
   "harness input" $harness "base pair" $base_pair] {
@@ -91,22 +91,5 @@ set slot_paths [list \
   "harness inputs to core" [list -from $harness -to $core] \
   "all register paths" [list -from [all_registers -cells] -to [all_registers -cells]]]
 
-foreach {name selection} $slot_paths {
-  puts "\n==== $name, setup at WC"
-  report_checks {*}$selection -path_delay max -scenes [get_scenes WC] \
-    -fields {fanout slew cap} -digits 1
-}
-
-puts "\nslot summary"
-foreach {name selection} $slot_paths {
-  puts "-- $name"
-  report_checks {*}$selection -path_delay max -scenes [get_scenes WC] \
-    -format summary -digits 1
-}
-
-puts "\nslot hold summary"
-foreach {name selection} $slot_paths {
-  puts "-- $name"
-  report_checks {*}$selection -path_delay min -scenes [get_scenes BC] \
-    -format summary -digits 1
-}
+source $::env(HK_ROOT)/syn/slack.tcl
+report_path_groups slot $slot_paths

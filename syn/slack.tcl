@@ -1,5 +1,5 @@
 # Slack helpers of the layout reports, sourced by layout_checks.tcl,
-# stage_report.tcl and congestion_nets.tcl
+# stage_report.tcl, congestion_nets.tcl and the path group files
 
 # The bus of a register, port or pin: the leading escape, the cell suffix of
 # Yosys, the pin and every bit or generate index are left out, so the bits of
@@ -37,3 +37,25 @@ proc corner_slack {corner delay to} {
   return [format "%.2f %.2f %d" $worst $total $endpoints]
 }
 
+# Named path groups, a dict-like list of name and report_checks selection:
+# each group's worst setup path in full, then a setup summary at WC and a
+# hold summary at BC headed "<label> summary" and "<label> hold summary"
+proc report_path_groups {label groups} {
+  foreach {name selection} $groups {
+    puts "\n==== $name, setup at WC"
+    report_checks {*}$selection -path_delay max -scenes [get_scenes WC] \
+      -fields {fanout slew cap} -digits 1
+  }
+  puts "\n$label summary"
+  foreach {name selection} $groups {
+    puts "-- $name"
+    report_checks {*}$selection -path_delay max -scenes [get_scenes WC] \
+      -format summary -digits 1
+  }
+  puts "\n$label hold summary"
+  foreach {name selection} $groups {
+    puts "-- $name"
+    report_checks {*}$selection -path_delay min -scenes [get_scenes BC] \
+      -format summary -digits 1
+  }
+}
