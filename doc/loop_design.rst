@@ -1297,3 +1297,269 @@ crosses 2^27 on blocks of both parities. Its largest base magnitude is
 195,667,782, well inside the 29-bit register, so the range assertions hold.
 The test also swaps through every lane to an order-4 bank and back, and loads
 next to swaps.
+
+Three-block machine
+-------------------
+
+This section is the plan of the four-lane loop that replaces the two-block
+machine of release 1.0 (*Hakodate-DSM architecture*, section "Loop timing
+with wires"). The placed loop closure at four resonators misses 600 MHz after
+the clock tree because the decisions and the resolved state both cross the
+core inside a one-cycle recursion. In the new machine the only one-cycle
+recursion is the decision select inside ``hk_qz``, the state recursion takes
+three cycles, and every decision reaches a tree from a register. The
+arithmetic is still the single-path loop of the bank and every rounding is
+still on a resolved word, but the roundings fall on other blocks, so every
+bitstream changes from release 1.0.
+
+Blocks and cycles
+~~~~~~~~~~~~~~~~~
+
+Block n holds samples 4n to 4n+3 and is decided in cycle n, when it is at
+D = 2 as today. ``Y(n)`` is its registered decision word, which is on
+``qz_dec`` in cycle n + 1 and on the lane port in cycle n + 2. The state is
+kept at *state points* only, one block in three. The rotation phase of block
+n is ``(n - n_R) mod 3``, where n_R is the block of the restart of the latest
+reset or sync load (block 3 after reset, block V/4 + 3 after a load at V), and
+the state points are the blocks of phase 0. ``W(M)`` is the resolved state
+word of state point M.
+
+For block n let m(n) be the latest state point at or below n - 3, so
+``n - m(n) = 3 + phase(n)`` is 3, 4 or 5. The work on one block and one state
+point is spread over these cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - cycle
+     - work
+   * - n - 5
+     - x of block n on ``nco_x`` (D = 7), swap tap of block n
+   * - n - 3
+     - first base tree cycle of block n: products ``R W(m)`` from the
+       product copies, the x partial sums of source blocks m to n - 2, the
+       decision rows of blocks m - 2 to n - 4 (``Y(n-4)`` straight from
+       ``qz_dec``), into the mid-tree pair
+   * - n - 2
+     - second base tree cycle: mid-tree pair, own-block word, x partial sum of
+       block n - 1 and the decision rows of ``Y(n-3)`` from ``qz_dec``, into
+       the base pair ``B(n)``
+   * - n - 1
+     - candidate stage in ``hk_qz``: ``B(n)``, dither, the rows of ``Y(n-2)``
+       from ``qz_dec``, sixteen hypothesis words and the in-block offsets give
+       240 signs and sixteen four-bit words, registered. ``hk_stab`` compares
+       ``B(n)``
+   * - n
+     - select: ``Y(n-1)`` picks ``Y(n)`` from the sixteen words
+   * - M - 4
+     - stage A of ``W(M-3)``: carry-propagate add, threshold compare, load of
+       every product copy
+   * - M - 3
+     - first state tree cycle of ``W(M)``: ``F W(M-3)``, x partial sums of
+       blocks M - 3 and M - 2, decision rows of blocks M - 5 and M - 4
+       (``Y(M-4)`` from ``qz_dec``), into the mid-tree pair
+   * - M - 2
+     - second state tree cycle: mid-tree pair, x partial sum of block M - 1,
+       decision rows of ``Y(M-3)``, into the state pair
+   * - M - 1
+     - stage A of ``W(M)``
+
+Stage A of ``W(M)`` runs in cycle M - 1 and the first tree cycles that read
+its copies run in cycle M, so the state recursion is three cycles: stage A
+with the wire to the copies, then two tree cycles. The base of block n reads
+``W(m)`` in cycle n - 3, and the latest state whose copies are loaded by then
+is the one resolved in cycle n - 4, which is ``W(m(n))``.
+
+Decision terms of each word
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A decision is in ``qz_dec`` one cycle after its select, so the second tree
+cycle of ``W(M)`` (cycle M - 2) can take ``Y(M-3)`` but not ``Y(M-2)`` or
+``Y(M-1)``. Those two blocks are pushed into the next step: ``W(M+3)`` takes
+them in its first tree cycle with the constants ``A^t b`` of their distance to
+sample 4(M+3). So every resolved word holds x up to block M - 1 and decisions
+up to block M - 3:
+
+::
+
+    W(M+3) = F W(M) + sum over samples s of blocks M to M+2 of G_(4M+11-s) x_s
+                    - sum over samples s of blocks M-2 to M of G_(4M+11-s) y_s
+
+    F = A^12,  G_t = A^t b for t = 0 to 19,  c' A^t = R_t,  h_t = c' A^t b
+
+with every x sum of one source block rounded once, as today. The registered
+base word of block n (with m = m(n), d = n - m) is
+
+::
+
+    B_k(n) = R_(4d+k) W(m)
+           + x partial sums of source blocks m to n-1 with h_(4n+k-1-s)
+           + x_k + x partial sum of block n with h_(k-1-i), i < k
+           - sum over samples s of blocks m-2 to n-3 of h_(4n+k-1-s) y_s
+
+and the quantizer adds what the base word leaves out:
+
+::
+
+    v_k(n) = B_k(n) + d_k - sum_(j=0..3) h_(k+7-j) y_j(n-2)
+                          - sum_(j=0..3) h_(k+3-j) y_j(n-1)
+                          - sum_(i<k)    h_(k-1-i) y_i(n)
+
+The longest tap is ``h_30`` (decision of sample 4(m - 2) into lane 3 of a base
+with d = 5). The machine therefore uses F (64 words at order 8), G_0 to G_19
+(160), R_12 to R_23 (96) and h_0 to h_30 (31), 351 words against 207 today.
+Note that only the constants and the rounding points change. In exact
+arithmetic ``v_k(n)`` is the quantizer input of the single-path loop.
+
+Speculative quantizer
+~~~~~~~~~~~~~~~~~~~~~
+
+In cycle n - 1 ``hk_qz`` reduces ``B(n)``, the dither and the four rows of
+``Y(n-2)`` (each a masked tap ``h_(k+7-j)`` with its sign set by ``qz_dec``)
+to one carry-save pair per lane. For each of the sixteen values c of
+``Y(n-1)`` it adds the hypothesis word ``H_k(c)`` and each in-block offset,
+takes 240 signs, resolves each value's lanes 0 to 3 with a three-level
+decision chain as today, and registers the sixteen four-bit words. In cycle n
+the register ``Y(n-1)`` selects ``Y(n)`` from them. The select (a 16:1 mux of
+four bits) is the only one-cycle recursion, and ``Y(n)`` is the only decision
+signal that leaves ``hk_qz``.
+
+The hypothesis words follow restarts (review row LT1). For lane k of block n,
+``H_k(c) = - sum_j a_kj y_j(c)``, where ``a_kj`` is ``h_(k+3-j)`` of the bank
+of ``rho(4n+k)`` if sample ``4(n-1)+j`` is at or above ``rho(4n+k)``, and zero
+otherwise. The restart control of the loop core registers these sixteen
+masked taps per block, with the sixteen masked taps of the ``Y(n-2)`` rows and
+the six of the in-block offsets, from the segment registers. ``hk_qz`` forms
+the pair words ``a_k0 +/- a_k1`` and ``a_k2 +/- a_k3`` in one cycle and the
+eight words with ``y_3 = -1`` in the next; the other eight are their
+negations, with the +1 in a free carry bit. Every swap that can change the
+masks of block n is known from the swap taps at D = 7 in cycles n - 6 and
+n - 5, which leaves one cycle for the masks, one to carry the masked taps into
+``hk_qz`` and two for the words. The only later restarts are overload
+restarts at lane 0 of blocks n - 1 and n. The first drops the ``Y(n-2)`` rows
+of block n, the second also its hypothesis words, and each clears what it
+drops from a registered copy of its flag.
+
+Restart, rotation and overload
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A restart at sample rho with bank B still makes the loop behave from rho on as
+if the state were zero there. The rule of the specification is unchanged and
+is applied per target word: a term whose source sample lies below the
+target's latest restart is dropped, and every constant comes from that
+restart's bank. For ``W(M+3)`` the target's restart is the latest at or below
+4M + 11, so the masks cover the three blocks of the step and the two pushed
+blocks before it. A restart exactly at 4(M + 3) makes ``W(M+3)`` zero. The
+restart control computes the masks and constant selects of each tree one cycle
+ahead from the segment registers, as today, with three rotation phases instead
+of two block parities.
+
+The rotation is a two-bit counter in ``hk_lf``, cleared at reset and by the
+early restart of every sync load, so that cycle ``n_R - 1`` runs stage A of
+the zero state ``W(n_R)``. Two instances that leave reset at different cycles
+run the same rotation from the same armed sync (review row LT3).
+
+``hk_stab`` compares ``W(M)`` with the threshold in stage A (cycle M - 1) and
+``B(n)`` with the base limit in the candidate stage (cycle n - 1), so no flag
+waits for the select. A flag raised in the cycle that decides block c
+restarts the loop at lane 0 of block c + 4. For a state flag this is block
+M + 3, the first block whose base or state is computed from ``W(M)``. Its
+first tree cycle (cycle M) has already put ``F W(M)`` and ``R W(M)`` into two
+mid-tree pairs when the registered restart arrives, and the second tree cycle
+clears them (review row LT2). The mid-tree registers are therefore sized for
+the products of any resolved state word, not of one below the threshold, so
+they cannot wrap. The no-wrap property covers the state pairs, the resolved
+state, the mid-tree pairs, the base pairs and the candidate sums. The loop is
+running again 16 samples after the start of the flagged block, inside the
+64-sample target.
+
+The threshold rule keeps its form with the step's sums. With
+``SF = max_i sum_l |F[i][l]|``, ``SG = max_i sum_t |G_t[i]|``,
+``SR = max_t sum_l |R_t[l]|`` and ``SH = sum_t |h_t|``, the exponent is the
+largest e for which ``SF 2^e + 3 SG + rounding`` fits the state bound and
+``SR 2^e + 3 SH + 2^20 + rounding`` fits the base bound, and a bank with
+``SG > THR`` is refused. The model finds the widths that keep every test point
+and band-edge bank of release 1.0 supported, or reports the ones that change.
+
+Sync load and latency
+~~~~~~~~~~~~~~~~~~~~~
+
+The load's restart stays at sample V + 12. Block V/4 + 3 is in its candidate
+stage in the load cycle, so the early restart clears its base pair, its
+``Y(n-2)`` taps and its hypothesis registers at the end of the cycle before,
+as well as the mid-tree pairs of the two blocks behind it. The own-block word
+is needed at D = 4 instead of D = 3. The x-term section forms it in three
+stages from ``nco_x`` (products, sums, rounding) without the staging register
+that the other partial sums keep, and every other partial sum is used at D = 3
+or later as today. So ``nco_x`` stays at D = 7, no front-end tap moves, and
+``L_TX`` stays 58 samples.
+
+Layout pieces
+~~~~~~~~~~~~~
+
+Every path that crosses a piece starts at a register of one piece and ends at
+a register of the other (review row LT4). The candidate stage and the select
+stay inside the quantizer pieces. Cell figures are estimates from the
+measured cells per tree row of the loop slice (*Synthesis and timing*,
+section "Loop slice"): about 54 cells per product row and 80 to 94 per
+compressor row, with tree 1 and the mid-tree pairs widened to hold any
+resolved state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 14 54
+
+   * - piece
+     - cells
+     - crossings
+   * - quantizer, hypotheses 0 to 7 and the select
+     - 40,000
+     - in: ``B(n)``, masked taps, offsets, dither, from registers; out: ``Y``
+   * - quantizer, hypotheses 8 to 15
+     - 30,000
+     - in: as above; out: eight registered words into the select
+   * - hypothesis words
+     - 15,000
+     - in: masked taps; out: registered words
+   * - base tree of lane k (four pieces)
+     - 45,000 each
+     - in: product copies loaded by stage A, constant and mask registers,
+       ``qz_dec``, x words; out: the base pair
+   * - state trees, one piece per resonator pair of entries
+     - 25,000 to 55,000
+     - in and out as the base trees, out: the state pair
+   * - stage A, ``hk_stab`` and restart control
+     - 45,000
+     - in: state and base pairs; out: product copy loads, masks, flag
+   * - x-term section (nine pieces)
+     - about 55,000 each
+     - registered partial sums only
+   * - constant sets (one piece each) and expansion engine
+     - 50,000 each
+     - registered words only
+
+The loop grows from 714,961 cells to about 1.1 million: the x-term section
+from 319,662 to about 490,000 (six target offsets per source block instead of
+four, wider taps), the trees and products from 224,226 to about 300,000 (wider
+first tree cycle, three phases, twelve decision rows per state), the
+quantizer to about 85,000 and the constant sets to about 100,000. TX4 then
+comes to about 1.4 million cells and TX4D to about 1.5 million.
+
+Preparation
+~~~~~~~~~~~
+
+The engine's runs grow from 143 steps (8 state runs of 16 steps and 15 input
+steps) to 223 (8 state runs of 24 steps for F and R_12 to R_23, and 31 input
+steps for G and h). At 15 cycles per step that is 3,345 cycles plus the
+threshold search, inside the 4,096-cycle limit.
+
+Order of work
+~~~~~~~~~~~~~
+
+The specification and both models change first, and the model runs all
+twelve SNR points, the three dual-band points and the band-edge banks at 0.02
+and 0.48 on the new machine before any RTL. Then every unit of the loop
+changes at once, with no switch back to the release 1.0 schedule. The tests
+of *Test plan* gain the swap and restart cases of rows LT1 to LT3, the
+two-instance reset offsets and the latency checks.
