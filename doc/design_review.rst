@@ -25,6 +25,17 @@ coefficient design*, section "Late decision term after the base register".
 The review worked from the requirements, the specification, the loop sections
 of the unit page and the plan alone, and found three serious faults.
 
+Rows LT1 to LT5 come from the review of the architecture's plan for loop
+timing with wires, which replaces the two-block machine by a machine with a
+three-cycle state recursion and a speculative quantizer. Rows LT6 to LT13 come
+from the review of the detailed plan of the four-lane machine (*Loop
+coefficient design*, section "Three-block machine"), which worked from the
+requirements, the specification and that plan alone, in two parts: ordinary
+operation and restarts, and limits, budgets and mode changes. Each part
+stopped at five serious faults. The plan in that section contains the fixes.
+The machine is not built yet, so the last column of these rows names the test
+or run that will cover each row and says where it has not been run.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 34 12 27 22
@@ -269,6 +280,72 @@ of the unit page and the plan alone, and found three serious faults.
      - may miss the clock
      - One decision copy per resonator, placed beside its state entries. The path from ``hk_qz`` to those copies ends at a register and is budgeted apart from the recursion.
      - ``NUM_CORES=1 make timing-loop-closure`` on commit ``ab294d7``, where stage A to the flag keeps 360.5 ps before placement (*Synthesis and timing*, section "Loop closure at one resonator"). ``make pnr-hk_loop_closure_r4`` on commit ``1436624``: after the clock tree stage A to the flag has -163.7 ps and stage A to the resolved state -157.1 ps, so the fault stands after placement, and the quantizer loop has -150.7 ps (*Synthesis and timing*, section "Loop closure at four resonators, placed"). ``SYNTH_HIERARCHICAL=1 make synth`` on commit ``828e3c1``: stage A to flag +476.6 ps, stage A to the resolved state -0.9 ps before placement, the worst path of TX4, from a state decision copy through the late term and the resolving adder (*Synthesis and timing*, section "Whole builds with the kept copies and the late decision term"); ``make synth-osc1`` on the same commit +72.0 ps
+
+   * - LT1
+     - Hypothesis offsets stored as pre-summed bank constants cannot follow a restart inside the previous block. With a swap to bank B on lane 3 of block n-1, lane 1 of block n must see only the block n-1 term of lane 3 with B's tap, which no stored word equals.
+     - breaks bit-exactness after swaps off lane 0
+     - The hypothesis words are formed per block from the masked taps of the bank in effect, in the loop core's restart control and in ``hk_qz``.
+     - model: ``py:dv/model/tests/test_loop3.py`` (restarts at every lane of every block of a step against a run from zero). RTL: swaps at every lane of the three blocks of a step, both banks, and a swap at lanes 1 to 3 in the block of an overload restart, not built yet
+   * - LT2
+     - With the trees over two cycles, the first tree cycle puts the products of a state that stage A has just flagged into mid-tree registers before the registered restart arrives. A state at full scale can make them wrap.
+     - breaks the no-wrap invariant
+     - The mid-tree registers are sized for the products of any resolved state word and are cleared by the restart in the next cycle. The no-wrap property lists the registers it covers.
+     - full-scale input at orders 4 and 8 with the range assertions on every covered register, and a directed case with the state at the top of its word, not built yet
+   * - LT3
+     - A three-block rotation that runs from reset is not re-anchored by a sync, so two chips that left reset a cycle apart round at different blocks after the same sync.
+     - breaks zero-skew alignment
+     - The rotation is a counter cleared at reset and at every sync load, and the state points are defined from the block of the load's restart.
+     - model: rotation after loads in ``test_loop3.py``. RTL: two instances leaving reset one, two and three cycles apart, then one armed sync, and a load at each rotation phase, not built yet
+   * - LT4
+     - The quantizer with the base trees does not fit one 60,000-cell layout piece, and splitting them puts the same-cycle path from the select into the base trees across a boundary.
+     - layout method and area
+     - Only the last level of the second base tree cycle takes the select output, and it sits with the base pair registers in the quantizer piece. The plan estimates cells from the measured cells per row and chooses the pieces.
+     - ``make synth`` against the estimate, the placed closure and the routed pieces, not run yet
+   * - LT5
+     - The new machine rounds at other blocks, so the bitstreams change, although the dual-band build had promised that TX4 would not change.
+     - a broken promise
+     - The promise covers only what TX4D itself changed. The loop change is a new release with a new release number and one machine, and the README says which bitstreams changed.
+     - the README release notes and ``BUILD``, at the release
+   * - LT6
+     - The step's sums break the threshold rule at today's widths. For the inverse Chebyshev point at 0.4 and order 4, ``SH`` grows from 93 to 359, so ``3 SH`` passes the base bound of 1024 for every scale, and the order-8 point gets ``SG > THR`` for every scale with an exponent.
+     - refuses two SNR test points
+     - The model searched the widths before any RTL: 25-bit constants, a 28-bit state, a 32-bit base word and 38-bit partial words keep every bank that release 1.0 supports. Two banks refused today for ``SG > THR`` are accepted, among them the unstable inverse Chebyshev point at order 6, and are recorded.
+     - ``make loop3-study`` (model) and the widths of the specification
+   * - LT7
+     - The candidate stage reduced seven rows and then added the hypothesis word and the offset before the sign, five or six 3:2 levels in front of the sign and the decision chain.
+     - misses the clock
+     - The dither and the word of ``Y(n-2)`` (selected from formed words by the select output) enter the base word in the second base tree cycle, which sits in the quantizer piece. The candidate sum is the base pair, one hypothesis word and one offset, as the decision step of release 1.0.
+     - a synthesis of ``hk_qz`` alone, then the loop path groups of ``make synth``, not run yet
+   * - LT8
+     - Stage A in a piece of its own crossed two piece boundaries in the state recursion, from the state pair to the adder and from the adder to the copies.
+     - misses the clock after placement
+     - Stage A is split per state entry into the entry's state tree piece. The flags are ORed one cycle later, in time for the masks, so the restart stays at c + 4.
+     - the placed closure at four resonators, not run yet
+   * - LT9
+     - The taps, words and masks of the blocks after a load are formed from cycle L - 3 on, before the early restart of cycle L - 1, so block n_R + 1 kept the rows of block n_R - 1, and a swap undone by the load kept its bank in the offsets of block n_R.
+     - breaks bit-exactness and two-instance identity
+     - The restart control takes the load from the registered armed pulse, forms every block from n_R on for a restart at V + 12 with the bank at the lane port, and forms again what was formed before. The specification defines every loop word from n_R on by the restart rule, and the unit page of the new loop will list what the load keeps and zeros.
+     - a load at each rotation phase with a swap in flight, and the two-instance test, not built yet
+   * - LT10
+     - With the restart at c + 4, a flag raised in cycle L - 2 or L - 1 restarted the loop at sample V + 16 or V + 20, inside the new epoch, and the count window of two cycles no longer matched the dropped blocks.
+     - breaks two-instance identity
+     - A flag raised in one of the three cycles before a load cycle is dropped: no count, no interrupt, no restart.
+     - model rule in ``hkmodel.loop3``; RTL: overload flags in each of the four cycles before a load, not built yet
+   * - LT11
+     - The plan changed every loop unit, but OSC1 is built from the same units, and a three-round step makes its exact oscillator rows cubic in ``k1`` (84 fraction bits against 56).
+     - OSC1 undefined
+     - This machine is the four-lane loop only. OSC1 keeps its slot machine until its own plan, and the shared engine pieces keep the one-lane results bit for bit.
+     - every ``osc1_*``, ``loop1_*`` and ``eng1_*`` test unchanged, at the RTL change
+   * - LT12
+     - Without the staging register, the first x-term stage of the own-block word in TX4D would add and clamp the two bands and form the products in one cycle.
+     - misses the clock in TX4D
+     - The staging register stays. The own-block products are reduced to one pair in the next stage and rounded in the one after, so the word is ready at D = 4 and ``L_TX`` stays 58.
+     - ``make synth-tx4d`` x-term groups and the TX4D latency tests, not run yet
+   * - LT13
+     - Smaller points: the preparation count left out writes and sums; the rotation must be counted modulo 2^62 blocks across the wrap; the in-block offset words were not scheduled; a base flag restarts 12 samples after its block, not 16; the wide-word range check must cover t up to 23 and 30.
+     - minor
+     - The plan gives the measured 2,181 cycles of an order-8 preparation today and about 3,381 for the new runs, the rotation as a counter, the offset words in cycle n - 2, both recovery figures and the longer range check.
+     - ``eng_*`` tests at the RTL change; model: ``test_loop3.py``
 
 Smaller points were folded into the plan without a row of their own. Each is
 covered as follows.

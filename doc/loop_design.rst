@@ -1301,16 +1301,18 @@ next to swaps.
 Three-block machine
 -------------------
 
-This section is the plan of the four-lane loop that replaces the two-block
-machine of release 1.0 (*Hakodate-DSM architecture*, section "Loop timing
-with wires"). The placed loop closure at four resonators misses 600 MHz after
-the clock tree because the decisions and the resolved state both cross the
-core inside a one-cycle recursion. In the new machine the only one-cycle
-recursion is the decision select inside ``hk_qz``, the state recursion takes
-three cycles, and every decision reaches a tree from a register. The
-arithmetic is still the single-path loop of the bank and every rounding is
-still on a resolved word, but the roundings fall on other blocks, so every
-bitstream changes from release 1.0.
+This section is the plan of the four-lane loop of TX4 and TX4D that replaces
+the two-block machine of release 1.0 (*Hakodate-DSM architecture*, section
+"Loop timing with wires"). The placed loop closure at four resonators misses
+600 MHz after the clock tree because the decisions and the resolved state both
+cross the core inside a one-cycle recursion. In the new machine the only
+one-cycle recursion is the decision select inside ``hk_qz``, the state
+recursion takes three cycles, and a decision reaches a state tree only from a
+register. The arithmetic is still the single-path loop of the bank and every
+rounding is still on a resolved word, but the roundings fall on other blocks,
+so every TX4 and TX4D bitstream changes from release 1.0. The one-lane slot
+core of OSC1 keeps its machine until it gets a plan of its own (see OSC1
+below).
 
 Blocks and cycles
 ~~~~~~~~~~~~~~~~~
@@ -1318,15 +1320,18 @@ Blocks and cycles
 Block n holds samples 4n to 4n+3 and is decided in cycle n, when it is at
 D = 2 as today. ``Y(n)`` is its registered decision word, which is on
 ``qz_dec`` in cycle n + 1 and on the lane port in cycle n + 2. The state is
-kept at *state points* only, one block in three. The rotation phase of block
-n is ``(n - n_R) mod 3``, where n_R is the block of the restart of the latest
-reset or sync load (block 3 after reset, block V/4 + 3 after a load at V), and
-the state points are the blocks of phase 0. ``W(M)`` is the resolved state
-word of state point M.
+kept at *state points*, one block in three. The rotation phase of block n is
+the number of blocks from n_R to n, taken modulo 3, where n_R is the block of
+the restart of the latest reset or sync load (block 3 after reset, block
+V/4 + 3 after a load at V). The block count is a time difference and is
+taken modulo 2^62 like every other, and the hardware keeps the phase in a
+counter, so the phase runs on across the wrap of the timebase. The state
+points are the blocks of phase 0, and ``W(M)`` is the resolved state word of
+state point M.
 
 For block n let m(n) be the latest state point at or below n - 3, so
-``n - m(n) = 3 + phase(n)`` is 3, 4 or 5. The work on one block and one state
-point is spread over these cycles:
+``d = n - m(n) = 3 + phase(n)`` is 3, 4 or 5. The work on one block and one
+state point is spread over these cycles:
 
 .. list-table::
    :header-rows: 1
@@ -1336,32 +1341,36 @@ point is spread over these cycles:
      - work
    * - n - 5
      - x of block n on ``nco_x`` (D = 7), swap tap of block n
+   * - n - 4
+     - restart control: masked taps of block n from the segment registers
    * - n - 3
      - first base tree cycle of block n: products ``R W(m)`` from the
-       product copies, the x partial sums of source blocks m to n - 2, the
+       product copies, the x partial sums of source blocks m to n - 2 and the
        decision rows of blocks m - 2 to n - 4 (``Y(n-4)`` straight from
-       ``qz_dec``), into the mid-tree pair
+       ``qz_dec``), into the mid-tree pair. The masked taps reach ``hk_qz``
    * - n - 2
-     - second base tree cycle: mid-tree pair, own-block word, x partial sum of
-       block n - 1 and the decision rows of ``Y(n-3)`` from ``qz_dec``, into
-       the base pair ``B(n)``
+     - second base tree cycle, in the quantizer piece: the mid-tree pair, the
+       own-block word, the x partial sum of block n - 1, the dither, the rows
+       of ``Y(n-3)`` from ``qz_dec`` and, in the last level, the word of
+       ``Y(n-2)`` straight from the select, into the base pair ``B(n)``.
+       ``hk_qz`` forms the hypothesis and offset words of block n
    * - n - 1
-     - candidate stage in ``hk_qz``: ``B(n)``, dither, the rows of ``Y(n-2)``
-       from ``qz_dec``, sixteen hypothesis words and the in-block offsets give
-       240 signs and sixteen four-bit words, registered. ``hk_stab`` compares
-       ``B(n)``
+     - candidate stage: ``B(n)`` plus one hypothesis word and one in-block
+       offset per candidate, 240 signs, sixteen four-bit words, registered.
+       ``hk_stab`` compares ``B(n)`` with the base limit
    * - n
      - select: ``Y(n-1)`` picks ``Y(n)`` from the sixteen words
    * - M - 4
-     - stage A of ``W(M-3)``: carry-propagate add, threshold compare, load of
-       every product copy
+     - stage A of ``W(M-3)`` in each state tree piece: carry-propagate add,
+       threshold compare, load of every product copy
    * - M - 3
      - first state tree cycle of ``W(M)``: ``F W(M-3)``, x partial sums of
        blocks M - 3 and M - 2, decision rows of blocks M - 5 and M - 4
-       (``Y(M-4)`` from ``qz_dec``), into the mid-tree pair
+       (``Y(M-4)`` from ``qz_dec``), into the mid-tree pair. ``hk_stab`` ORs
+       the flags of the state entries
    * - M - 2
-     - second state tree cycle: mid-tree pair, x partial sum of block M - 1,
-       decision rows of ``Y(M-3)``, into the state pair
+     - second state tree cycle: the mid-tree pair, the x partial sum of block
+       M - 1 and the rows of ``Y(M-3)``, into the state pair
    * - M - 1
      - stage A of ``W(M)``
 
@@ -1386,60 +1395,124 @@ up to block M - 3:
     W(M+3) = F W(M) + sum over samples s of blocks M to M+2 of G_(4M+11-s) x_s
                     - sum over samples s of blocks M-2 to M of G_(4M+11-s) y_s
 
-    F = A^12,  G_t = A^t b for t = 0 to 19,  c' A^t = R_t,  h_t = c' A^t b
+    F = A^12,  G_t = A^t b for t = 0 to 19,  R_t = c' A^t,  h_t = c' A^t b
 
-with every x sum of one source block rounded once, as today. The registered
-base word of block n (with m = m(n), d = n - m) is
+with the x terms of one source block rounded once, as today. The base word of
+block n, with m = m(n) and d = n - m, is
 
 ::
 
     B_k(n) = R_(4d+k) W(m)
            + x partial sums of source blocks m to n-1 with h_(4n+k-1-s)
            + x_k + x partial sum of block n with h_(k-1-i), i < k
-           - sum over samples s of blocks m-2 to n-3 of h_(4n+k-1-s) y_s
+           + d_k
+           - sum over samples s of blocks m-2 to n-2 of h_(4n+k-1-s) y_s
 
 and the quantizer adds what the base word leaves out:
 
 ::
 
-    v_k(n) = B_k(n) + d_k - sum_(j=0..3) h_(k+7-j) y_j(n-2)
-                          - sum_(j=0..3) h_(k+3-j) y_j(n-1)
-                          - sum_(i<k)    h_(k-1-i) y_i(n)
+    v_k(n) = B_k(n) - sum_(j=0..3) h_(k+3-j) y_j(n-1) - sum_(i<k) h_(k-1-i) y_i(n)
 
 The longest tap is ``h_30`` (decision of sample 4(m - 2) into lane 3 of a base
-with d = 5). The machine therefore uses F (64 words at order 8), G_0 to G_19
-(160), R_12 to R_23 (96) and h_0 to h_30 (31), 351 words against 207 today.
-Note that only the constants and the rounding points change. In exact
-arithmetic ``v_k(n)`` is the quantizer input of the single-path loop.
+with d = 5). The machine uses F (64 words at order 8), G_0 to G_19 (160), R_12
+to R_23 (96) and h_0 to h_30 (31), 351 words against 207 today. In exact
+arithmetic ``v_k(n)`` is the quantizer input of the single-path loop, and only
+the constants and the rounding points change.
 
-Speculative quantizer
-~~~~~~~~~~~~~~~~~~~~~
+Word widths
+~~~~~~~~~~~
 
-In cycle n - 1 ``hk_qz`` reduces ``B(n)``, the dither and the four rows of
-``Y(n-2)`` (each a masked tap ``h_(k+7-j)`` with its sign set by ``qz_dec``)
-to one carry-save pair per lane. For each of the sixteen values c of
-``Y(n-1)`` it adds the hypothesis word ``H_k(c)`` and each in-block offset,
-takes 240 signs, resolves each value's lanes 0 to 3 with a three-level
-decision chain as today, and registers the sixteen four-bit words. In cycle n
-the register ``Y(n-1)`` selects ``Y(n)`` from them. The select (a 16:1 mux of
-four bits) is the only one-cycle recursion, and ``Y(n)`` is the only decision
-signal that leaves ``hk_qz``.
+The longer look-ahead makes the sums of the threshold rule larger. For the
+inverse Chebyshev 80 dB test point at 0.4 (order 4, the example of the
+specification) the input sum of the base grows from ``SH = 93`` to 358, so
+``3 SH`` alone passes the 29-bit base bound of 1024, and no scale helps,
+because the h taps do not depend on the scales. The model searched the widths
+over every bank of the test files (``make loop3-study``) with the rule's form
+kept:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 14 32
+
+   * - word
+     - release 1.0
+     - new
+     - reason
+   * - constant (F, G, R, h)
+     - 24
+     - 25
+     - largest constant of a supported bank, about 38
+   * - resolved state
+     - 26
+     - 28
+     - 27 bits lose 4 to 15 supported banks
+   * - base word and quantizer sums
+     - 29
+     - 32
+     - 31 bits lose one dual-band bank
+   * - partial word of the first tree cycle
+     - none
+     - 38
+     - eight products of any 25-bit constant and any 28-bit state word
+
+At these widths every bank that release 1.0 supports stays supported. Two
+banks that release 1.0 refuses for ``SG > THR`` are now accepted, because the
+wider state word allows a larger threshold: the inverse Chebyshev test point
+at 0.4 and order 6, whose floating-point loop is unstable, and the dual-band
+inverse Chebyshev bank at 0.096 and 0.428 of order 6. The first restarts at
+every input level. A support rule that refused them again would have to
+refuse other banks with them, so we keep the rule and record both.
+
+Quantizer
+~~~~~~~~~
+
+The base word holds everything but the decisions of block n - 1 and the
+in-block terms, so the candidate stage adds two words to the base pair, as the
+decision step of release 1.0 does. For each of the sixteen values c of
+``Y(n-1)`` and each lane k it adds the hypothesis word ``H_k(c)`` and each
+in-block offset of lane k, takes 240 signs with the parallel-prefix sign tree,
+resolves each value's lanes 0 to 3 with a three-level decision chain, and
+registers the sixteen four-bit words. In cycle n the register ``Y(n-1)``
+selects ``Y(n)`` from them. The select (a 16:1 mux of four bits) is the only
+one-cycle recursion, and ``Y(n)`` is the only decision signal that leaves
+``hk_qz``.
+
+The candidate path (base pair register, two 3:2 levels, the sign, the decision
+chain and a register) is the quantizer loop of release 1.0 without its
+fan-out to the trees, the last tree level and the restart mux. That loop kept
+387.7 ps before placement in ``make synth`` (*Synthesis and timing*, section
+"Whole builds with the kept copies and the late decision term") with a select
+and a 3:2 level more in front of the sign, so the candidate stage is expected
+to keep more. A synthesis of ``hk_qz`` alone checks this before the trees are
+built.
+
+The decisions of block n - 2 enter the base word in the last 3:2 level of the
+second base tree cycle, as one word per lane that the select output chooses
+from eight formed words and their negations. That level and the base pair
+registers sit in the quantizer's layout piece, so the select output never
+leaves it, and the wire from the base trees is on the mid-tree pair, which has
+the whole second tree cycle. The dither of block n is generated one cycle
+earlier than today (dither generator at D = 5) and enters the same cycle.
 
 The hypothesis words follow restarts (review row LT1). For lane k of block n,
 ``H_k(c) = - sum_j a_kj y_j(c)``, where ``a_kj`` is ``h_(k+3-j)`` of the bank
 of ``rho(4n+k)`` if sample ``4(n-1)+j`` is at or above ``rho(4n+k)``, and zero
-otherwise. The restart control of the loop core registers these sixteen
-masked taps per block, with the sixteen masked taps of the ``Y(n-2)`` rows and
-the six of the in-block offsets, from the segment registers. ``hk_qz`` forms
-the pair words ``a_k0 +/- a_k1`` and ``a_k2 +/- a_k3`` in one cycle and the
-eight words with ``y_3 = -1`` in the next; the other eight are their
-negations, with the +1 in a free carry bit. Every swap that can change the
-masks of block n is known from the swap taps at D = 7 in cycles n - 6 and
-n - 5, which leaves one cycle for the masks, one to carry the masked taps into
-``hk_qz`` and two for the words. The only later restarts are overload
-restarts at lane 0 of blocks n - 1 and n. The first drops the ``Y(n-2)`` rows
-of block n, the second also its hypothesis words, and each clears what it
-drops from a registered copy of its flag.
+otherwise. The words of ``Y(n-2)`` and the rows of ``Y(n-3)`` use the taps
+``h_(k+7-j)`` and ``h_(k+11-j)`` masked in the same way, and the in-block
+offsets use ``h_0`` to ``h_2``. In cycle n - 4 the restart control masks these
+taps (eighteen per lane) from the segment registers, which hold every swap
+from the taps at D = 7 of blocks n - 1 and n, and adds the pair words
+``a_k0 +/- a_k1`` and ``a_k2 +/- a_k3``. In cycle n - 3 they travel to
+``hk_qz``, and in cycle n - 2 ``hk_qz`` forms the eight hypothesis words with
+``y_3 = -1`` (the other eight are their negations, with the +1 in a free carry
+bit), the eight words of ``Y(n-2)`` in the same way and the fifteen in-block
+offset words. The only restarts that are not known in cycle n - 4 are overload
+restarts at lane 0 of blocks n - 1 and n (flags of cycles n - 5 and n - 4) and
+sync loads (below). An overload restart at lane 0 of block n - 1 drops the
+``Y(n-2)`` and ``Y(n-3)`` terms of block n, one at lane 0 of block n also its
+hypothesis words, and each clears what it drops from a registered copy of its
+flag.
 
 Restart, rotation and overload
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1455,111 +1528,133 @@ restart control computes the masks and constant selects of each tree one cycle
 ahead from the segment registers, as today, with three rotation phases instead
 of two block parities.
 
-The rotation is a two-bit counter in ``hk_lf``, cleared at reset and by the
-early restart of every sync load, so that cycle ``n_R - 1`` runs stage A of
-the zero state ``W(n_R)``. Two instances that leave reset at different cycles
-run the same rotation from the same armed sync (review row LT3).
+Stage A is split per state entry and sits in the entry's state tree piece, so
+only the resolved word crosses a piece boundary (to the product copies) in the
+state recursion. Each entry registers its own flag in cycle M - 1, and
+``hk_stab`` ORs the flags in cycle M, where the restart control takes them for
+the masks of cycle M + 1. ``hk_stab`` compares ``B(n)`` with the base limit in
+cycle n - 1 inside the quantizer piece. So no flag waits for the select.
 
-``hk_stab`` compares ``W(M)`` with the threshold in stage A (cycle M - 1) and
-``B(n)`` with the base limit in the candidate stage (cycle n - 1), so no flag
-waits for the select. A flag raised in the cycle that decides block c
-restarts the loop at lane 0 of block c + 4. For a state flag this is block
-M + 3, the first block whose base or state is computed from ``W(M)``. Its
-first tree cycle (cycle M) has already put ``F W(M)`` and ``R W(M)`` into two
-mid-tree pairs when the registered restart arrives, and the second tree cycle
-clears them (review row LT2). The mid-tree registers are therefore sized for
-the products of any resolved state word, not of one below the threshold, so
-they cannot wrap. The no-wrap property covers the state pairs, the resolved
-state, the mid-tree pairs, the base pairs and the candidate sums. The loop is
-running again 16 samples after the start of the flagged block, inside the
+A flag raised in the cycle that decides block c restarts the loop at lane 0 of
+block c + 4. For a state flag this is block M + 3, the first block whose base
+or state is computed from ``W(M)``. Its first tree cycle (cycle M) has already
+put ``F W(M)`` and ``R W(M)`` into two mid-tree pairs when the restart arrives,
+and the second tree cycle clears them (review row LT2). The mid-tree registers
+are therefore sized for the products of any resolved state word, so they
+cannot wrap. The no-wrap property covers the state pairs, the resolved state,
+the mid-tree pairs, the base pairs and the candidate sums. The loop runs
+again 16 samples after the start of the block decided in the flag's cycle,
+which is 12 samples after the start of a flagged base word's block, inside the
 64-sample target.
 
 The threshold rule keeps its form with the step's sums. With
 ``SF = max_i sum_l |F[i][l]|``, ``SG = max_i sum_t |G_t[i]|``,
 ``SR = max_t sum_l |R_t[l]|`` and ``SH = sum_t |h_t|``, the exponent is the
 largest e for which ``SF 2^e + 3 SG + rounding`` fits the state bound and
-``SR 2^e + 3 SH + 2^20 + rounding`` fits the base bound, and a bank with
-``SG > THR`` is refused. The model finds the widths that keep every test point
-and band-edge bank of release 1.0 supported, or reports the ones that change.
+``SR 2^e + 3 SH + 2^20 + rounding`` fits the base bound. A bank with ``SG > THR`` is refused.
 
 Sync load and latency
 ~~~~~~~~~~~~~~~~~~~~~
 
-The load's restart stays at sample V + 12. Block V/4 + 3 is in its candidate
-stage in the load cycle, so the early restart clears its base pair, its
-``Y(n-2)`` taps and its hypothesis registers at the end of the cycle before,
-as well as the mid-tree pairs of the two blocks behind it. The own-block word
-is needed at D = 4 instead of D = 3. The x-term section forms it in three
-stages from ``nco_x`` (products, sums, rounding) without the staging register
-that the other partial sums keep, and every other partial sum is used at D = 3
-or later as today. So ``nco_x`` stays at D = 7, no front-end tap moves, and
-``L_TX`` stays 58 samples.
+The load's restart stays at sample V + 12, which is lane 0 of block
+``n_R = V/4 + 3``, decided in cycle L + 1 after the load cycle L. The taps,
+words and masks of blocks n_R to n_R + 3 are formed from cycle L - 3 on, so
+the restart control takes the load from the registered armed pulse, which
+``hk_time`` has from cycle L - 3, and not from the early restart of cycle
+L - 1. From then on it forms the masks of every block from n_R on as for a
+restart at V + 12 with the bank that is active at the lane port in the load
+cycle, and it drops every swap whose sample has not reached the lane port
+(review rows LT9 and LT10). The registers of a block that are already
+formed are formed again. A flag raised in one of the three cycles before a
+load cycle tests a block that the load drops, so it is dropped too: it is not
+counted, raises no interrupt and restarts nothing. The unit page of the
+new loop lists what the load keeps and what it zeros, register by register.
+
+The own-block word is needed at D = 4 instead of D = 3. The x-term section
+keeps its staging register at D = 6, where TX4D adds and clamps its two
+bands, and then reduces the own-block products to one carry-save pair in one
+stage and rounds them in the next, without the separate sum stage of the
+other partial sums. Every other partial sum is used at D = 3 or later as
+today. So ``nco_x`` stays at D = 7, no front-end tap moves, and ``L_TX``
+stays 58 samples in TX4 and TX4D.
 
 Layout pieces
 ~~~~~~~~~~~~~
 
 Every path that crosses a piece starts at a register of one piece and ends at
-a register of the other (review row LT4). The candidate stage and the select
-stay inside the quantizer pieces. Cell figures are estimates from the
-measured cells per tree row of the loop slice (*Synthesis and timing*,
-section "Loop slice"): about 54 cells per product row and 80 to 94 per
-compressor row, with tree 1 and the mid-tree pairs widened to hold any
-resolved state.
+a register of the other (review row LT4). The select, the candidate stage, the
+second base tree cycle and the base pair registers sit in the quantizer
+pieces. Cell figures are estimates from the measured cells per row of the
+loop slice (*Synthesis and timing*, section "Loop slice"): 54 cells per
+product row and 80 to 94 per compressor row, scaled by the wider words.
 
 .. list-table::
    :header-rows: 1
-   :widths: 32 14 54
+   :widths: 34 14 52
 
    * - piece
      - cells
      - crossings
-   * - quantizer, hypotheses 0 to 7 and the select
-     - 40,000
-     - in: ``B(n)``, masked taps, offsets, dither, from registers; out: ``Y``
-   * - quantizer, hypotheses 8 to 15
-     - 30,000
-     - in: as above; out: eight registered words into the select
-   * - hypothesis words
-     - 15,000
-     - in: masked taps; out: registered words
-   * - base tree of lane k (four pieces)
-     - 45,000 each
-     - in: product copies loaded by stage A, constant and mask registers,
-       ``qz_dec``, x words; out: the base pair
-   * - state trees, one piece per resonator pair of entries
-     - 25,000 to 55,000
-     - in and out as the base trees, out: the state pair
-   * - stage A, ``hk_stab`` and restart control
+   * - quantizer, hypotheses 0 to 7, second base tree cycle and the select
      - 45,000
-     - in: state and base pairs; out: product copy loads, masks, flag
-   * - x-term section (nine pieces)
-     - about 55,000 each
+     - in: mid-tree pairs, x words, masked taps; out: ``Y``, flag
+   * - quantizer, hypotheses 8 to 15
+     - 35,000
+     - in: base pairs, words; out: eight registered words
+   * - base tree of lane k, first cycle (four pieces)
+     - 40,000 each
+     - in: product copies, constant and mask registers, ``qz_dec``, x words;
+       out: the mid-tree pair
+   * - state trees with stage A, one piece per resonator pair of entries
+     - 20,000 to 55,000
+     - in: as the base trees; out: the resolved word to the copies, flags
+   * - restart control, ``hk_stab`` and the tap masks
+     - 40,000
+     - in: flags, segment registers; out: masks, taps
+   * - x-term section (ten pieces)
+     - about 50,000 each
      - registered partial sums only
    * - constant sets (one piece each) and expansion engine
-     - 50,000 each
+     - 55,000 each
      - registered words only
 
-The loop grows from 714,961 cells to about 1.1 million: the x-term section
-from 319,662 to about 490,000 (six target offsets per source block instead of
-four, wider taps), the trees and products from 224,226 to about 300,000 (wider
-first tree cycle, three phases, twelve decision rows per state), the
-quantizer to about 85,000 and the constant sets to about 100,000. TX4 then
-comes to about 1.4 million cells and TX4D to about 1.5 million.
+The loop grows from 714,961 cells to about 1.2 million: the x-term section
+from 319,662 to about 500,000 (six target offsets per source block instead of
+four, and wider taps), the trees, products and core logic from 302,725 to
+about 420,000 (wider first tree cycle, three phases, twelve decision rows per
+state entry), the quantizer to about 80,000 and the constant sets and engine
+to about 160,000. TX4 then comes to about 1.45 million cells and TX4D to
+about 1.6 million. The piece figures rise with the widths that the model
+finds, and a piece that passes 60,000 cells is split again.
 
 Preparation
 ~~~~~~~~~~~
 
 The engine's runs grow from 143 steps (8 state runs of 16 steps and 15 input
 steps) to 223 (8 state runs of 24 steps for F and R_12 to R_23, and 31 input
-steps for G and h). At 15 cycles per step that is 3,345 cycles plus the
-threshold search, inside the 4,096-cycle limit.
+steps for G and h). Today an order-8 bank prepares in 2,181 cycles
+(``eng_cset_seed3``), which is 15 cycles per step and 36 more, because the
+words are written and summed while the runs go on. The new runs take about
+3,381 cycles, inside the limit of 4,096. The range check of the wide word
+covers every recorded step (``A^t e_l`` to t = 23, ``A^t b`` to t = 30).
+
+OSC1
+~~~~
+
+This plan changes the four-lane loop only. OSC1 keeps the slot machine of
+release 1.0 until its own plan, because a step of three rounds makes the exact
+oscillator rows cubic in ``k1`` (84 fraction bits against the 56 of today), so
+its words and restart constants need their own design. The one-lane paths of
+``hk_qz`` and ``hk_stab``, the slot core and the slot engine are not changed
+here, and the engine pieces that both engines share keep the one-lane results
+bit for bit.
 
 Order of work
 ~~~~~~~~~~~~~
 
 The specification and both models change first, and the model runs all
 twelve SNR points, the three dual-band points and the band-edge banks at 0.02
-and 0.48 on the new machine before any RTL. Then every unit of the loop
-changes at once, with no switch back to the release 1.0 schedule. The tests
-of *Test plan* gain the swap and restart cases of rows LT1 to LT3, the
-two-instance reset offsets and the latency checks.
+and 0.48 on the new machine before any RTL. Then every unit of the four-lane
+loop changes at once, with no switch back to the release 1.0 schedule. The
+tests of *Test plan* gain the swap and restart cases of review rows LT1 to
+LT3, the two-instance reset offsets and the latency checks.
