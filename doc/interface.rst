@@ -153,15 +153,19 @@ its stage window ``[t_out + 4D, t_out + 4D + 3]`` contains T, at lane
    * - decision register
      - 1
      - quantizer decisions, mute is applied here
-   * - base register
+   * - quantizer select
      - 2
-     - base values and candidate offsets, the quantizer decides
-   * - loop tree
+     - the sixteen candidate words of this block, the quantizer decides
+   * - candidate stage
      - 3
-     - base values of this block are being summed, dither of this block
-   * - dither generator
+     - base words of this block, the candidate sums are compared with zero
+   * - second base tree cycle
      - 4
-     - dither of this block is generated, dither commands apply
+     - base words of this block are completed, dither of this block
+   * - first base tree cycle, dither generator
+     - 5
+     - base words of this block are being summed, dither of this block is
+       generated, dither commands apply
    * - x-term section input
      - 7
      - NCO output ``x`` of this block, bank swaps enter the loop
@@ -342,7 +346,7 @@ The load restarts the whole data path. At the start of the load cycle:
 * the dither generator is reseeded from ``DITHER_SEED``, with origin
   ``O = V + 16`` (see Dither),
 * the loop restarts at lane 0 of block ``V/4 + 3`` (sample V + 12) with the
-  active bank,
+  active bank, and that block is a state point (see Block machine),
 * samples V to V + 11 carry the mute pattern, whatever the mute setting,
 * the command queue and staging registers are emptied, commands in flight
   between the command stage and their stage are dropped, and a pending bank

@@ -2,6 +2,8 @@ The loop is designed as a single-path delta-sigma modulator at the output rate
 and realized four samples per cycle as a block machine. Every value is
 defined by integer arithmetic on whole words, so a model written from this
 section matches every decision bit without knowing how the adders are wired.
+This section describes the four-lane loop of TX4 and TX4D. The one-lane loop
+of OSC1 is described in its own section (OSC1 build, Slot loop arithmetic).
 
 Number formats
 ~~~~~~~~~~~~~~
@@ -11,20 +13,23 @@ Every loop word is two's complement with 18 fraction bits, so the integer
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 12 58
+   :widths: 34 12 54
 
    * - word
      - bits
      - range
-   * - state ``S``
-     - 26
-     - -128 to 128
-   * - base value, candidate offset
-     - 29
-     - -1024 to 1024
+   * - resolved state ``W``
+     - 28
+     - -512 to 512
+   * - base word ``B``, quantizer sum, hypothesis word, in-block offset
+     - 32
+     - -8192 to 8192
+   * - partial word of the first tree cycle (state and base)
+     - 38
+     - -2^19 to 2^19
    * - derived constant (F, G, R, h)
-     - 24
-     - -32 to 32
+     - 25
+     - -64 to 64
    * - dither value
      - 20
      - -2 to 2
@@ -111,12 +116,13 @@ input level from -40 to -6 dBFS:
 
 Others have a stable floating-point loop that the widths of this
 specification cannot hold without overload. These are the inverse Chebyshev
-80 dB banks at 0.02 and 0.48 with bandwidth 0.01, at orders 4 and 8. They
-prepare with ``THR`` = 4.0 and restart at every level from -40 dBFS up. Their F
-rows sum to SF = 17.8 to 20.5, so the state and the base inequalities of the
-threshold rule (below) both fail at e = 3, while their scaled states reach 7.7
-to 54 from -40 to -20 dBFS. The floating-point figures are those of
-``make loop-edges`` and ``make loop-snr``.
+80 dB banks at 0.02 and 0.48 with bandwidth 0.01, at orders 4 and 8. Their F
+rows sum to SF = 26.7 to 35.0, which caps the threshold exponent at 3
+(``THR`` = 8.0), while the inputs of one step can move a state entry by
+SG = 30.9 to 72.6, so the support rule (below) refuses them. Their scaled
+states reach 7.7 to 54 from -40 to -20 dBFS. The floating-point figures are
+those of ``make loop-edges`` and ``make loop-snr``, and the sums those of
+``make loop3-study``.
 
 Expansion engine
 ~~~~~~~~~~~~~~~~
@@ -139,19 +145,19 @@ the sum over every digit of every ``A_i`` and ``B_i`` of
 ``+/- rsh(p_i or q_i, p - 1)``. The runs are
 
 * for each state index l below 2M: start from ``e_l`` (the integer ``2^32`` in
-  position l), record ``A^t e_l`` and ``c' A^t e_l`` for t = 0 to 15,
+  position l), record ``A^t e_l`` and ``c' A^t e_l`` for t = 0 to 23,
 * for the input: start from ``b`` (``2^(32 - sigma_1)`` in position 0), record
-  ``A^t b`` and ``c' A^t b`` for t = 0 to 14.
+  ``A^t b`` and ``c' A^t b`` for t = 0 to 30.
 
 Preparation ends with ``STATUS.PREP_ERROR`` set and ``STATUS.READY`` clear
 when any of these holds:
 
-* a state word of a run leaves the 48-bit range (``A^t e_l`` for t = 0 to 15,
-  ``A^t b`` for t = 0 to 14),
+* a state word of a run leaves the 48-bit range (``A^t e_l`` for t = 0 to 23,
+  ``A^t b`` for t = 0 to 30),
 * a used word has a nonzero digit at a position from -32 to -9,
 * ``sigma_(i-1) - sigma_i > 15`` for a used resonator i from 2 to M, because
   the engine shifts ``p_(i-1)`` left by at most 15 places,
-* a rounded constant lies outside the 24-bit range (below),
+* a rounded constant lies outside the 25-bit range (below),
 * no threshold exponent qualifies (below),
 * the input sum ``SG`` of the threshold rule is larger than the threshold
   ``THR`` (below).
@@ -178,45 +184,42 @@ The derived constants, each rounded from 32 to 18 fraction bits with
      - definition
    * - ``F[i][l]``
      - 8 x 8
-     - entry i of ``A^8 e_l``
-   * - ``R_k[l]``, k = 0 to 7
-     - 8 x 8
-     - ``c' A^(k+8) e_l``
-   * - ``G_j[i]``, j = 0 to 7
-     - 8 x 8
-     - entry i of ``A^(7-j) b``
-   * - ``h_t``, t = 0 to 14
-     - 15
+     - entry i of ``A^12 e_l``
+   * - ``R_t[l]``, t = 12 to 23
+     - 12 x 8
+     - ``c' A^t e_l``
+   * - ``G_t[i]``, t = 0 to 19
+     - 20 x 8
+     - entry i of ``A^t b``
+   * - ``h_t``, t = 0 to 30
+     - 31
      - ``c' A^t b``
 
 Entries for state indices of 2M and above are zero.
 
 The engine also derives one overload threshold per bank. With
-``SF = max_i sum_l |F[i][l]|``, ``SG = max_i sum_j |G_j[i]|``,
-``SR = max_k sum_l |R_k[l]|`` and ``SH = sum_t |h_t|``, all in constant LSBs,
+``SF = max_i sum_l |F[i][l]|``, ``SG = max_i sum_t |G_t[i]|``,
+``SR = max_t sum_l |R_t[l]|`` and ``SH = sum_t |h_t|``, all in constant LSBs,
 the threshold exponent e is the largest integer from -8 to 5 for which
 
 ::
 
-    SF * 2^e + 3 * SG + 2^7 <= 2^25
-    SR * 2^e + 3 * SH + 2^20 + 2^7 <= 2^28
+    SF * 2^e + 3 * SG + 2^7 <= 2^27
+    SR * 2^e + 3 * SH + 2^20 + 2^7 <= 2^31
 
 and the threshold is ``THR = 2^(18+e)`` LSBs. If no e qualifies, preparation
 ends with ``PREP_ERROR``. It also ends with ``PREP_ERROR`` when ``SG > THR``,
 and then the constants and ``THR`` are written as computed.
 
 The second rule is the support rule at the band edges. ``SG`` is the largest
-change that inputs of magnitude 1 can make to a state entry in one two-block
-update, so with ``SG > THR`` a restarted loop can be driven past its own
-threshold by the decisions alone and overloads again. The inverse Chebyshev
-80 dB banks at centers 0.02 and 0.48 with bandwidth 0.01, orders 4 and 8,
-have ``SG`` = 7.8 to 16.9 against ``THR`` = 4.0 and overload at every input
-level, so they are refused at preparation and can never be swapped in. Every
-bank of the four test families at centers 0.02 and 0.48, with bandwidths 0.01
-and 0.02 and orders 2 to 8, whose floating-point loop is stable has ``SG`` at
-most 0.52 ``THR`` and is supported. Of the twelve test points only the
-inverse Chebyshev point at order 6, whose loop is unstable (above), is
-refused (``SG`` = 1.17 ``THR``).
+change that inputs of magnitude 1 can make to a state entry in one step of
+three blocks, so with ``SG > THR`` a restarted loop can be driven past its own
+threshold by the decisions alone and overloads again. Every bank of the four
+test families at centers 0.02 and 0.48, with bandwidths 0.01 and 0.02 and
+orders 2 to 8, whose floating-point loop is stable and which is not named
+above is supported. Of the twelve test points every one is supported,
+including the inverse Chebyshev point at order 6, whose loop is unstable
+(above) and which therefore restarts at every input level.
 
 The rule bounds every term of the block machine by its largest value. The
 terms of the two inequalities stand for:
@@ -231,51 +234,39 @@ terms of the two inequalities stand for:
      - state products. A state entry that passed the overload test is at most
        ``THR`` in magnitude.
    * - ``3 * SG``, ``3 * SH``
-     - input and decision terms. ``u = x - y`` is at most 3, because ``x``
-       reaches 2 in magnitude. The in-block x terms and the candidate offsets
-       of a base value use the remaining h taps with ``|x| <= 2`` and
-       ``|y| = 1``, which ``3 * SH`` also covers.
+     - input and decision terms. ``x`` reaches 2 and ``y`` 1 in magnitude, and
+       no tap is used for more than one x and one decision of one word, so the
+       x and decision terms of a state entry are at most ``3 SG``, and those of
+       a quantizer sum, with its hypothesis and in-block terms, at most
+       ``3 SH``.
    * - ``2^20``
      - ``x_k`` plus ``d_k``, each at most 2 in magnitude.
    * - ``2^7``
-     - rounding of the products and x partial sums, at most 73 LSBs for a
-       state entry and 74 for a base value.
-   * - ``2^25``
+     - rounding of the products and x partial sums, at most 74 LSBs for a
+       state entry and 75 for a quantizer sum.
+   * - ``2^27``
      - state bound, half the state range.
-   * - ``2^28``
+   * - ``2^31``
      - base bound, half the base range.
 
-So for every legal input, every chain state stays within ``2^25 - 55`` LSBs
-and fits the 26-bit state word, and every base value and every quantizer sum
-``v_k`` stays within ``2^28 - 54`` LSBs and fits the 29-bit base word. The
-base overload limit of ``2^27`` (below) lies under the base bound, so a base
-value beyond the limit is flagged and never wraps.
+So for every legal input, every resolved state stays within ``2^27 - 54``
+LSBs and fits the 28-bit state word, and every base word and every quantizer
+sum stays within ``2^31 - 53`` LSBs and fits the 32-bit base word. The base
+overload limit of ``2^30`` (below) lies under the base bound, so a base word
+beyond the limit is flagged and never wraps. A partial word of the first tree
+cycle holds at most eight products of a 25-bit constant with any 28-bit state
+word, plus x and decision terms, which is below ``2^37`` in magnitude, so it
+fits its 38-bit word whatever state it was computed from.
 
 As an example, take the inverse Chebyshev 80 dB test point at 0.4 with
 bandwidth 0.01 and order 4, with ``sigma = (0, 3)`` (``CFG = 0x00003001``).
-Its sums are ``SF = 1355476``, ``SG = 2459427``, ``SR = 10444740`` and
-``SH = 24382725`` LSBs (5.17, 9.38, 39.84 and 93.01). In loop units the two
-left-hand sides are
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 22 22 44
-
-   * - e
-     - state side
-     - base side
-     - result
-   * - 5
-     - 193.6
-     - 1558.0
-     - fails both (bounds 128 and 1024)
-   * - 4
-     - 110.9
-     - 920.5
-     - qualifies, ``THR = 2^22`` LSBs (16.0)
-
-The scaled state maxima of its floating-point loop for a tone of 0.5 are 9.2
-and 7.9, below that threshold.
+Its sums are ``SF = 1205522``, ``SG = 6569192``, ``SR = 13236544`` and
+``SH = 93768741`` LSBs (4.60, 25.06, 50.49 and 357.70). In loop units the two
+left-hand sides at e = 5, the largest exponent, are 222.3 for the state
+(bound 512) and 2,692.9 for the base (bound 8192), so e = 5 qualifies and
+``THR = 2^23`` LSBs (32.0). ``SG`` is 0.78 ``THR``. The scaled state maxima
+of its floating-point loop for a tone of 0.5 are 9.2 and 7.9, below that
+threshold.
 
 Preparation of any bank takes at most 4096 cycles from the request to
 ``STATUS.PREP_BUSY`` falling, and raises ``IRQ.PREP_DONE``. The all-zero
@@ -285,14 +276,22 @@ constant zero.
 Block machine
 ~~~~~~~~~~~~~
 
-The state is kept only at even blocks (chain points). ``S(m)`` is the state
-at sample 4m for even m, a resolved 26-bit vector. The quantities below are
-sums of exactly defined terms. The tree may add them in any order, and every
-sum fits its word, so no wrapping is visible.
+The state is kept at one block in three, the *state points*. Let n_R be the
+block of the latest restart of a reset or sync load: block 3 after reset and
+block ``V/4 + 3`` after a load at V. The *phase* of block n is the number of
+blocks from n_R to n, taken modulo 3, where the number of blocks is the time
+difference ``4n - 4n_R`` modulo 2^64 divided by 4. It therefore runs on
+across the wrap of the timebase. The state points are the blocks of phase 0,
+and ``W(M)`` is the resolved state word of state point M, a 28-bit vector.
+For every block n, ``m(n)`` is the latest state point at or below n - 3, and
+``d(n) = n - m(n)`` is 3, 4 or 5 (3 plus the phase of n).
 
-A *product* of a constant c (24 bits) and a state word s is defined by the
+The quantities below are sums of exactly defined terms. The trees may add
+them in any order, and every sum fits its word, so no wrapping is visible.
+
+A *product* of a constant c (25 bits) and a state word s is defined by the
 radix-4 signed digits of c, ``c_d = -2 c[2d+1] + c[2d] + c[2d-1]`` for d = 0
-to 11 with ``c[-1] = 0``:
+to 12 with ``c[-1] = 0`` and ``c[25] = c[24]`` (the sign extended):
 
 ::
 
@@ -306,60 +305,75 @@ once:
 
     xsum = rsh(sum of c * x_i, 18)       (c a constant, x_i with 18 fraction bits)
 
-For even m the machine computes, with all constants from the target's bank:
+The resolved word holds every x term up to its state point and every decision
+term up to two blocks before it. The decisions of the last two blocks of a
+step are added in the next step, with the constants of their distance. For a
+state point M, with all constants from the target's bank:
 
 ::
 
-    S(m+2)    = sum_l prod(F[.][l], S_l(m))
-              + one xsum for each of blocks m, m+1 of G_j x(4m+j)
-              - sum_(j=0..7) G_j y(4m+j)
+    W(M+3) = sum_l prod(F[.][l], W_l(M))
+           + one xsum for each of blocks M, M+1, M+2 of G_(4M+11-s) x(s)
+           - sum over samples s of blocks M-2, M-1, M of G_(4M+11-s) y(s)
 
-    base_k(m+2) = sum_l prod(R_k[l], S_l(m))
-              + one xsum for each of blocks m, m+1 of h_(k+7-j) x(4m+j)
-              - sum_(j=0..7) h_(k+7-j) y(4m+j)
-              + x_k + xsum over block m+2 of h_(k-1-i) x(4m+8+i), i < k
-              + d_k
-
-    base_k(m+3) = sum_l prod(R_(k+4)[l], S_l(m))
-              + one xsum for each of blocks m, m+1, m+2 of h_(k+11-j) x(4m+j)
-              - sum_(j=0..11) h_(k+11-j) y(4m+j)
-              + x_k + xsum over block m+3 of h_(k-1-i) x(4m+12+i), i < k
-              + d_k
-
-Here j counts samples from sample 4m, and ``G_j x`` means the vector constant
-``G_j`` times ``x(4m+j)``, each state entry with its own xsum. The quantizer of
-block n (any parity) takes
+Here ``G_t x`` means the vector constant ``G_t`` times ``x(s)``, each state
+entry with its own xsum. The base word of lane k of block n, with
+``m = m(n)`` and ``d = d(n)``, is
 
 ::
 
-    v_k(n) = base_k(n) - sum_(i<k) h_(k-1-i) y(4n+i)
+    B_k(n) = sum_l prod(R_(4d+k)[l], W_l(m))
+           + one xsum for each of blocks m to n-1 of h_(4n+k-1-s) x(s)
+           + x_k + xsum over block n of h_(k-1-i) x(4n+i), i < k
+           + d_k
+           - sum over samples s of blocks m-2 to n-2 of h_(4n+k-1-s) y(s)
+
+where s runs over the samples of the named blocks and ``x_k``, ``d_k`` belong
+to sample 4n + k. The quantizer of block n takes
+
+::
+
+    v_k(n) = B_k(n) - sum_(j=0..3) h_(k+3-j) y(4n-4+j) - sum_(i<k) h_(k-1-i) y(4n+i)
     y(4n+k) = +1 if v_k(n) >= 0, else -1
 
-Decisions within a block are resolved by the look-ahead quantizer from 15
-candidate sums. For lane k the candidate offsets are the values of
-``- sum_(i<k) h_(k-1-i) y_i`` for every combination of the earlier decisions,
-so the quantizer compares ``base_k`` plus one offset with zero. A decision of 1
-on ``out_lane`` means +1.
+The decisions within a block and those of the block before are resolved by
+the speculative quantizer from 240 candidate sums. For each of the sixteen
+values of the previous block's decisions and each lane k it forms ``B_k(n)``
+plus the *hypothesis word* ``- sum_j h_(k+3-j) y(4n-4+j)`` plus each
+*in-block offset* ``- sum_(i<k) h_(k-1-i) y(4n+i)``, and compares the sum with
+zero. A decision of 1 on ``out_lane`` means +1.
+
+The *partial words* of the first tree cycle hold a part of a target word that
+the no-wrap property also covers. For ``W(M+3)`` it is the state products,
+the xsums of blocks M and M+1 and the decision terms of blocks M - 2 and
+M - 1, and for ``B_k(n)`` the state products, the xsums of blocks m to
+n - 2 and the decision terms of blocks m - 2 to n - 4. The restart rule
+applies to them as to their target, except that an overload restart at lane 0
+of block n is not yet applied to the partial word of ``B_k(n)``, nor one at
+lane 0 of block M + 3 to that of ``W(M+3)``. Such a partial word is computed
+as if that restart were not there and is then dropped from its target.
 
 Restart
 ~~~~~~~
 
 A restart at sample ρ with bank B makes the loop behave from ρ on as if the
 state had been zero at ρ, using bank B. Samples below ρ finish with the older
-state and bank. For a target word (a base value of sample t, or the chain
-state at sample 4m) let ρ(t) be the latest restart at or below t. For a chain
-state at 4m we use the latest restart at or below 4m - 1, and if a restart lies
-exactly at 4m the state is zero. Then:
+state and bank. For a target word (a base word or quantizer sum of sample t,
+or the resolved state of state point M) let ρ(t) be the latest restart at or
+below t. For ``W(M)`` we use the latest restart at or below 4M - 1, and if a
+restart lies exactly at 4M the state is zero. Then:
 
 * every term whose source sample lies below ρ(t) is left out: the whole state
-  product if ``4m < ρ(t)`` for the S used, x terms of samples below ρ(t), and
-  decision terms of samples below ρ(t), including the within-block candidate
-  offsets,
+  product if ``4m < ρ(t)`` for the W used, x terms of samples below ρ(t), and
+  decision terms of samples below ρ(t), including those of the hypothesis
+  words and the in-block offsets,
 * every constant is taken from the bank of ρ(t),
 * ``x_k`` and ``d_k`` are always included.
 
 An x partial sum therefore includes only the source samples at or above ρ(t)
-before it is rounded. Four events restart the loop:
+before it is rounded. For ``W(M+3)`` the rule covers the three blocks of the
+step and the two blocks before it whose decisions it adds. Four events
+restart the loop:
 
 .. list-table::
    :header-rows: 1
@@ -369,35 +383,43 @@ before it is rounded. Four events restart the loop:
      - restart
    * - bank swap at T
      - at T with the prepared bank, which becomes the active bank
-   * - overload flagged in the cycle that decides block n
-     - at lane 0 of block n + 2 (sample 4n + 8) with the bank in effect there
+   * - overload flagged in the cycle that decides block c
+     - at lane 0 of block c + 4 (sample 4c + 16) with the bank in effect there
    * - sync load at V
-     - at sample V + 12 with the active bank
+     - at sample V + 12 with the active bank, which is the bank in effect at
+       the lane port in the last cycle before the load. A swap whose sample
+       had not reached the lane port has no effect on any word
    * - reset
      - at sample 12 with the all-zero set
 
 Two restarts can fall in one block. Each makes its own segment, so the one at
 the higher lane decides the later state. At the same sample a bank swap wins
-over an overload: one restart with the new bank.
+over an overload: one restart with the new bank. The decisions of the
+samples before the restart of a reset or load (samples 0 to 11, or V to
+V + 11) are not specified. They are muted on the lane port, and no later word
+depends on them.
 
 Overload
 ~~~~~~~~
 
-The state ``S(m)`` is resolved in the cycle that decides block m. A state
-entry below 2M with ``S_l > THR`` or ``S_l < -THR`` (THR of the bank that
-computed ``S(m)``) flags an overload in that cycle. A base value is tested in
-the cycle that decides its block: ``base_k >= 2^27`` or ``base_k < -2^27``
-flags an overload. The carry-save halves of a base value are added in full
-before the compare, so the flag depends on the value alone. A flag in the
-cycle that decides block n restarts the loop at lane 0 of block n + 2, counts
-once in ``CNT_OVERLOAD`` and raises ``IRQ.OVERLOAD``. Flags of one cycle make
-one restart and one count. A flag in one of the two cycles before a load cycle
-(see Sync in the interface specification) is not counted and raises no
-interrupt, because the blocks it tests are dropped by the load before they
-reach the lane port. The thresholds guarantee that no state or base
-register wraps. The restarted loop runs from sample 4n + 8, eight samples
-after the start of the flagged block, well inside the 64-sample recovery
-target.
+``W(M)`` is resolved in the cycle that decides block M - 1. A state entry
+below 2M with ``W_l > THR`` or ``W_l < -THR`` (THR of the bank that computed
+``W(M)``) flags an overload in that cycle. The base word ``B_k(n)`` is tested
+in the cycle that decides block n - 1: ``B_k >= 2^30`` or ``B_k < -2^30``
+flags an overload. The carry-save halves of a base word are added in full
+before the compare, so the flag depends on the value alone.
+
+A flag in the cycle that decides block c restarts the loop at lane 0 of block
+c + 4, counts once in ``CNT_OVERLOAD`` and raises ``IRQ.OVERLOAD``. Flags of
+one cycle make one restart and one count. For a state flag, block M + 3 is the
+first block whose base word or state is computed from ``W(M)``. A flag in one
+of the three cycles before a load cycle (see Sync in the interface
+specification) is dropped: it is not counted, raises no interrupt and
+restarts nothing, because the blocks it tests are dropped by the load before
+they reach the lane port. The thresholds guarantee that no resolved state,
+base word, quantizer sum or partial word wraps. The restarted loop runs from
+sample 4c + 16, sixteen samples after the start of the block decided in the
+flag's cycle, well inside the 64-sample recovery target.
 
 Dither
 ~~~~~~

@@ -203,8 +203,7 @@ N = 3, sample ``2^64 - 1`` is slot 0 and sample 0, which follows it, is slot 1.
 
 A slot's tone at W radians per slot sample appears in the bitstream at
 ``(W + 2 pi j) / N`` radians per output sample for j = 0 to N-1, each image
-with amplitude ``A / N``. With N = 1 the loop closes every cycle exactly as the
-TX4 loop closes every block.
+with amplitude ``A / N``. With N = 1 the loop closes every cycle.
 
 These are the amplitude and phase at the modulator input. In the bitstream a
 tone that is not on an NTF zero comes out a little lower and later, because
@@ -327,8 +326,11 @@ and counted in ``CNT_CMD_FLUSH`` like every other command.
 Slot loop arithmetic
 ~~~~~~~~~~~~~~~~~~~~
 
-Within one slot the loop is the block machine of the TX4 loop (Block machine,
-Restart, Overload) with one sample per block, run on the slot's rounds r. The
+Within one slot the loop is a block machine with one sample per block that
+keeps its state at every second round, run on the slot's rounds r. It takes
+its rounding, x partial sums and restart rule from the four-lane loop
+(Number formats, Block machine, Restart), with the words and rules below,
+and it keeps the two-round steps that release 1.0 of the four-lane loop had. The
 state vector has ten entries: the eight loop-filter states at indices 0 to 7 as
 in TX4, then ``o1`` at index 8 and ``o2`` at index 9. With the state scales of
 the bank the single-path step is
@@ -367,10 +369,18 @@ oscillator entries wide enough to take them:
      - 62
      - 56
      - -32 to 32
-   * - every other state, base value and constant
-     - as TX4
+   * - every other state
+     - 26
      - 18
-     - as TX4
+     - -128 to 128
+   * - base value
+     - 29
+     - 18
+     - -1024 to 1024
+   * - every other constant
+     - 24
+     - 18
+     - -32 to 32
 
 A product of a constant c with ``f_c`` fraction bits and a state entry s with
 ``f_s`` fraction bits, for a target word with ``f_t`` fraction bits, is
@@ -379,9 +389,9 @@ A product of a constant c with ``f_c`` fraction bits and a state entry s with
 
     prod(c, s) = sum over d of c_d * rsh(s, f_c + f_s - f_t - 2d)
 
-with the radix-4 digits ``c_d`` of the TX4 loop, 12 of them for a 24-bit
-constant and 31 for a 62-bit one. With all three at 18 this is the TX4
-product. An oscillator entry only takes products of oscillator entries.
+with the radix-4 digits ``c_d`` of the four-lane loop, 12 of them for a 24-bit
+constant and 31 for a 62-bit one. With all three at 18 this is the product of
+the four-lane loop for a 24-bit constant. An oscillator entry only takes products of oscillator entries.
 
 The chain states ``S(r)`` are kept at even rounds. For even r
 
@@ -422,7 +432,8 @@ Later words follow the normal formulas from the first chain state at or after
 
 Overload is tested per slot on every chain state and base value. The
 loop-filter entries below 2M are compared with the ``THR`` of the set that
-computed the state, as in TX4. The oscillator entries are compared with 2.0
+computed the state (``S_l > THR`` or ``S_l < -THR`` flags), and a base value
+at or above ``2^27`` or below ``-2^27`` flags. The oscillator entries are compared with 2.0
 (``S_8`` or ``S_9`` above ``2^57`` or below ``-2^57`` flags). A flag in the
 cycle that decides sample n restarts every slot at ``n + 2``.
 
@@ -511,8 +522,16 @@ per digit. The loop filter sees ``k0`` and the tone through 24-bit constants as
 in TX4.
 
 The set also keeps ``IC1`` and ``IC2`` as written. The threshold of each set
-follows the TX4 rule, with the sums taken over the loop-filter rows i below 8
-and with the oscillator columns counted as inputs, in LSBs of 18 fraction bits:
+follows the rule of the four-lane loop (Expansion engine) with the widths of
+this loop, so its exponent e is the largest integer from -8 to 5 for which
+
+::
+
+    SF * 2^e + 3 * SG + 2^7 <= 2^25
+    SR * 2^e + 3 * SH + 2^20 + 2^7 <= 2^28
+
+and ``THR = 2^(18+e)``. The sums are taken over the loop-filter rows i below 8
+with the oscillator columns counted as inputs, in LSBs of 18 fraction bits:
 
 ::
 
