@@ -1641,13 +1641,129 @@ covers every recorded step (``A^t e_l`` to t = 23, ``A^t b`` to t = 30).
 OSC1
 ~~~~
 
-This plan changes the four-lane loop only. OSC1 keeps the slot machine of
-release 1.0 until its own plan, because a step of three rounds makes the exact
-oscillator rows cubic in ``k1`` (84 fraction bits against the 56 of today), so
-its words and restart constants need their own design. The one-lane paths of
-``hk_qz`` and ``hk_stab``, the slot core and the slot engine are not changed
-here, and the engine pieces that both engines share keep the one-lane results
-bit for bit.
+The parts above change the four-lane loop only. OSC1 gets the same machine
+in a part of its own (One-lane machine of OSC1, below), because a step of three
+rounds makes the exact oscillator rows cubic in ``k1`` (84 fraction bits
+against the 56 of today), so its words and restart constants need their own
+design and review. Until that part is built, the one-lane paths of ``hk_qz``
+and ``hk_stab``, the slot core and the slot engine stay as they are, and the
+engine pieces that both engines share keep the one-lane results bit for bit.
+
+One-lane machine of OSC1
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slot core of OSC1 misses 600 MHz with wires by more than the four-lane
+loop: in the placed one-lane closure its tree cycle keeps -269.3 ps after the
+clock tree (*Synthesis and timing*, section "One-lane loop closure of OSC1,
+placed"). Its tree cycle computes the next state, the base and the partial
+base from the state resolved in the cycle before, and at N = 1 the decision of
+the previous round enters the last tree level in the same cycle. So the slot
+core gets the machine above at one lane, run per slot on the slot's rounds.
+This part of the plan follows the four-lane plan and its review, and it keeps
+every oscillator port, the slot rotation and the timed starts as they are.
+
+**Rounds and state points.** Sample t belongs to slot ``u mod N`` and round
+``floor(u / N)``, with u counted from the last load or reset, as today. The
+state points of a slot are its rounds r with ``r mod 3 = 0``. Rounds are
+counted from the load, so every slot's rotation is anchored at the load with
+no counter of its own, and two chips agree after the same armed sync (review
+row LT3). A slot-count change renumbers the rounds at its sample, where every
+slot restarts anyway.
+
+**Words of a step.** ``W_s(R)`` is the resolved state of slot s at state point
+R, with the ten entries of today (eight loop-filter states, ``o1`` at index 8
+and ``o2`` at index 9). With one sample per block, the four-lane formulas
+become
+
+::
+
+    W(R+3) = F W(R) - G_4 y(R-2) - G_3 y(R-1) - G_2 y(R)
+    B(r)   = R_d W(m) - sum over rounds r' from m-2 to r-2 of h_(r-1-r') y(r') + d(r)
+    v(r)   = B(r) - h_0 y(r-1)
+
+    F = A^3,  G_t = A^t b (t = 2 to 4),  R_d = c' A^d (d = 3 to 5),  h_t (t = 0 to 6)
+
+with m the latest state point at or below r - 3 and ``d = r - m``, where y,
+d and the constants are the slot's own, in the running or stopped variant, as
+today. There is no x term, because the oscillator is part of the state.
+
+**Quantizer.** ``hk_qz`` registers the two candidates ``sign(B(r) - h_0)`` and
+``sign(B(r) + h_0)`` in cycle t - 1, and in cycle t the slot's previous
+decision ``y(r-1)`` picks one. At N = 1 that decision is the select register
+itself, so the select is the only one-cycle recursion. At N = 2 and 3 it comes
+from the slot's decision register.
+
+**Pipeline and slots.** Every stage works on the sample of its cycle, as the
+four-lane stages work on blocks: the first base tree cycle at t - 3, the
+second at t - 2, the candidates at t - 1 and the select at t. For a state
+point the first and second state tree cycles run at ``t_R - 3`` and
+``t_R - 2`` and stage A at ``t_R - 1``, where ``t_R`` is the sample of round
+R. Each cycle therefore serves exactly one slot, and two slots never meet in
+a stage. Stage A writes the slot's state register. The product copies are
+loaded at the end of cycle t - 4 with ``W_s(m)`` of the slot of sample t:
+straight from stage A when that word is resolved in that cycle (N = 1 with
+d = 3, the recursion of three cycles), and from the slot register otherwise.
+A slot keeps its state register, its last seven decisions and its pending
+restart bit. At N = 1 the decisions of rounds r - 4 and r - 3 come from
+``qz_dec`` and that of round r - 2 from the select output into the last 3:2
+level of the second base tree cycle, inside the quantizer piece. At N = 2 and
+3 every decision comes from the slot's registers. So no decision enters a
+state tree other than from a register.
+
+**Oscillator.** ``o1`` and ``o2`` stay states of the machine, ``k1`` is a
+state coefficient and ``+/- k0`` a decision-selected constant, as today. A
+step of three rounds makes the oscillator block of F the cube of
+``[[1, -k], [1, 1 - k]]`` in ``k1``, with entries such as
+``1 - 6 k1 + 5 k1^2 - k1^3``. With ``k1`` on 28 fraction bits these need 84
+fraction bits, so the four entries are kept exact in words of 90 bits, and
+preparation writes them from ``k1``, ``k1^2`` and ``k1^3`` as it writes today's
+squares. The determinant of the block stays exactly 1, so the tone neither
+gains nor loses amplitude. The ``k0`` terms of G (up to ``k0 k1^4``) and the
+initial-condition terms are rounded to the 56 fraction bits of the oscillator
+entries. They act as inputs, so their rounding adds a noise of about 2^-57
+per round and no drift. The oscillator entries keep 62 bits with 56 fraction
+bits, and their products take 45 radix-4 digits of the 90-bit constants
+instead of 31.
+
+**Restarts and initial conditions.** A restart of a slot at round rho drops
+the terms of rounds below rho and adds the initial conditions ``g I``, as
+today, but at any of the three phases. ``W`` at the slot's first state point
+at or after rho gets ``g A^j I`` for its distance j of 0 to 2 (written
+``L_j``, with ``L_0 = I``), and a base word whose ``W(m)`` lies before rho gets
+``g c' A^j I`` for ``j = r - rho`` of 0 to 4 (``Z_j``, with ``Z_0 = IC2``).
+Timed starts and stops, swaps and slot-count changes are known at the loop
+input (D = 7), five cycles before their sample is selected, so the masks are
+formed in time as in the four-lane machine. An overload flag in the cycle that
+selects sample c restarts every slot at its first sample at or after c + 4
+with its initial conditions. The sync load restarts every slot at V + 3 and
+reaches the restart control from the registered armed pulse, and flags in the
+three cycles before a load cycle are dropped, as in the four-lane machine.
+
+**Constant sets and preparation.** A slot set holds F (10 x 10, the
+oscillator block exact), G_2 to G_4, R_3 to R_5 and h_0 to h_6 in both
+variants, L_1, L_2 and Z_1 to Z_4. The runs of the eight loop-filter states do
+not depend on the slot words, because no loop-filter state feeds the
+oscillator, so they are run once per bank and shared by the three slots.
+A slot step takes 19 cycles. Today's runs are 36 steps per slot, and the
+longest preparation of ``eng1_slot_sets`` takes 2,969 cycles, so the exact
+oscillator rows, conversions and threshold searches take about 920. The new
+runs are 8 state runs of 5 steps, and per slot 2 oscillator state runs of 5
+steps, two input runs of 6 steps and one initial-condition run of 4, which is
+118 steps or about 2,250 cycles. With the cube of the oscillator block the
+total comes to about 3,300 cycles, inside the 4,096-cycle limit. The threshold
+rule and the support rule take the step's sums, and the one-lane model finds
+the widths, which we expect to stay at 26, 29 and 24 bits because the longest
+tap is ``h_6``.
+
+**Cells and pieces.** The slot core has 322,476 cells today in the one-lane
+closure. The new core has the same products (F of ten entries with its
+lower-triangular loop-filter block, R of three phases instead of two), two
+candidates, decision rows of up to six rounds, the wider oscillator products
+and a second tree cycle, which we estimate at about 380,000 cells. Its pieces
+are the base tree with the quantizer, the state trees with stage A in four
+pieces by resonator, the oscillator entries, the slot registers with the
+restart control, and the six slot sets, each under 60,000 cells, with the
+slot registers and copies at every crossing.
 
 Order of work
 ~~~~~~~~~~~~~
