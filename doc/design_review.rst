@@ -36,6 +36,11 @@ stopped at five serious faults. The plan in that section contains the fixes.
 The machine is not built yet, so the last column of these rows names the test
 or run that will cover each row and says where it has not been run.
 
+Rows OS1 to OS7 come from the review of the one-lane part of that plan (*Loop
+coefficient design*, section "Three-block machine", part "One-lane machine of
+OSC1"), worked in the same way from the requirements, the specification and
+the plan. It found four serious faults.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 34 12 27 22
@@ -346,6 +351,42 @@ or run that will cover each row and says where it has not been run.
      - minor
      - The plan gives the measured 2,181 cycles of an order-8 preparation today and about 3,381 for the new runs, the rotation as a counter, the offset words in cycle n - 2, both recovery figures and the longer range check.
      - ``eng_*`` tests at the RTL change; model: ``test_loop3.py``
+
+   * - OS1
+     - With one state register per slot, stage A at N = 2 and 3 overwrites a slot's state before a round with d = 5 has read it. At N = 3, slot 0 writes ``W(18)`` in cycle 53, and round 20 (sample 60), whose copies are loaded at the end of cycle 56, needs ``W(15)``.
+     - breaks bit-exactness at N = 2 and 3
+     - Each slot keeps its last two resolved states, and the copies take the one the round's phase names.
+     - OSC1 bit-exact runs at N = 2 and 3 against the one-lane model, not built yet
+   * - OS2
+     - An ``OSC_SLOTS`` write in one of the cycles before a load takes effect at the load, but the masks of samples V + 4 and V + 5 are formed from cycle L - 2 on with the old N. With N = 1 written to 3 in cycle L - 1, ``y(V+4)`` comes out -1 where the specification gives +1.
+     - breaks bit-exactness
+     - A write of ``OSC_SLOTS`` whose access phase begins between an armed pulse and its load cycle is refused with PSLVERR.
+     - writes of ``OSC_SLOTS`` in each cycle from four before a pulse to the load, not built yet
+   * - OS3
+     - Stage A of a 62-bit oscillator entry (a 62-bit add, the copy mux and the register) keeps about 215 ps before placement, under the 350 ps guide, and crosses pieces.
+     - misses the clock after placement
+     - The oscillator entries resolve their low half in the second tree cycle, and stage A adds the high half with the registered carry.
+     - a synthesis of the slot core, then ``make pnr-hk_slot_closure``, not run yet
+   * - OS4
+     - With a step of three rounds the largest row sum of the oscillator block is 17, so an entry can pass 32 before its compare with 2.0 acts. With ``K1`` = 3.99 and initial conditions near 2, ``o1`` reaches 33.5 three rounds after a start.
+     - breaks the no-wrap invariant
+     - The oscillator entries get 64 bits with 56 fraction bits, and their partial words 70 bits.
+     - a start at the largest legal ``K1`` and initial conditions with the range assertions, not built yet
+   * - OS5
+     - The ``k0`` terms of G_2 to G_4 reach 40, 56 and 72 for a legal ``K0``, past the 32 of the oscillator words, and preparation needs ``k1^4`` and the ``k0`` products, which the cycle count left out.
+     - medium: wrap of a constant
+     - The G and L words of the oscillator entries get 64 bits, and the plan counts the multiplying passes.
+     - ``eng1_*`` tests with the slot words at the ends of their fields, not built yet
+   * - OS6
+     - An overload restart of sample c + 4 reaches its base word only in the second tree cycle. Clearing the partial word, as in the four-lane machine, leaves out the slot's initial conditions, so ``y`` becomes ``sign(d)`` instead of ``sign(IC2 + d)``.
+     - medium: breaks bit-exactness after overloads
+     - The second tree cycle puts the restart term (``g Z_0 + d``, or ``g I`` at a state point) in place of the partial word, and a timed restart of a later sample wins for its slot.
+     - overload restarts of a running slot at each phase, with a start on the next samples, not built yet
+   * - OS7
+     - "Rounds counted from the load" and "renumbered at a slot-count change" disagreed. After reset, N changed from 1 to 2 at sample 1000 gives phase 2 under one reading and 0 under the other.
+     - medium: ambiguous
+     - The round is ``floor(u / N)`` with the N in effect at the sample, so a slot-count change renumbers. A counter of u modulo 18 gives the slot and phase for every N. Smaller points (the dither stage, the restart move to c + 4, the changed bitstreams, the restart record, the shared stopped run) are in the plan.
+     - the one-lane model, then slot-count changes at each phase, not built yet
 
 Smaller points were folded into the plan without a row of their own. Each is
 covered as follows.

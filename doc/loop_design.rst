@@ -1663,12 +1663,14 @@ This part of the plan follows the four-lane plan and its review, and it keeps
 every oscillator port, the slot rotation and the timed starts as they are.
 
 **Rounds and state points.** Sample t belongs to slot ``u mod N`` and round
-``floor(u / N)``, with u counted from the last load or reset, as today. The
-state points of a slot are its rounds r with ``r mod 3 = 0``. Rounds are
-counted from the load, so every slot's rotation is anchored at the load with
-no counter of its own, and two chips agree after the same armed sync (review
-row LT3). A slot-count change renumbers the rounds at its sample, where every
-slot restarts anyway.
+``floor(u / N)``, with u counted from the last load or reset and N the slot
+count in effect at t, as today. The state points of a slot are its rounds r
+with ``r mod 3 = 0``. So after a slot-count change the rounds are numbered
+from the same u with the new N, and every slot restarts there anyway. A
+counter of u modulo 18, cleared at reset and at every load, gives the slot
+and the phase of every sample for N = 1, 2 and 3, so every slot's rotation is
+anchored at the load and two chips agree after the same armed sync (review
+row LT3).
 
 **Words of a step.** ``W_s(R)`` is the resolved state of slot s at state point
 R, with the ten entries of today (eight loop-filter states, ``o1`` at index 8
@@ -1699,12 +1701,15 @@ second at t - 2, the candidates at t - 1 and the select at t. For a state
 point the first and second state tree cycles run at ``t_R - 3`` and
 ``t_R - 2`` and stage A at ``t_R - 1``, where ``t_R`` is the sample of round
 R. Each cycle therefore serves exactly one slot, and two slots never meet in
-a stage. Stage A writes the slot's state register. The product copies are
-loaded at the end of cycle t - 4 with ``W_s(m)`` of the slot of sample t:
-straight from stage A when that word is resolved in that cycle (N = 1 with
-d = 3, the recursion of three cycles), and from the slot register otherwise.
-A slot keeps its state register, its last seven decisions and its pending
-restart bit. At N = 1 the decisions of rounds r - 4 and r - 3 come from
+a stage. The product copies are loaded at the end of cycle t - 4 with
+``W_s(m)`` of the slot of sample t: straight from stage A when that word is
+resolved in that cycle (N = 1 with d = 3, the recursion of three cycles), and
+from the slot's registers otherwise. At N = 2 and 3 stage A resolves the next
+state point of a slot before a round with d = 5 has read the one before, so
+each slot keeps its last two resolved states and the copies take the one
+that the round's phase names (review row OS1). A slot also keeps its last
+seven decisions and a restart record (pending, phase, running bit and bank of
+its latest restart). At N = 1 the decisions of rounds r - 4 and r - 3 come from
 ``qz_dec`` and that of round r - 2 from the select output into the last 3:2
 level of the second base tree cycle, inside the quantizer piece. At N = 2 and
 3 every decision comes from the slot's registers. So no decision enters a
@@ -1723,7 +1728,18 @@ initial-condition terms are rounded to the 56 fraction bits of the oscillator
 entries. They act as inputs, so their rounding adds a noise of about 2^-57
 per round and no drift. The oscillator entries keep 62 bits with 56 fraction
 bits, and their products take 45 radix-4 digits of the 90-bit constants
-instead of 31.
+instead of 31, of which the 12 lowest never reach the result and are left
+out.
+
+The three-round step lets an oscillator entry grow further between two
+compares. With ``K1`` near 4 and initial conditions near 2, ``o1`` reaches
+33.5 three rounds after a start, before the compare with 2.0 can act, and the
+``k0`` terms of G_4 reach 72 for a legal ``K0`` (review rows OS4 and OS5). So
+the oscillator entries and their G and L words get 64 bits with 56 fraction
+bits (-128 to 128), and the partial words of the oscillator entries 70 bits.
+Stage A of a 64-bit oscillator entry is longer than the cycle allows with its
+wire, so its low 32 bits are resolved in the second tree cycle, and stage A
+adds the high half and the registered carry (review row OS3).
 
 **Restarts and initial conditions.** A restart of a slot at round rho drops
 the terms of rounds below rho and adds the initial conditions ``g I``, as
@@ -1735,15 +1751,28 @@ Timed starts and stops, swaps and slot-count changes are known at the loop
 input (D = 7), five cycles before their sample is selected, so the masks are
 formed in time as in the four-lane machine. An overload flag in the cycle that
 selects sample c restarts every slot at its first sample at or after c + 4
-with its initial conditions. The sync load restarts every slot at V + 3 and
+with its initial conditions. The restart of sample c + 4 reaches its base
+word only in the second tree cycle, so that cycle puts the slot's restart
+term in place of the partial word (``g Z_0 + d`` for a base word and ``g I``
+for a state point), and a timed restart of a later sample is a later restart
+and wins for its slot (review row OS6). The sync load restarts every slot at V + 3 and
 reaches the restart control from the registered armed pulse, and flags in the
 three cycles before a load cycle are dropped, as in the four-lane machine.
+The masks of the first samples after a load are formed from the cycle of the
+armed pulse on, so they need the slot count of the load then. A write of
+``OSC_SLOTS`` whose access phase begins between an armed pulse and its load
+cycle is therefore refused with PSLVERR, and the slot count of the load is
+known at the pulse (review row OS2).
 
 **Constant sets and preparation.** A slot set holds F (10 x 10, the
 oscillator block exact), G_2 to G_4, R_3 to R_5 and h_0 to h_6 in both
 variants, L_1, L_2 and Z_1 to Z_4. The runs of the eight loop-filter states do
 not depend on the slot words, because no loop-filter state feeds the
-oscillator, so they are run once per bank and shared by the three slots.
+oscillator, so they are run once per bank and shared by the three slots, and
+the stopped input run (``k0 = 0``) is shared in the same way. The exact
+oscillator block needs ``k1^2`` and ``k1^3``, and the ``k0`` terms of G need
+``k0`` times powers of ``k1`` up to the fourth, each a few multiplying passes
+by the radix-4 digits of ``K1``.
 A slot step takes 19 cycles. Today's runs are 36 steps per slot, and the
 longest preparation of ``eng1_slot_sets`` takes 2,969 cycles, so the exact
 oscillator rows, conversions and threshold searches take about 920. The new
@@ -1754,6 +1783,13 @@ total comes to about 3,300 cycles, inside the 4,096-cycle limit. The threshold
 rule and the support rule take the step's sums, and the one-lane model finds
 the widths, which we expect to stay at 26, 29 and 24 bits because the longest
 tap is ``h_6``.
+
+**What changes for users.** Every OSC1 bitstream changes from release 1.0,
+as the four-lane ones do. An overload restarts every slot at its first sample
+at or after c + 4 instead of n + 2, the dither generator moves to D = 5, the
+dither origin stays ``V + 4``, and ``OSC_SLOTS`` is refused between an armed
+pulse and its load. The oscillator ports, the slot rotation, the timed starts
+and the tone measurement limits stay as they are.
 
 **Cells and pieces.** The slot core has 322,476 cells today in the one-lane
 closure. The new core has the same products (F of ten entries with its
