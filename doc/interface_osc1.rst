@@ -95,15 +95,19 @@ are:
    * - decision register
      - 1
      - quantizer decision, mute is applied here
-   * - base register
+   * - quantizer select
      - 2
-     - base value, the quantizer decides
-   * - loop tree
+     - the two candidates of this sample, the quantizer decides
+   * - candidate stage
      - 3
-     - base value of this sample is being summed, dither of this sample
-   * - dither generator
+     - base word of this sample, the candidates are compared with zero
+   * - second base tree cycle
      - 4
-     - dither of this sample is generated, dither commands apply
+     - base word of this sample is completed, dither of this sample
+   * - first base tree cycle, dither generator
+     - 5
+     - base word of this sample is being summed, dither of this sample is
+       generated, dither commands apply
    * - loop input
      - 7
      - bank swaps, oscillator starts and stops and slot-count changes enter the loop
@@ -219,8 +223,9 @@ loop with x = 0.
 
 ``N`` is set by ``OSC_SLOTS``. A write is accepted only while every slot is
 stopped, no oscillator command is pending (``OSC_STATUS.RUNNING`` and
-``OSC_STATUS.PENDING`` both zero) and no write was accepted in the 8 cycles
-before. An accepted write whose access phase begins in the cycle with
+``OSC_STATUS.PENDING`` both zero), no write was accepted in the 8 cycles
+before, and the access phase does not begin in the cycle of an armed sync
+pulse or in the three cycles after it. An accepted write whose access phase begins in the cycle with
 ``t_out = t_w`` takes effect at sample ``t_w + 16``.
 From that sample on the slot of every sample uses the new N, and the loop
 restarts at ``t_w + 16`` with every state zero, even if the value is
@@ -300,9 +305,10 @@ the slot is running at ρ_s, and zero if it is stopped.
 
    * - event
      - restart
-   * - overload flagged in the cycle that decides sample n
-     - at ``n + 2``, every slot, with the bank in effect there. Running slots
-       reload their initial conditions, so the programmed tones return
+   * - overload flagged in the cycle that decides sample c
+     - every slot at its first sample at or after ``c + 4``, with the bank in
+       effect there. Running slots reload their initial conditions, so the
+       programmed tones return
    * - bank swap at T
      - at T, every slot, with the prepared bank, which becomes active.
        Running slots load the initial conditions of the new bank
@@ -326,14 +332,11 @@ and counted in ``CNT_CMD_FLUSH`` like every other command.
 Slot loop arithmetic
 ~~~~~~~~~~~~~~~~~~~~
 
-Within one slot the loop is a block machine with one sample per block that
-keeps its state at every second round, run on the slot's rounds r. It takes
-its rounding, x partial sums and restart rule from the four-lane loop
-(Number formats, Block machine, Restart), with the words and rules below,
-and it keeps the two-round steps that release 1.0 of the four-lane loop had. The
-state vector has ten entries: the eight loop-filter states at indices 0 to 7 as
-in TX4, then ``o1`` at index 8 and ``o2`` at index 9. With the state scales of
-the bank the single-path step is
+Within one slot the loop is the three-block machine of the four-lane loop
+(Block machine, Restart, Overload) with one sample per block, run on the
+slot's rounds r. The state vector has ten entries: the eight loop-filter
+states at indices 0 to 7 as in TX4, then ``o1`` at index 8 and ``o2`` at
+index 9. With the state scales of the bank the single-path step is
 
 ::
 
@@ -344,14 +347,20 @@ where A contains the resonators of the bank, the coupling of ``o2`` into
 resonator 1 with weight ``2^-sigma_1`` and the oscillator rows with ``k1``,
 ``b`` holds ``2^-sigma_1`` at index 0 and ``k0`` at indices 8 and 9, and
 ``c'`` holds ``a_i``, ``b_i`` of the bank and 1 at index 9. A stopped slot
-uses ``k0 = 0`` in ``b``.
+uses ``k0 = 0`` in ``b``. On ``(o1, o2)`` the oscillator rows are
+``A_o = [[1, -k1], [1, 1 - k1]]``.
 
-The oscillator is a lossless resonator, and any rounding of the constants that
-write its entries moves the closed-loop eigenvalues off the unit circle, which
-shows as a slow drift of the tone amplitude. Rounded to 28 fraction bits, these
-constants already move the eigenvalues by about 1e-9, a few percent of
-amplitude per 10^8 samples at N = 1. We therefore keep them exact, with the
-oscillator entries wide enough to take them:
+The round of sample t is ``floor(u / N)``, with u as under Slots and N the
+slot count in effect at t. Its *phase* is the round modulo 3, and the *state
+points* of a slot are its rounds of phase 0. ``W(R)`` is the slot's resolved
+state at state point R. For a round r, ``m(r)`` is the latest state point at
+or below r - 3 and ``d(r) = r - m(r)`` is 3, 4 or 5.
+
+The oscillator is a lossless resonator, and any rounding of the constants
+that multiply its entries from one state point to the next moves the
+closed-loop eigenvalues off the unit circle, which shows as a slow drift of
+the tone amplitude. We therefore keep the oscillator block of F exact, with
+the oscillator entries wide enough to take it:
 
 .. list-table::
    :header-rows: 1
@@ -361,19 +370,31 @@ oscillator entries wide enough to take them:
      - bits
      - fraction
      - range
-   * - oscillator entries ``S_8``, ``S_9``
-     - 62
+   * - oscillator entries ``W_8``, ``W_9``
+     - 64
      - 56
+     - -128 to 128
+   * - oscillator block of F (rows and columns 8 and 9)
+     - 90
+     - 84
      - -32 to 32
-   * - rows 8 and 9 of F (columns 8 and 9), ``G_0``, ``G_1`` and L
-     - 62
+   * - rows 8 and 9 of ``G_2`` to ``G_4`` and of ``L_1``, ``L_2``
+     - 64
      - 56
-     - -32 to 32
+     - -128 to 128
+   * - partial word of the first tree cycle, oscillator entries
+     - 70
+     - 56
+     - -2^13 to 2^13
+   * - partial word of the first tree cycle, other entries and base
+     - 36
+     - 18
+     - -2^17 to 2^17
    * - every other state
      - 26
      - 18
      - -128 to 128
-   * - base value
+   * - base word and quantizer sum
      - 29
      - 18
      - -1024 to 1024
@@ -390,52 +411,61 @@ A product of a constant c with ``f_c`` fraction bits and a state entry s with
     prod(c, s) = sum over d of c_d * rsh(s, f_c + f_s - f_t - 2d)
 
 with the radix-4 digits ``c_d`` of the four-lane loop, 12 of them for a 24-bit
-constant and 31 for a 62-bit one. With all three at 18 this is the product of
-the four-lane loop for a 24-bit constant. An oscillator entry only takes products of oscillator entries.
+constant and 45 for a 90-bit one. With all three at 18 this is the product of
+the four-lane loop for a 24-bit constant. An oscillator entry only takes
+products of oscillator entries.
 
-The chain states ``S(r)`` are kept at even rounds. For even r
+For a state point R, and for every round r with ``m = m(r)`` and
+``d = d(r)``:
 
 ::
 
-    S(r+2)    = sum_l prod(F[.][l], S_l(r)) - G_0 y(r) - G_1 y(r+1)
-    base(r+2) = sum_l prod(R_0[l], S_l(r)) - h_1 y(r) - h_0 y(r+1) + d(r+2)
-    base(r+3) = sum_l prod(R_1[l], S_l(r)) - h_2 y(r) - h_1 y(r+1) - h_0 y(r+2) + d(r+3)
-    y(r)      = +1 if base(r) >= 0, else -1
+    W(R+3) = sum_l prod(F[.][l], W_l(R)) - G_4 y(R-2) - G_3 y(R-1) - G_2 y(R)
+    B(r)   = sum_l prod(R_d[l], W_l(m)) - sum over rounds r' from m-2 to r-2 of h_(r-1-r') y(r') + d(r)
+    v(r)   = B(r) - h_0 y(r-1)
+    y(r)   = +1 if v(r) >= 0, else -1
 
 where ``y(r)`` and ``d(r)`` belong to the slot's sample of round r. Every
 constant comes from the slot's set of the bank in effect at the target, in the
-running or the stopped variant that matches the slot at the target. There are
-no candidate offsets, since a block has one sample.
+running or the stopped variant that matches the slot at the target. The
+quantizer forms the two candidates ``B(r) - h_0`` and ``B(r) + h_0`` and the
+slot's decision of round r - 1 picks one.
 
-While a slot is stopped, its oscillator entries are zero in every chain
-state, because ``S_8`` and ``S_9`` are set to zero instead of being computed.
-Its loop takes ``G_0``, ``G_1`` and ``h_t`` from the stopped variant, which is
-derived with ``k0 = 0``. A stopped slot therefore runs exactly the loop with
-x = 0, whatever ``K0`` its bank holds.
+While a slot is stopped, its oscillator entries are zero in every resolved
+state, because ``W_8`` and ``W_9`` are set to zero instead of being computed.
+Its loop takes G and h from the stopped variant, which is derived with
+``k0 = 0``. A stopped slot therefore runs exactly the loop with x = 0,
+whatever ``K0`` its bank holds.
 
-A restart of the slot at round ρ drops every term whose source round is below
-ρ (a state product when its r is below ρ, and decisions of rounds below ρ).
-With ``g = 1`` for a running slot and 0 for a stopped one, the initial
-conditions add these terms, where ``I`` is the state vector with
+A restart of the slot at round ρ (its first round at or after the restart
+sample) drops every term whose source round is below ρ, as the Restart rule
+of the four-lane loop does, and adds the initial conditions. With ``g = 1``
+for a running slot and 0 for a stopped one, and ``I`` the state vector with
 ``IC1 << 38`` at index 8, ``IC2 << 38`` at index 9 and zero elsewhere:
 
-* ρ even: ``S(ρ) = g I``, ``base(ρ) = g IC2 + d(ρ)`` and
-  ``base(ρ+1) = g Z_1 - h_0 y(ρ) + d(ρ+1)``.
-* ρ odd: ``base(ρ) = g IC2 + d(ρ)``,
-  ``base(ρ+1) = g Z_1 - h_0 y(ρ) + d(ρ+1)``,
-  ``base(ρ+2) = g Z_2 - h_1 y(ρ) - h_0 y(ρ+1) + d(ρ+2)`` and
-  ``S(ρ+1) = g L - G_1 y(ρ)``, with ``S_8`` and ``S_9`` zero for a stopped
-  slot.
+* the first state point R at or after ρ adds ``g L_(R-ρ)``, where
+  ``L_0 = I``,
+* a base word ``B(r)`` with ``m(r) < ρ <= r`` adds ``g Z_(r-ρ)``, where
+  ``Z_0 = IC2`` in base LSBs (``IC2``, 18 fraction bits).
 
-Later words follow the normal formulas from the first chain state at or after
-ρ.
+Later words follow the formulas above. The *partial word* of the first tree
+cycle of ``W(R+3)`` is its state products and the decision terms of rounds
+R - 2 and R - 1, and that of ``B(r)`` its state products and the decision
+terms of rounds m - 2 to r - 4. An overload restart of the slot's sample
+``c + 4`` is not yet applied to the partial words of that sample's words, and
+the second tree cycle replaces them by the restart's terms.
 
-Overload is tested per slot on every chain state and base value. The
-loop-filter entries below 2M are compared with the ``THR`` of the set that
-computed the state (``S_l > THR`` or ``S_l < -THR`` flags), and a base value
-at or above ``2^27`` or below ``-2^27`` flags. The oscillator entries are compared with 2.0
-(``S_8`` or ``S_9`` above ``2^57`` or below ``-2^57`` flags). A flag in the
-cycle that decides sample n restarts every slot at ``n + 2``.
+Overload is tested per slot on every resolved state and base word. ``W(R)``
+is resolved in the cycle that selects the sample before the slot's sample of
+round R, and ``B(r)`` is tested in the cycle before its own sample is
+selected. The loop-filter entries below 2M are compared with the ``THR`` of
+the set that computed the state (``W_l > THR`` or ``W_l < -THR`` flags), a
+base word at or above ``2^27`` or below ``-2^27`` flags, and the oscillator
+entries are compared with 2.0 (``W_8`` or ``W_9`` above ``2^57`` or below
+``-2^57`` flags). A flag in the cycle that selects sample c restarts every
+slot at its first sample at or after ``c + 4``. Flags of one cycle make one
+restart and one count, and a flag in one of the three cycles before a load
+cycle is dropped, as in the four-lane loop.
 
 Slot constant sets
 ~~~~~~~~~~~~~~~~~~
@@ -455,16 +485,19 @@ where ``k_d`` are the radix-4 digits of ``K1`` for d = 0 to 15, with ``K1``
 taken as a 32-bit word whose bits 31:30 are zero. The runs are
 
 * for each state index l below 2M and for l = 8 and 9: start from ``e_l``,
-  record ``A^2 e_l``, ``c' A^2 e_l`` and ``c' A^3 e_l``,
+  record ``A^3 e_l`` and ``c' A^t e_l`` for t = 3 to 5,
 * for the decision input: start from ``b`` (``2^(32 - sigma_1)`` at index 0,
-  ``K0 << 4`` at indices 8 and 9), record ``A^t b`` for t = 0 and 1 and
-  ``c' A^t b`` for t = 0 to 2, then the same from ``b`` with zero at indices 8
+  ``K0 << 4`` at indices 8 and 9), record ``A^t b`` for t = 2 to 4 and
+  ``c' A^t b`` for t = 0 to 6, then the same from ``b`` with zero at indices 8
   and 9 for the stopped variant,
 * for the initial conditions: start from ``I`` with ``IC1 << 14`` at index 8
-  and ``IC2 << 14`` at index 9, record ``A I``, ``c' A I`` and ``c' A^2 I``.
+  and ``IC2 << 14`` at index 9, record ``A^j I`` for j = 1 and 2 and
+  ``c' A^j I`` for j = 1 to 4.
 
-The constants of rows 0 to 7 and the output constants are rounded from 32 to
-18 fraction bits with ``rsh(w, 14)``:
+The runs from ``e_l`` with l below 8 and the stopped run do not depend on the
+slot words, so their words are the same in the three sets. The constants of
+rows 0 to 7 and the output constants are rounded from 32 to 18 fraction bits
+with ``rsh(w, 14)``:
 
 .. list-table::
    :header-rows: 1
@@ -475,51 +508,49 @@ The constants of rows 0 to 7 and the output constants are rounded from 32 to
      - definition
    * - ``F[i][l]``, i below 8
      - 8 x 10
-     - entry i of ``A^2 e_l``
-   * - ``R_k[l]``, k = 0, 1
-     - 2 x 10
-     - ``c' A^(k+2) e_l``
-   * - ``G_j[i]``, j = 0, 1, i below 8
-     - 2 x 8
-     - entry i of ``A^(1-j) b``, running variant
-   * - ``h_t``, t = 0 to 2
-     - 3
+     - entry i of ``A^3 e_l``
+   * - ``R_d[l]``, d = 3 to 5
+     - 3 x 10
+     - ``c' A^d e_l``
+   * - ``G_t[i]``, t = 2 to 4, i below 8
+     - 3 x 8
+     - entry i of ``A^t b``, running variant
+   * - ``h_t``, t = 0 to 6
+     - 7
      - ``c' A^t b``, running variant
-   * - stopped ``G_j[i]`` and ``h_t``
-     - 2 x 8 and 3
+   * - stopped ``G_t[i]`` and ``h_t``
+     - 3 x 8 and 7
      - as above, from ``b`` with ``k0 = 0``
-   * - ``L[i]``, i below 8
-     - 8
-     - entry i of ``A I``
-   * - ``Z_1``, ``Z_2``
-     - 2
-     - ``c' A I`` and ``c' A^2 I``
+   * - ``L_j[i]``, j = 1, 2, i below 8
+     - 2 x 8
+     - entry i of ``A^j I``
+   * - ``Z_j``, j = 1 to 4
+     - 4
+     - ``c' A^j I``
 
-Rows 8 and 9 are not taken from the engine. Preparation writes their exact
-values, which are the entries of ``A^2``, ``A b``, ``b`` and ``A I`` in the
-oscillator block:
+Rows 8 and 9 are not taken from the engine. Preparation writes the oscillator
+block of F exactly, with ``k1`` on 28 fraction bits, as the entries of
+``A_o^3``:
 
 ::
 
-    F[8][8] = 1 - k1             F[8][9] = -k1 (2 - k1)
-    F[9][8] = 2 - k1             F[9][9] = 1 - 3 k1 + k1^2
-    G_0[8]  = k0 (1 - k1)        G_0[9]  = k0 (2 - k1)
-    G_1[8]  = k0                 G_1[9]  = k0
-    L[8]    = IC1 - k1 IC2       L[9]    = IC1 + (1 - k1) IC2
+    F[8][8] = 1 - 3 k1 + k1^2        F[8][9] = -3 k1 + 4 k1^2 - k1^3
+    F[9][8] = 3 - 4 k1 + k1^2        F[9][9] = 1 - 6 k1 + 5 k1^2 - k1^3
 
-with zero in the other columns of F and in the stopped variant of ``G_0`` and
-``G_1``. With ``k1`` and ``k0`` on 28 fraction bits and ``IC1``, ``IC2`` on 18,
-``k1^2`` and ``k0 k1`` need 56 fraction bits and ``k1 IC2`` needs 46, so every
-value fits its word of the table above exactly, for every value of the slot
-words. For the example tone above, ``F[9][9] = 1 - 3 k1 + k1^2`` is
-``3.3855e-9``.
+with zero in the other columns of rows 8 and 9. ``k1^3`` needs 84 fraction
+bits, so every value fits its 90-bit word exactly, for every value of the
+slot words. Rows 8 and 9 of ``G_t`` are ``k0`` times the entries of
+``A_o^t (1, 1)'`` and rows 8 and 9 of ``L_j`` the entries of
+``A_o^j (IC1, IC2)'``, each computed exactly and rounded once to 56 fraction
+bits with rsh. The stopped variant has zero there. For example, for t = 2
+the entries are ``k0 (1 - 3 k1 + k1^2)`` and ``k0 (3 - 4 k1 + k1^2)``.
 
-With ``y = o2`` (STF = 1) the oscillator block of two rounds is then exactly
-the square of ``[[1, -k], [1, 1 - k]]`` with ``k = k1 + k0``, whose
-determinant is 1, so the block neither gains nor loses amplitude. What is left
-is the rounding inside the products, a noise of at most half an LSB of 2^-56
-per digit. The loop filter sees ``k0`` and the tone through 24-bit constants as
-in TX4.
+The oscillator block of three rounds is then exactly the cube of ``A_o``,
+whose determinant is 1, so the block neither gains nor loses amplitude from
+one state point to the next. What is left is the rounding inside the products
+and of the ``k0`` and initial-condition terms, a noise of at most about
+2^-57 per term. The loop filter sees ``k0`` and the tone through 24-bit
+constants as in release 1.0.
 
 The set also keeps ``IC1`` and ``IC2`` as written. The threshold of each set
 follows the rule of the four-lane loop (Expansion engine) with the widths of
@@ -536,9 +567,9 @@ with the oscillator columns counted as inputs, in LSBs of 18 fraction bits:
 ::
 
     SF = max_i sum_(l<8) |F[i][l]|
-    SG = max_i (sum_j |G_j[i]| + sum_(l=8,9) |F[i][l]|)
-    SR = max_k sum_(l<8) |R_k[l]|
-    SH = sum_t |h_t| + max_k sum_(l=8,9) |R_k[l]|
+    SG = max_i (sum_t |G_t[i]| + sum_(l=8,9) |F[i][l]|)
+    SR = max_d sum_(l<8) |R_d[l]|
+    SH = sum_t |h_t| + max_d sum_(l=8,9) |R_d[l]|
 
 where ``SG`` and ``SH`` take the larger of the running and the stopped
 variant. A constant out of its range, no qualifying e, or ``SG > THR`` in
@@ -577,7 +608,7 @@ and clears ``READY``.
      - ``OSC_SLOTS``
      - RW
      - 1
-     - [1:0] N, 1 to 3. A write of 0, while ``OSC_STATUS.RUNNING`` or ``OSC_STATUS.PENDING`` is nonzero, or in the 8 cycles after an accepted write completes with PSLVERR and changes nothing. Reads return the last accepted value
+     - [1:0] N, 1 to 3. A write of 0, while ``OSC_STATUS.RUNNING`` or ``OSC_STATUS.PENDING`` is nonzero, in the 8 cycles after an accepted write, or whose access phase begins in the cycle of an armed sync pulse or in the three cycles after it completes with PSLVERR and changes nothing. Reads return the last accepted value
    * - 0x304
      - ``OSC_STATUS``
      - RO
@@ -631,6 +662,8 @@ Requests that meet
      - cannot meet, APB carries one access at a time
    * - sync load before an accepted ``OSC_SLOTS`` write has taken effect
      - the new N takes effect at the load. With two such writes, the value of the later one
+   * - ``OSC_SLOTS`` write whose access phase begins in the cycle of an armed pulse or in the three cycles after it
+     - PSLVERR, nothing changes, so the slot count of the load is known at the pulse
    * - oscillator push whose access phase begins before the load cycle, and a sync load
      - check 2 uses the old ``t_sync`` and N. If accepted, the command is flushed and counted
    * - sync load and an oscillator command applied at the command stage whose sample has not reached the lane port
