@@ -58,3 +58,9 @@ $(eval $(call LOOPTB_RES_TEST,res1,random_banks:2$(LOOPTB_COMMA)higher_banks$(LO
 .PHONY: loop-snr
 loop-snr:
 	$(PYTHON) dv/model/snr_points.py --out $(BUILD)/loop/snr_points.rst
+
+# Support and bit-exact SNR of the three-block machine in the model, report in
+# build/loop/loop3_study.rst
+.PHONY: loop3-study
+loop3-study:
+	$(PYTHON) dv/model/loop3_study.py --processes 4 --out $(BUILD)/loop/loop3_study.rst
