@@ -312,7 +312,7 @@ the plan. It found four serious faults.
      - The promise covers only what TX4D itself changed. The loop change is a new release with a new release number and one machine, and the README says which bitstreams changed.
      - the README release notes and ``BUILD``, at the release
    * - LT6
-     - The step's sums break the threshold rule at today's widths. For the inverse Chebyshev point at 0.4 and order 4, ``SH`` grows from 93 to 359, so ``3 SH`` passes the base bound of 1024 for every scale, and the order-8 point gets ``SG > THR`` for every scale with an exponent.
+     - The step's sums break the threshold rule at today's widths. For the inverse Chebyshev point at 0.4 and order 4, ``SH`` grows from 93 to 358, so ``3 SH`` passes the base bound of 1024 for every scale, and the order-8 point gets ``SG > THR`` for every scale with an exponent.
      - refuses two SNR test points
      - The model searched the widths before any RTL: 25-bit constants, a 28-bit state, a 32-bit base word and 38-bit partial words keep every bank that release 1.0 supports. Two banks refused today for ``SG > THR`` are accepted, among them the unstable inverse Chebyshev point at order 6, and are recorded.
      - ``make loop3-study`` (model) and the widths of the specification

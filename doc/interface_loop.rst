@@ -283,8 +283,10 @@ blocks from n_R to n, taken modulo 3, where the number of blocks is the time
 difference ``4n - 4n_R`` modulo 2^64 divided by 4. It therefore runs on
 across the wrap of the timebase. The state points are the blocks of phase 0,
 and ``W(M)`` is the resolved state word of state point M, a 28-bit vector.
-For every block n, ``m(n)`` is the latest state point at or below n - 3, and
-``d(n) = n - m(n)`` is 3, 4 or 5 (3 plus the phase of n).
+For every block n, ``d(n)`` is 3 plus the phase of n, and
+``m(n) = n - d(n)``, which is the latest state point at or below n - 3. For
+the first blocks after n_R, ``m(n)`` lies before the restart, and the restart
+rule drops its state product.
 
 The quantities below are sums of exactly defined terms. The trees may add
 them in any order, and every sum fits its word, so no wrapping is visible.

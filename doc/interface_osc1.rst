@@ -353,8 +353,8 @@ uses ``k0 = 0`` in ``b``. On ``(o1, o2)`` the oscillator rows are
 The round of sample t is ``floor(u / N)``, with u as under Slots and N the
 slot count in effect at t. Its *phase* is the round modulo 3, and the *state
 points* of a slot are its rounds of phase 0. ``W(R)`` is the slot's resolved
-state at state point R. For a round r, ``m(r)`` is the latest state point at
-or below r - 3 and ``d(r) = r - m(r)`` is 3, 4 or 5.
+state at state point R. For a round r, ``d(r)`` is 3 plus its phase and
+``m(r) = r - d(r)``, the latest state point at or below r - 3.
 
 The oscillator is a lossless resonator, and any rounding of the constants
 that multiply its entries from one state point to the next moves the

@@ -1446,7 +1446,7 @@ kept:
    * - resolved state
      - 26
      - 28
-     - 27 bits lose 4 to 15 supported banks
+     - 27 bits lose 4 supported banks
    * - base word and quantizer sums
      - 29
      - 32

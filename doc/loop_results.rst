@@ -1038,3 +1038,263 @@ first loud stretch and eleven in the third, and none in the 64-block
 stretch. The RTL restarts at the same 17 blocks with 17 ``stab_overload``
 pulses, and all 32768 samples equal the bit-exact model, so the recovery is 0
 samples against the limit of 64.
+
+Three-block machine in the model
+--------------------------------
+
+The three-block machine that replaces the two-block machine of release 1.0
+(*Loop coefficient design*, section "Three-block machine") exists so far only
+as a bit-exact model, ``dv/model/hkmodel/loop3.py``, written from the
+specification (*Hakodate-DSM interface specification*, section "Modulator
+loop"). ``make loop3-study`` runs ``dv/model/loop3_study.py`` on four
+processes and writes ``build/loop/loop3_study.rst`` in about four minutes.
+It prepares every bank of the four bank files (points, dual, edge and random)
+with the expansion engine of release 1.0 and with that of the new machine,
+and runs the bit-exact model at the eleven stable test points and the three
+dual-band points. Each point runs at the peak-SNR level of
+``dv/tests/cases/snr_points.txt`` or ``snr_dual.txt`` and 10 dB below, at four
+tone phases of 65536 samples, against the floating-point loop with the
+overload check of the new machine (``dv/model/hkmodel/floatloop3.py``). Every
+figure of this section comes from ``make loop3-study``.
+
+The widths are those of the specification:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - word
+     - release 1.0 (bits)
+     - new (bits)
+   * - resolved state ``W``
+     - 26
+     - 28
+   * - base word, quantizer sum, hypothesis word, in-block offset
+     - 29
+     - 32
+   * - partial word of the first tree cycle
+     - none
+     - 38
+   * - derived constant
+     - 24
+     - 25
+
+Every bank that release 1.0 supports stays supported. The new machine
+supports 12 of the 12 test points, 16 of 17 dual-band banks, 52 of 64 edge
+banks and 27 of 28 random banks, against 11, 15, 52 and 27 in release 1.0. Two
+banks that release 1.0 refuses for ``SG > THR`` are now accepted: the
+inverse Chebyshev test point at 0.4 and order 6 (exponent 3 before, 5 now,
+with SG = 20.93 and SH = 344.23) and the dual-band inverse Chebyshev bank at
+0.096 and 0.428 of order 6 (exponent 2 before, 5 now, SG = 12.23). One refused
+bank changes its cause. The inverse Chebyshev edge bank at 0.02 with
+bandwidth 0.02 and order 4 finds no exponent (code 5) instead of failing
+``SG > THR`` (code 6), because its SG of 172.57 leaves no room in the state
+bound. Its floating-point loop is unstable, so it stays refused either way.
+The twelve edge banks that the new machine refuses are exactly those the
+specification names. With a 27-bit state four banks that release 1.0 supports
+would be lost, and with a 31-bit base word one, the dual-band inverse
+Chebyshev bank at 0.269 and 0.429 of order 6.
+
+The SNR figures are means over the four phases, and the spread is the
+standard deviation of the four differences. The dual-band points give one
+row per band at that band's own two levels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - order
+     - band
+     - level (dBFS)
+     - bit-exact mean (dB)
+     - float mean (dB)
+     - mean difference (dB)
+     - spread of the difference, std (dB)
+   * - Butterworth, 0.3, 0.02
+     - 4
+     - 0.3
+     - 0 / -10
+     - 39.4 / 34.4
+     - 39.2 / 34.6
+     - +0.15 / -0.24
+     - 0.25 / 0.08
+   * - Butterworth, 0.3, 0.02
+     - 6
+     - 0.3
+     - -4 / -14
+     - 38.1 / 29.2
+     - 38.1 / 29.3
+     - +0.09 / -0.08
+     - 0.21 / 0.09
+   * - Butterworth, 0.3, 0.02
+     - 8
+     - 0.3
+     - -2 / -12
+     - 36.4 / 30.1
+     - 35.9 / 30.1
+     - +0.46 / +0.04
+     - 0.47 / 0.59
+   * - Chebyshev 0.5 dB, 0.4, 0.01
+     - 4
+     - 0.4
+     - 0 / -10
+     - 48.4 / 44.3
+     - 48.5 / 44.9
+     - -0.03 / -0.58
+     - 0.44 / 0.41
+   * - Chebyshev 0.5 dB, 0.4, 0.01
+     - 6
+     - 0.4
+     - -4 / -14
+     - 46.0 / 38.2
+     - 45.6 / 38.2
+     - +0.47 / -0.01
+     - 0.32 / 0.11
+   * - Chebyshev 0.5 dB, 0.4, 0.01
+     - 8
+     - 0.4
+     - -4 / -14
+     - 44.3 / 35.8
+     - 43.9 / 35.5
+     - +0.36 / +0.30
+     - 0.28 / 1.10
+   * - inverse Chebyshev 80 dB, 0.4, 0.01
+     - 4
+     - 0.4
+     - -10 / -20
+     - 52.8 / 47.4
+     - 54.1 / 47.6
+     - -1.29 / -0.22
+     - 0.39 / 1.95
+   * - inverse Chebyshev 80 dB, 0.4, 0.01
+     - 8
+     - 0.4
+     - -14 / -24
+     - 87.6 / 78.5
+     - 88.3 / 79.5
+     - -0.73 / -0.94
+     - 0.24 / 0.33
+   * - elliptic 1 dB, 80 dB, 0.1, 0.01
+     - 4
+     - 0.1
+     - 0 / -10
+     - 49.4 / 45.5
+     - 49.6 / 45.2
+     - -0.17 / +0.36
+     - 0.78 / 0.31
+   * - elliptic 1 dB, 80 dB, 0.1, 0.01
+     - 6
+     - 0.1
+     - -4 / -14
+     - 46.3 / 38.4
+     - 46.2 / 38.0
+     - +0.10 / +0.44
+     - 0.64 / 0.75
+   * - elliptic 1 dB, 80 dB, 0.1, 0.01
+     - 8
+     - 0.1
+     - -4 / -14
+     - 44.3 / 36.0
+     - 44.9 / 35.8
+     - -0.61 / +0.16
+     - 0.92 / 0.81
+   * - Butterworth, 0.15 and 0.35
+     - 8
+     - -
+     - -4 / -14
+     - 37.5 / 30.9
+     - 37.5 / 30.7
+     - -0.01 / +0.15
+     - 0.56 / 0.13
+   * - Butterworth, 0.15 and 0.35
+     - 8
+     - -
+     - -4 / -14
+     - 38.1 / 31.2
+     - 38.2 / 31.2
+     - -0.06 / -0.06
+     - 0.48 / 0.34
+   * - Chebyshev 0.5 dB, 0.2 and 0.23
+     - 8
+     - -
+     - -6 / -16
+     - 37.4 / 28.4
+     - 37.2 / 28.6
+     - +0.22 / -0.17
+     - 0.46 / 0.17
+   * - Chebyshev 0.5 dB, 0.2 and 0.23
+     - 8
+     - -
+     - -4 / -14
+     - 37.7 / 30.1
+     - 37.8 / 30.0
+     - -0.12 / +0.14
+     - 0.43 / 0.26
+   * - Butterworth, 0.05 and 0.45
+     - 4
+     - -
+     - -6 / -16
+     - 36.1 / 29.0
+     - 36.5 / 29.0
+     - -0.46 / -0.06
+     - 0.20 / 0.20
+
+No run restarted, in the bit-exact model or in the floating-point loop.
+Every mean difference is within 1 dB except that of the inverse Chebyshev
+point of order 4 at -10 dBFS, at -1.29 dB. This is the point that misses the
+target by 4.77 dB in the RTL of release 1.0 (see "SNR at the test points"),
+and it is known to be sensitive to the rounding of its constants. The largest
+words of all these runs come from the same point: 11.65 for ``W`` (the state
+range is 512), 75.37 for a base word and 98.79 for a quantizer sum (range
+8192), and 17.09 and 129.54 for the partial words of the state and base trees
+(range 2^19), all in loop units.
+
+The inverse Chebyshev point at 0.4 and order 6 gets ``THR`` = 32 in the new
+machine. Its floating-point loop is unstable, and we ran it at five levels,
+two tone phases of 16384 samples each. It restarts at every level, as the
+specification states, and no word wraps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - level (dBFS)
+     - restarts per 1000 samples, bit-exact
+     - restarts per 1000 samples, float
+     - largest ``W``
+     - largest base word
+   * - -40
+     - 4.4
+     - 4.2
+     - 56.02
+     - 917.88
+   * - -30
+     - 4.1
+     - 4.1
+     - 57.40
+     - 1016.73
+   * - -20
+     - 3.8
+     - 3.8
+     - 53.07
+     - 1013.51
+   * - -10
+     - 4.1
+     - 4.4
+     - 59.38
+     - 939.97
+   * - 0
+     - 6.4
+     - 6.3
+     - 59.28
+     - 1316.60
+
+Its base words stay below the base limit of 4096, so every restart comes
+from a state flag.
+
+Several things were not run. No RTL of this machine exists yet, so none of
+these figures is an RTL measurement. The study runs neither dither, bank
+swaps, sync loads nor forced overloads. These are checked only by the model
+tests of ``dv/model/tests/test_loop3.py``, which compare the model with the
+exact arithmetic of the single-path loop and with runs from zero at every
+restart. The floating-point reference has no base compare, and no run is
+longer than 65536 samples.
