@@ -157,6 +157,34 @@ fields of the tree).
   normalized to NTF(inf) = 1, orders 4, 6 and 8) in `coef.py`, and the
   floating-point loop and linear prediction per band.
 
+## Loop machine for wires
+
+The loop of release 1.0 does not close at 600 MHz once wires are in (see
+Known issues), because the decisions and the resolved state both cross the
+loop core inside a one-cycle recursion. Its replacement, the three-block
+machine, is planned, reviewed and specified, and it is modelled, but not yet
+built in RTL:
+
+* The plan and the design review are in *Loop coefficient design*, section
+  "Three-block machine", and in *Design review*, rows LT1 to LT13 for the
+  four-lane loop and OS1 to OS7 for the one-lane slot core of OSC1.
+* The specification describes the new machine: *Hakodate-DSM interface
+  specification*, sections "Modulator loop" (four lanes) and "OSC1 build",
+  "Slot loop arithmetic" and "Slot constant sets" (one lane). The state is
+  kept every third block, the only one-cycle recursion is the decision select
+  of a speculative quantizer, and the state recursion takes three cycles.
+  The four-lane words grow to a 28-bit state, a 32-bit base word and 25-bit
+  constants, and the OSC1 oscillator entries to 64 bits with an exact 90-bit
+  cube of the oscillator block.
+* `hkmodel.loop3` and `hkmodel.osc3` are the bit-exact models of the new
+  machine, with `make loop3-study` and `make osc3-study` for their widths,
+  support changes and SNR and tone figures (*Loop results*, sections
+  "Three-block machine in the model" and "One-lane machine in the model").
+* `L_TX` stays 58 samples in TX4 and TX4D. Once the RTL changes, every
+  bitstream of TX4, TX4D and OSC1 differs from release 1.0 for the same bank
+  and input, because the machine rounds at other blocks, and the release
+  number changes with it.
+
 ## Building and testing
 
 Everything runs from the Makefile. Verilator, slang, Yosys, Icarus and Verible
@@ -173,6 +201,7 @@ come with the machine image, and the Python packages are listed in
 | `make formal` | SymbiYosys proofs without bound of the overload detector (four lanes and one lane) and of the command queue, with their covers, work folders in `build/formal` (see `doc/formal.rst`) |
 | `make loop-snr` | the twelve SNR test points and the three dual-band points on the floating-point model |
 | `make loop-edges` | the band-edge banks at centers 0.02 and 0.48, with their thresholds |
+| `make loop3-study`, `make osc3-study` | the three-block machine in the bit-exact model: widths, support of every test bank, and bit-exact SNR and tone figures against the floating-point loop (outside CI) |
 | `make snr-points-long` | the SNR test points over eight tone phases of 262,144 samples (about 30 minutes, outside CI) |
 | `make snr-const-rounding` | the loop's block machine in floating point with exact and with rounded constants at the inverse-Chebyshev order-4 point (about 3 minutes, outside CI) |
 | `make snr-const-width` | the block machine with wider constant and state words and with other constant roundings, against the floating-point loop (about 9 minutes, outside CI) |
@@ -391,6 +420,29 @@ and not routed, because alone it has more ports than its die has pin places.
 
 Each line is also in `dv/known_failures.txt` when it is a failing test.
 
+* The specification describes the three-block machine (section "Loop machine
+  for wires" above), while the loop RTL of all three builds still runs the
+  two-block machine of release 1.0. Until the RTL changes, every bit-exact
+  test compares the RTL with the release 1.0 models (`hkmodel.loop`,
+  `hkmodel.osc`, `hkmodel.top`, `hkmodel.osc1top`), which implement the loop
+  sections of the specification as they stood at release 1.0 (the number
+  formats, Expansion engine, Block machine, Restart and Overload of the loop,
+  the stage table from D = 2 to D = 5, and the OSC1 slot loop). Those models
+  are removed when the RTL changes. The new machine is in `hkmodel.loop3` and
+  `hkmodel.osc3` and has no RTL, tests at the ports, synthesis or layout yet.
+* Under the specified machine, preparation accepts two banks that release
+  1.0 refuses for `SG > THR`: the inverse-Chebyshev test point at 0.4 and
+  order 6, whose floating-point loop is unstable, and the dual-band
+  inverse-Chebyshev bank at 0.096 and 0.428 of order 6. The wider state word
+  lets their threshold grow to 32 (`make loop3-study`). A support rule that
+  refused them again would refuse supported banks with them.
+* In the bit-exact model of the specified machine, the inverse-Chebyshev test
+  point of order 4 at -10 dBFS, its peak-SNR level, is -1.29 dB from the
+  floating-point loop on the mean of four tone phases (`make loop3-study`),
+  so it misses the 1 dB target there as the release 1.0 RTL does (-4.77 dB,
+  below). Every other point and level of the twelve test points and the three
+  dual-band points is within 1 dB in the model.
+
 * TX4D meets 600 MHz at the slow corner only before placement and with the
   synchronized reset left out of timing (+27.9 ps, `SYNTH_HIERARCHICAL=1
   NUM_CORES=3 make synth-tx4d` on the RTL of commit `828e3c1`, on the loop
@@ -435,7 +487,7 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   run tracks within 1.7 dB.
 * The inverse-Chebyshev test point (0.4, 0.01, 80 dB) is unstable at order 6,
   as *Time-interleaved variable bandpass sigma-delta modulators*, Table 8
-  reports, and preparation refuses its bank (cause 6, `SG` = 1.17 `THR`). At
+  reports, and preparation in the release 1.0 machine refuses its bank (cause 6, `SG` = 1.17 `THR`). At
   order 4 the 29-bit base word gives the bank a threshold of 16,
   and it runs without overload from -40 to -2 dBFS (peak SNR 53.3 dB at
   -10 dBFS in the floating-point model), with the miss above at its peak. At
@@ -456,7 +508,8 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   core take 150 ps to 400 ps from every loop path that crosses it, so the
   loop needs a longer recursion (for example a third interleaved chain, which
   gives the state recursion three cycles) or a placement that keeps each
-  tree with its registers. Neither was tried. The closure at one resonator
+  tree with its registers. The first is the three-block machine, planned,
+  reviewed and specified, and not built. The closure at one resonator
   now routes globally with no overflow (+1.2 ps of setup slack after the
   global route) since its ports are timed from the clock tree, but three of
   its loop groups keep less than 50 ps after the clock tree, and its detailed
@@ -473,8 +526,9 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   -222.5 ps after 40 min and 1,620 iterations and was stopped. It had +72.0 ps before placement in
   `make synth-osc1`. No fix was tried: the tree cycle computes S(r+2), the
   base and the partial base from the state resolved in the cycle before, so
-  a fix changes the slot core's block machine and needs its own plan and
-  review. The harness's constant chain misses hold by 20.2 ps at 61 endpoints
+  a fix changes the slot core's block machine. That change is the one-lane
+  part of the three-block machine, planned, reviewed and specified, and not
+  built. The harness's constant chain misses hold by 20.2 ps at 61 endpoints
   before repair; in OSC1 those inputs are quasi-static words of `hk_lf_cset`.
 * TX4 misses 600 MHz at the slow corner by 0.9 ps before placement, with the
   synchronized reset left out of timing (`SYNTH_HIERARCHICAL=1 NUM_CORES=2
