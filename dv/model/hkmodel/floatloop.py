@@ -19,27 +19,48 @@ C_SOURCE = r"""
 int hk_float_loop(int m, const double *k, const double *a, const double *b,
                   const double *gain, double thr, double blow,
                   const double *x, const double *d, int n,
-                  double *y, double *v, double *smax)
+                  int period, int delay, int pushed, long origin,
+                  double *y, double *v, double *smax, double *wmax)
 {
-    double p[4] = {0}, q[4] = {0}, np_[4];
+    double p[4] = {0}, q[4] = {0}, np_[4], gb[16][8], w[8];
     int restarts = 0;
-    long restart_at = -1;
+    long restart_at = -1, since = 0;
 
+    /* A^j b for the pushed decisions, from the same recursion */
     for (int i = 0; i < 2 * m; i++)
-        smax[i] = 0.0;
+        gb[0][i] = 0.0;
+    gb[0][0] = gain[0];
+    for (int j = 1; j < pushed; j++)
+        for (int i = 0; i < m; i++) {
+            double in = i == 0 ? 0.0 : gain[i] * gb[j - 1][2 * i - 2];
+            gb[j][2 * i] = -k[i] * gb[j - 1][2 * i] - gb[j - 1][2 * i + 1] + in;
+            gb[j][2 * i + 1] = gb[j - 1][2 * i];
+        }
+    for (int i = 0; i < 2 * m; i++)
+        smax[i] = wmax[i] = 0.0;
 
     for (long t = 0; t < n; t++) {
         if (t == restart_at) {
             for (int i = 0; i < m; i++)
                 p[i] = q[i] = 0.0;
             restart_at = -1;
+            since = t;
         }
-        if (t % 8 == 0 && restart_at < 0) {
+        if (t >= origin && (t - origin) % period == 0 && restart_at < 0) {
             for (int i = 0; i < m; i++) {
-                if (fabs(p[i]) > thr || fabs(q[i]) > thr) {
-                    restart_at = t + 8;
+                w[2 * i] = p[i];
+                w[2 * i + 1] = q[i];
+            }
+            for (int j = 0; j < pushed; j++)
+                if (t - 1 - j >= since)
+                    for (int i = 0; i < 2 * m; i++)
+                        w[i] += gb[j][i] * y[t - 1 - j];
+            for (int i = 0; i < 2 * m; i++) {
+                if (fabs(w[i]) > wmax[i])
+                    wmax[i] = fabs(w[i]);
+                if (fabs(w[i]) > thr && restart_at < 0) {
+                    restart_at = t + delay;
                     restarts++;
-                    break;
                 }
             }
         }
@@ -89,7 +110,8 @@ def library():
         pointer = ctypes.POINTER(ctypes.c_double)
         lib.hk_float_loop.argtypes = [ctypes.c_int, pointer, pointer, pointer, pointer,
                                       ctypes.c_double, ctypes.c_double, pointer, pointer,
-                                      ctypes.c_int, pointer, pointer, pointer]
+                                      ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.c_int,
+                                      ctypes.c_long, pointer, pointer, pointer, pointer]
         lib.hk_float_loop.restype = ctypes.c_int
         _LIB = lib
     return _LIB
@@ -106,9 +128,13 @@ class Run:
     state_max: np.ndarray
     restarts: int
     blown: bool
+    w_max: np.ndarray = None
 
 
-def run_real(k, a, b, sigma, x, thr=np.inf, dither=None, blow=1e6):
+def run_real(k, a, b, sigma, x, thr=np.inf, dither=None, blow=1e6,
+             period=8, delay=8, pushed=0, origin=0):
+    """The state is checked every period samples from origin, with the decisions
+    of the last pushed samples added back, and restarts delay samples later."""
     m = len(k)
     x = np.ascontiguousarray(x, dtype=float)
     n = len(x)
@@ -118,10 +144,13 @@ def run_real(k, a, b, sigma, x, thr=np.inf, dither=None, blow=1e6):
     y = np.zeros(n)
     v = np.zeros(n)
     smax = np.zeros(2 * m)
+    wmax = np.zeros(2 * m)
     result = library().hk_float_loop(m, *(_ptr(v_) for v_ in arrays), _ptr(gain),
                                      float(thr), float(blow), _ptr(x), _ptr(d), n,
-                                     _ptr(y), _ptr(v), _ptr(smax))
-    return Run(y=y, v=v, state_max=smax, restarts=max(result, 0), blown=result < 0)
+                                     period, delay, pushed, origin,
+                                     _ptr(y), _ptr(v), _ptr(smax), _ptr(wmax))
+    return Run(y=y, v=v, state_max=smax, restarts=max(result, 0), blown=result < 0,
+               w_max=wmax)
 
 
 def run_bank(image, x, dither=None):
