@@ -1649,6 +1649,57 @@ design and review. Until that part is built, the one-lane paths of ``hk_qz``
 and ``hk_stab``, the slot core and the slot engine stay as they are, and the
 engine pieces that both engines share keep the one-lane results bit for bit.
 
+Units of the four-lane machine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL keeps the unit split of today and changes what the four-lane units
+hold. The four-lane widths get localparams of their own beside those that
+the one-lane loop keeps (``HK_S_W``, ``HK_B_W`` and ``HK_K_W`` stay 26, 29
+and 24 bits for OSC1), and ``hk_lf_late`` goes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - unit
+     - what it holds in the new machine
+   * - ``hk_time``
+     - a registered load-ahead output from the armed pulse (cycle L - 3), with
+       the load value, beside today's early restart
+   * - ``hk_lf_seg``
+     - the segment registers of the blocks from D = 7 down to the candidate
+       stage (restart lanes and banks), the rotation counter of the block at
+       D = 7, the overload restarts at c + 4, and the load as a restart at
+       V + 12 that undoes the swaps not yet on the lane port
+   * - ``hk_lf_mask`` (new)
+     - the restart control: registered masks and constant selects of the
+       first and second tree cycles of every base lane and state entry, and
+       the eighteen masked taps per lane and their pair words for ``hk_qz``
+   * - ``hk_lf_xterm``
+     - x partial sums per source block for six target offsets of the base
+       (the own block through five blocks ahead) and per position of the
+       source block in its step for the state, and the own-block word at D = 4
+   * - ``hk_lf_base`` (new, one per lane)
+     - the first base tree cycle: product copies of ``W(m)``, the R products
+       of the block's phase, x words and decision rows, into the mid-tree
+       pair
+   * - ``hk_lf_state`` (new, one per resonator)
+     - both state tree cycles of its two entries, stage A with the threshold
+       compare, the entries' flags, and the resolved word toward the copies
+   * - ``hk_qz``
+     - the second base tree cycle with the dither and the word of
+       ``Y(n-2)``, the base pairs, the hypothesis, ``Y(n-2)`` and offset words,
+       the 240 signs, sixteen decision chains, the select and ``qz_dec``, with
+       the dither generator at D = 5
+   * - ``hk_stab``
+     - the OR of the state flags, the base compare in the candidate stage,
+       the flag register and its count, dropped in the three cycles before a
+       load cycle
+   * - ``hk_lf_cset``, ``hk_lf_engine``
+     - the constant families F (64 words), G (160), R (96) and h (31) per set
+       at 25 bits, the longer runs and the new threshold bounds. The engine
+       pieces shared with the slot engine keep the one-lane results
+
 One-lane machine of OSC1
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
