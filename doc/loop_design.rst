@@ -1650,7 +1650,7 @@ and ``hk_stab``, the slot core and the slot engine stay as they are, and the
 engine pieces that both engines share keep the one-lane results bit for bit.
 
 Units of the four-lane machine
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The RTL keeps the unit split of today and changes what the four-lane units
 hold. The four-lane widths get localparams of their own beside those that
