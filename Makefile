@@ -36,7 +36,7 @@ VFLAGS_SIM += $(VFLAGS_COV)
 TESTS :=
 PY_TESTS := py:dv/unit/eng/test_eng_ref.py py:dv/model/tests/test_coef.py \
             py:dv/model/tests/test_loop.py py:dv/model/tests/test_loop3.py \
-            py:dv/model/tests/test_top_model.py \
+            py:dv/model/tests/test_osc3.py py:dv/model/tests/test_top_model.py \
             py:dv/unit/snr/test_snr_run.py
 include $(sort $(wildcard dv/unit/*/tests.mk))
 include $(wildcard dv/tb/tests.mk)

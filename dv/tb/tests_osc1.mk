@@ -81,6 +81,12 @@ $(eval $(call OSC1_MEASURE_TEST,osc1_overload_tone,136))
 
 PY_TESTS += py:dv/model/tests/test_osc1_measure.py
 
+# Slot sets, tone figures and word maxima of the one-lane machine in the model,
+# report in build/loop/osc3_study.rst
+.PHONY: osc3-study
+osc3-study:
+	$(PYTHON) dv/model/osc3_study.py --processes 4 --out $(BUILD)/loop/osc3_study.rst
+
 # Oscillator commands on overload restart samples, scenarios in osc1_meet_scenarios.py
 OSC1_MEET_CASES := $(CURDIR)/dv/tests/cases/osc1_meet_scenarios.py
 
