@@ -370,7 +370,7 @@ the plan. It found four serious faults.
    * - OS4
      - With a step of three rounds the largest row sum of the oscillator block is 17, so an entry can pass 32 before its compare with 2.0 acts. With ``K1`` = 3.99 and initial conditions near 2, ``o1`` reaches 33.5 three rounds after a start.
      - breaks the no-wrap invariant
-     - The oscillator entries get 64 bits with 56 fraction bits, and their partial words 70 bits.
+     - The oscillator entries get 65 bits with 56 fraction bits (the model later showed that 64 bits do not hold every accepted ``K0``), and their partial words 70 bits.
      - a start at the largest legal ``K1`` and initial conditions with the range assertions, not built yet
    * - OS5
      - The ``k0`` terms of G_2 to G_4 reach 40, 56 and 72 for a legal ``K0``, past the 32 of the oscillator words, and preparation needs ``k1^4`` and the ``k0`` products, which the cycle count left out.

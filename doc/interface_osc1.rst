@@ -371,9 +371,9 @@ the oscillator entries wide enough to take it:
      - fraction
      - range
    * - oscillator entries ``W_8``, ``W_9``
-     - 64
+     - 65
      - 56
-     - -128 to 128
+     - -256 to 256
    * - oscillator block of F (rows and columns 8 and 9)
      - 90
      - 84
@@ -452,8 +452,16 @@ Later words follow the formulas above. The *partial word* of the first tree
 cycle of ``W(R+3)`` is its state products and the decision terms of rounds
 R - 2 and R - 1, and that of ``B(r)`` its state products and the decision
 terms of rounds m - 2 to r - 4. An overload restart of the slot's sample
-``c + 4`` is not yet applied to the partial words of that sample's words, and
-the second tree cycle replaces them by the restart's terms.
+``c + 4``, flagged in cycle c, is not yet applied to the partial words of that
+sample's words, and the second tree cycle replaces them by the restart's
+terms. This exception does not apply when a start, stop or swap falls on the
+same sample, or when an earlier flag already restarts the slot there, because
+that restart is known in time.
+
+An oscillator entry of a resolved state stays below 256 in magnitude for every
+accepted bank and slot words: an entry at most 2.0 passes through the
+oscillator block, whose row sums are at most 17, and the ``k0`` terms of a
+step add at most 21 times ``|k0|``, which is below 8.
 
 Overload is tested per slot on every resolved state and base word. ``W(R)``
 is resolved in the cycle that selects the sample before the slot's sample of

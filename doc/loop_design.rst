@@ -1779,15 +1779,15 @@ initial-condition terms are rounded to the 56 fraction bits of the oscillator
 entries. They act as inputs, so their rounding adds a noise of about 2^-57
 per round and no drift. The oscillator entries keep 62 bits with 56 fraction
 bits, and their products take 45 radix-4 digits of the 90-bit constants
-instead of 31, of which the 12 lowest never reach the result and are left
-out.
+instead of 31.
 
 The three-round step lets an oscillator entry grow further between two
 compares. With ``K1`` near 4 and initial conditions near 2, ``o1`` reaches
 33.5 three rounds after a start, before the compare with 2.0 can act, and the
 ``k0`` terms of G_4 reach 72 for a legal ``K0`` (review rows OS4 and OS5). So
-the oscillator entries and their G and L words get 64 bits with 56 fraction
-bits (-128 to 128), and the partial words of the oscillator entries 70 bits.
+the oscillator entries get 65 bits with 56 fraction bits (-256 to 256, for
+``|k0|`` up to its register limit of 8), their G and L words 64 bits, and the
+partial words of the oscillator entries 70 bits.
 Stage A of a 64-bit oscillator entry is longer than the cycle allows with its
 wire, so its low 32 bits are resolved in the second tree cycle, and stage A
 adds the high half and the registered carry (review row OS3).
@@ -1827,10 +1827,12 @@ by the radix-4 digits of ``K1``.
 A slot step takes 19 cycles. Today's runs are 36 steps per slot, and the
 longest preparation of ``eng1_slot_sets`` takes 2,969 cycles, so the exact
 oscillator rows, conversions and threshold searches take about 920. The new
-runs are 8 state runs of 5 steps, and per slot 2 oscillator state runs of 5
-steps, two input runs of 6 steps and one initial-condition run of 4, which is
-118 steps or about 2,250 cycles. With the cube of the oscillator block the
-total comes to about 3,300 cycles, inside the 4,096-cycle limit. The threshold
+runs are 8 state runs of 5 steps and the stopped input run of 6, and per slot
+2 oscillator state runs of 5 steps, the running input run of 6 and one
+initial-condition run of 4, which is
+106 steps or about 2,000 cycles, with the stopped run shared. With the cube
+of the oscillator block the total comes to about 3,100 cycles, inside the
+4,096-cycle limit. The threshold
 rule and the support rule take the step's sums, and the one-lane model finds
 the widths, which we expect to stay at 26, 29 and 24 bits because the longest
 tap is ``h_6``.

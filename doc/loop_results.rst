@@ -1298,3 +1298,224 @@ tests of ``dv/model/tests/test_loop3.py``, which compare the model with the
 exact arithmetic of the single-path loop and with runs from zero at every
 restart. The floating-point reference has no base compare, and no run is
 longer than 65536 samples.
+
+One-lane machine in the model
+-----------------------------
+
+The one-lane machine of OSC1 (*Loop coefficient design*, section "Three-block
+machine", part "One-lane machine of OSC1") exists so far only as a bit-exact
+model, ``dv/model/hkmodel/osc3.py``, written from the specification (*OSC1
+build*, sections "Restarts", "Slot loop arithmetic" and "Slot constant
+sets"). Each slot runs the three-round step on its own rounds, with the
+oscillator block of F kept exact and every word checked against the width of
+the specification. ``make osc3-study`` runs ``dv/model/osc3_study.py`` on four
+processes and writes ``build/loop/osc3_study.rst`` in about a minute. Every
+figure of this section comes from it. No RTL of the new machine exists, so
+nothing here was run in simulation, and every ``osc1_*`` test still compares
+the RTL with the model of release 1.0.
+
+The study takes the banks and slot words straight from the OSC1 generators:
+it builds every scenario of ``osc1_scenarios.py`` and
+``osc1_meet_scenarios.py`` with its seed, records each bank they prepare, and
+adds the plans of ``osc1_measure.py``. That gives 17 pairs of bank and slot
+words on three banks: the Butterworth banks at 0.3 of orders 4 and 6, and the
+inverse Chebyshev bank at 0.465 of order 8 that ``osc1_bank_refuse`` must see
+refused.
+
+Every slot set of the two Butterworth banks keeps exponent 5 (``THR`` = 32.0)
+and stays supported. The step's sums are a little larger than in release 1.0,
+the largest being those of an unused slot (all slot words zero) of the
+order-6 bank:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - bank
+     - SF
+     - SG
+     - SR
+     - SH
+   * - Butterworth, order 4
+     - 1.68 / 1.75
+     - 1.22 / 1.37
+     - 2.22 / 2.20
+     - 3.09 / 3.59
+   * - Butterworth, order 6
+     - 1.74 / 1.88
+     - 2.44 / 2.75
+     - 2.76 / 2.40
+     - 4.08 / 6.58
+   * - inverse Chebyshev, 0.465, order 8
+     - 4.96 / 6.89
+     - 8.82 / 26.87
+     - 56.95 / 67.22
+     - 36.44 / 113.69
+
+Each cell gives release 1.0 / new, in loop units, as the largest over the
+slot sets. The one change of support is the cause of the refused bank. Its
+three sets go from exponent 3 with ``SG > THR`` (code 6) to exponent 2 with a
+constant out of range (code 4), because an ``R`` constant reaches 63.22 and
+needs 25 bits. The bank stays refused, but ``PREP_CAUSE`` of ``osc1_bank_refuse``
+changes from 6 to 4, and the generator, which checks for code 6, will need
+the new cause. The widest constant of a supported set is 22 bits, so the 24-bit
+constants, 26-bit states and 29-bit base words of the specification hold for
+every bank the tests use. The oscillator words keep well inside their range:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - slot words
+     - block of F
+     - G rows 8, 9
+     - L rows 8, 9
+     - cause
+   * - words of the tests, largest
+     - 11.11
+     - 0.00
+     - 5.03
+     - supported
+   * - K1 just below 4, IC1 = 2, IC2 = -2
+     - 12.00
+     - 0.00
+     - 22.00
+     - supported
+   * - the same with K0 = 4.78 (order-4 bank)
+     - 12.00
+     - 43.02
+     - 22.00
+     - supported
+   * - K1 just below 4, K0 = +8 or -8
+     - 12.00
+     - 72.00
+     - 10.00
+     - constant range
+
+The ranges are 32 for the block and 128 for the G and L rows. K0 = 4.78 is
+about the largest that the order-4 bank prepares with at this K1. For that
+slot a resolved oscillator entry is bounded by 17 times 2.0 (largest row sum
+of the block times the compare limit) plus 21 times 4.78 (the three G terms),
+which is 134.6. That was above the 128 of the 64-bit word first planned, so
+the oscillator entries of the specification have 65 bits (256), which holds
+the bound of 34 plus 21 times 8 for every accepted ``K0``. No run came near
+it. Such a K0 is far beyond the stability limit of 5e-5, which the hardware
+does not check.
+
+The tone measurements of ``osc1_measure.py`` were run on the bitstream of the
+new model with the limits and methods those tests use today, at full length
+(33,201 to 246,833 samples). No run restarted. The table gives the slot tone
+closest to its limits in each test (slot 0 at N = 1, slot 1 at N = 2 and 3),
+with the limit in parentheses:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - measurement
+     - frequency (bins)
+     - amplitude (dB)
+     - phase (rad)
+   * - ``osc1_tone_measure_n1``
+     - 0.0000 (0.0040)
+     - +0.0001 (0.0503)
+     - 0.00000 (0.00580)
+   * - ``osc1_tone_measure_n2``
+     - 0.0000 (0.0048)
+     - -0.0573 (0.2179)
+     - +0.01136 (0.02540)
+   * - ``osc1_tone_measure_n3``
+     - -0.0001 (0.0048)
+     - -0.0567 (0.2179)
+     - +0.01121 (0.02540)
+
+Every frequency, amplitude and phase of every slot and image is inside its
+limit, and the figures differ from those of release 1.0 by at most 0.003 dB
+and 0.0004 rad. The amplitude and phase offsets of slots 1 and 2 are the
+signal transfer of the loop away from the NTF zeros, as in release 1.0. The
+multitone run gives, per slot, the mean over five windows against the
+floating-point loop (limit 1 dB) and the in-band noise against the linear
+prediction (limit 2 dB):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 18 18 18 18
+
+   * - slot
+     - tone
+     - SNR (dB)
+     - float SNR (dB)
+     - difference (dB)
+     - noise against prediction (dB)
+   * - 0
+     - 0.299988
+     - 31.66
+     - 31.66
+     - -0.00
+     - -0.32
+   * - 1
+     - 0.297546
+     - 29.16
+     - 29.22
+     - -0.06
+     - +0.53
+   * - 2
+     - 0.302429
+     - 26.31
+     - 26.71
+     - -0.39
+     - +1.33
+
+Release 1.0 gives -0.15, -0.12 and +0.43 dB for the SNR and -0.18, +0.62 and
++0.52 dB for the noise, so every limit still holds, with slot 2's noise the
+closest at 0.67 dB below its limit.
+
+The largest words come from the tone runs and five runs past the stable
+amplitude: the tones of ``osc1_overload``, ``osc1_overload_swap``,
+``osc1_start_restart`` and ``osc1_overload_tone`` for 24,000 samples each, and
+6,000 samples with the edge words of the table above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - word
+     - largest
+     - range
+   * - resolved state, loop-filter entries
+     - 32.07
+     - 128
+   * - resolved state, oscillator entries
+     - 57.90
+     - 256
+   * - base word
+     - 92.87
+     - 1024
+   * - quantizer sum
+     - 97.60
+     - 1024
+   * - partial word, loop-filter entries
+     - 32.13
+     - 131072
+   * - partial word, oscillator entries
+     - 199.06
+     - 8192
+   * - partial word, base
+     - 101.33
+     - 131072
+
+The oscillator maxima come from the run with K0 = 4.78, which restarts 992
+times in 6,000 samples. The overload runs restart 13, 1,330, 2,657 and 887
+times on the new machine against 12, 2,992, 3,979 and 1,994 in release 1.0.
+The restart sample and the roundings differ between the machines, and the
+counts are not a test limit.
+
+The model's own tests (``py:dv/model/tests/test_osc3.py``) check the
+oscillator cube exactly, the slot sets against matrix powers, a stopped slot
+against the loop with x = 0, and restarts on each phase at N = 1, 2 and 3 (a
+start on every slot, an overload restart of every slot from state, base and
+oscillator flags, and a sync load) against the exact single-path loop in
+rational arithmetic and against runs started at the restart sample. Not run:
+any RTL, the top-level OSC1 tests on the new machine, the two-instance and
+``OSC_SLOTS`` cases of review rows OS2 and OS7, and the long drift runs of
+release 1.0.
