@@ -974,3 +974,50 @@ left the table because its line is gone.
      - ``rtl/hk_lf_xterm.v``
      - all ones in place of the clear of the x-term stage at D = 4 (``ag_d4``)
      - left the table with its waiver
+
+Tests of the three-block machine
+--------------------------------
+
+The specification now describes the three-block machine of the loop, and
+the RTL of this tree still runs the two-block machine of release 1.0, so
+every test above compares the RTL with the release 1.0 models. The new
+machine is tested in its models only. Each review row of the change (*Design
+review*, rows LT1 to LT13 and OS1 to OS7) names the test that covers it, and
+rows whose test needs the RTL say that it is not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it checks
+   * - ``py:dv/model/tests/test_loop3.py``
+     - the four-lane model against the exact arithmetic of the single-path
+       loop at every step, the example of the threshold rule, swaps at every
+       lane of each of the three blocks of a step into both sets, a swap at
+       lanes 1 to 3 in the block of an overload restart, the restart of state
+       and base flags four blocks later, flags in each of the four cycles
+       before a load, loads at each rotation phase, with a swap in flight and
+       across the wrap of the timebase, and a forced wrap
+   * - ``py:dv/model/tests/test_osc3.py``
+     - the one-lane model: the exact cube of the oscillator block, a stopped
+       slot against the loop with x = 0, starts, overload restarts and loads
+       at each phase for one, two and three slots
+   * - ``make loop3-study``, ``make osc3-study``
+     - support of every test bank, the widths, the bit-exact SNR of the
+       twelve test points and the three dual-band points and the OSC1 tone
+       figures against the floating-point loop (outside CI, *Loop results*)
+
+When the RTL changes, these tests are added at the ports and in the loop
+testbenches, each against the new models: a swap at every lane of each block
+of a step with both banks; a swap at lanes 1 to 3 in the block of an overload
+restart; full-scale input at orders 4 and 8 with the range assertions on the
+state, base, quantizer and partial words, and a directed case with the state
+at the top of its word; two instances that leave reset one, two and three
+cycles apart and then take one armed sync; a load at each rotation phase and
+with a swap in flight; overload flags in each of the four cycles before a
+load; ``L_TX`` after reset, retune, underflow, swap and sync; SNR, noise shape
+and recovery at the twelve points and the three dual-band points; and for
+OSC1 a start on each slot, an overload restart and a load at each phase, the
+largest legal ``K1`` with initial conditions near 2, and ``OSC_SLOTS`` writes
+from four cycles before an armed pulse to its load.

@@ -174,7 +174,7 @@ built in RTL:
   kept every third block, the only one-cycle recursion is the decision select
   of a speculative quantizer, and the state recursion takes three cycles.
   The four-lane words grow to a 28-bit state, a 32-bit base word and 25-bit
-  constants, and the OSC1 oscillator entries to 64 bits with an exact 90-bit
+  constants, and the OSC1 oscillator entries to 65 bits with an exact 90-bit
   cube of the oscillator block.
 * `hkmodel.loop3` and `hkmodel.osc3` are the bit-exact models of the new
   machine, with `make loop3-study` and `make osc3-study` for their widths,
