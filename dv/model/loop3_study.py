@@ -27,13 +27,7 @@ CAUSES = {0: "supported", 1: "wide word", 2: "position", 3: "scale step", 4: "co
 # Banks
 
 def read_banks(name):
-    banks = {}
-    for line in (CASES / name).read_text().splitlines():
-        if line.startswith("#") or not line.strip():
-            continue
-        parts = line.split()
-        banks[parts[0]] = {f: int(v, 16) for f, v in zip(loop.RECORD_FIELDS, parts[1:])}
-    return banks
+    return loop.read_bank_records(CASES / name)
 
 
 def read_points():

@@ -27,6 +27,7 @@ or ``prepare(image, resonators=1)``) runs a bank of a higher order at the
 order it has room for, on the first resonators of the bank.
 """
 
+import pathlib
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -64,6 +65,17 @@ BANK_OFFSET = {name: 4 * i for i, name in enumerate(BANK_FIELDS)}
 KC_B_FIELDS = ["KC2", "KC3"]
 RECORD_FIELDS = BANK_FIELDS + KC_B_FIELDS
 BAND_BIT = 24
+
+
+def read_bank_records(path, fields=RECORD_FIELDS):
+    """Banks of a text file, one a line: a label and the register words in hex."""
+    banks = {}
+    for line in pathlib.Path(path).read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        label, *words = line.split()
+        banks[label] = {name: int(word, 16) for name, word in zip(fields, words)}
+    return banks
 
 
 def rsh(a, k):

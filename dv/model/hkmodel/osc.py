@@ -41,6 +41,16 @@ class SlotRegs:
     ic2: int = 0
 
 
+def with_slot_words(image, words):
+    """A copy of a bank image with the slot words of slots 0 to 2, None for none."""
+    image = dict(image)
+    for s, regs in enumerate(words):
+        if regs is not None:
+            image.update({f"K0_{s}": regs.k0, f"K1_{s}": regs.k1,
+                          f"IC1_{s}": regs.ic1, f"IC2_{s}": regs.ic2})
+    return image
+
+
 def slot_regs(image):
     """Slot words of slots 0 to 2, from names such as K0_1 or BANK1_K0_1."""
     fields = loop.bank_fields(image)
@@ -527,7 +537,8 @@ class OscModel:
 
 # Convenience runs
 
-def run(image, words, slots, count, starts=(), stops=(), swap_at=8, seed=1, dither=None):
+def run(image, words, slots, count, starts=(), stops=(), swap_at=8, seed=1, dither=None,
+        model_class=None):
     """Bit-exact decisions of samples 0 to count-1 after reset.
 
     The bank is written to bank 1 with its slot words, prepared and swapped
@@ -536,13 +547,8 @@ def run(image, words, slots, count, starts=(), stops=(), swap_at=8, seed=1, dith
     before the first start carry the idle loop. Returns the decisions and
     the model.
     """
-    model = OscModel(seed=seed)
-    image = dict(image)
-    for s, regs in enumerate(words):
-        if regs is not None:
-            image.update({f"K0_{s}": regs.k0, f"K1_{s}": regs.k1,
-                          f"IC1_{s}": regs.ic1, f"IC2_{s}": regs.ic2})
-    sets = model.prepare(image)
+    model = (model_class or OscModel)(seed=seed)
+    sets = model.prepare(with_slot_words(image, words))
     if sets[0].error:
         raise ValueError("bank preparation fails")
     if slots != 1:

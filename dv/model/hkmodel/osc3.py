@@ -614,29 +614,6 @@ OscModel = OscModel3
 
 # Convenience runs
 
-def run(image, words, slots, count, starts=(), stops=(), swap_at=8, seed=1, dither=None):
-    """Decisions of samples 0 to count-1 after reset, as osc.run, on the new machine."""
-    model = OscModel3(seed=seed)
-    image = dict(image)
-    for s, regs in enumerate(words):
-        if regs is not None:
-            image.update({f"K0_{s}": regs.k0, f"K1_{s}": regs.k1,
-                          f"IC1_{s}": regs.ic1, f"IC2_{s}": regs.ic2})
-    sets = model.prepare(image)
-    if sets[0].error:
-        raise ValueError("bank preparation fails")
-    if slots != 1:
-        model.write_slots(slots)
-    events = {}
-    for s, t in starts:
-        events.setdefault(t, {})["osc"] = (1, s)
-    for s, t in stops:
-        events.setdefault(t, {})["osc"] = (0, s)
-    if swap_at is not None:
-        events.setdefault(swap_at, {})["swap"] = True
-    if dither is not None:
-        events.setdefault(dither[0], {})["dither"] = dither[1:]
-    y = np.zeros(count, dtype=np.int8)
-    for t in range(count):
-        y[t] = model.step(**events.get(t, {}))
-    return y, model
+def run(image, words, slots, count, **events):
+    """Decisions of samples 0 to count-1 after reset, as osc.run, on this machine."""
+    return osc.run(image, words, slots, count, model_class=OscModel3, **events)

@@ -93,12 +93,7 @@ def test_bank_file_round_trip(point, tmp_path):
 
 
 def read_records(name):
-    banks = {}
-    for line in (ROOT / "dv" / "tests" / "cases" / name).read_text().splitlines():
-        if not line.startswith("#"):
-            parts = line.split()
-            banks[parts[0]] = {field: int(v, 16) for field, v in zip(loop.RECORD_FIELDS, parts[1:])}
-    return banks
+    return loop.read_bank_records(ROOT / "dv" / "tests" / "cases" / name)
 
 
 def test_dual_bank_files_match_engine_reference():

@@ -156,14 +156,8 @@ def test_wide_range_error(ellip6):
 
 
 def read_banks(name):
-    path = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases" / name
-    banks = {}
-    for line in path.read_text().splitlines():
-        if line.startswith("#"):
-            continue
-        parts = line.split()
-        banks[parts[0]] = {name: int(v, 16) for name, v in zip(loop.RECORD_FIELDS, parts[1:])}
-    return banks
+    cases = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases"
+    return loop.read_bank_records(cases / name)
 
 
 def test_error_banks():

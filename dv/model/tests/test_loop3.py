@@ -17,13 +17,7 @@ SECOND = "ellip_0.1_0.01_6"
 
 
 def read_banks(name):
-    banks = {}
-    for line in (CASES / name).read_text().splitlines():
-        if line.startswith("#") or not line.strip():
-            continue
-        parts = line.split()
-        banks[parts[0]] = {f: int(v, 16) for f, v in zip(loop.RECORD_FIELDS, parts[1:])}
-    return banks
+    return loop.read_bank_records(CASES / name)
 
 
 @pytest.fixture(scope="module")

@@ -31,14 +31,6 @@ def ellip6():
     return coef.design_bank("ellip", 0.1, 0.01, 6)
 
 
-def with_slots(image, words):
-    image = dict(image)
-    for s, regs in enumerate(words):
-        image.update({f"K0_{s}": regs.k0, f"K1_{s}": regs.k1,
-                      f"IC1_{s}": regs.ic1, f"IC2_{s}": regs.ic2})
-    return image
-
-
 def ic2_of(regs):
     return loop.signed(regs.ic2, osc.IC_W)
 
@@ -68,7 +60,7 @@ def step_run(model, count, events=None):
 def started_model(image, words, slots, starts, seed=1, swap_at=20):
     """Model after reset with the bank swapped in, N set and the given starts pending."""
     model = osc.OscModel(seed=seed)
-    assert not model.prepare(with_slots(image, words))[0].error
+    assert not model.prepare(osc.with_slot_words(image, words))[0].error
     if slots != 1:
         model.write_slots(slots)
     events = {swap_at: {"swap": True}}
@@ -404,7 +396,7 @@ def test_bank_swap_loads_new_initial_conditions(butter6):
     new = [of.program_tone(0.3004, 0.3, 0.4)]
     model, events = started_model(butter6.image, old, 1, [(0, 48)])
     step_run(model, 200, events)
-    assert not model.prepare(with_slots(butter6.image, new))[0].error
+    assert not model.prepare(osc.with_slot_words(butter6.image, new))[0].error
     y, views = step_run(model, 4096, {model.t + 10: {"swap": True}})
     swap = views[10]
     assert swap.restart and swap.base == ic2_of(new[0])
@@ -416,7 +408,7 @@ def test_start_on_a_swap_loads_the_new_bank(butter6):
     new = [of.program_tone(0.3004, 0.3, 0.4)]
     model, events = started_model(butter6.image, old, 1, [])
     step_run(model, 100, events)
-    assert not model.prepare(with_slots(butter6.image, new))[0].error
+    assert not model.prepare(osc.with_slot_words(butter6.image, new))[0].error
     t = model.t + 10
     _, views = step_run(model, 20, {t: {"swap": True, "osc": (1, 0)}})
     assert views[10].restart and views[10].base == ic2_of(new[0])

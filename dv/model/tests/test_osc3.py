@@ -8,7 +8,7 @@ import pytest
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 
-from hkmodel import coef, loop, osc3  # noqa: E402
+from hkmodel import coef, loop, osc, osc3  # noqa: E402
 from hkmodel import oscfloat as of  # noqa: E402
 
 CASES = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases"
@@ -30,14 +30,6 @@ def order6():
     return coef.read_image(CASES / "osc1_bank_o6_c30.txt")
 
 
-def with_slots(image, words):
-    image = dict(image)
-    for s, regs in enumerate(words):
-        image.update({f"K0_{s}": regs.k0, f"K1_{s}": regs.k1,
-                      f"IC1_{s}": regs.ic1, f"IC2_{s}": regs.ic2})
-    return image
-
-
 def ic2_of(regs):
     return loop.signed(regs.ic2, osc3.IC_W)
 
@@ -52,7 +44,7 @@ def slot_time(slots, slot, phase, after, t_sync=0):
 
 def new_model(image, slots, words=WORDS, seed=1):
     model = osc3.OscModel3(seed=seed)
-    assert not model.prepare(with_slots(image, words))[0].error
+    assert not model.prepare(osc.with_slot_words(image, words))[0].error
     if slots != 1:
         model.write_slots(slots)
     return model
@@ -178,7 +170,7 @@ def slot_matrices(image, regs, running=True):
 
 
 def test_slot_sets_match_matrix_powers(order6):
-    sets = osc3.prepare(with_slots(order6, WORDS))
+    sets = osc3.prepare(osc.with_slot_words(order6, WORDS))
     power = np.linalg.matrix_power
     tolerance = 1.0 / ONE
     scale = np.array([ONE] * 8 + [2.0 ** osc3.OSC_FRAC] * 2)
@@ -211,7 +203,7 @@ def test_slot_sets_match_matrix_powers(order6):
 
 
 def test_slot_threshold_rule(order6):
-    for cset in osc3.prepare(with_slots(order6, WORDS)):
+    for cset in osc3.prepare(osc.with_slot_words(order6, WORDS)):
         f = np.abs(cset.f[:8]).astype(float)
         sf = f[:, :8].sum(axis=1).max()
         sg = max((np.abs(g[:, :8]).astype(float).sum(axis=0) + f[:, 8:].sum(axis=1)).max()
@@ -233,10 +225,10 @@ def test_slot_threshold_rule(order6):
 @pytest.mark.parametrize("slots", [1, 2, 3])
 def test_stopped_slot_is_the_loop_with_x_zero(order6, slots):
     count = 1200
-    stopped, _ = osc3.run(with_slots(order6, WORDS), [], slots, count, swap_at=SWAP)
+    stopped, _ = osc3.run(osc.with_slot_words(order6, WORDS), [], slots, count, swap_at=SWAP)
     firsts = [min(t for t in range(SWAP, SWAP + slots) if t % slots == s) for s in range(slots)]
     zero = [osc3.SlotRegs()] * 3
-    idle, _ = osc3.run(with_slots(order6, zero), zero, slots, count,
+    idle, _ = osc3.run(osc.with_slot_words(order6, zero), zero, slots, count,
                        starts=list(enumerate(firsts)), swap_at=SWAP)
     assert np.array_equal(stopped, idle)
 
@@ -403,7 +395,7 @@ def test_a_wrapping_state_raises(order6):
 def test_tone_of_one_slot(order6):
     count = 1 << 13
     regs = WORDS[0]
-    y, model = osc3.run(with_slots(order6, [regs]), [regs], 1, 48 + 256 + count,
+    y, model = osc3.run(osc.with_slot_words(order6, [regs]), [regs], 1, 48 + 256 + count,
                         starts=[(0, 48)], swap_at=SWAP)
     assert model.overload_count == 0
     measured = of.measure_tone(y[48 + 256:].astype(float), of.slot_tone(regs).freq)

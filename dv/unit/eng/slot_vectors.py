@@ -21,21 +21,7 @@ STOPPED = osc.SlotRegs()
 
 
 def read_banks(name):
-    banks = {}
-    for line in (CASES / name).read_text().splitlines():
-        if line.startswith("#") or not line.strip():
-            continue
-        label, *words = line.split()
-        banks[label] = {field: int(word, 16) for field, word in zip(loop.BANK_FIELDS, words)}
-    return banks
-
-
-def with_slots(image, words):
-    image = dict(image)
-    for s, regs in enumerate(words):
-        image.update({f"K0_{s}": regs.k0, f"K1_{s}": regs.k1,
-                      f"IC1_{s}": regs.ic1, f"IC2_{s}": regs.ic2})
-    return image
+    return loop.read_bank_records(CASES / name, loop.BANK_FIELDS)
 
 
 def wide_runs_fit(image, words):
@@ -211,7 +197,7 @@ def main():
         out.write(f"{len(chosen)}\n")
         for number, (label, image, words) in enumerate(chosen):
             bank = loop.decode_bank(image)
-            sets = osc.prepare(with_slots(image, words), words)
+            sets = osc.prepare(osc.with_slot_words(image, words), words)
             own = [osc.prepare_slot(bank, w) for w in words]
             target = (number + args.seed) % 2
 
