@@ -24,6 +24,7 @@ from hkmodel import oscfloat as of  # noqa: E402
 import osc1_measure as measure  # noqa: E402
 import osc1_scenarios as scenarios  # noqa: E402
 import osc1_meet_scenarios as meet  # noqa: E402
+from loop3_study import rst_table, section  # noqa: E402
 
 ONE = 1 << loop.FRAC
 OSC_ONE = 1 << osc3.OSC_FRAC
@@ -205,18 +206,6 @@ def overload_task(task):
 
 
 # Report
-
-def rst_table(header, rows):
-    lines = [".. list-table::", "   :header-rows: 1", ""]
-    for row in [header] + rows:
-        lines.append("   * - " + str(row[0]))
-        lines.extend("     - " + str(item) for item in row[1:])
-    return "\n".join(lines) + "\n"
-
-
-def section(title, *parts):
-    return "\n".join([title, "-" * len(title), ""] + list(parts)) + "\n"
-
 
 def units(value, scale=ONE):
     return f"{value / scale:.2f}"
