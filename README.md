@@ -427,7 +427,8 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   `hkmodel.osc`, `hkmodel.top`, `hkmodel.osc1top`), which implement the loop
   sections of the specification as they stood at release 1.0 (the number
   formats, Expansion engine, Block machine, Restart and Overload of the loop,
-  the stage table from D = 2 to D = 5, and the OSC1 slot loop). Those models
+  the stage table from D = 2 to D = 5, the OSC1 slot loop, and the refusal
+  of `OSC_SLOTS` writes between an armed sync pulse and its load). Those models
   are removed when the RTL changes. The new machine is in `hkmodel.loop3` and
   `hkmodel.osc3` and has no RTL, tests at the ports, synthesis or layout yet.
 * Under the specified machine, preparation accepts two banks that release
