@@ -297,6 +297,27 @@ def slot_values(regs):
             loop.signed(regs.ic2, osc.IC_W) / 2.0 ** loop.FRAC)
 
 
+def slot_matrices(image, regs, running=True):
+    """A, b, c and the initial state of the slot loop in real arithmetic, from the equations."""
+    k, a, b, sigma = loop.bank_values(loop.decode_bank(image))
+    m = len(k)
+    k0, k1, ic1, ic2 = slot_values(regs)
+    a_mat = np.zeros((10, 10))
+    a_mat[:2 * m, :2 * m], _, c_loop = coef.state_space(k, a, b, sigma)
+    a_mat[0, 9] = 2.0 ** -sigma[0]
+    a_mat[8, 8], a_mat[8, 9] = 1.0, -k1
+    a_mat[9, 8], a_mat[9, 9] = 1.0, 1.0 - k1
+    b_vec = np.zeros(10)
+    b_vec[0] = 2.0 ** -sigma[0]
+    b_vec[8] = b_vec[9] = k0 if running else 0.0
+    c_vec = np.zeros(10)
+    c_vec[:2 * m] = c_loop
+    c_vec[9] = 1.0
+    initial = np.zeros(10)
+    initial[8], initial[9] = ic1, ic2
+    return a_mat, b_vec, c_vec, initial
+
+
 def slot_tone(regs):
     k0, k1, ic1, ic2 = slot_values(regs)
     return tone(k0 + k1, ic1, ic2)

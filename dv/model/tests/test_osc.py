@@ -129,26 +129,6 @@ def test_bitstream_images():
 
 # Slot constant sets
 
-def slot_matrices(image, regs):
-    """A, b, c of the slot loop in real arithmetic, written from the equations."""
-    k, a, b, sigma = loop.bank_values(loop.decode_bank(image))
-    m = len(k)
-    k0, k1, ic1, ic2 = of.slot_values(regs)
-    a_mat = np.zeros((10, 10))
-    a_mat[:2 * m, :2 * m], b_loop, c_loop = coef.state_space(k, a, b, sigma)
-    a_mat[0, 9] = 2.0 ** -sigma[0]
-    a_mat[8, 8], a_mat[8, 9] = 1.0, -k1
-    a_mat[9, 8], a_mat[9, 9] = 1.0, 1.0 - k1
-    b_vec = np.zeros(10)
-    b_vec[0], b_vec[8], b_vec[9] = 2.0 ** -sigma[0], k0, k0
-    c_vec = np.zeros(10)
-    c_vec[:2 * m] = c_loop
-    c_vec[9] = 1.0
-    initial = np.zeros(10)
-    initial[8], initial[9] = ic1, ic2
-    return a_mat, b_vec, c_vec, initial
-
-
 def scaled(values, fine):
     """Constants in real units, entries 8 and 9 with fine fraction bits."""
     values = np.asarray(values, dtype=float)
@@ -165,7 +145,7 @@ def test_slot_set_matches_matrix_powers(butter6):
     power = np.linalg.matrix_power
     for regs, cset in zip(words, sets):
         assert not cset.error
-        a_mat, b_vec, c_vec, initial = slot_matrices(butter6.image, regs)
+        a_mat, b_vec, c_vec, initial = of.slot_matrices(butter6.image, regs)
         f_real = scaled(cset.f.T, osc.OSC_FRAC).T
         assert np.allclose(f_real, power(a_mat, 2), atol=tolerance)
         assert np.allclose(f_real[8:], power(a_mat, 2)[8:], rtol=0, atol=exact)

@@ -150,25 +150,6 @@ def test_oscillator_cube_is_exact(k1):
     assert l_rows[0] == [ic1 << 38, ic2 << 38]
 
 
-def slot_matrices(image, regs, running=True):
-    k, a, b, sigma = loop.bank_values(loop.decode_bank(image))
-    m = len(k)
-    k0, k1, ic1, ic2 = of.slot_values(regs)
-    a_mat = np.zeros((10, 10))
-    a_mat[:2 * m, :2 * m], _, c_loop = coef.state_space(k, a, b, sigma)
-    a_mat[0, 9] = 2.0 ** -sigma[0]
-    a_mat[8, 8], a_mat[8, 9], a_mat[9, 8], a_mat[9, 9] = 1.0, -k1, 1.0, 1.0 - k1
-    b_vec = np.zeros(10)
-    b_vec[0] = 2.0 ** -sigma[0]
-    b_vec[8] = b_vec[9] = k0 if running else 0.0
-    c_vec = np.zeros(10)
-    c_vec[:2 * m] = c_loop
-    c_vec[9] = 1.0
-    initial = np.zeros(10)
-    initial[8], initial[9] = ic1, ic2
-    return a_mat, b_vec, c_vec, initial
-
-
 def test_slot_sets_match_matrix_powers(order6):
     sets = osc3.prepare(osc.with_slot_words(order6, WORDS))
     power = np.linalg.matrix_power
@@ -176,13 +157,13 @@ def test_slot_sets_match_matrix_powers(order6):
     scale = np.array([ONE] * 8 + [2.0 ** osc3.OSC_FRAC] * 2)
     for regs, cset in zip(WORDS, sets):
         assert cset.cause == 0 and cset.mask == 0x3F
-        a_mat, b_vec, c_vec, initial = slot_matrices(order6, regs)
+        a_mat, b_vec, c_vec, initial = of.slot_matrices(order6, regs)
         assert np.allclose(cset.f[:8].astype(float) / ONE, power(a_mat, 3)[:8], rtol=0, atol=tolerance)
         assert not cset.f[8:, :8].any()
         for row, d in enumerate(osc3.DISTANCES):
             assert np.allclose(cset.r[row].astype(float) / ONE, c_vec @ power(a_mat, d), atol=tolerance)
         for running, g, h in ((True, cset.g, cset.h), (False, cset.g_stop, cset.h_stop)):
-            b_run = slot_matrices(order6, regs, running)[1]
+            b_run = of.slot_matrices(order6, regs, running)[1]
             for row, t in enumerate(osc3.G_TAPS):
                 assert np.allclose(g[row].astype(float) / scale, power(a_mat, t) @ b_run,
                                    rtol=0, atol=tolerance)
