@@ -391,10 +391,7 @@ class Loop3Model:
         first = np.array([min(max(r - start, 0), width) for r in rhos])
         keep = np.arange(width)[None, :] >= first[:, None]
         sets = [self._bank(b) for b in banks]
-        if all(b == banks[0] for b in banks):
-            taps = sets[0].taps[d] * keep
-        else:
-            taps = np.stack([cs.taps[d][k] for k, cs in enumerate(sets)]) * keep
+        taps = np.stack([cs.taps[d][k] for k, cs in enumerate(sets)]) * keep
 
         products = np.zeros(4, dtype=np.int64)
         for k in range(4):
