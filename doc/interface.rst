@@ -349,9 +349,11 @@ The load restarts the whole data path. At the start of the load cycle:
   active bank, and that block is a state point (see Block machine),
 * samples V to V + 11 carry the mute pattern, whatever the mute setting,
 * the command queue and staging registers are emptied, commands in flight
-  between the command stage and their stage are dropped, and a pending bank
-  swap is cancelled. Each dropped command counts once in ``CNT_CMD_FLUSH``
-  and raises ``IRQ.SYNC_FLUSH``,
+  between the command stage and their stage are dropped, a command that had
+  applied at its stage but whose sample had not reached the lane port is
+  undone, and a pending bank swap is cancelled. Each accepted command whose
+  sample had not reached the lane port counts once in ``CNT_CMD_FLUSH`` and
+  raises ``IRQ.SYNC_FLUSH``,
 * the last accepted times used by write-time checks 3 and 4 are forgotten,
 * the sample memory is emptied and, if the last burst written is still open,
   its remaining beats are discarded as they arrive up to its TLAST. Each
@@ -390,7 +392,11 @@ The samples of accepted bursts wait in a 128-entry memory in arrival order.
 Each burst also stores its start time as a header entry, so a burst of n beats
 takes n + 1 entries. ``s_axis_tready`` is low exactly when the memory holds
 128 entries, or holds 127 and the next beat is the head of a burst (which
-needs two entries).
+needs two entries). A beat holds its entry from the cycle after it is
+accepted. A released or discarded sample frees its entry at the end of its
+release cycle, and a burst's header entry is freed with the burst's first
+sample. A beat that is discarded as it arrives (after an underflow, or of a
+dropped or flushed burst) takes no entry.
 
 A beat takes part in releases from the fifth cycle after the cycle in which
 it is accepted. A beat accepted in cycle c has therefore *arrived* for a

@@ -233,8 +233,8 @@ unchanged. If one of the 16 cycles after the write is a load cycle, the new N
 takes effect at the load instead, and the load's own restart is the only
 one. When two accepted writes both have the load within their 16 cycles, the
 later write decides N. For example, with N = 2 written at ``t_w``, N = 3
-written at ``t_w + 9`` and a load cycle at ``t_w + 12``, the loop runs with
-N = 3 from the load.
+written at ``t_w + 9`` and a load cycle at ``t_w + 14`` (its pulse at
+``t_w + 10``), the loop runs with N = 3 from the load.
 
 Oscillator commands
 ~~~~~~~~~~~~~~~~~~~

@@ -271,8 +271,8 @@ completes with PSLVERR. A write to the inactive bank while ``PREP_BUSY`` or
 inactive bank is stored and clears ``READY``. After reset bank 0 is active
 with the all-zero constant set, so the first bank to program is bank 1.
 
-Preparation sets ``PREP_BUSY``, clears ``READY`` and ``PREP_ERROR``, and
-derives the inactive set from the inactive bank. When it ends, ``PREP_BUSY``
+Preparation sets ``PREP_BUSY``, clears ``READY``, ``PREP_ERROR`` and
+``PREP_CAUSE``, and derives the inactive set from the inactive bank. When it ends, ``PREP_BUSY``
 falls, ``READY`` or ``PREP_ERROR`` is set, and ``IRQ.PREP_DONE`` is raised.
 
 Interrupts and counters

@@ -164,8 +164,8 @@ An armed sync load acts on both bands as section Sync describes for one. Both
 queues and their staging registers are emptied, both NCOs restart their phase
 (band B from ``NCO_PHASE0_B``) with the word and gain in effect at the lane port
 in the last cycle before the load, and both sample memories are emptied with
-their open bursts discarded up to TLAST. Dropped commands and samples count
-per band: band A in ``CNT_CMD_FLUSH`` and ``CNT_ING_FLUSH`` with
+their open bursts discarded up to TLAST. Commands and samples count by the
+rules of section Sync, per band: band A in ``CNT_CMD_FLUSH`` and ``CNT_ING_FLUSH`` with
 ``IRQ.SYNC_FLUSH``, band B in ``CNT_B_CMD_FLUSH`` and ``CNT_B_ING_FLUSH`` with
 ``IRQ.B_SYNC_FLUSH``. The last accepted times of both queues are forgotten.
 

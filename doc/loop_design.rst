@@ -159,7 +159,8 @@ Results of the twelve points
 The table was measured with ``make loop-snr``, which runs
 ``dv/model/snr_points.py`` (about 5 s) and writes ``build/loop/snr_points.rst``.
 The input sweeps from -40 to +2 dBFS in 2 dB steps, where 0 dBFS is a tone of
-amplitude 1. Every level runs at four tone phases, and it is stable when none
+amplitude 1. Every level runs at the four tone phases 0, pi/2, pi and 3 pi/2
+of the cosine at the first of the 65,536 samples, and it is stable when none
 of the four runs has an overload restart. The SNR is the mean of the four. The
 stable range starts at -40 dBFS in every stable case.
 

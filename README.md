@@ -291,7 +291,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | OSC1 amplitude beyond the stable one, N = 3 | slot 0 at 1.25 (the stable amplitude is 0.25) overloads 403 times, every restart reloads the initial conditions of every running slot (1,209 slot restarts checked), recovery 0 samples after the last restart, and after a swap to stable tones every tone and image within its limit (worst amplitude -0.060 dB, limit 0.261) | match within 64 samples, tone back | `run-osc1_overload_tone` |
 | one-lane loop with the oscillator states against the bit-exact model | every decision bit at N = 1 to 3, with overload and swap restarts, sync loads, idle slots and random runs | every bit | `run-loop1_*` |
 | loop against the bit-exact model, orders 2 to 8 | every decision bit, swaps at every lane, about 4,100 overload restarts | every bit | `run-loop_basic`, `run-loop_swap_lanes`, `run-loop_random_1`, `run-loop_random_2`, `run-loop_overload` |
-| SNR against the floating-point model, mean of four tone phases | 21 of 22 levels within 1 dB, worst -4.77 dB (inverse Chebyshev order 4 at -10 dBFS, one overload restart in the fixed-point loop) | within 1 dB | `run-snr_points` |
+| SNR against the floating-point model, mean of the four tone phases 0, pi/2, pi and 3 pi/2 of the cosine at the first of the 65,536 samples | 21 of 22 levels within 1 dB, worst -4.77 dB (inverse Chebyshev order 4 at -10 dBFS, one overload restart in the fixed-point loop) | within 1 dB | `run-snr_points` |
 | in-band noise against the linear prediction | without dither 9 of 11 points within 2 dB, worst 3.1 dB. With dither 10 of 11, worst 2.4 dB | within 2 dB | `run-snr_shape` |
 | recovery after overload | 0 samples to match the model again (19 overloads) | at most 64 samples | `run-snr_recovery` |
 | tones at multiples of fs/4, center 0.25 | none above the limit (fs/4 at least 45 dB below the in-band floor), SNR within 0.3 dB of the floating-point model | no quarter-rate tones | `run-snr_quarter` |
@@ -427,10 +427,13 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
   `hkmodel.osc`, `hkmodel.top`, `hkmodel.osc1top`), which implement the loop
   sections of the specification as they stood at release 1.0 (the number
   formats, Expansion engine, Block machine, Restart and Overload of the loop,
-  the stage table from D = 2 to D = 5, the OSC1 slot loop, and the refusal
-  of `OSC_SLOTS` writes between an armed sync pulse and its load). Those models
+  the stage table from D = 2 to D = 5, and the OSC1 slot loop). Those models
   are removed when the RTL changes. The new machine is in `hkmodel.loop3` and
   `hkmodel.osc3` and has no RTL, tests at the ports, synthesis or layout yet.
+* The OSC1 RTL does not refuse an `OSC_SLOTS` write whose access phase begins
+  in the cycle of an armed sync pulse or in the three cycles after it
+  (*Interface specification*, OSC1 build, Slots). It takes such a write as at
+  any other time.
 * Under the specified machine, preparation accepts two banks that release
   1.0 refuses for `SG > THR`: the inverse-Chebyshev test point at 0.4 and
   order 6, whose floating-point loop is unstable, and the dual-band
