@@ -371,7 +371,10 @@ module hk_reg (
       sel_obs_status | sel_obs_power_lo | sel_obs_power_hi;
 
   // Refused writes
-  wire prep_busy = prep_pending_q | lf_prep_busy;
+  // The engine drops its busy flag in the cycle it reports the outcome, and
+  // the outcome registers load at the end of that cycle. Busy therefore holds
+  // through the done cycle, so no read sees neither busy nor an outcome.
+  wire prep_busy = prep_pending_q | lf_prep_busy | lf_prep_done;
   wire bank_locked = (bank_addr_sel == active_q) | prep_busy | seq_swap_pending;
   wire ctrl_refused = pwdata[HK_CTRL_PREPARE] & (prep_busy | seq_swap_pending);
   wire sync_lo_refused = |pwdata[HK_SYNC_LOAD_ALIGN-1:0];
