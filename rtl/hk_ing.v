@@ -178,6 +178,18 @@ module hk_ing (
   wire ing_doomed_s1 = slot_before(ing_slot_s1, ing_earliest_s1) || ing_behind_s1;
   wire ing_flush_beat_s1 = ing_valid_s1 &&
       ((ing_keep_s1 && ing_load) || (!ing_head_s1 && (ing_mode == ING_MODE_FLUSH)));
+  // Underflow found and not yet counted
+  // The find phase drops the beat of an underflowed slot as it arrives, while
+  // the underflow counts only in the decide phase. A load that falls between
+  // the two cancels the count, so that beat is counted as flushed instead.
+  reg ing_uf_open;
+  reg [ING_IDX_W-1:0] ing_uf_slot;
+  reg ing_uf_dropped;
+
+  wire ing_uf_beat_s1 = ing_silent_s1 &&
+      (ing_underflow_now ? ing_match_s1 : (ing_uf_open && (ing_next_slot == ing_uf_slot)));
+  wire ing_uf_flush = time_restart && ing_uf_open && (ing_uf_dropped || ing_uf_beat_s1);
+
   wire [ING_PTR_W-1:0] ing_rows_s1 = !ing_store_s1 ? {ING_PTR_W{1'b0}} :
       ing_head_s1 ? ING_TWO_ROWS : ING_ONE_ROW;
   wire [ING_IDX_W-1:0] ing_slot_inc_s1 = ing_slot_s1 + 1'b1;
@@ -283,6 +295,23 @@ module hk_ing (
         ing_mark       <= ing_slot_s1;
         ing_mark_valid <= 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_uf_open    <= 1'b0;
+      ing_uf_slot    <= {ING_IDX_W{1'b0}};
+      ing_uf_dropped <= 1'b0;
+    end else if (ing_underflow_now) begin
+      ing_uf_open    <= 1'b1;
+      ing_uf_slot    <= ing_expect_slot;
+      ing_uf_dropped <= ing_uf_beat_s1;
+    end else if (time_restart || (ing_phase == ING_PH_DECIDE)) begin
+      ing_uf_open    <= 1'b0;
+      ing_uf_dropped <= 1'b0;
+    end else if (ing_uf_beat_s1) begin
+      ing_uf_dropped <= 1'b1;
     end
   end
 
@@ -420,7 +449,8 @@ module hk_ing (
 
       ing_drop <= ing_drop_s1;
       ing_flush_inc <= (time_restart ? ing_held_next : {ING_PTR_W{1'b0}}) +
-          {{(HK_EV_INC_W - 1) {1'b0}}, ing_flush_beat_s1};
+          {{(HK_EV_INC_W - 1) {1'b0}}, ing_flush_beat_s1} +
+          {{(HK_EV_INC_W - 1) {1'b0}}, ing_uf_flush};
     end
   end
 
