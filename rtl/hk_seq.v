@@ -106,6 +106,8 @@ module hk_seq (
       - HK_SEQ_SWAP_TAP_CYC[HK_SEQ_COUNT_W-1:0] - 1;
   localparam [HK_SEQ_COUNT_W-1:0] DITH_FLY_LOAD = HK_SEQ_DITH_TAP_CYC[HK_SEQ_COUNT_W-1:0] - 1;
   localparam [HK_SEQ_COUNT_W-1:0] MUTE_FLY_LOAD = HK_SEQ_MUTE_TAP_CYC[HK_SEQ_COUNT_W-1:0] - 1;
+  localparam [HK_SEQ_COUNT_W-1:0] CMD_AFTER_LOAD = HK_D_CMD[HK_SEQ_COUNT_W-1:0] - 2;
+  localparam [HK_SEQ_COUNT_W-1:0] DITH_AFTER_LOAD = HK_D_DITH[HK_SEQ_COUNT_W-1:0] - 2;
   localparam [HK_SEQ_COUNT_W-1:0] COUNT_ZERO = 0;
   localparam [HK_SEQ_SWAP_W-1:0] SWAP_ONE = 1;
 
@@ -660,6 +662,61 @@ module hk_seq (
     end
   end
 
+  // Applied commands on their way to the lane port
+  // A load undoes a retune, gain or dither that has applied at its stage
+  // while its sample is still ahead of the lane port, and counts it as
+  // flushed. These flags follow each one from its tap until that sample
+  // reaches the lane port. Swaps use swap_post_q and mutes apply one cycle
+  // ahead of the port, so neither needs one.
+  reg rt_after_q;
+  reg [HK_SEQ_COUNT_W-1:0] rt_after_count;
+  reg gain_after_q;
+  reg [HK_SEQ_COUNT_W-1:0] gain_after_count;
+  reg dith_after_q;
+  reg [HK_SEQ_COUNT_W-1:0] dith_after_count;
+
+  wire rt_after_end = rt_after_q & (rt_after_count == COUNT_ZERO);
+  wire gain_after_end = gain_after_q & (gain_after_count == COUNT_ZERO);
+  wire dith_after_end = dith_after_q & (dith_after_count == COUNT_ZERO);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rt_after_q   <= 1'b0;
+      gain_after_q <= 1'b0;
+      dith_after_q <= 1'b0;
+    end else if (time_restart) begin
+      rt_after_q   <= 1'b0;
+      gain_after_q <= 1'b0;
+      dith_after_q <= 1'b0;
+    end else begin
+      if (rt_tap_q) rt_after_q <= 1'b1;
+      else if (rt_after_end) rt_after_q <= 1'b0;
+
+      if (gain_tap_q) gain_after_q <= 1'b1;
+      else if (gain_after_end) gain_after_q <= 1'b0;
+
+      if (dith_tap_q) dith_after_q <= 1'b1;
+      else if (dith_after_end) dith_after_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rt_after_count   <= COUNT_ZERO;
+      gain_after_count <= COUNT_ZERO;
+      dith_after_count <= COUNT_ZERO;
+    end else begin
+      if (rt_tap_q) rt_after_count <= CMD_AFTER_LOAD;
+      else if (rt_after_q & ~rt_after_end) rt_after_count <= rt_after_count - 1'b1;
+
+      if (gain_tap_q) gain_after_count <= CMD_AFTER_LOAD;
+      else if (gain_after_q & ~gain_after_end) gain_after_count <= gain_after_count - 1'b1;
+
+      if (dith_tap_q) dith_after_count <= DITH_AFTER_LOAD;
+      else if (dith_after_q & ~dith_after_end) dith_after_count <= dith_after_count - 1'b1;
+    end
+  end
+
   // Tap outputs
   // A tap that falls in the restart cycle is withheld and counted as flushed,
   // because its sample reaches the lane port only after the load.
@@ -676,14 +733,17 @@ module hk_seq (
   always @(*) begin
     flush_other = {{(HK_QLEVEL_W - 1) {1'b0}}, seq_wr_valid_s1} +
         {{(HK_QLEVEL_W - 1) {1'b0}}, rt_tap_q} +
+        {{(HK_QLEVEL_W - 1) {1'b0}}, rt_after_q} +
         {{(HK_QLEVEL_W - 1) {1'b0}}, gain_tap_q} +
+        {{(HK_QLEVEL_W - 1) {1'b0}}, gain_after_q} +
         {{(HK_QLEVEL_W - 1) {1'b0}}, swap_check_q & reg_ready} +
         {{(HK_QLEVEL_W - 1) {1'b0}}, swap_fly_q} +
-        {{(HK_QLEVEL_W - 1) {1'b0}}, swap_tap_q} +
+        {{(HK_QLEVEL_W - 1) {1'b0}}, swap_post_q} +
         {{(HK_QLEVEL_W - 1) {1'b0}}, mute_fly_q} +
         {{(HK_QLEVEL_W - 1) {1'b0}}, mute_tap_q} +
         {{(HK_QLEVEL_W - 1) {1'b0}}, dith_fly_q} +
-        {{(HK_QLEVEL_W - 1) {1'b0}}, dith_tap_q};
+        {{(HK_QLEVEL_W - 1) {1'b0}}, dith_tap_q} +
+        {{(HK_QLEVEL_W - 1) {1'b0}}, dith_after_q};
     for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
       flush_other = flush_other + {{(HK_QLEVEL_W - 1) {1'b0}}, stage_valid[type_index]};
     end
