@@ -312,8 +312,9 @@ module tb_hk_reg;
   bit [31:0] m_phase0_b, m_cmd_b_tlo, m_cmd_b_thi, m_arg0_b, m_arg1_b;
   bit [31:0] m_cnt_b[10];
 
+  // PREP_BUSY falls only once the outcome bits are set
   function automatic bit m_prep_busy();
-    return m_prep_flag | lf_prep_busy;
+    return m_prep_flag | lf_prep_busy | lf_prep_done;
   endfunction
 
   task automatic model_reset();
