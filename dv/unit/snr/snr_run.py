@@ -369,6 +369,26 @@ def db(value):
     return 10 * np.log10(value)
 
 
+# Check lines. run_tests.py matches a known failure to the fields of one check
+# line and bounds its figure, so the field names and values must stay stable.
+
+def check_record(case, level_db, dither, measure, figure, limit, **extra):
+    """One check of a figure against the target |figure| <= limit."""
+    fields = {"point": case.family, "order": case.order, "level": f"{level_db:g}",
+              "dither": "on" if dither else "off", "measure": measure, **extra}
+    name = " ".join([f"{case.label} at {level_db:g} dBFS dither {fields['dither']} {measure}",
+                     *extra.values()])
+    ok = bool(abs(figure) <= limit)
+    return SimpleNamespace(fields=fields, name=name, figure=figure, limit=limit, ok=ok)
+
+
+def check_line(record):
+    fields = " ".join(f"{key}={value}" for key, value in record.fields.items())
+    figure = record.figure if isinstance(record.figure, int) else f"{record.figure:.3f}"
+    return (f"CHECK {fields} figure={figure} target={-record.limit:g}..{record.limit:g} "
+            f"{'pass' if record.ok else 'fail'}")
+
+
 def point_groups(runs, results):
     """Runs of one point and level, in plan order."""
     groups = {}
@@ -378,7 +398,7 @@ def point_groups(runs, results):
 
 
 def check_points(runs, results):
-    failures = []
+    records = []
     phases = len(next(iter(point_groups(runs, results).values())))
     print(f"{'point':10} {'level':>6} {'RTL SNR':>8} {'float':>8} {'diff':>6} {'std':>5} "
           f"{'min':>6} {'max':>6} {'restarts':>8}  means over {phases} tone phases of "
@@ -397,26 +417,29 @@ def check_points(runs, results):
             blown = blown or ref.blown
         diff = np.array(rtl_snr) - np.array(ref_snr)
         spread = np.std(diff, ddof=1) if len(diff) > 1 else 0.0
-        ok = abs(diff.mean()) <= SNR_LIMIT_DB and not blown
+
+        # A float loop that diverges leaves no reference, so the check has no figure
+        record = check_record(case, level_db, False, "snr", math.nan if blown else diff.mean(),
+                              SNR_LIMIT_DB)
+        records.append(record)
         print(f"{label:10} {level_db:6.0f} {np.mean(rtl_snr):8.1f} {np.mean(ref_snr):8.1f} "
               f"{diff.mean():+6.2f} {spread:5.2f} {diff.min():+6.2f} {diff.max():+6.2f} "
-              f"{rtl_restarts:4d}/{ref_restarts:<3d}  {'ok' if ok else 'FAIL'}")
-        if not ok:
-            failures.append(f"{label} at {level_db:.0f} dBFS")
-
+              f"{rtl_restarts:4d}/{ref_restarts:<3d}  {'ok' if record.ok else 'FAIL'}")
+        if not record.ok:
             # A miss is only an RTL fault if the RTL leaves the bit-exact model
             differ = sum(int(np.sum(y != model_bits(case.image, run["x"], events["swap"])[0]))
                          for run, (y, events) in group)
+            records.append(check_record(case, level_db, False, "bitexact", differ, 0))
             print(f"{'':10} {'':6} RTL samples unlike the bit-exact model in these "
                   f"{len(group)} runs: {differ}")
     for case in points():
         if case.peak_db is None:
             print(f"{case.label:10} unmeasurable: {case.reason}")
-    return failures
+    return records
 
 
 def check_shape(runs, results):
-    failures = []
+    records = []
     widths = " ".join(f"{w}B".rjust(12) for w in SHAPE_WIDTHS)
     print(f"{'point':10} {'dither':>6} {'level':>6} {widths}  {'kappa':>5} {'e in':>5} "
           f"{'lines':>5} {'SNR':>5}")
@@ -436,16 +459,17 @@ def check_shape(runs, results):
             _, measured = floatloop.band_power(y, case.center, band, run["tone_bin"])
             _, ref_noise = floatloop.band_power(ref.y, case.center, band, run["tone_bin"])
             diff = db(measured) - db(predicted)
-            ok = ok and abs(diff) <= SHAPE_LIMIT_DB
+            record = check_record(case, run["level_db"], run["dither"], "noise", diff,
+                                  SHAPE_LIMIT_DB, width=f"{width}B")
+            records.append(record)
+            ok = ok and record.ok
             cells.append(f"{diff:+5.1f} ({db(ref_noise) - db(predicted):+5.1f})")
         state = "on" if run["dither"] else "off"
         kappa, density, lines = error_whiteness(ref, case, run["tone_bin"])
         snr = floatloop.snr_db(y, case.center, case.bandwidth, run["tone_bin"])
         print(f"{run['case']:10} {state:>6} {run['level_db']:6.0f} {' '.join(cells)}  "
               f"{kappa:5.1f} {density:+5.1f} {lines:5.1f} {snr:5.1f}  {'ok' if ok else 'FAIL'}")
-        if not ok:
-            failures.append(f"{run['case']} dither {state}")
-    return failures
+    return records
 
 
 def error_whiteness(run, case, tone_bin, harmonics=11):
@@ -661,9 +685,10 @@ def check_dual_shape(runs, results):
     return failures
 
 
-CHECKS = {"points": check_points, "points_long": check_points, "shape": check_shape,
-          "quarter": check_quarter, "recovery": check_recovery, "dual_points": check_dual_points,
+CHECKS = {"quarter": check_quarter, "recovery": check_recovery, "dual_points": check_dual_points,
           "dual_shape": check_dual_shape, "dual_recovery": check_recovery}
+# Tests whose checks print check lines
+RECORDED = {"points": check_points, "points_long": check_points, "shape": check_shape}
 
 
 def check(test, folder):
@@ -679,12 +704,23 @@ def check(test, folder):
         if len(y) != len(run["x"]):
             print(f"dump of {run['case']} holds {len(y)} samples, expected {len(run['x'])}")
             return 1
-    failures = CHECKS[test](runs, results)
+    if test in RECORDED:
+        records = RECORDED[test](runs, results)
+        for record in records:
+            print(check_line(record))
+        failures = [record.name for record in records if not record.ok]
+    else:
+        failures = CHECKS[test](runs, results)
     if failures:
         print(f"snr {test}: {len(failures)} failing: " + "; ".join(failures))
-        return 1
-    print(f"snr {test}: every target met")
-    return 0
+    else:
+        print(f"snr {test}: every target met")
+
+    # Last line of a run whose every check ran
+    if test in RECORDED:
+        print(f"CHECKS COMPLETE test={test} checks={len(records)} failed={len(failures)}",
+              flush=True)
+    return 1 if failures else 0
 
 
 def main():
