@@ -6,11 +6,14 @@ import pathlib
 import random
 import sys
 
+import numpy as np
+
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
 from hkmodel import obs  # noqa: E402
 
 GRID = 1 << 22
+U_MAX = 32767 << 8
 
 
 class Plan:
@@ -31,6 +34,7 @@ class Plan:
         self.sample = 0             # sample index of qz_dec in this cycle
         self.events = {}
         self.written_busy = [False, False]
+        self.given = None
 
     def note(self, name):
         self.events[name] = self.events.get(name, 0) + 1
@@ -47,6 +51,8 @@ class Plan:
                 bit = int(n % 4 < 2)
             elif self.mode == "track":
                 bit = self.track_bit(n)
+            elif self.mode == "given":
+                bit = int(self.given[n])
             elif self.mode == "biased":
                 bit = int(self.rng.random() < 0.8)
             else:
@@ -260,6 +266,8 @@ REQUIRED = {
     "last_sample": ["start in the end cycle", "load in the end cycle", "load aborts"],
     "setup": ["setup change while busy", "start on a setup written while busy",
               "start while busy"],
+    "ratio_drop": ["start at R = 16 after the end", "start at R = 16 while busy",
+                   "start while busy"],
 }
 
 
@@ -412,9 +420,82 @@ def case_last_sample(rng, cycles, lanes):
     return plan
 
 
+def window_u(c, ratio_log2):
+    """u of c as the 24-bit window of ratio_log2 reads it, wrapped"""
+    u = obs.normalize(c, ratio_log2) & 0xFFFFFF
+    return u - (1 << 24) if u >> 23 else u
+
+
+def drop_target(plan, start, count, earliest, avoid, tries=64):
+    """An LO word and a sample k < count of an R = 32 measurement started in cycle
+    start whose c(k), read through the R = 16 window, is past the bound in Q and
+    not in I, with the cycle of a START at R = 16 that reaches it in flight"""
+    lanes = plan.lanes
+    s0 = (start + 1) * lanes
+    bits = plan.given[s0:s0 + (count << 5)]
+
+    # hk_obs_cic decimates a sample 8 + 5 log2(LANES) cycles after its last block
+    # is in the decision register and normalizes it 7 cycles later. A START in the
+    # cycle of the decimation changes the ratio two cycles later, in between.
+    delay = 8 + 5 * (lanes.bit_length() - 1)
+    best = None
+    for step in plan.rng.sample(range(1024), tries):
+        v_i, v_q = obs.mix(bits, step * GRID)
+        c_i = obs.cic(v_i, 5, count)
+        c_q = obs.cic(v_q, 5, count)
+        for k in range(count):
+            cycle = start + ((k + 1) << 5) // lanes + delay
+            if cycle < earliest or cycle in avoid:
+                continue
+            if abs(window_u(c_q[k], 4)) > U_MAX and abs(window_u(c_i[k], 4)) <= U_MAX:
+                if best is None or k < best[0]:
+                    best = (k, step * GRID, cycle)
+                break
+    if best is None:
+        raise RuntimeError("no LO word gives a sample past the bound from cycle %d" % start)
+    return best
+
+
+def case_ratio_drop(rng, cycles, lanes):
+    # Both channels measure at R = 32, and a START at R = 16 of the same channel
+    # comes while a sample decimated at R = 32 is still ahead of its normalization.
+    # In the first pair the measurement has ended and the CIC has run on since, in
+    # the second pair the START abandons the running measurement.
+    plan = Plan(rng, lanes)
+    plan.given = np.unpackbits(np.frombuffer(rng.randbytes(cycles * lanes // 8), np.uint8))
+    plan.mode = "given"
+    drop_setup = obs.Setup(0x81000000, 4, 16)
+    for length, run_on in ((16, 4000), (2000, 0)):
+        begin = plan.cycle + 10
+        drops = {}
+        for channel in range(2):
+            start = begin + channel
+            count = length + obs.WARMUP
+            earliest = start
+            if run_on:
+                earliest = start + obs.end_offset(5, length, lanes) + 1
+                count += run_on
+            k, ftw, drop = drop_target(plan, start, count, earliest, drops)
+            plan.setup_changes[start - 4] = (channel, obs.Setup(ftw, 5, length - 1))
+            plan.setup_changes[start + 2] = (channel, drop_setup)
+            plan.starts[start] = {channel}
+            drops[drop] = channel
+            print("channel %d: R = 32 from cycle %d with LO word %08x, START at R = 16 in "
+                  "cycle %d reaches sample %d" % (channel, start, ftw, drop, k))
+        for drop, channel in drops.items():
+            plan.starts.setdefault(drop, set()).add(channel)
+        while plan.cycle <= max(drops):
+            if plan.cycle in drops:
+                busy = plan.model.channels[drops[plan.cycle]].busy
+                plan.note("start at R = 16 " + ("while busy" if busy else "after the end"))
+            plan.step()
+        run_until_idle(plan, cycles)
+    return plan
+
+
 CASES = {"ratios": case_ratios, "restart": case_restart, "reset": case_reset,
          "random": case_random, "long": case_long, "load_start": case_load_start,
-         "setup": case_setup, "last_sample": case_last_sample}
+         "setup": case_setup, "last_sample": case_last_sample, "ratio_drop": case_ratio_drop}
 
 
 def main():
@@ -439,6 +520,10 @@ def main():
         done = {(channel, run.ratio_log2) for channel, run, _ in finished}
         missing += ["channel %d ratio %d" % (ch, r) for ch in range(2)
                     for r in range(obs.RATIO_MIN, obs.RATIO_MAX + 1) if (ch, r) not in done]
+    if args.case == "ratio_drop":
+        done = {(channel, run.ratio_log2) for channel, run, _ in finished}
+        missing += ["channel %d ratio %d" % (ch, r) for ch in range(2) for r in (4, 5)
+                    if (ch, r) not in done]
     if args.case == "long" and len(finished) != 2:
         missing.append("two completed measurements")
     if missing:

@@ -25,6 +25,7 @@ $(eval $(call OBS_TEST,lanes2,random,14,40000,2))
 $(eval $(call OBS_TEST,load_start,load_start,15,40000,4))
 $(eval $(call OBS_TEST,setup,setup,16,40000,4))
 $(eval $(call OBS_TEST,last_sample,last_sample,17,0,4))
+$(eval $(call OBS_TEST,ratio_drop,ratio_drop,18,80000,4))
 
 PY_TESTS += py:dv/model/tests/test_obs.py
 PY_TESTS += py:dv/unit/obs/test_obs_fft.py
