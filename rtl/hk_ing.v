@@ -176,8 +176,7 @@ module hk_ing (
   wire ing_behind_burst_s1 = ing_burst_mark_valid && !slot_before(ing_burst_mark, ing_next_slot);
   wire ing_behind_s1 = ing_head_s1 ? ing_behind_mark_s1 : ing_behind_burst_s1;
   wire ing_doomed_s1 = slot_before(ing_slot_s1, ing_earliest_s1) || ing_behind_s1;
-  wire ing_flush_beat_s1 = ing_valid_s1 &&
-      ((ing_keep_s1 && ing_load) || (!ing_head_s1 && (ing_mode == ING_MODE_FLUSH)));
+
   // Underflow found and not yet counted
   // The find phase drops the beat of an underflowed slot as it arrives, while
   // the underflow counts only in the decide phase. A load that falls between
@@ -185,10 +184,21 @@ module hk_ing (
   reg ing_uf_open;
   reg [ING_IDX_W-1:0] ing_uf_slot;
   reg ing_uf_dropped;
+  reg ing_uf_cancel;
 
+  wire ing_uf_slot_s1 = (ing_next_slot == ing_uf_slot);
   wire ing_uf_beat_s1 = ing_silent_s1 &&
-      (ing_underflow_now ? ing_match_s1 : (ing_uf_open && (ing_next_slot == ing_uf_slot)));
+      (ing_underflow_now ? ing_match_s1 : (ing_uf_open && ing_uf_slot_s1));
   wire ing_uf_flush = time_restart && ing_uf_open && (ing_uf_dropped || ing_uf_beat_s1);
+
+  // Flushed beats
+  // A beat taken in the last cycle before the load still belongs to the old
+  // timebase, so the owed beat of a counted underflow is dropped silently in
+  // the load cycle too. Only the beat of a cancelled underflow counts there.
+  wire ing_owed_load_s1 = ing_load && ing_owed_s1 && !(ing_uf_cancel && ing_uf_slot_s1);
+  wire ing_flush_beat_s1 = ing_valid_s1 &&
+      ((ing_keep_s1 && ing_load) ||
+       (!ing_head_s1 && (ing_mode == ING_MODE_FLUSH) && !ing_owed_load_s1));
 
   wire [ING_PTR_W-1:0] ing_rows_s1 = !ing_store_s1 ? {ING_PTR_W{1'b0}} :
       ing_head_s1 ? ING_TWO_ROWS : ING_ONE_ROW;
@@ -312,6 +322,14 @@ module hk_ing (
       ing_uf_dropped <= 1'b0;
     end else if (ing_uf_beat_s1) begin
       ing_uf_dropped <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_uf_cancel <= 1'b0;
+    end else begin
+      ing_uf_cancel <= time_restart && ing_uf_open && !ing_uf_dropped && !ing_uf_beat_s1;
     end
   end
 
