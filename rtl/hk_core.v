@@ -209,7 +209,6 @@ module hk_core (
   wire osc_push_done;
   wire osc_push_error;
   wire osc_rej_slot;
-  wire osc_flush;
   wire [HK_OSC_SLOT_W-1:0] osc_slot_next;
   wire osc_round_odd_next;
   wire [HK_OSC_SLOTS-1:0] osc_running;
@@ -332,7 +331,6 @@ module hk_core (
       .osc_error         (osc_error),
       .osc_bank_write    (osc_bank_write),
       .osc_rej_slot      (osc_rej_slot),
-      .osc_flush         (osc_flush),
       .ing_late_inc      (ing_late_inc),
       .ing_flush_inc     (ing_flush_inc),
       .ing_underflow     (ing_underflow),
@@ -457,8 +455,7 @@ module hk_core (
           .osc_prep_k0       (osc_prep_k0),
           .osc_prep_k1       (osc_prep_k1),
           .osc_prep_ic1      (osc_prep_ic1),
-          .osc_prep_ic2      (osc_prep_ic2),
-          .osc_flush         (osc_flush)
+          .osc_prep_ic2      (osc_prep_ic2)
       );
 
       // No stream, and no x-term section at one lane, so the NCO input and
@@ -536,7 +533,6 @@ module hk_core (
       assign osc_error = 1'b0;
       assign osc_bank_write = 1'b0;
       assign osc_rej_slot = 1'b0;
-      assign osc_flush = 1'b0;
       assign osc_slot_next = {HK_OSC_SLOT_W{1'b0}};
       assign osc_round_odd_next = 1'b0;
       assign osc_running = {HK_OSC_SLOTS{1'b0}};

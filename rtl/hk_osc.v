@@ -44,8 +44,7 @@ module hk_osc (
     osc_prep_k0,
     osc_prep_k1,
     osc_prep_ic1,
-    osc_prep_ic2,
-    osc_flush
+    osc_prep_ic2
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared include, most names belong to other units
@@ -131,7 +130,6 @@ module hk_osc (
   output wire [SLOTS*HK_OSC_K1_W-1:0] osc_prep_k1;
   output wire [SLOTS*HK_OSC_IC_W-1:0] osc_prep_ic1;
   output wire [SLOTS*HK_OSC_IC_W-1:0] osc_prep_ic2;
-  output wire osc_flush;
 
   // Restart copy
   wire time_restart;
@@ -509,11 +507,5 @@ module hk_osc (
       end
     end
   end
-
-  // Commands dropped from the line by a load
-  // Spacing keeps at most one oscillator command between the command stage
-  // and the lane port, so the count is one bit. A tap in the restart cycle is
-  // withheld and counted by hk_seq, so it is not part of the line.
-  assign osc_flush = time_restart & (line_valid != {LINE{1'b0}});
 
 endmodule

@@ -46,7 +46,6 @@ module hk_reg (
     osc_error,
     osc_bank_write,
     osc_rej_slot,
-    osc_flush,
     ing_late_inc,
     ing_flush_inc,
     ing_underflow,
@@ -186,7 +185,6 @@ module hk_reg (
   input wire osc_error;
   input wire osc_bank_write;
   input wire osc_rej_slot;
-  input wire osc_flush;
   input wire [HK_EV_INC_W-1:0] ing_late_inc;
   input wire [HK_EV_INC_W-1:0] ing_flush_inc;
   input wire ing_underflow;
@@ -646,9 +644,7 @@ module hk_reg (
   assign irq_set[HK_IRQ_SWAP_REJECT] = seq_swap_reject;
   assign irq_set[HK_IRQ_SYNC_LOAD] = time_restart;
   assign irq_set[HK_IRQ_SYNC_UNARMED] = time_sync_unarmed;
-  wire osc_flushed = OSC1 & osc_flush;
-
-  assign irq_set[HK_IRQ_SYNC_FLUSH] = (|seq_flush_inc) | (|ing_flush_inc) | osc_flushed;
+  assign irq_set[HK_IRQ_SYNC_FLUSH] = (|seq_flush_inc) | (|ing_flush_inc);
   assign irq_set[HK_IRQ_BURST_DROP] = ing_drop;
   assign irq_set[HK_IRQ_LATE] = |ing_late_inc;
   assign irq_set[HK_IRQ_UNDERFLOW] = ing_underflow;
@@ -690,17 +686,7 @@ module hk_reg (
     {PULSE_PAD{1'b0}}, seq_swap_reject
   };
 
-  // OSC1 adds the oscillator command that hk_osc drops from its line
-  generate
-    if (OSC1) begin : g_osc_flush
-      assign cnt_inc[HK_CNT_CMD_FLUSH*HK_EV_INC_W+:HK_EV_INC_W] =
-          {{LEVEL_PAD{1'b0}}, seq_flush_inc} + {{PULSE_PAD{1'b0}}, osc_flushed};
-    end else begin : g_flush
-      assign cnt_inc[HK_CNT_CMD_FLUSH*HK_EV_INC_W+:HK_EV_INC_W] = {
-        {LEVEL_PAD{1'b0}}, seq_flush_inc
-      };
-    end
-  endgenerate
+  assign cnt_inc[HK_CNT_CMD_FLUSH*HK_EV_INC_W+:HK_EV_INC_W] = {{LEVEL_PAD{1'b0}}, seq_flush_inc};
   assign cnt_inc[HK_CNT_ING_FLUSH*HK_EV_INC_W+:HK_EV_INC_W] = ing_flush_inc;
   assign cnt_inc[HK_CNT_BURST_DROP*HK_EV_INC_W+:HK_EV_INC_W] = {{PULSE_PAD{1'b0}}, ing_drop};
   assign cnt_inc[HK_CNT_LATE*HK_EV_INC_W+:HK_EV_INC_W] = ing_late_inc;

@@ -7,8 +7,6 @@ bind hk_osc1 hk_osc1_sva u_sva (
     .osc_cmd_push  (u_core.osc_cmd_push),
     .osc_cmd_type  (u_core.osc_cmd_type),
     .osc_push_done (u_core.osc_push_done),
-    .osc_flush     (u_core.osc_flush),
     .osc_line_valid(u_core.g_osc1.u_osc.line_valid),
-    .time_restart  (u_core.g_osc1.u_osc.time_restart),
     .seq_gain_valid(u_core.seq_gain_valid)
 );

@@ -11,9 +11,7 @@ module hk_osc1_sva (
     osc_cmd_push,
     osc_cmd_type,
     osc_push_done,
-    osc_flush,
     osc_line_valid,
-    time_restart,
     seq_gain_valid
 );
 
@@ -35,9 +33,7 @@ module hk_osc1_sva (
   input logic osc_cmd_push;
   input logic [HK_CMD_TYPE_W-1:0] osc_cmd_type;
   input logic osc_push_done;
-  input logic osc_flush;
   input logic [HK_OSC_PORT_CYC-2:0] osc_line_valid;
-  input logic time_restart;
   input logic seq_gain_valid;
 
   // Pins while the core is in reset
@@ -71,12 +67,9 @@ module hk_osc1_sva (
   assert property (@(posedge clk) disable iff (!core_rst_n)
       osc_push_done |-> push_d1 | (push_d2 & !done_d1));
 
-  // The flush count of hk_osc is one bit because spacing leaves at most one
-  // oscillator command between the command stage and the lane port
+  // Spacing leaves at most one oscillator command between the command stage
+  // and the lane port
   a_line_single :
   assert property (@(posedge clk) disable iff (!core_rst_n) $countones(osc_line_valid) <= 1);
-  a_flush_at_load :
-  assert property (@(posedge clk) disable iff (!core_rst_n)
-      osc_flush == (time_restart & |osc_line_valid));
 
 endmodule

@@ -75,7 +75,6 @@ module tb_hk_reg;
   logic [1:0] obs_end = '0;
   logic [127:0] obs_power = '0;
   logic osc_rej_slot;
-  logic osc_flush;
   logic seq_b_push_done;
   logic seq_b_push_error;
   logic seq_b_rej_late;
@@ -166,7 +165,6 @@ module tb_hk_reg;
       .osc_error         (osc_error),
       .osc_bank_write    (osc_bank_write),
       .osc_rej_slot      (osc_rej_slot),
-      .osc_flush         (osc_flush),
       .ing_late_inc      (ing_late_inc),
       .ing_flush_inc     (ing_flush_inc),
       .ing_underflow     (ing_underflow),
@@ -686,7 +684,7 @@ module tb_hk_reg;
       set[1] = seq_swap_reject;
       set[2] = time_restart;
       set[3] = time_sync_unarmed;
-      set[4] = (seq_flush_inc != 0) || (ing_flush_inc != 0) || (OSC1 && osc_flush);
+      set[4] = (seq_flush_inc != 0) || (ing_flush_inc != 0);
       set[5] = ing_drop;
       set[6] = ing_late_inc != 0;
       set[7] = ing_underflow;
@@ -717,7 +715,7 @@ module tb_hk_reg;
       inc[HK_CNT_CMD_SPACING] = seq_rej_spacing;
       inc[HK_CNT_CMD_FULL] = seq_rej_full;
       inc[HK_CNT_SWAP_REJECT] = seq_swap_reject;
-      inc[HK_CNT_CMD_FLUSH] = seq_flush_inc + (OSC1 ? int'(osc_flush) : 0);
+      inc[HK_CNT_CMD_FLUSH] = seq_flush_inc;
       inc[HK_CNT_ING_FLUSH] = ing_flush_inc;
       inc[HK_CNT_BURST_DROP] = ing_drop;
       inc[HK_CNT_LATE] = ing_late_inc;
@@ -831,7 +829,6 @@ module tb_hk_reg;
     stab_overload = 0;
     obs_end = 0;
     osc_rej_slot = 0;
-    osc_flush = 0;
     seq_b_push_done = 0;
     seq_b_push_error = 0;
     seq_b_rej_late = 0;
@@ -950,7 +947,6 @@ module tb_hk_reg;
         if ($urandom_range(0, 999) < ev_rate) ing_drop = 1;
         if ($urandom_range(0, 999) < ev_rate) stab_overload = 1;
         if ($urandom_range(0, 999) < ev_rate) osc_rej_slot = 1;
-        if ($urandom_range(0, 999) < ev_rate) osc_flush = 1;
         if ($urandom_range(0, 999) < ev_rate) out_muted = !out_muted;
         if ($urandom_range(0, 999) < ev_rate) seq_level = $urandom_range(0, 32);
       end
@@ -1284,7 +1280,9 @@ module tb_hk_reg;
     end
     ev_rate = 0;
 
-    // Multi-count inputs at their largest step run into saturation
+    // Multi-count inputs at their largest step run into saturation. The
+    // preload waits until the last random event has reached the counters.
+    wait_cycles(4);
     @(negedge clk);
     m_cnt[HK_CNT_CMD_FLUSH] = 32'hFFFF_F000;
     m_cnt[HK_CNT_ING_FLUSH] = 32'hFFFF_0000;
@@ -1295,7 +1293,6 @@ module tb_hk_reg;
     force ing_late_inc = 8'hFF;
     force ing_flush_inc = 8'hFF;
     force seq_flush_inc = 6'h3F;
-    force osc_flush = 1'b1;
     wait_cycles(200);
     rd(12'h0A0, d);
     if (d == 32'hFFFF_FFFF) fail("CNT_LATE saturated early");
@@ -1303,7 +1300,6 @@ module tb_hk_reg;
     release ing_late_inc;
     release ing_flush_inc;
     release seq_flush_inc;
-    release osc_flush;
     rd_expect(12'h0A0, 32'hFFFF_FFFF);
     rd_expect(12'h098, 32'hFFFF_FFFF);
     rd_expect(12'h094, 32'hFFFF_FFFF);
@@ -1585,17 +1581,12 @@ module tb_hk_reg;
       osc_flags_draw(30, 50);
     end
 
-    // A command dropped from the oscillator line counts as flushed
+    // Flushed commands, oscillator starts among them, come from the queue's count
     wr(12'h008, 32'h4);
     wr(12'h010, 32'h7FF);
-    pulse(osc_flush);
-    @(posedge clk)
-      #2 begin
-        seq_flush_inc = 6'd3;
-        osc_flush = 1;
-      end
+    @(posedge clk) #2 seq_flush_inc = 6'd3;
     wait_cycles(2);
-    rd_expect(12'h094, 32'd5);
+    rd_expect(12'h094, 32'd3);
     rd_expect(12'h010, 32'h10);
 
     // NCO_PHASE0 is kept and read back
