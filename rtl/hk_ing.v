@@ -185,6 +185,7 @@ module hk_ing (
   reg [ING_IDX_W-1:0] ing_uf_slot;
   reg ing_uf_dropped;
   reg ing_uf_cancel;
+  reg ing_load_open;
 
   wire ing_uf_slot_s1 = (ing_next_slot == ing_uf_slot);
   wire ing_uf_beat_s1 = ing_silent_s1 &&
@@ -195,7 +196,10 @@ module hk_ing (
   // A beat taken in the last cycle before the load still belongs to the old
   // timebase, so the owed beat of a counted underflow is dropped silently in
   // the load cycle too. Only the beat of a cancelled underflow counts there.
-  wire ing_owed_load_s1 = ing_load && ing_owed_s1 && !(ing_uf_cancel && ing_uf_slot_s1);
+  // A burst that was already flushing keeps counting every beat, because its
+  // slot registers stopped at the earlier load.
+  wire ing_owed_load_s1 = ing_load && ing_load_open && ing_owed_s1 &&
+      !(ing_uf_cancel && ing_uf_slot_s1);
   wire ing_flush_beat_s1 = ing_valid_s1 &&
       ((ing_keep_s1 && ing_load) ||
        (!ing_head_s1 && (ing_mode == ING_MODE_FLUSH) && !ing_owed_load_s1));
@@ -328,8 +332,10 @@ module hk_ing (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_uf_cancel <= 1'b0;
+      ing_load_open <= 1'b0;
     end else begin
       ing_uf_cancel <= time_restart && ing_uf_open && !ing_uf_dropped && !ing_uf_beat_s1;
+      ing_load_open <= time_restart && (ing_mode == ING_MODE_OPEN);
     end
   end
 
