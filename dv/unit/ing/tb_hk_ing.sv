@@ -58,6 +58,7 @@ module tb_hk_ing;
     bit              last;
     longint unsigned user;
     bit              relative;
+    int              hold;
   } beat_t;
 
   beat_t           beats                 [$];
@@ -99,12 +100,38 @@ module tb_hk_ing;
     bit              dropped;
     bit              flushed;
     bit              closed;
+    longint          flush_cycle;
     longint          head_cycle;
     longint          close_cycle;
     longint          last_cycle;
     int              beats;
     int              skip;
   } burst_t;
+
+  // Underflow decided for a coming release, with the beat it discards
+  typedef struct {
+    int     burst;
+    int     index;
+    bit     taken;
+    longint taken_cycle;
+    bit     taken_last;
+  } owed_t;
+
+  // Where the discarded beat of an underflow is when a load cancels it
+  typedef enum int {
+    BEAT_FIND,
+    BEAT_READ,
+    BEAT_RESTART,
+    BEAT_AFTER
+  } beat_place_e;
+
+  // Ledger entry of an accepted sample
+  typedef struct {
+    longint unsigned slot;
+    logic [31:0]     data;
+    longint          accepted;
+    bit              released;
+  } entry_t;
 
   item_t         memory              [$];
   burst_t        bursts              [$];
@@ -119,6 +146,7 @@ module tb_hk_ing;
   int            expect_underflow    [longint];
   int            pending_free        [longint];
   int            pending_samples     [longint];
+  owed_t         pending_owed        [longint];
 
   // Statistics
   int            released = 0;
@@ -159,6 +187,7 @@ module tb_hk_ing;
     expect_underflow.delete();
     pending_free.delete();
     pending_samples.delete();
+    pending_owed.delete();
   endfunction
 
   function automatic int lookup(ref int table_in[longint], input longint key);
@@ -182,13 +211,78 @@ module tb_hk_ing;
     if (bursts[last].start + 16 * longint'(next) != slot) return;
     expect_underflow[release_cycle] = 1;
     bursts[last].skip = next + 1;
+    pending_owed[release_cycle] = '{bursts[last].id, next, 0, 0, 0};
     // The owed beat may already be on its way, it is dropped silently
     if (arrived < bursts[last].beats && arrived == next) begin
       if (memory.size() == 0 || memory[$].burst != bursts[last].id || memory[$].index != next)
         fail("scoreboard lost the owed beat");
+      pending_owed[release_cycle].taken = 1;
+      pending_owed[release_cycle].taken_cycle = memory[$].accepted;
+      pending_owed[release_cycle].taken_last = bursts[last].closed &&
+          (bursts[last].close_cycle == memory[$].accepted);
       occupancy -= memory[$].entries;
       void'(memory.pop_back());
       silent_total++;
+    end
+  endfunction
+
+  // Underflows cancelled by a load, by restart phase and beat place
+  int              cancelled                   [4] [4];
+  int              cancelled_last = 0;
+  int              cancelled_head = 0;
+  int              cancelled_counted = 0;
+  int              cancelled_taken_restart = 0;
+  int              cancelled_taken_after = 0;
+  int              counted_at_restart = 0;
+  longint          owed_counted_cycle = -100;
+  int              cancel_burst = -1;
+  int              cancel_index = -1;
+
+  // Owed beats of counted underflows that meet a load
+  int              owed_restart = 0;
+  int              owed_restart_same = 0;
+  int              owed_after = 0;
+  int              head_restart = 0;
+  int              kept_restart = 0;
+
+  // Sample ledger of one trial, kept from the stimulus and the output ports
+  bit              ledger_on = 0;
+  entry_t          ledger                      [$];
+  longint unsigned ledger_underflows           [$];
+  int              ledger_released;
+  int              ledger_late_base;
+  int              ledger_flush_base;
+  longint          ledger_restart;
+
+  function automatic bit owed_pending(int burst, int index);
+    foreach (pending_owed[key]) begin
+      if (pending_owed[key].burst == burst && pending_owed[key].index == index) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Coverage of the underflows that a load cancels
+  function automatic void cancel_note(longint release_cycle, owed_t owed);
+    longint find_cycle = release_cycle - DECIDE_AHEAD;
+    beat_place_e place;
+    if (!owed.taken) place = BEAT_AFTER;
+    else if (owed.taken_cycle + 1 == cycle) place = BEAT_RESTART;
+    else if (owed.taken_cycle + 1 == find_cycle) place = BEAT_FIND;
+    else place = BEAT_READ;
+    cancelled[now[3:2]][place]++;
+    if (owed.taken && owed.taken_last) cancelled_last++;
+    if (bursts.size() > 0 && bursts[$].id != owed.burst) cancelled_head++;
+    if (owed_counted_cycle >= find_cycle - 1) cancelled_counted++;
+  endfunction
+
+  // An owed beat that arrives before its release
+  function automatic void take_owed(int burst, int index, bit last);
+    foreach (pending_owed[key]) begin
+      if (pending_owed[key].burst == burst && pending_owed[key].index == index) begin
+        pending_owed[key].taken = 1;
+        pending_owed[key].taken_cycle = cycle;
+        pending_owed[key].taken_last = last;
+      end
     end
   endfunction
 
@@ -222,6 +316,25 @@ module tb_hk_ing;
   function automatic void flush();
     int count = memory.size();
     longint key;
+    // An underflow whose release the load cancels is not counted, and the
+    // beat it has already discarded counts as flushed. If that beat has not
+    // come yet it is owed nothing, so it is flushed as it arrives.
+    foreach (pending_owed[release_cycle]) begin
+      if (release_cycle > cycle) begin
+        owed_t owed = pending_owed[release_cycle];
+        if (owed.taken) count++;
+        else begin
+          foreach (bursts[k]) begin
+            if (bursts[k].id == owed.burst && bursts[k].skip == owed.index + 1)
+              bursts[k].skip = owed.index;
+          end
+          cancel_burst = owed.burst;
+          cancel_index = owed.index;
+        end
+        cancel_note(release_cycle, owed);
+      end
+    end
+    pending_owed.delete();
     if (pending_samples.first(key)) begin
       do begin
         if (key > cycle) begin
@@ -238,11 +351,18 @@ module tb_hk_ing;
     if (count > 0) expect_flush[cycle+1] = lookup(expect_flush, cycle + 1) + count;
     memory.delete();
     occupancy = 0;
-    if (bursts.size() > 0 && !bursts[$].dropped && !bursts[$].closed) bursts[$].flushed = 1;
+    if (bursts.size() > 0 && !bursts[$].dropped && !bursts[$].closed && !bursts[$].flushed) begin
+      bursts[$].flushed = 1;
+      bursts[$].flush_cycle = cycle;
+    end
   endfunction
 
+  // In the restart cycle a beat still takes the rules of the old timebase. A
+  // stored beat is then emptied by the load, while the owed beat of a counted
+  // underflow is discarded and counts nowhere.
   function automatic void accept(beat_t beat);
     int index;
+    bit owed_restart_beat;
     accepted_beats++;
     if (head_next) begin
       burst_t fresh;
@@ -251,6 +371,7 @@ module tb_hk_ing;
       fresh.dropped = (beat.user[3:0] != 0) || !earlier(beat.user, now + HORIZON);
       fresh.flushed = restart_now && !fresh.dropped;
       fresh.closed = 0;
+      fresh.flush_cycle = cycle;
       fresh.head_cycle = cycle;
       fresh.close_cycle = 0;
       fresh.last_cycle = cycle;
@@ -263,11 +384,30 @@ module tb_hk_ing;
     index = bursts[$].beats;
     bursts[$].beats++;
     bursts[$].last_cycle = cycle;
+    if (ledger_on && !bursts[$].dropped)
+      ledger.push_back('{bursts[$].start + 16 * longint'(index), beat.data, cycle, 0});
+    owed_restart_beat = bursts[$].flushed && bursts[$].flush_cycle == cycle &&
+        index < bursts[$].skip;
+    if (bursts[$].id == cancel_burst && index == cancel_index) begin
+      if (bursts[$].flush_cycle == cycle) cancelled_taken_restart++;
+      else cancelled_taken_after++;
+    end
+    if (restart_now && !bursts[$].dropped && !owed_restart_beat) begin
+      if (index == 0) head_restart++;
+      else kept_restart++;
+    end
     if (!bursts[$].dropped) begin
-      if (bursts[$].flushed) begin
+      if (bursts[$].flushed && !owed_restart_beat) begin
         expect_flush[cycle+EVENT_DELAY] = lookup(expect_flush, cycle + EVENT_DELAY) + 1;
+        if (index < bursts[$].skip) owed_after++;
+      end else if (owed_restart_beat) begin
+        silent_total++;
+        owed_restart++;
+        if (ing_underflow && bursts[$].start + 16 * longint'(index) == now) owed_restart_same++;
       end else if (index < bursts[$].skip) begin
         silent_total++;
+        if (!owed_pending(bursts[$].id, index)) owed_counted_cycle = cycle;
+        take_owed(bursts[$].id, index, beat.last);
       end else begin
         item_t item;
         item.slot = bursts[$].start + 16 * longint'(index);
@@ -340,6 +480,9 @@ module tb_hk_ing;
     expect_underflow.delete(cycle);
     pending_free.delete(cycle);
     pending_samples.delete(cycle);
+    pending_owed.delete(cycle);
+    if (restart_now && ing_underflow) counted_at_restart++;
+    if (ledger_on) ledger_cycle();
 
     if (restart_now) flush();
     if (s_axis_tvalid && s_axis_tready) begin
@@ -369,6 +512,7 @@ module tb_hk_ing;
     time_restart_early = restart_early;
 
     if (!rst_n && !hold_in_reset) drive_valid = 0;
+    else if (!drive_valid && beats.size() > 0 && beats[0].hold > 0) beats[0].hold--;
     else if (!drive_valid && beats.size() > 0 && $urandom_range(999) < valid_permille) begin
       drive_beat = beats.pop_front();
       if (drive_beat.relative)
@@ -407,6 +551,7 @@ module tb_hk_ing;
       beat.last = (n == length - 1);
       beat.user = (n == 0) ? start : {$urandom, $urandom};
       beat.relative = relative && (n == 0);
+      beat.hold = 0;
       beats.push_back(beat);
     end
   endfunction
@@ -459,6 +604,125 @@ module tb_hk_ing;
   function automatic void require(bit condition, string what);
     if (!condition) fail($sformatf("coverage: %s", what));
   endfunction
+
+  // Ledger of the samples of one trial
+  function automatic void ledger_open();
+    ledger.delete();
+    ledger_underflows.delete();
+    ledger_released = 0;
+    ledger_late_base = late_total;
+    ledger_flush_base = flush_total;
+    ledger_restart = -1;
+    ledger_on = 1;
+  endfunction
+
+  function automatic void ledger_cycle();
+    logic [31:0] data = {ing_q, ing_i};
+    if (ing_stb && data != 0) begin
+      foreach (ledger[n]) begin
+        if (!ledger[n].released && ledger[n].slot == now && ledger[n].data == data) begin
+          ledger[n].released = 1;
+          ledger_released++;
+          break;
+        end
+      end
+    end
+    if (ing_underflow) ledger_underflows.push_back(now);
+    if (restart_now) ledger_restart = cycle;
+  endfunction
+
+  // Every accepted sample is released, counted late, counted flushed, or is
+  // the beat of a counted underflow, exactly once. The owed beat of a counted
+  // underflow counts nowhere up to the restart cycle, and is flushed when it
+  // comes in the load cycle or later.
+  function automatic void ledger_close(int beats_sent);
+    int owed = 0;
+    int late = late_total - ledger_late_base;
+    int flushed = flush_total - ledger_flush_base;
+    ledger_on = 0;
+    if (ledger.size() != beats_sent)
+      fail($sformatf("ledger: %0d beats taken, %0d sent", ledger.size(), beats_sent));
+    foreach (ledger[n]) begin
+      bit underflowed = 0;
+      foreach (ledger_underflows[k]) underflowed |= (ledger_underflows[k] == ledger[n].slot);
+      if (underflowed && ledger[n].released) fail("ledger: an underflowed slot was released");
+      if (underflowed && (ledger_restart < 0 || ledger[n].accepted <= ledger_restart)) owed++;
+    end
+    if (ledger_released + late + flushed + owed != ledger.size()) begin
+      $display("ledger: %0d released, %0d late, %0d flushed, %0d owed", ledger_released, late,
+               flushed, owed);
+      fail($sformatf("ledger: %0d samples not accounted once", ledger.size()));
+    end
+  endfunction
+
+  // One burst around a load. The head is taken `ahead` cycles before the
+  // restart cycle, whose place in the release grid is `phase`, and starts
+  // `behind` slots before the first release it can reach. Beat `stall_at`
+  // waits `stall` cycles, and with `follow` a two-beat burst comes right after.
+  task automatic load_trial(int phase, int ahead, int behind, int length, int stall_at, int stall,
+                            bit follow);
+    longint unsigned head_time;
+    longint unsigned start;
+    int sent = length;
+    int first = beats.size();
+    valid_permille = 1000;
+    while (((now + 4) & 15) != ((4 * phase - 4 * ahead) & 15)) tick(1);
+    head_time = now + 4;
+    start = {head_time[63:4] + 60'd2, 4'd0} - 16 * longint'(behind);
+    ledger_open();
+    push_burst(start, length);
+    if (follow) begin
+      push_burst(start + 16 * longint'(length + 40), 2);
+      sent += 2;
+    end
+    // Released zero is no sample, so the ledger needs nonzero data
+    for (int n = first; n < beats.size(); n++) beats[n].data[0] = 1'b1;
+    if (stall_at > 0 && stall_at < length) beats[first+stall_at].hold = stall;
+    // The new timebase lies far ahead, so a burst that starts after the load is late
+    restart_value = slot_now() + 16 * 4096;
+    if (ahead > 1) tick(ahead - 1);
+    restart_request = 1;
+    while (restart_request) tick(1);
+    wait_empty(4000);
+    ledger_close(sent);
+  endtask
+
+  function automatic void cancel_report();
+    $display("cancelled underflows (find, read, restart, after the load):");
+    for (int phase = 0; phase < 4; phase++) begin
+      $display("  restart phase %0d: %0d %0d %0d %0d", phase, cancelled[phase][BEAT_FIND],
+               cancelled[phase][BEAT_READ], cancelled[phase][BEAT_RESTART],
+               cancelled[phase][BEAT_AFTER]);
+    end
+    $display("  on TLAST %0d, head behind %0d, owed beat of a counted underflow %0d",
+             cancelled_last, cancelled_head, cancelled_counted);
+    $display("counted underflows in the restart cycle %0d", counted_at_restart);
+    $display("cancelled underflow's beat taken in the restart cycle %0d, later %0d",
+             cancelled_taken_restart, cancelled_taken_after);
+    $display("owed beats taken in the restart cycle %0d (underflow counted there %0d), later %0d",
+             owed_restart, owed_restart_same, owed_after);
+    $display("heads taken in the restart cycle %0d, other beats %0d", head_restart, kept_restart);
+  endfunction
+
+  // One load trial with exact counts
+  task automatic load_exact(int phase, int ahead, int behind, int length, int stall_at, int stall,
+                            int late, int underflows, int flushed);
+    int late_seen = late_total;
+    int underflow_seen = underflow_total;
+    int flush_seen = flush_total;
+    int released_seen = released;
+    load_trial(phase, ahead, behind, length, stall_at, stall, 0);
+    late_seen = late_total - late_seen;
+    underflow_seen = underflow_total - underflow_seen;
+    flush_seen = flush_total - flush_seen;
+    released_seen = released - released_seen;
+    if (late_seen != late || underflow_seen != underflows || flush_seen != flushed ||
+        released_seen != 0) begin
+      $display("load trial %0d %0d %0d %0d %0d %0d, released %0d", phase, ahead, behind, length,
+               stall_at, stall, released_seen);
+      fail($sformatf("late %0d, underflow %0d, flush %0d", late_seen, underflow_seen, flush_seen));
+    end
+  endtask
 
   // Tests
   task automatic test_rate(bit full_rate);
@@ -662,6 +926,74 @@ module tb_hk_ing;
     require(released > 0, "heads after a load released");
   endtask
 
+  // A load that falls between the find and decide phases of an underflow
+  // cancels it, and the beat that the underflow has already discarded counts
+  // as flushed. The directed trials come first. In the first, beat 3 of a
+  // burst is discarded two cycles before the load. In the next three the
+  // restart falls in the release cycle of slot T, whose underflow counts
+  // there, and beat 1 of slot T is taken one cycle before, in, or after the
+  // restart cycle. It counts nowhere unless it comes after the restart cycle,
+  // when it is flushed. The last three put the restart in the decide phase,
+  // so the load cancels the underflow and beat 1 is flushed wherever it comes.
+  // Then we sweep the head from 1 to 12 cycles ahead of the restart, 0 to 5
+  // slots late, with the restart in each phase.
+  task automatic test_load_underflow();
+    load_exact(2, 5, 3, 12, 0, 0, 0, 0, 12);
+    require(cancelled[2][BEAT_FIND] == 1, "underflow cancelled in the read phase");
+    load_exact(0, 5, 1, 3, 1, 3, 1, 1, 1);
+    load_exact(0, 5, 1, 3, 1, 4, 1, 1, 1);
+    require(owed_restart_same == 1, "owed beat taken where its underflow counts");
+    load_exact(0, 5, 1, 3, 1, 5, 1, 1, 2);
+    require(owed_after == 1, "owed beat taken in the load cycle");
+    for (int stall = 3; stall <= 5; stall++) load_exact(3, 5, 1, 3, 1, stall, 0, 0, 3);
+    require(cancelled_taken_restart == 1 && cancelled_taken_after == 1,
+            "cancelled underflow's beat taken in and after the restart cycle");
+    max_cycles = 400000;
+    for (int phase = 0; phase < 4; phase++) begin
+      for (int ahead = 1; ahead <= 12; ahead++) begin
+        for (int behind = 0; behind <= 5; behind++) load_trial(phase, ahead, behind, 12, 0, 0, 0);
+      end
+    end
+    cancel_report();
+    require(cancelled[2][BEAT_FIND] > 1 && cancelled[3][BEAT_FIND] > 0,
+            "underflows cancelled in the read and decide phases");
+    require(released > 0 && late_total > 0, "samples released and late before a load");
+  endtask
+
+  // The same with a stall in the burst, so the discarded beat meets the load
+  // in each cycle between the find phase and the load, or after it. Short
+  // bursts end on the discarded beat, and a second burst may follow.
+  task automatic test_load_underflow_stall();
+    max_cycles = 1000000;
+    for (int round = 0; round < 3000; round++) begin
+      int length = $urandom_range(1) ? 12 : $urandom_range(6, 2);
+      int stall_at = $urandom_range((length > 6) ? 5 : length - 1, 1);
+      load_trial($urandom_range(3), $urandom_range(12, 1), $urandom_range(5), length, stall_at,
+                 $urandom_range(12), 1'($urandom));
+    end
+    cancel_report();
+    for (int place = BEAT_FIND; place <= BEAT_AFTER; place++) begin
+      require(cancelled[3][place] > 0, "underflow cancelled in the decide phase");
+      if (place != BEAT_READ)
+        require(cancelled[2][place] > 0, "underflow cancelled in the read phase");
+    end
+    for (int place = BEAT_FIND; place <= BEAT_AFTER; place++) begin
+      if (cancelled[0][place] + cancelled[1][place] != 0)
+        fail("underflow cancelled before its find phase");
+    end
+    require(cancelled_last > 0, "cancelled underflow on TLAST");
+    require(cancelled_head > 0, "burst head after a cancelled underflow");
+    require(cancelled_counted > 0, "owed beat of a counted underflow before a cancel");
+    require(counted_at_restart > 0, "underflow counted in the restart cycle");
+    require(cancelled_taken_restart > 0 && cancelled_taken_after > 0,
+            "cancelled underflow's beat taken in and after the restart cycle");
+    require(owed_restart_same > 0 && owed_restart > owed_restart_same,
+            "owed beat taken in the restart cycle");
+    require(owed_after > 0, "owed beat taken after the restart cycle");
+    require(head_restart > 0 && kept_restart > 0,
+            "head and stored beat taken in the restart cycle");
+  endtask
+
   task automatic test_reset();
     longint unsigned base = slot_now() + 16 * 30;
     valid_permille = 1000;
@@ -768,6 +1100,8 @@ module tb_hk_ing;
       "late_last": test_late_last();
       "flush": test_flush();
       "flush_heads": test_flush_heads();
+      "load_underflow": test_load_underflow();
+      "load_underflow_stall": test_load_underflow_stall();
       "reset": test_reset();
       "reset_beats": test_reset_beats();
       "random": test_random();
