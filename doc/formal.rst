@@ -127,10 +127,13 @@ block writes them, so they are stable in the cycle before a push and no push
 is made while one is open. Every other input is free, ``reg_ready`` included.
 
 The harness keeps a reference written from the specification (sections
-"Write-time checks" and "Execution"): the last accepted time of any type and
-of each type, a queue of the accepted times whose head leaves when
-``T < t_out + 88`` (``T < t_out + 22`` at one lane), one per cycle, and per
-type the number of accepted commands still owed their tap. It decides every push in the order of the
+"Write-time checks", "Execution" and "Sync"): the last accepted time of any
+type and of each type, a queue of the accepted times whose head leaves when
+``T < t_out + 88`` (``T < t_out + 22`` at one lane), one per cycle, per
+type the number of accepted commands still owed their tap, and per type the
+times of the commands that have left that queue. Such a time is kept until
+its sample has been on the lane port, or until the swap it belongs to is
+refused at the command stage. It decides every push in the order of the
 write-time checks against ``t_out`` of the push cycle, and at band B's set a
 push of any type other than retune and gain fails the type check. Every type
 code from 0 to 7 is pushed. A push in the two
@@ -164,10 +167,16 @@ to watch, with its time, type and arguments.
        when ``reg_ready`` is low. An accepted one is tapped at the x-term
        stage and reported done when sample T is on the lane port.
    * - ``a_flush_count``, ``a_taps_quiet_in_restart``
-     - In a load cycle ``seq_flush_inc`` counts the owed commands, plus a
-       push accepted in that cycle, minus a swap rejected in it, and no tap
-       is valid. The load clears the reference, so a flushed command that
-       still fired later would fail the owed assertions.
+     - In the cycle with ``time_restart`` high, the last one before the load
+       cycle, ``seq_flush_inc`` counts every accepted command of the
+       reference with ``T >= t_out + LANES``, so every one whose sample has
+       not reached the lane port by the load (*Hakodate-DSM interface
+       specification*, section "Sync"), plus a push accepted in that cycle.
+       This holds whether the command is queued, staged, on its way to its
+       stage or already applied there. A swap refused at the command stage in
+       that cycle is rejected and not counted. No tap is valid in that cycle.
+       The load clears the reference, so a flushed command that still fired
+       later would fail the owed assertions.
    * - ``a_pending``
      - ``seq_swap_pending`` is high exactly while a swap is owed its tap or
        its completion.
@@ -192,7 +201,10 @@ accepted, and that commands of one type in the queue, in staging or past the
 command stage are at least 64 samples apart. A staged command lies 15 blocks
 to 21 blocks less one sample ahead (60 to 83 samples at four lanes). At most
 one command of each type is past the command stage, and its time follows
-from its countdown and lane. The watched command sits
+from its countdown and lane. For the flush count, the commands that have
+left the reference queue are those in the staging registers and in these
+countdowns, which for a retune, gain or dither run on after its tap until
+its sample is on the lane port. The watched command sits
 in exactly one place before its command stage and in the countdown of its
 type after it, and the owed counts equal the commands of each type that
 ``hk_seq`` holds. No queue entry, write stage, owed count or last accepted
@@ -213,9 +225,11 @@ Results
 
 Run times are wall-clock on the shared build machine under heavy load, and
 an earlier run of the same detector tasks took up to 64 s. The queue tasks
-come from the last ``make formal``, two tasks at a time with a load average
-of 8 to 17 on 8 cores, which took 5 minutes 2 seconds in all for the nine
-tasks, of which the two band B tasks ran for 72 s. The CPU time
+were run alone after the flush count came to follow every command to the
+lane port, at a load average of 12 to 17 on 8 cores. The reference that
+this needs (the times of the commands past the queue) made them two to
+five times slower, and the queue covers most, since ``cover_lanes4`` took
+14 s of CPU time before. The CPU time
 that sby reports is given as well, because the wall-clock time grows with
 the load. An earlier run of all seven tasks in a fresh clone without
 ``HOME``, at a load average of about 20 and before the last change to the
@@ -250,23 +264,23 @@ cycles.
    * - ``prove_lanes4`` (queue)
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 4 steps)
-     - 238 s (212 s CPU)
+     - 369 s (344 s CPU)
    * - ``prove_lanes1`` (queue)
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 4 steps)
-     - 239 s (213 s CPU)
+     - 379 s (356 s CPU)
    * - ``cover_lanes4`` (queue)
      - smtbmc yices
-     - 10 of 10 covers reached by step 35
-     - 17 s (14 s CPU)
+     - 11 of 11 covers reached by step 35
+     - 447 s (437 s CPU)
    * - ``prove_band_b`` (queue)
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 4 steps)
-     - 64 s (58 s CPU)
+     - 126 s (124 s CPU)
    * - ``cover_band_b`` (queue)
      - smtbmc yices
-     - 9 of 9 covers reached by step 24
-     - 8 s (6 s CPU)
+     - 10 of 10 covers reached by step 24
+     - 437 s (429 s CPU)
 
 ABC PDR did not decide the detector proofs. We ran it on an earlier form of
 the four-lane task with the same eight assertions and stopped it after eight
@@ -350,7 +364,10 @@ TX4 and OSC1 top-level test, at the full queue depth and time width. It
 keeps its own reference of the last accepted times and of the queue, and
 carries ``a_push_outcome``, ``a_level_ref``, ``a_level_bound``,
 ``a_flush_count``, ``a_pending`` and ``a_taps_quiet_in_restart`` as concurrent
-properties of the same names. Instead of one watched command it keeps a list
+properties of the same names. For ``a_flush_count`` it keeps a list per type
+of the accepted commands whose sample has not reached the lane port, and in
+a restart cycle it expects their number, plus a push accepted in that cycle,
+less a swap refused in it. Instead of one watched command it keeps a list
 of owed commands per type, and ``a_rt_tap`` to ``a_swap_done`` with
 ``a_not_overdue`` state that every tap belongs to the first owed command of
 its type and lands on its sample, and that no owed command passes its

@@ -93,6 +93,11 @@ module hk_seq_sva #(
     return time_before(cmd_time, time_out + TIME_W'(LANES * depth));
   endfunction
 
+  // Sample on the lane port in the next cycle or earlier
+  function automatic logic port_next(logic [TIME_W-1:0] cmd_time);
+    return time_before(cmd_time, time_out + TIME_W'(2 * LANES));
+  endfunction
+
   function automatic logic [LANE_W-1:0] lane_of(logic [TIME_W-1:0] cmd_time);
     return LANE_W'(cmd_time % TIME_W'(LANES));
   endfunction
@@ -106,6 +111,13 @@ module hk_seq_sva #(
   int owed_count;
   int push_age;
 
+  // Accepted commands whose sample has not reached the lane port, per type.
+  // An entry leaves in the cycle before its sample is on the port, so the
+  // registered count in a restart cycle holds exactly the samples from the
+  // load cycle on.
+  logic [TIME_W-1:0] ahead[TYPES][$];
+  int ahead_count;
+
   function automatic logic fire_ok(int list, logic [LANE_W-1:0] lane);
     return front_valid[list] && in_window(front_time[list], depth_of(list)) &&
         lane == lane_of(front_time[list]);
@@ -116,12 +128,29 @@ module hk_seq_sva #(
       for (int list = 0; list <= TYPES; list++) owed[list].delete();
       front_valid <= '0;
       for (int list = 0; list <= TYPES; list++) front_time[list] <= '0;
-      owed_count <= 0;
-      push_age   <= 0;
+      for (int kind = 0; kind < TYPES; kind++) ahead[kind].delete();
+      owed_count  <= 0;
+      ahead_count <= 0;
+      push_age    <= 0;
     end else begin
       if (time_restart) begin
         for (int list = 0; list <= TYPES; list++) owed[list].delete();
+        for (int kind = 0; kind < TYPES; kind++) ahead[kind].delete();
       end else begin
+        if (seq_swap_reject) begin
+          automatic logic [TIME_W-1:0] kept[$];
+          foreach (ahead[HK_CMD_SWAP][entry]) begin
+            if (ahead[HK_CMD_SWAP][entry] != owed[WAIT_SWAP][0])
+              kept.push_back(ahead[HK_CMD_SWAP][entry]);
+          end
+          ahead[HK_CMD_SWAP] = kept;
+        end
+        for (int kind = 0; kind < TYPES; kind++) begin
+          repeat (ahead[kind].size()) begin
+            if (port_next(ahead[kind][0])) void'(ahead[kind].pop_front());
+          end
+        end
+        if (push_accept) ahead[reg_cmd_type].push_back(reg_cmd_time);
         if (seq_rt_valid) void'(owed[HK_CMD_RETUNE].pop_front());
         if (seq_gain_valid) void'(owed[HK_CMD_GAIN].pop_front());
         if (seq_mute_valid) void'(owed[HK_CMD_MUTE].pop_front());
@@ -136,6 +165,8 @@ module hk_seq_sva #(
         front_time[list]  <= owed[list].size() != 0 ? owed[list][0] : '0;
       end
       owed_count <= owed[0].size() + owed[1].size() + owed[2].size() + owed[3].size() + owed[4].size();
+      ahead_count <= ahead[0].size() + ahead[1].size() + ahead[2].size() + ahead[3].size() +
+          ahead[4].size();
       if (reg_cmd_push) push_age <= 1;
       else if (seq_push_done) push_age <= 0;
       else if (push_age != 0) push_age <= push_age + 1;
@@ -323,7 +354,7 @@ module hk_seq_sva #(
   // Restart accounting and pending swaps
   a_flush_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_flush_inc == (time_restart ? 6'(owed_count + int'(push_accept) - int'(seq_swap_reject)) : 6'd0));
+      seq_flush_inc == (time_restart ? 6'(ahead_count + int'(push_accept) - int'(seq_swap_reject)) : 6'd0));
   a_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_swap_pending == (front_valid[WAIT_SWAP] || front_valid[POST_SWAP]));
@@ -417,6 +448,8 @@ module hk_seq_sva #(
   cover property (@(posedge clk) disable iff (!rst_n) time_restart && owed_count > int'(seq_level));
   c_sync_swap_pending :
   cover property (@(posedge clk) disable iff (!rst_n) time_restart && seq_swap_pending);
+  c_sync_applied :
+  cover property (@(posedge clk) disable iff (!rst_n) time_restart && ahead_count > owed_count);
   if (SEQ_TYPES != 5'b11111) begin : g_untaken_covers
     c_untaken_refused :
     cover property (@(posedge clk) disable iff (!rst_n) seq_push_done && decided_untaken &&

@@ -232,6 +232,7 @@ module hk_seq_fv #(
   logic [TYPES-1:0] kind_valid;
   logic [TIME_W-1:0] kind_time[TYPES];
   logic [TIME_W-1:0] fifo_time[QDEPTH];
+  logic [2:0] fifo_type[QDEPTH];
   logic [LEVEL_W-1:0] fifo_count;
 
   wire type_legal = reg_cmd_type < 3'(TYPES);
@@ -302,7 +303,10 @@ module hk_seq_fv #(
       last_time  <= '0;
       kind_valid <= '0;
       for (int kind = 0; kind < TYPES; kind++) kind_time[kind] <= '0;
-      for (int entry = 0; entry < QDEPTH; entry++) fifo_time[entry] <= '0;
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        fifo_time[entry] <= '0;
+        fifo_type[entry] <= 3'd0;
+      end
       fifo_count <= '0;
     end else if (time_restart) begin
       last_valid <= 1'b0;
@@ -310,7 +314,10 @@ module hk_seq_fv #(
       fifo_count <= '0;
     end else begin
       if (fifo_pop) begin
-        for (int entry = 0; entry + 1 < QDEPTH; entry++) fifo_time[entry] <= fifo_time[entry+1];
+        for (int entry = 0; entry + 1 < QDEPTH; entry++) begin
+          fifo_time[entry] <= fifo_time[entry+1];
+          fifo_type[entry] <= fifo_type[entry+1];
+        end
       end
       if (keep) begin
         last_valid <= 1'b1;
@@ -318,10 +325,90 @@ module hk_seq_fv #(
         kind_valid[reg_cmd_type] <= 1'b1;
         kind_time[reg_cmd_type] <= reg_cmd_time;
         for (int entry = 0; entry < QDEPTH; entry++) begin
-          if (LEVEL_W'(entry) == fifo_after_pop) fifo_time[entry] <= reg_cmd_time;
+          if (LEVEL_W'(entry) == fifo_after_pop) begin
+            fifo_time[entry] <= reg_cmd_time;
+            fifo_type[entry] <= reg_cmd_type;
+          end
         end
       end
       fifo_count <= fifo_after_pop + LEVEL_W'(keep);
+    end
+  end
+
+  // Accepted commands past the reference queue, per type, until their sample
+  // has been on the lane port. One is staged and one is at or past its command
+  // stage. A swap leaves at the command stage when reg_ready is low there.
+  logic [ TYPES-1:0] staged_valid;
+  logic [TIME_W-1:0] staged_time  [TYPES];
+  logic [ TYPES-1:0] passed_valid;
+  logic [TIME_W-1:0] passed_time  [TYPES];
+
+  function automatic logic at_block(logic [TIME_W-1:0] cmd_time, int depth);
+    return ahead(cmd_time) >= ahead_t'(LANES * depth) &&
+        ahead(cmd_time) < ahead_t'(LANES * (depth + 1));
+  endfunction
+
+  // A passed command is ahead while its sample is not yet on the lane port
+  wire swap_at_check = at_block(passed_time[HK_CMD_SWAP], HK_D_CMD);
+  wire swap_refused = passed_valid[HK_CMD_SWAP] && swap_at_check && !reg_ready;
+  logic [TYPES-1:0] passed_on_port;
+  logic [TYPES-1:0] passed_ahead;
+
+  always_comb begin
+    for (int kind = 0; kind < TYPES; kind++) begin
+      passed_on_port[kind] = ahead(passed_time[kind]) < ahead_t'(LANES);
+      passed_ahead[kind]   = passed_valid[kind] && !passed_on_port[kind];
+    end
+    if (swap_refused) passed_ahead[HK_CMD_SWAP] = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_valid <= '0;
+      passed_valid <= '0;
+      for (int kind = 0; kind < TYPES; kind++) begin
+        staged_time[kind] <= '0;
+        passed_time[kind] <= '0;
+      end
+    end else if (time_restart) begin
+      staged_valid <= '0;
+      passed_valid <= '0;
+    end else begin
+      for (int kind = 0; kind < TYPES; kind++) begin
+        if (!passed_ahead[kind]) passed_valid[kind] <= 1'b0;
+        if (staged_valid[kind] && ahead(staged_time[kind]) < ahead_t'(LANES * (HK_D_CMD + 2))) begin
+          staged_valid[kind] <= 1'b0;
+          passed_valid[kind] <= 1'b1;
+          passed_time[kind]  <= staged_time[kind];
+        end
+        if (fifo_pop && fifo_type[0] == 3'(kind)) begin
+          staged_valid[kind] <= 1'b1;
+          staged_time[kind]  <= fifo_time[0];
+        end
+      end
+    end
+  end
+
+  // Accepted commands with T >= t_out + LANES, so in a restart cycle those
+  // whose sample comes in or after the load cycle. A swap refused in this
+  // cycle is rejected, not flushed.
+  logic [LEVEL_W-1:0] ahead_total;
+
+  always_comb begin
+    ahead_total = fifo_count;
+    for (int kind = 0; kind < TYPES; kind++) begin
+      ahead_total += LEVEL_W'(staged_valid[kind]) + LEVEL_W'(passed_ahead[kind]);
+    end
+  end
+
+  // Some command has applied at its stage and its sample is still ahead
+  logic applied_ahead;
+
+  always_comb begin
+    applied_ahead = 1'b0;
+    for (int kind = 0; kind < TYPES; kind++) begin
+      if (passed_ahead[kind] && ahead(passed_time[kind]) < ahead_t'(LANES * depth_of(3'(kind))))
+        applied_ahead = 1'b1;
     end
   end
 
@@ -348,13 +435,6 @@ module hk_seq_fv #(
       end
       owed[SWAP_LIST] <= owed[SWAP_LIST] + COUNT_W'(seq_swap_valid) - COUNT_W'(seq_swap_done);
     end
-  end
-
-  logic [LEVEL_W-1:0] owed_total;
-
-  always_comb begin
-    owed_total = '0;
-    for (int list = 0; list < TYPES; list++) owed_total += LEVEL_W'(owed[list]);
   end
 
   // Watched command, picked by a free input among the accepted ones
@@ -437,16 +517,25 @@ module hk_seq_fv #(
   endfunction
 
   always_comb begin
-    flight_valid[HK_CMD_RETUNE] = dut.rt_tap_q;
-    flight_time[HK_CMD_RETUNE] = block_time(TIME_W'(HK_D_CMD), seq_rt_lane);
-    flight_valid[HK_CMD_GAIN] = dut.gain_tap_q;
-    flight_time[HK_CMD_GAIN] = block_time(TIME_W'(HK_D_CMD), seq_gain_lane);
+    flight_valid[HK_CMD_RETUNE] = dut.rt_tap_q || dut.rt_after_q;
+    flight_time[HK_CMD_RETUNE] = dut.rt_tap_q ? block_time(TIME_W'(HK_D_CMD), seq_rt_lane) :
+        block_time(TIME_W'(dut.rt_after_count) + TIME_W'(HK_D_OUT + 1), seq_rt_lane);
+    flight_valid[HK_CMD_GAIN] = dut.gain_tap_q || dut.gain_after_q;
+    flight_time[HK_CMD_GAIN] = dut.gain_tap_q ? block_time(TIME_W'(HK_D_CMD), seq_gain_lane) :
+        block_time(TIME_W'(dut.gain_after_count) + TIME_W'(HK_D_OUT + 1), seq_gain_lane);
     flight_valid[HK_CMD_MUTE] = dut.mute_fly_q || dut.mute_tap_q;
     flight_time[HK_CMD_MUTE] = dut.mute_tap_q ? block_time(TIME_W'(HK_D_DEC), seq_mute_lane) :
         block_time(TIME_W'(dut.mute_count) + TIME_W'(HK_D_DEC + 1), seq_mute_lane);
-    flight_valid[HK_CMD_DITHER] = dut.dith_fly_q || dut.dith_tap_q;
-    flight_time[HK_CMD_DITHER] = dut.dith_tap_q ? block_time(TIME_W'(HK_D_DITH), seq_dith_lane) :
-        block_time(TIME_W'(dut.dith_count) + TIME_W'(HK_D_DITH + 1), seq_dith_lane);
+    flight_valid[HK_CMD_DITHER] = dut.dith_fly_q || dut.dith_tap_q || dut.dith_after_q;
+    if (dut.dith_tap_q) flight_time[HK_CMD_DITHER] = block_time(TIME_W'(HK_D_DITH), seq_dith_lane);
+    else if (dut.dith_after_q)
+      flight_time[HK_CMD_DITHER] = block_time(
+        TIME_W'(dut.dith_after_count) + TIME_W'(HK_D_OUT + 1), seq_dith_lane
+      );
+    else
+      flight_time[HK_CMD_DITHER] = block_time(
+        TIME_W'(dut.dith_count) + TIME_W'(HK_D_DITH + 1), seq_dith_lane
+      );
     flight_valid[HK_CMD_SWAP] = dut.swap_check_q || dut.swap_fly_q || dut.swap_post_q ||
         dut.swap_done_q;
     if (dut.swap_check_q) flight_time[HK_CMD_SWAP] = block_time(TIME_W'(HK_D_CMD), seq_swap_lane);
@@ -530,8 +619,7 @@ module hk_seq_fv #(
 
       // flush and pending swaps
       a_flush_count :
-      assert (seq_flush_inc == (time_restart ?
-          owed_total + LEVEL_W'(accept) - LEVEL_W'(seq_swap_reject) : '0));
+      assert (seq_flush_inc == (time_restart ? ahead_total + LEVEL_W'(accept) : '0));
       a_pending : assert (seq_swap_pending == (owed[HK_CMD_SWAP] != '0 || owed[SWAP_LIST] != '0));
       a_taps_quiet_in_restart :
       assert (!time_restart ||
@@ -585,6 +673,7 @@ module hk_seq_fv #(
         assert (fifo_count == '0 && seq_level == '0 && !dut.seq_wr_valid_s1);
         assert (!last_valid && kind_valid == '0 && !watch_valid);
         for (int list = 0; list <= TYPES; list++) assert (owed[list] == '0);
+        assert (staged_valid == '0 && passed_valid == '0);
       end
       if (recent_load == 2'b11) assert (!slow_q);
       assert (dut.time_restart == time_restart);
@@ -641,7 +730,10 @@ module hk_seq_fv #(
 
       // nothing of a type the queue does not take is held or remembered
       for (int kind = 0; kind < TYPES; kind++) begin
-        if (!SEQ_TYPES[kind]) assert (owed[kind] == '0 && !kind_valid[kind]);
+        if (!SEQ_TYPES[kind]) begin
+          assert (owed[kind] == '0 && !kind_valid[kind]);
+          assert (!staged_valid[kind] && !passed_valid[kind]);
+        end
       end
       if (!SEQ_TYPES[HK_CMD_SWAP]) assert (owed[SWAP_LIST] == '0);
 
@@ -656,7 +748,15 @@ module hk_seq_fv #(
 
       // one command per type past its command stage, spaced from the later ones
       assert (!(dut.mute_fly_q && dut.mute_tap_q));
-      assert (!(dut.dith_fly_q && dut.dith_tap_q));
+      assert ($countones({dut.dith_fly_q, dut.dith_tap_q, dut.dith_after_q}) <= 1);
+      assert (!(dut.rt_tap_q && dut.rt_after_q));
+      assert (!(dut.gain_tap_q && dut.gain_after_q));
+      if (dut.rt_after_q)
+        assert (ahead_t'(dut.rt_after_count) <= ahead_t'(HK_D_CMD - HK_D_OUT - 2));
+      if (dut.gain_after_q)
+        assert (ahead_t'(dut.gain_after_count) <= ahead_t'(HK_D_CMD - HK_D_OUT - 2));
+      if (dut.dith_after_q)
+        assert (ahead_t'(dut.dith_after_count) <= ahead_t'(HK_D_DITH - HK_D_OUT - 2));
       assert ($countones(
           {dut.swap_check_q, dut.swap_fly_q, dut.swap_post_q, dut.swap_done_q}
       ) <= 1);
@@ -678,6 +778,33 @@ module hk_seq_fv #(
       end
       if (dut.seq_wr_valid_s1 && flight_valid[dut.seq_wr_type_s1])
         assert (spaced(dut.seq_wr_time_s1, flight_time[dut.seq_wr_type_s1], HK_SPACING));
+
+      // at one lane every lane field is zero
+      if (LANES == 1) begin
+        assert (seq_rt_lane == '0 && seq_gain_lane == '0 && seq_swap_lane == '0);
+        assert (seq_mute_lane == '0 && seq_dith_lane == '0);
+      end
+
+      // the reference past the queue is the staging and the travel of hk_seq
+      for (int entry = 0; entry < QDEPTH; entry++) begin
+        if (LEVEL_W'(entry) < seq_level) assert (dut.queue_type[entry] == fifo_type[entry]);
+      end
+      if (dut.seq_wr_valid_s1 && seq_level < LEVEL_W'(QDEPTH))
+        assert (dut.seq_wr_type_s1 == fifo_type[seq_level]);
+      for (int kind = 0; kind < TYPES; kind++) begin
+        assert (staged_valid[kind] == dut.stage_valid[kind]);
+        if (staged_valid[kind]) assert (staged_time[kind] == dut.stage_time[kind]);
+        if (passed_valid[kind]) begin
+          assert (ahead(passed_time[kind]) >= ahead_t'(0));
+          assert (ahead(passed_time[kind]) < ahead_t'(LANES * (HK_D_CMD + 1)));
+          assert (kind_valid[kind] && spaced(kind_time[kind], passed_time[kind], 0));
+          if (staged_valid[kind]) assert (spaced(staged_time[kind], passed_time[kind], HK_SPACING));
+          assert (flight_valid[kind] == (kind == HK_CMD_SWAP || !passed_on_port[kind]));
+          if (flight_valid[kind]) assert (flight_time[kind] == passed_time[kind]);
+        end else begin
+          assert (!flight_valid[kind]);
+        end
+      end
 
       // the watched command is held exactly once until its command stage
       if (watch_valid) begin
@@ -728,6 +855,7 @@ module hk_seq_fv #(
       c_spacing : cover (seq_rej_spacing);
       c_full : cover (seq_rej_full);
       c_flush : cover (seq_flush_inc >= LEVEL_W'(2));
+      c_flush_applied : cover (time_restart && applied_ahead);
       c_slow_accept : cover (slow_q && accept);
       if (SEQ_TYPES != HK_CMD_TYPES_ALL) c_untaken_refused : cover (decided_q && decided_untaken_q);
     end

@@ -68,6 +68,7 @@ package hk_seq_model_pkg;
     seq_cmd queue[$];
     seq_cmd owed[$];
     seq_cmd post[$];
+    seq_cmd live[$];
     int pending;
 
     // Results of the current cycle
@@ -91,6 +92,7 @@ package hk_seq_model_pkg;
       queue.delete();
       owed.delete();
       post.delete();
+      live.delete();
       pending = 0;
       clear_results();
     endfunction
@@ -126,6 +128,7 @@ package hk_seq_model_pkg;
           seq_cmd cmd = new(kind, cmd_time, arg0, arg1);
           queue.push_back(cmd);
           owed.push_back(cmd);
+          live.push_back(cmd);
           last_valid = 1'b1;
           last_time = cmd_time;
           next_valid[kind] = 1'b1;
@@ -141,8 +144,11 @@ package hk_seq_model_pkg;
         if (cmd.kind == SWAP && !cmd.checked && at_depth(cmd.t, t, 14, lanes)) begin
           cmd.checked = 1'b1;
           if (!ready) begin
+            seq_cmd others[$];
             swap_reject = 1'b1;
             pending--;
+            foreach (live[entry]) if (live[entry] != cmd) others.push_back(live[entry]);
+            live = others;
           end else keep.push_back(cmd);
         end else keep.push_back(cmd);
       end
@@ -156,11 +162,16 @@ package hk_seq_model_pkg;
         end
       end
 
+      // A load counts every accepted command whose sample has not reached the
+      // lane port, also one that has already applied at its stage.
       if (restart) begin
-        flush = owed.size();
+        foreach (live[index]) begin
+          if (!time_before(live[index].t, t + longint'(lanes))) flush++;
+        end
         queue.delete();
         owed.delete();
         post.delete();
+        live.delete();
         pending = 0;
         last_valid = 1'b0;
         foreach (next_valid[type_index]) next_valid[type_index] = 1'b0;
@@ -188,6 +199,14 @@ package hk_seq_model_pkg;
         end else keep.push_back(post[index]);
       end
       post = keep;
+
+      // Samples on the lane port
+      keep.delete();
+      foreach (live[index]) begin
+        if (time_before(live[index].t, t + longint'(lanes))) continue;
+        keep.push_back(live[index]);
+      end
+      live = keep;
 
       // Head leaves the queue
       if (queue.size() != 0) begin

@@ -144,6 +144,7 @@ module tb_hk_seq;
   int outcome_count[6];
   int taps_seen = 0;
   int flushed_seen = 0;
+  int dut_flushed = 0;
   int rejects_seen = 0;
   int loads_seen = 0;
   int max_level = 0;
@@ -256,6 +257,7 @@ module tb_hk_seq;
       if (int'(seq_flush_inc) != smodel.flush)
         fail($sformatf("seq_flush_inc %0d, expected %0d", seq_flush_inc, smodel.flush));
       flushed_seen += smodel.flush;
+      dut_flushed += int'(seq_flush_inc);
 
       // The level is compared only away from a push, because the write lands after the done.
       if (!push_busy && !reg_cmd_push && cycle - done_cycle >= 2 && int'(seq_level) != smodel.level)
@@ -570,6 +572,50 @@ module tb_hk_seq;
     end
   endtask
 
+  // One command of each taken type at every distance d = T - t_L from -8 to
+  // 64 samples, with t_L the old t_out of the load cycle, against one load each.
+  // The load must count the command once for d >= 0 and not at all below. In
+  // the last round the swaps are refused, so only a swap flushed ahead of its
+  // command stage counts.
+  task automatic run_flush_sweep();
+    longint unsigned load_time;
+    longint unsigned value;
+    int flushed_before;
+    int flushed;
+    int expected;
+    int counted[TYPES + 1];
+    for (int round = 0; round <= TYPES; round++) begin
+      int kind = round == TYPES ? SWAP : round;
+      bit refuse = round == TYPES;
+      string what = refuse ? "refused swap" : $sformatf("type %0d", kind);
+      counted[round] = 0;
+      if (!SEQ_TYPES[kind]) continue;
+      for (int distance = -8; distance <= 64; distance++) begin
+        while (!push_idle()) tick();
+        load_time = tmodel.t + 256;
+        load_time = load_time - load_time % LANES;
+        reg_ready = 1'b1;
+        push_wait(kind, load_time + 64'(distance));
+        expect_outcome(ACCEPT, "command ahead of the load");
+        reg_ready = !refuse;
+        value = tmodel.t + 64'(16 * $urandom_range(1, 100000));
+        value[3:0] = 4'd0;
+        flushed_before = dut_flushed;
+        sync_at(load_time - LANES, value);
+        wait_cycles(2);
+        flushed  = dut_flushed - flushed_before;
+        expected = distance >= 0 && !(refuse && distance < LANES * HK_D_CMD);
+        if (flushed != expected)
+          fail($sformatf("%s at d = %0d counted %0d", what, distance, flushed));
+        counted[round] += flushed;
+        wait_quiet();
+      end
+    end
+    reg_ready = 1'b1;
+    $display("flushed in each round: %0d %0d %0d %0d %0d, refused swaps %0d", counted[0],
+             counted[1], counted[2], counted[3], counted[4], counted[5]);
+  endtask
+
   // Lead, order and spacing across the wrap of the timebase, and the taps after it
   task automatic run_wrap();
     longint unsigned first;
@@ -693,6 +739,7 @@ module tb_hk_seq;
       "full":   run_full();
       "swap":   run_swaps();
       "flush":  run_flush();
+      "sweep":  run_flush_sweep();
       "reset":  run_reset();
       "wrap":   run_wrap();
       "random": run_random(60000);
