@@ -245,6 +245,9 @@ module tb_hk_ing;
   int              head_restart = 0;
   int              kept_restart = 0;
 
+  // Beats of a flushing burst taken in the restart cycle of a later load
+  int              reload_restart = 0;
+
   // Sample ledger of one trial, kept from the stimulus and the output ports
   bit              ledger_on = 0;
   entry_t          ledger                      [$];
@@ -396,6 +399,8 @@ module tb_hk_ing;
       if (index == 0) head_restart++;
       else kept_restart++;
     end
+    if (restart_now && bursts[$].flushed && !bursts[$].dropped && bursts[$].flush_cycle != cycle)
+      reload_restart++;
     if (!bursts[$].dropped) begin
       if (bursts[$].flushed && !owed_restart_beat) begin
         expect_flush[cycle+EVENT_DELAY] = lookup(expect_flush, cycle + EVENT_DELAY) + 1;
@@ -628,13 +633,13 @@ module tb_hk_ing;
       end
     end
     if (ing_underflow) ledger_underflows.push_back(now);
-    if (restart_now) ledger_restart = cycle;
+    if (restart_now && ledger_restart < 0) ledger_restart = cycle;
   endfunction
 
   // Every accepted sample is released, counted late, counted flushed, or is
   // the beat of a counted underflow, exactly once. The owed beat of a counted
   // underflow counts nowhere up to the restart cycle, and is flushed when it
-  // comes in the load cycle or later.
+  // comes in the load cycle or later. With two loads the first one decides.
   function automatic void ledger_close(int beats_sent);
     int owed = 0;
     int late = late_total - ledger_late_base;
@@ -659,8 +664,10 @@ module tb_hk_ing;
   // restart cycle, whose place in the release grid is `phase`, and starts
   // `behind` slots before the first release it can reach. Beat `stall_at`
   // waits `stall` cycles, and with `follow` a two-beat burst comes right after.
+  // With `again` a second restart cycle comes that many cycles after the first.
   task automatic load_trial(int phase, int ahead, int behind, int length, int stall_at, int stall,
-                            bit follow);
+                            bit follow, int again = 0);
+    longint first_restart;
     longint unsigned head_time;
     longint unsigned start;
     int sent = length;
@@ -683,6 +690,17 @@ module tb_hk_ing;
     if (ahead > 1) tick(ahead - 1);
     restart_request = 1;
     while (restart_request) tick(1);
+
+    // Second load
+    if (again > 0) begin
+      first_restart = cycle;
+      restart_value = slot_now() + 16 * 8192;
+      tick(again - 2);
+      restart_request = 1;
+      while (restart_request) tick(1);
+      if (cycle - first_restart != again) fail("second restart off its cycle");
+    end
+
     wait_empty(4000);
     ledger_close(sent);
   endtask
@@ -702,24 +720,25 @@ module tb_hk_ing;
     $display("owed beats taken in the restart cycle %0d (underflow counted there %0d), later %0d",
              owed_restart, owed_restart_same, owed_after);
     $display("heads taken in the restart cycle %0d, other beats %0d", head_restart, kept_restart);
+    $display("flushing beats taken in a later restart cycle %0d", reload_restart);
   endfunction
 
   // One load trial with exact counts
   task automatic load_exact(int phase, int ahead, int behind, int length, int stall_at, int stall,
-                            int late, int underflows, int flushed);
+                            int late, int underflows, int flushed, int again = 0);
     int late_seen = late_total;
     int underflow_seen = underflow_total;
     int flush_seen = flush_total;
     int released_seen = released;
-    load_trial(phase, ahead, behind, length, stall_at, stall, 0);
+    load_trial(phase, ahead, behind, length, stall_at, stall, 0, again);
     late_seen = late_total - late_seen;
     underflow_seen = underflow_total - underflow_seen;
     flush_seen = flush_total - flush_seen;
     released_seen = released - released_seen;
     if (late_seen != late || underflow_seen != underflows || flush_seen != flushed ||
         released_seen != 0) begin
-      $display("load trial %0d %0d %0d %0d %0d %0d, released %0d", phase, ahead, behind, length,
-               stall_at, stall, released_seen);
+      $display("load trial %0d %0d %0d %0d %0d %0d %0d, released %0d", phase, ahead, behind,
+               length, stall_at, stall, again, released_seen);
       fail($sformatf("late %0d, underflow %0d, flush %0d", late_seen, underflow_seen, flush_seen));
     end
   endtask
@@ -968,8 +987,9 @@ module tb_hk_ing;
     for (int round = 0; round < 3000; round++) begin
       int length = $urandom_range(1) ? 12 : $urandom_range(6, 2);
       int stall_at = $urandom_range((length > 6) ? 5 : length - 1, 1);
+      int again = ($urandom_range(3) == 0) ? $urandom_range(16, 4) : 0;
       load_trial($urandom_range(3), $urandom_range(12, 1), $urandom_range(5), length, stall_at,
-                 $urandom_range(12), 1'($urandom));
+                 $urandom_range(12), 1'($urandom), again);
     end
     cancel_report();
     for (int place = BEAT_FIND; place <= BEAT_AFTER; place++) begin
@@ -992,6 +1012,43 @@ module tb_hk_ing;
     require(owed_after > 0, "owed beat taken after the restart cycle");
     require(head_restart > 0 && kept_restart > 0,
             "head and stored beat taken in the restart cycle");
+    require(reload_restart > 0, "flushing beat taken at a second load");
+  endtask
+
+  // Two loads in one open burst. The first restart falls in the release cycle
+  // of slot T, whose underflow counts there, and beat 1 is held so that it
+  // comes in or after that cycle. Every beat after the first load is flushed,
+  // also the one taken in the second restart cycle, although the slot
+  // registers stopped at the first load and still point at the owed beat.
+  // The counts come from the reference model. We sweep the second load from
+  // 4 to 16 cycles after the first and pick the beat taken in its restart
+  // cycle with the hold of beat 1.
+  task automatic test_load_twice();
+    int beat_at[5] = '{1, 2, 3, 6, 11};
+    int flushed[13][5] = '{
+        '{11, 11, 11, 10, 0},
+        '{11, 11, 11, 10, 0},
+        '{11, 11, 11, 11, 10},
+        '{11, 11, 11, 11, 10},
+        '{11, 11, 11, 11, 10},
+        '{11, 11, 11, 11, 10},
+        '{11, 11, 11, 11, 10},
+        '{11, 11, 11, 11, 11},
+        '{11, 11, 11, 11, 11},
+        '{11, 11, 11, 11, 11},
+        '{11, 11, 11, 11, 11},
+        '{11, 11, 11, 11, 11},
+        '{11, 11, 11, 11, 11}
+    };
+    load_exact(0, 5, 1, 12, 1, 10, 1, 1, 11, 8);
+    load_exact(0, 5, 1, 12, 1, 4, 1, 1, 10, 8);
+    for (int again = 4; again <= 16; again++) begin
+      foreach (beat_at[k]) begin
+        int stall = 5 + again - beat_at[k];
+        if (stall >= 0) load_exact(0, 5, 1, 12, 1, stall, 1, 1, flushed[again-4][k], again);
+      end
+    end
+    require(reload_restart == 2 + 13 * 5 - 2, "one flushing beat at every second load");
   endtask
 
   task automatic test_reset();
@@ -1102,6 +1159,7 @@ module tb_hk_ing;
       "flush_heads": test_flush_heads();
       "load_underflow": test_load_underflow();
       "load_underflow_stall": test_load_underflow_stall();
+      "load_twice": test_load_twice();
       "reset": test_reset();
       "reset_beats": test_reset_beats();
       "random": test_random();
