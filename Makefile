@@ -43,6 +43,7 @@ include $(wildcard dv/tb/tests.mk)
 include dv/tb/tests_osc1.mk
 include dv/tb/tests_tx4d.mk
 include dv/tb/tests_tx4d_events.mk
+include dv/tb/tests_counts.mk
 
 .PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 synth-tx4d timing-loop restart-loads \
         timing-loop-closure pnr pnr-report pnr-hk_loop_closure pnr-hk_loop_closure_r4 pnr-hk_slot_closure

@@ -47,6 +47,16 @@ package hk_tb_pkg;
     bit aborted;
   endclass
 
+  // A run of STATUS reads across the end of one preparation, by setup cycles
+  class status_run;
+    int first;
+    int last;
+    int cause;
+    int reads;
+    int busy_cycle;
+    int fall_cycle;
+  endclass
+
   typedef enum {
     ApbIdle,
     ApbSetup,
@@ -61,6 +71,7 @@ package hk_tb_pkg;
   class apb_master;
     localparam int MaxWait = 2;
     localparam int HangLimit = 8;
+    localparam bit [11:0] StatusAddr = 12'h00C;
 
     virtual hk_tb_if vif;
     scoreboard sb;
@@ -77,6 +88,7 @@ package hk_tb_pkg;
     int max_wait;
     int waited_accesses;
     int high_cycles;
+    status_run runs[$];
 
     function new(virtual hk_tb_if vif, scoreboard sb);
       this.vif = vif;
@@ -228,6 +240,89 @@ package hk_tb_pkg;
                 current.rdata,
                 current.rmask
                 ));
+      if (!current.write && !ready_error && current.addr == StatusAddr)
+        check_status(current.cycle, ready_data);
+    endfunction
+
+    // Runs of STATUS reads, one line each: first and last setup cycle and the final PREP_CAUSE
+    function void load_runs(string path);
+      int fd;
+      fd = $fopen(path, "r");
+      if (fd == 0) $fatal(1, "TEST FAILED: cannot open %s", path);
+      while (!$feof(
+          fd
+      )) begin
+        status_run run = new();
+        if ($fscanf(fd, "%d %d %d\n", run.first, run.last, run.cause) != 3) break;
+        run.busy_cycle = -1;
+        run.fall_cycle = -1;
+        runs.push_back(run);
+      end
+      $fclose(fd);
+      if (runs.size() == 0) sb.fail($sformatf("%s holds no STATUS run", path), "status run");
+    endfunction
+
+    // While PREP_BUSY is high the outcome bits are clear. Once it is low they
+    // hold the final outcome, and PREP_BUSY stays low for the rest of the run.
+    function void check_status(int cycle, bit [31:0] data);
+      bit busy = data[1];
+      bit ready = data[2];
+      bit error = data[3];
+      bit [2:0] cause = data[18:16];
+      foreach (runs[k]) begin
+        status_run run = runs[k];
+        if (cycle < run.first || cycle > run.last) continue;
+        run.reads++;
+        sb.checks++;
+        if (busy) begin
+          if (run.fall_cycle >= 0)
+            sb.fail($sformatf(
+                    "STATUS read at cycle %0d: %08h, PREP_BUSY high again after its fall at %0d",
+                    cycle,
+                    data,
+                    run.fall_cycle
+                    ), "status run");
+          else if (ready || error || cause != 0)
+            sb.fail($sformatf(
+                    "STATUS read at cycle %0d: %08h, READY, PREP_ERROR or PREP_CAUSE set while busy",
+                    cycle,
+                    data
+                    ), "status run");
+          if (run.fall_cycle < 0) run.busy_cycle = cycle;
+        end else begin
+          if (ready != (run.cause == 0) || error != (run.cause != 0) || cause != run.cause)
+            sb.fail($sformatf(
+                    "STATUS read at cycle %0d: %08h, PREP_BUSY low without the outcome of cause %0d",
+                    cycle,
+                    data,
+                    run.cause
+                    ), "status run");
+          if (run.busy_cycle >= 0 && run.fall_cycle < 0) run.fall_cycle = cycle;
+        end
+      end
+    endfunction
+
+    // Every run must have seen PREP_BUSY high and then low
+    function void close_runs();
+      foreach (runs[k]) begin
+        status_run run = runs[k];
+        if (run.fall_cycle < 0)
+          sb.fail($sformatf(
+                  "STATUS run from cycle %0d to %0d: %0d reads, PREP_BUSY never seen falling",
+                  run.first,
+                  run.last,
+                  run.reads
+                  ), "status run");
+        else
+          $display(
+              "[%s] STATUS run from cycle %0d: %0d reads, PREP_BUSY fell between reads at %0d and %0d",
+              sb.name,
+              run.first,
+              run.reads,
+              run.busy_cycle,
+              run.fall_cycle
+          );
+      end
     endfunction
 
     function bit done();

@@ -122,6 +122,7 @@ module tb_hk_osc1;
     string apb_path;
     string dump_path;
     string check_path;
+    string runs_path;
     int period;
     int status;
 
@@ -143,6 +144,7 @@ module tb_hk_osc1;
     master = new(bus, sb);
     master.load(apb_path);
     master.idle();
+    if ($value$plusargs("prep_runs=%s", runs_path)) master.load_runs(runs_path);
     serial = new(sb, sc.cycles, 1);
     serial.period = period;
     bus.rst_n = 1;
@@ -175,6 +177,7 @@ module tb_hk_osc1;
     end
 
     if (!master.done()) sb.fail("APB script not finished");
+    master.close_runs();
     $display(
         "[%s] %0d checks, %0d errors, %0d APB accesses (%0d with wait states, at most %0d), %0d markers",
         sb.name, sb.checks, sb.errors, master.completed, master.waited_accesses, master.max_wait,

@@ -310,6 +310,7 @@ module tb_hk_tx4;
     string apb_path[2];
     string meas_path;
     string meas_path_pair;
+    string runs_path;
     int period;
     bit failed;
     string beats;
@@ -340,6 +341,7 @@ module tb_hk_tx4;
       masters[n] = new(vifs[n], boards[n]);
       masters[n].load(apb_path[n]);
       masters[n].idle();
+      if (n == 0 && $value$plusargs("prep_runs=%s", runs_path)) masters[n].load_runs(runs_path);
       sources[n] = new(vifs[n]);
 `ifdef HK_TB_TX4D
       sources_b[n] = new(vifs[n], 1);
@@ -423,6 +425,7 @@ module tb_hk_tx4;
     failed = 0;
     for (int n = 0; n < Instances; n++) begin
       if (!masters[n].done()) boards[n].fail("APB script not finished");
+      masters[n].close_runs();
       beats = $sformatf("%0d", sources[n].accepted);
 `ifdef HK_TB_TX4D
       beats = $sformatf("%s and %0d", beats, sources_b[n].accepted);

@@ -37,6 +37,7 @@ class Ingress:
     def __init__(self):
         self.memory = deque()   # ("hdr", burst) or ("smp", burst, slot, i, q)
         self.open = None        # last burst written while its TLAST is pending
+        self.previous = None    # the burst written before it
         self.warnings = []
 
     @property
@@ -52,14 +53,25 @@ class Ingress:
         """Sync load at the start of this cycle, returns flushed samples."""
         flushed = sum(1 for entry in self.memory if entry[0] == "smp")
         self.memory.clear()
+        self.previous = None
         if self.open is not None and not self.open.closed:
             if not self.open.dropped:
                 self.open.flushing = True
+        elif self.open is not None:
+            # a burst whose TLAST was taken before the load has ended with it
+            self.open = None
         return flushed
 
-    def _head_burst(self):
-        for entry in self.memory:
-            return entry[1]
+    def _head_burst(self, limit):
+        """The burst at the head of the memory as a release with this arrival limit sees it.
+
+        A burst whose head beat has not arrived is not yet written, so while
+        the memory shows nothing the head burst is the one written before it.
+        """
+        if self.memory and self.memory[0][-1] <= limit:
+            return self.memory[0][1]
+        if self.open is not None and self.open.accepted[0] > limit:
+            return self.previous
         return self.open
 
     def release(self, slot_time, cycle):
@@ -96,9 +108,8 @@ class Ingress:
             return head[3], head[4], late, False
 
         underflow = False
-        burst = self._head_burst()
-        open_here = (burst is not None and burst is self.open and not burst.dropped
-                     and not burst.flushing
+        burst = self._head_burst(limit)
+        open_here = (burst is not None and not burst.dropped and not burst.flushing
                      and not (burst.closed and burst.closed_cycle <= limit))
         if open_here and not any(e[0] == "smp" and e[1] is burst and e[-1] <= limit
                                  for e in self.memory):
@@ -124,6 +135,7 @@ class Ingress:
             start = user & MASK64
             bad = (start % SLOT) != 0 or not before(start, time_add(t_out, LEAD + HORIZON))
             burst = Burst(start, bad)
+            self.previous = self.open
             self.open = burst
             dropped = bad
             if not bad:
