@@ -57,6 +57,7 @@ $(eval $(call TX4_TEST,tx4_reset_access,30,))
 $(eval $(call TX4_TEST,tx4_latency_reset,31,+meas=meas.txt))
 $(eval $(call TX4_TEST,tx4_sync_rearm,31,))
 $(eval $(call TX4_TEST,tx4_sync_arm_write,32,))
+$(eval $(call TX4_TEST,tx4_cmd_flush,33,))
 
 # APB master of these tests against a slave with wait states
 TESTS += tx4_apb_master

@@ -47,6 +47,7 @@ $(eval $(call OSC1_TEST,osc1_sync_repeat,117,))
 $(eval $(call OSC1_TEST,osc1_k0,117,))
 $(eval $(call OSC1_TEST,osc1_sync_rearm,118,))
 $(eval $(call OSC1_TEST,osc1_sync_arm_write,119,))
+$(eval $(call OSC1_TEST,osc1_cmd_flush,120,))
 
 PY_TESTS += py:dv/model/tests/test_osc1top.py
 

@@ -9,5 +9,6 @@ $(eval $(call TX4D_TEST,tx4d_sync_pending,55,,,,$(TX4D_EVENT_CASES)))
 $(eval $(call TX4D_TEST,tx4d_swap_overload,56,,,,$(TX4D_EVENT_CASES)))
 $(eval $(call TX4D_TEST,tx4d_overload_fullscale,57,+meas=meas.txt,,,$(TX4D_EVENT_CASES)))
 $(eval $(call TX4D_TEST,tx4d_swap_spacing,58,,,,$(TX4D_EVENT_CASES)))
+$(eval $(call TX4D_TEST,tx4d_cmd_flush,60,,,,$(TX4D_EVENT_CASES)))
 
 $(eval $(call TX4D_TEST,tx4d_two_instance,59,+stim_b=stim_b.txt +apb_b=apb_b.txt +pair_file=pair.txt,+define+HK_PAIR,pair,$(TX4D_EVENT_CASES)))

@@ -26,9 +26,7 @@ PUSH_ANSWER = 1
 # RUNNING follows the lane port exactly, so only PENDING is masked near a change
 RUNNING_MASK = 0x7
 
-# A flushed command counts while its own stage is not behind it. An
-# oscillator command counts until its sample reaches the lane port, because
-# it acts there on RUNNING as well as on the loop.
+# stage of each type, in samples ahead of the lane port
 STAGE = {sq.SWAP: 7, sq.DITHER: 4, sq.MUTE: 1, sq.OSC: 1}
 TYPES = (sq.SWAP, sq.MUTE, sq.DITHER, sq.OSC)
 
@@ -214,9 +212,8 @@ class Sequencer(sq.Sequencer):
             if command.rejected or command.undone or sq.time_diff(command.time, restart_t_out) <= 0:
                 continue
             command.undone = True
-            if not sq.before(command.time, sq.time_add(restart_t_out, STAGE[command.kind])):
-                command.flushed = True
-                counted += 1
+            command.flushed = True
+            counted += 1
         self.queue.clear()
         self.staged.clear()
         self.inflight = []

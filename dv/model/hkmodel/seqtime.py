@@ -168,8 +168,9 @@ class Sequencer:
     def flush(self, restart_t_out):
         """Sync load after the cycle with t_out = restart_t_out.
 
-        Every command whose sample has not reached the lane port is undone.
-        Those whose own stage is not yet behind them are counted.
+        Every accepted command whose sample has not reached the lane port is
+        undone and counted once, wherever it is in the pipeline. A swap that
+        was rejected at the command stage is neither.
         """
         end = time_add(restart_t_out, 4)
         counted = 0
@@ -177,9 +178,8 @@ class Sequencer:
             if command.rejected or command.undone or before(command.time, end):
                 continue
             command.undone = True
-            if not before(command.time, time_add(restart_t_out, 4 * STAGE[command.kind])):
-                command.flushed = True
-                counted += 1
+            command.flushed = True
+            counted += 1
         self.queue.clear()
         self.staged.clear()
         self.inflight = []

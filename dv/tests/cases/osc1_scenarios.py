@@ -9,7 +9,9 @@ import sys
 
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "model"))
+sys.path.insert(0, str(HERE))
 
+import tx4_scenarios as tx4  # noqa: E402
 from hkmodel import coef, loop, osc, top  # noqa: E402
 from hkmodel import osc1top as ot  # noqa: E402
 from hkmodel import oscfloat as of  # noqa: E402
@@ -1249,6 +1251,106 @@ def arm_write_checks(sc, model):
             messages.append("SYNC_ARM read at cycle %d is %d, planned %d" % (
                 read.cycle, read.rdata & 1, after))
     return messages
+
+
+# Flush count at every distance from a load
+
+FLUSH_DISTANCES = tuple(range(-3, 17)) + (21, 22, 40)
+FLUSH_READS = (CNT_CMD_FLUSH, rg.IRQ_STATUS, rg.STATUS, ot.OSC_STATUS)
+
+
+class FlushTrain(tx4.FlushTrain):
+    """The TX4 train at one sample a cycle, without a stream.
+
+    The load is placed late enough for the push of the smallest d to keep
+    the least lead. An oscillator order without arguments starts the slot of
+    its sample.
+    """
+
+    def __init__(self, sc, rng):
+        super().__init__(sc, rng, None, FLUSH_READS)
+        self.load = None
+
+    def round(self, orders, before=None):
+        sc = self.sc
+        if self.load is not None:
+            sc.next_apb = max(sc.next_apb, self.load + 6)
+        after = self.read_all()
+        if self.rounds:
+            self.rounds[-1]["after"] = after
+        sc.write(rg.IRQ_STATUS, self.clear)
+        if before is not None:
+            before()
+
+        # the load at the later of the lead and the reads
+        count = 0
+        for _, _, _, arg0, _ in orders:
+            count += 2 + int(arg0 is None or self.written.get(rg.CMD_ARG0) != arg0)
+        push = sc.next_apb + top.APB_GAP * (count - 1)
+        least = min((order[2] for order in orders), default=0)
+        load = max(push + top.APB_GAP * (2 + len(self.reads)) + 8, push + 1 + sq.MIN_LEAD - least)
+        t_load = sc.timeline.time_of(load)
+        t_sync = sc.timeline.t_sync(push)
+        pushes = []
+        taken = []
+        for band, kind, d, arg0, arg1 in orders:
+            time = t_load + d
+            if arg0 is None:
+                arg0 = 1 | ot.slot_of(time, t_sync, sc.slots) << 4
+            sc.write(rg.CMD_TIME_LO, time)
+            if self.written.get(rg.CMD_ARG0) != arg0:
+                sc.write(rg.CMD_ARG0, arg0)
+                self.written[rg.CMD_ARG0] = arg0
+            pushes.append(sc.write(rg.CMD_PUSH, kind))
+            taken.append((band, kind, d, arg0, arg1))
+
+        # the next load, and the reads right before it
+        sc.write(rg.SYNC_LOAD_LO, self.value)
+        sc.write(rg.CTRL, 0x1)
+        sc.next_apb = max(sc.next_apb, load - 8 - top.APB_GAP * (len(self.reads) - 1))
+        prior = self.read_all()
+        sc.sync(load - SYNC_TO_LOAD)
+        sc.timeline.loads.append((load, self.value))
+        sc.timeline.loads.sort()
+        self.rounds.append({"orders": taken, "load": load, "pushes": pushes, "before": prior,
+                            "after": None})
+        self.load = load
+        self.value += 0x10000 + 16 * self.rng.randint(0, 255)
+        return load
+
+
+def osc1_cmd_flush(rng):
+    """One command per armed load at a distance d from it, swap, dither, mute and oscillator start.
+
+    The command is for sample t_L + d, with t_L the old t_out of the load
+    cycle. It is taken for d < 0 and counted once in CNT_CMD_FLUSH with
+    IRQ.SYNC_FLUSH for every d >= 0. Both slots run, and each start
+    restarts the slot of its sample.
+    """
+    sc, swap = tone_scenario(rng, 2)
+    times = start_all(sc, 2, swap + 300)
+    wait_for(sc, times[-1])
+    program_bank(sc, 0, bank_image("o6"), tone_words(OTHER_TONES))
+    prep = sc.write(rg.CTRL, 0x2)
+
+    train = FlushTrain(sc, rng)
+    others = tx4.FlushOrders(rng, 0)
+
+    def orders(kind, d):
+        return (0, kind, d, None, 0) if kind == sq.OSC else others(kind, d)
+
+    rounds = tx4.flush_schedule(rng, [(orders, kind, FLUSH_DISTANCES) for kind in
+                                      (sq.OSC, sq.DITHER, sq.MUTE)])
+    swaps = list(FLUSH_DISTANCES)
+    rng.shuffle(swaps)
+    tx4.run_flush_rounds(sc, train, rounds, swaps, prep.cycle + top.PREP_CYCLES + 40)
+
+    def verify(sc, model):
+        tx4.flush_summary(train)
+        return tx4.flush_checks(train, {0: (CNT_CMD_FLUSH, rg.IRQ_BITS["sync_flush"])})
+
+    sc.verify = verify
+    return finish(sc, 100)
 
 
 def check_accesses(scenario):

@@ -2273,6 +2273,262 @@ def arm_write_checks(sc, model):
     return messages
 
 
+# Flush count at every distance from a load
+
+FLUSH_DISTANCES = tuple(range(-8, 65)) + (84, 88, 120)
+# Each swap taken before its load needs a new preparation, so only four are.
+FLUSH_SWAP_DISTANCES = (-8, -3, -2, -1) + tuple(range(65)) + (84, 88, 120)
+FLUSH_READS = (CNT_CMD_FLUSH, rg.IRQ_STATUS, rg.STATUS)
+FLUSH_IRQ = 1 << rg.IRQ_BITS["sync_load"] | 1 << rg.IRQ_BITS["sync_flush"]
+
+
+class FlushTrain:
+    """Armed loads, each with commands for samples t_L + d, t_L the old t_out of its load cycle.
+
+    Every epoch reads after its load, clears the load and flush interrupts,
+    pushes its orders (band, kind, d, arg0, arg1), arms the next load and
+    reads again. Its burst ends with a sample released before the next load,
+    so the sample memory is empty at every load and only commands raise the
+    flush interrupt. lead_in(until) feeds the first epoch up to the slot until.
+    """
+
+    def __init__(self, sc, rng, lead_in, reads=FLUSH_READS, clear=FLUSH_IRQ, bands=(0,)):
+        self.sc = sc
+        self.rng = rng
+        self.lead_in = lead_in
+        self.reads = reads
+        self.clear = clear
+        self.bands = bands
+        self.value = 0x100000
+        self.load = 6
+        self.start = 0
+        self.written = {}
+        self.rounds = []
+
+    def read_all(self):
+        return {addr: self.sc.read(addr) for addr in self.reads}
+
+    def round(self, orders, before=None):
+        """One epoch with its orders, returns its load cycle."""
+        sc = self.sc
+        sc.next_apb = max(sc.next_apb, self.load + 6)
+        after = self.read_all()
+        if self.rounds:
+            self.rounds[-1]["after"] = after
+        sc.write(rg.IRQ_STATUS, self.clear)
+        if before is not None:
+            before()
+
+        # push words, the argument words only when they change
+        words = []
+        for band, kind, d, arg0, arg1 in orders:
+            offset = rg.CMD_B_TIME_LO - rg.CMD_TIME_LO if band else 0
+            words.append((rg.CMD_TIME_LO + offset, d, True))
+            for addr, data in ((rg.CMD_ARG0 + offset, arg0), (rg.CMD_ARG1 + offset, arg1)):
+                if self.written.get(addr) != data:
+                    words.append((addr, data, False))
+                    self.written[addr] = data
+            words.append((rg.CMD_PUSH + offset, kind, False))
+
+        # The load comes 8 cycles after the last read, so that read is stable.
+        push = sc.next_apb + top.APB_GAP * (len(words) - 1)
+        load = push + top.APB_GAP * (3 + len(self.reads))
+        t_load = time_of(load, self.load, self.start)
+        pushes = []
+        for addr, data, is_time in words:
+            if is_time:
+                data += t_load
+                if data >> 32:
+                    raise ValueError("command time %x needs CMD_TIME_HI" % data)
+            access = sc.write(addr, data)
+            if addr in (rg.CMD_PUSH, rg.CMD_B_PUSH):
+                pushes.append(access)
+
+        # the next load, and the reads before it
+        sc.write(rg.SYNC_LOAD_LO, self.value)
+        sc.write(rg.CTRL, 0x1)
+        prior = self.read_all()
+        sc.sync(load - 5)
+        self.feed(load)
+        self.rounds.append({"orders": orders, "load": load, "pushes": pushes, "before": prior,
+                            "after": None})
+        self.load, self.start = load, self.value
+        self.value += 0x10000 + 16 * self.rng.randint(0, 255)
+        return load
+
+    def feed(self, following):
+        """Beats for the slots of the epoch that are released before the next load."""
+        if not self.rounds:
+            self.lead_in(time_of(following, self.load, self.start) + 128)
+            return
+        head = self.load + 1
+        first = -(-(head + 5 - self.load) // 4)
+        count = (following - self.load - 1) // 4 - first + 1
+        for band in self.bands:
+            gaps = [0] + [3] * (count - 1)
+            self.sc.burst(head, self.start + 128 + 16 * first, tone_samples(self.rng, count, 0.45),
+                          gaps, band=band)
+
+    def finish(self):
+        self.sc.next_apb = max(self.sc.next_apb, self.load + 6)
+        self.rounds[-1]["after"] = self.read_all()
+
+
+def flush_checks(train, counters):
+    """Each load counts exactly its orders with d >= 0, by the rule and not by the model.
+
+    counters maps a band to its counter address and IRQ_STATUS bit.
+    """
+    messages = []
+    for index, entry in enumerate(train.rounds):
+        label = "load at cycle %d %s" % (entry["load"], entry["orders"])
+        for access in entry["pushes"]:
+            if access.error:
+                messages.append("%s: push at cycle %d refused" % (label, access.cycle))
+        for band, (addr, bit) in counters.items():
+            for when in ("before", "after"):
+                if entry[when][addr].rmask != top.MASK32 or not entry[when][rg.IRQ_STATUS].rmask >> bit & 1:
+                    messages.append("%s: the flush read of band %s %s the load is masked" % (
+                        label, "AB"[band], when))
+            wanted = sum(1 for order in entry["orders"] if order[0] == band and order[2] >= 0)
+            counted = entry["after"][addr].rdata - entry["before"][addr].rdata
+            raised = [entry[when][rg.IRQ_STATUS].rdata >> bit & 1 for when in ("before", "after")]
+            if counted != wanted:
+                messages.append("%s: the model counts %d in band %s, the rule %d" % (
+                    label, counted, "AB"[band], wanted))
+            if raised != [0, int(wanted > 0)]:
+                messages.append("%s: flush interrupt of band %s %d before and %d after the load" % (
+                    label, "AB"[band], *raised))
+    return messages
+
+
+def flush_summary(train):
+    by_kind = {}
+    for entry in train.rounds:
+        for band, kind, d, _, _ in entry["orders"]:
+            by_kind.setdefault((band, kind, len(entry["orders"])), []).append(d)
+    for (band, kind, orders), distances in sorted(by_kind.items()):
+        name = sq.NAMES.get(kind, "oscillator")
+        if len(train.bands) > 1:
+            name = "band %s %s%s" % ("AB"[band], name, " beside the other band" if orders > 1 else "")
+        print("%s: %d loads, d from %d to %d, %d of them counted" % (
+            name, len(distances), min(distances), max(distances), sum(1 for d in distances if d >= 0)))
+
+
+class FlushOrders:
+    """An order of a type for distance d, with arguments that change the lane port when taken."""
+
+    def __init__(self, rng, center, band=0):
+        self.rng = rng
+        self.center = center
+        self.band = band
+        self.muted = False
+
+    def __call__(self, kind, d):
+        rng = self.rng
+        arg0 = arg1 = 0
+        if kind == sq.RETUNE:
+            arg0 = ftw(self.center + rng.choice((-0.0006, -0.0003, 0.0003, 0.0006)))
+            arg1 = rng.randint(0, 1) << 16 | rng.randint(0, 0xFFFF)
+        elif kind == sq.GAIN:
+            arg0 = rng.randint(0x3800, 0x6000)
+        elif kind == sq.DITHER:
+            arg0 = rng.randint(0, 1) | rng.randint(2, 9) << 4
+        elif kind == sq.MUTE:
+            arg0 = int(not self.muted)
+            if d < 0:
+                self.muted = not self.muted
+        return (self.band, kind, d, arg0, arg1)
+
+
+def flush_schedule(rng, kinds):
+    """One round of one order for every (orders, kind, distances) of kinds and each distance.
+
+    The types take turns, and each runs over its distances in random order.
+    """
+    lists = []
+    for orders, kind, distances in kinds:
+        order = list(distances)
+        rng.shuffle(order)
+        lists.append([(orders, kind, d) for d in order])
+    rounds = []
+    while any(lists):
+        for entries in lists:
+            if entries:
+                orders, kind, d = entries.pop(0)
+                rounds.append([orders(kind, d)])
+    return rounds
+
+
+def run_flush_rounds(sc, train, rounds, swaps, ready, every=3):
+    """The rounds, with a swap of band A every few rounds while the inactive bank is ready.
+
+    A swap taken before its load makes the other bank inactive. The next
+    epoch prepares that bank again, and the next swap waits until it is ready.
+    """
+    step = 0
+    prepare = False
+    while rounds or swaps:
+        swap_now = (bool(swaps) and not prepare and sc.next_apb >= ready
+                    and (step % every == 0 or not rounds))
+        if not swap_now and not rounds and not prepare:
+            sc.next_apb = max(sc.next_apb, ready)
+            continue
+        before = None
+        if prepare:
+            def before():
+                nonlocal ready
+                ready = sc.write(rg.CTRL, 0x2).cycle + top.PREP_CYCLES + 40
+            prepare = False
+        if swap_now:
+            d = swaps.pop(0)
+            train.round([(0, sq.SWAP, d, 0, 0)], before)
+            prepare = d < 0
+        elif rounds:
+            train.round(rounds.pop(0), before)
+        else:
+            train.round([], before)
+        step += 1
+    train.finish()
+
+
+def tx4_cmd_flush(rng):
+    """One command per armed load at a distance d from it, for every type.
+
+    The command is for sample t_L + d, with t_L the old t_out of the load
+    cycle. It is taken for d < 0. For every d >= 0 it is undone and counted
+    once in CNT_CMD_FLUSH with IRQ.SYNC_FLUSH, wherever it is: queued,
+    staged, on its way to its stage or applied there.
+    """
+    center, bank_a = designed("butter", 8)
+    bank_b = bank_image(WIDE_BANK_FILE)
+    sc = top.Scenario(100)
+    start, swap, _ = bring_up(sc, rng, bank_a, center, 0x5000, 1, irq=0x3FF)
+    after_sample(sc, swap)
+    program_bank(sc, 0, bank_b)
+    prep = sc.write(rg.CTRL, 0x2)
+
+    train = FlushTrain(sc, rng, lambda until: steady(sc, rng, 10, start, until))
+    orders = FlushOrders(rng, center)
+    rounds = flush_schedule(rng, [(orders, kind, FLUSH_DISTANCES) for kind in
+                                  (sq.RETUNE, sq.GAIN, sq.DITHER, sq.MUTE)])
+    swaps = list(FLUSH_SWAP_DISTANCES)
+    rng.shuffle(swaps)
+    run_flush_rounds(sc, train, rounds, swaps, prep.cycle + top.PREP_CYCLES + 40)
+    samples = sc.read(CNT_ING_FLUSH)
+    sc.cycles = sc.next_apb + 200
+
+    def verify(sc, model):
+        flush_summary(train)
+        messages = flush_checks(train, {0: (CNT_CMD_FLUSH, rg.IRQ_BITS["sync_flush"])})
+        if samples.rdata:
+            messages.append("the loads flush %d samples" % samples.rdata)
+        return messages
+
+    sc.verify = verify
+    return sc
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test", nargs="?")

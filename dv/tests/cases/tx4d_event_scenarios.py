@@ -798,6 +798,71 @@ def pair_checks(first, one, other):
     return []
 
 
+# Flush counts of both queues at every distance from a load
+
+FLUSH_BOUNDARIES = (-8, -3, -2, -1, 0, 1, 2, 3, 4, 5, 11, 12, 13, 22, 23, 24, 25, 50, 51, 52, 53, 54, 55,
+                    56, 57, 60, 64, 84, 120)
+# (band A type, d, band B type, d), one command in each queue at one load
+FLUSH_PAIRS = ((sq.RETUNE, 0, sq.RETUNE, 0), (sq.GAIN, -1, sq.RETUNE, 52), (sq.DITHER, 51, sq.GAIN, -1),
+               (sq.MUTE, 12, sq.GAIN, 55), (sq.RETUNE, 52, sq.GAIN, 51), (sq.GAIN, 24, sq.RETUNE, 3),
+               (sq.DITHER, 56, sq.RETUNE, 56), (sq.RETUNE, -4, sq.GAIN, -4), (sq.MUTE, 3, sq.RETUNE, 84),
+               (sq.GAIN, 30, sq.GAIN, 11))
+FLUSH_READS_4D = (CNT_CMD_FLUSH, CNT_B_CMD_FLUSH, rg.IRQ_STATUS, rg.STATUS, STATUS_B)
+FLUSH_IRQ_4D = tx4.FLUSH_IRQ | 1 << rg.IRQ_BITS["b_sync_flush"]
+
+
+def tx4d_cmd_flush(rng):
+    """One command per armed load at a distance d from it, in band A's queue and in band B's.
+
+    Band A runs every type and band B its retune and gain. Each command is
+    counted in its own queue's counter and interrupt for every d >= 0, and a
+    few loads hold one command in each queue.
+    """
+    sc = top.Scenario(100)
+    sc.write(rg.IRQ_ENABLE, IRQ_ALL)
+    start = slot_after(time_of(sc.next_apb), 1000)
+    carriers_on(sc, start)
+    program_bank(sc, 1, dual_bank())
+    prepare(sc)
+    swap = swap_in(sc, 2)
+    after_sample(sc, swap)
+    program_bank(sc, 0, single_bank())
+    prep = sc.write(rg.CTRL, 0x2)
+
+    def lead_in(until):
+        for band in (0, 1):
+            steady(sc, rng, band, 10 + band, start, until)
+
+    train = tx4.FlushTrain(sc, rng, lead_in, FLUSH_READS_4D, FLUSH_IRQ_4D, bands=(0, 1))
+    band_a = tx4.FlushOrders(rng, CARRIER_A)
+    band_b = tx4.FlushOrders(rng, CARRIER_B, band=1)
+    rounds = tx4.flush_schedule(rng, [(band_a, sq.RETUNE, tx4.FLUSH_DISTANCES),
+                                      (band_b, sq.RETUNE, tx4.FLUSH_DISTANCES),
+                                      (band_b, sq.GAIN, FLUSH_BOUNDARIES),
+                                      (band_a, sq.GAIN, FLUSH_BOUNDARIES),
+                                      (band_a, sq.DITHER, FLUSH_BOUNDARIES),
+                                      (band_a, sq.MUTE, FLUSH_BOUNDARIES)])
+    for index, (kind_a, d_a, kind_b, d_b) in enumerate(FLUSH_PAIRS):
+        rounds.insert(20 + 30 * index, [band_a(kind_a, d_a), band_b(kind_b, d_b)])
+    swaps = list(FLUSH_BOUNDARIES)
+    rng.shuffle(swaps)
+    tx4.run_flush_rounds(sc, train, rounds, swaps, prep.cycle + top.PREP_CYCLES + 40)
+    samples = [sc.read(addr) for addr in (CNT_ING_FLUSH, CNT_B_ING_FLUSH)]
+    sc.cycles = sc.next_apb + 200
+
+    def verify(sc, model):
+        tx4.flush_summary(train)
+        messages = tx4.flush_checks(train, {0: (CNT_CMD_FLUSH, rg.IRQ_BITS["sync_flush"]),
+                                            1: (CNT_B_CMD_FLUSH, rg.IRQ_BITS["b_sync_flush"])})
+        for band, access in enumerate(samples):
+            if access.rdata:
+                messages.append("the loads flush %d samples of band %s" % (access.rdata, "AB"[band]))
+        return messages
+
+    sc.verify = verify
+    return sc
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("test")
