@@ -67,6 +67,16 @@ preparation it leaves out ``STATUS`` bits 1 to 3, ``PREP_CAUSE`` and
 bit or a counter step is checked only by the ``reg_*`` unit tests, and at the
 top only where a test reads well after the event, as ``tx4_meet_cycle`` does.
 
+Each entry of ``dv/known_failures.txt`` excuses one check of one test. It
+names the test and the fields of one ``CHECK`` line of the run log (for
+``snr_points`` the point, order, level, dither and measure, and for
+``snr_shape`` also the band width), and it bounds the figure 0.05 dB beyond
+the value of the shipped RTL, which the fixed stimulus and seeds reproduce
+exactly. The test reads KNOWN only when its run reached the
+``CHECKS COMPLETE`` line, each failing check is listed with its figure inside
+its bound and all other checks passed, and any other outcome fails CI,
+including a listed check that passes again, whose entry must then be removed.
+
 Requirements and tests
 ----------------------
 
@@ -814,7 +824,10 @@ We ran the five new tests with ``make test JOBS=2`` and their names in
 ``TESTS``. Each passed, and none took more than 90 s with its scenario. The
 rest of the suite was not run again. The existing scenarios of
 ``tx4_scenarios.py`` are unchanged, and two of them (``tx4_apb_errors``,
-``tx4_cmd_timing``) write byte-identical files.
+``tx4_cmd_timing``) write byte-identical files. The tests of the load counts
+and of the preparation status came later. Each was run alone with
+``make run-<test>``, on the RTL it tests and on the RTL of commit
+``c7a081c`` from before the flush count and preparation status changes.
 
 .. list-table::
    :header-rows: 1
@@ -838,6 +851,18 @@ rest of the suite was not run again. The existing scenarios of
    * - ``osc1_start_restart``
      - at N = 3 with every slot past the stable amplitude, a start of a stopped slot and of a running slot on overload restart samples, and a start with a bank swap on a restart sample
      - passed
+   * - ``tx4_load_ingress``
+     - 288 armed loads, each with a 12-beat burst at one beat per cycle whose head is taken 1 to 12 cycles before the load cycle and starts from three slots behind to two slots ahead of the slot grid of ``t_out + 128``, at each of the four phases of the load cycle on that grid. Then 12 loads just after an underflow on the TLAST of a burst that is still open while the next burst has begun. The counters are cleared with the arm and read after each load. In the model, every accepted sample of a burst must be released, late, discarded after an underflow or flushed exactly once, and the late and flushed ones must equal ``CNT_LATE`` and ``CNT_ING_FLUSH``
+     - passed. On the RTL of commit ``c7a081c`` 12 loads count one sample too few in ``CNT_ING_FLUSH``
+   * - ``tx4d_load_ingress``
+     - the loads of ``tx4_load_ingress`` on port A, on port B and on both ports at once (900 loads), with the counters of both bands read after each
+     - passed. On the RTL of commit ``c7a081c`` 48 counter reads differ, and each of the twelve that the log shows is ``CNT_ING_FLUSH`` or ``CNT_B_ING_FLUSH`` one sample short, in a case that also fails in ``tx4_load_ingress``
+   * - ``tx4_prep_status``, ``tx4d_prep_status``
+     - a valid bank and the same bank with a digit at position -12 in ``A0`` (cause 2), each prepared four times under streams, and the last four with commands of every queue applying. ``STATUS`` is read every four cycles from the ``PREPARE`` write to the 4,096-cycle bound, at each of the four phases. The testbench checks every read of such a run (``+prep_runs``): while ``PREP_BUSY`` is high, ``READY``, ``PREP_ERROR`` and ``PREP_CAUSE`` are zero, once it is low they hold the outcome with the final cause, and the run must see ``PREP_BUSY`` fall. A swap to the last set ends the test
+     - passed. On the RTL of commit ``c7a081c`` one run of each bank reads ``PREP_BUSY`` low without an outcome, in both builds
+   * - ``osc1_prep_status``
+     - the runs of ``tx4_prep_status`` on the slot sets of OSC1, with three tones running and dither, mute, stop and start commands applying during the last four preparations
+     - passed. On the RTL of commit ``c7a081c`` one run of each bank reads ``PREP_BUSY`` low without an outcome
 
 Time order and band-edge tests
 ------------------------------
@@ -920,6 +945,15 @@ longer counted (*Hakodate-DSM interface specification*, section "Overload").
    * - ``tx4_sync_arm_write``, ``osc1_sync_arm_write``
      - ``SYNC_ARM`` written one cycle before, in and one cycle after an armed pulse, each followed by a later pulse, and a ``CTRL`` write refused for ``PREPARE`` in the cycle of an armed pulse (row M7)
      - passed
+   * - ``tx4_cmd_flush``
+     - 376 armed loads with one command each, for the sample ``t_L + d``, where ``t_L`` is the old ``t_out`` of the load cycle. Retune, gain, dither and mute run every d from -8 to 64 and d = 84, 88 and 120. Swaps to the prepared inactive bank run d = -8, -3, -2 and -1 and the same d from 0 on. ``CNT_CMD_FLUSH``, ``IRQ_STATUS`` and ``STATUS`` are read after every push and after every load. Each burst ends before its load, so only commands raise ``IRQ.SYNC_FLUSH``, and the script checks that the model counts exactly the commands with d >= 0
+     - passed. On commit ``c7a081c`` 891 reads differ, the first a retune at d = 41 that is not counted
+   * - ``tx4d_cmd_flush``
+     - 307 loads in the same way on TX4D: band A's queue with every type, band B's retune at every d and its gain at the stage boundaries, and ten loads with one command in each queue. ``CNT_B_CMD_FLUSH`` and ``IRQ.B_SYNC_FLUSH`` are read beside band A's counter
+     - passed. On commit ``c7a081c`` 1,362 reads differ, the first a band B retune at d = 28 that is not counted
+   * - ``osc1_cmd_flush``
+     - 92 loads with one command each on OSC1, with N = 2 and both slots running: swap, dither, mute and an oscillator start at every d from -3 to 16 and at 21, 22 and 40, each start on the slot of its sample. Two more loads without a command wait for a preparation
+     - passed. On commit ``c7a081c`` 183 reads differ, the first a dither at d = 2 that is not counted
 
 The restart clears moved to the point of use, so the checkers now assert the
 values that the removed clears used to give. ``time_restart`` is the unit's
