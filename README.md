@@ -215,9 +215,12 @@ CI runs `bash .ci/run`, which installs the Python packages and starts
 test`, each in its own build folder. `make coverage` follows `make test` and
 merges the coverage data its runs left. The logs are printed in that order,
 with the tests last, once all have ended, and CI fails when any of them fails.
-Tests that are known to fail are
-listed in `dv/known_failures.txt` and below. They are run and reported, and
-they do not fail CI.
+Checks that are known to fail are listed in `dv/known_failures.txt` and
+below, each by its test, its exact check (test point, order, level, dither
+and figure) and a bound on its figure. A test whose only failing checks are
+listed, each within its bound, reads KNOWN and does not fail CI. Any other
+failing check, a listed figure past its bound, a listed check that passes
+again, and a run that does not print its completion line fail CI.
 
 `make test` builds the Verilator images before the tests that use them and
 starts the longest work first. An image keeps only its binary and build log:
@@ -278,6 +281,9 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | full-scale input at order 8, three episodes | every bit equal through 45 overload restarts, so the output matches the model from each restart on, and latency 58.00 samples after each episode | match within 64 samples, fixed L_TX | `run-tx4_overload_fullscale` |
 | sync pulse at order 8 while a swap and four other commands are queued, staged and in flight | every bit, tready, irq and counter equal | exact sample | `run-tx4_sync_pending` |
 | command pushes whose access phase begins from five cycles before to two cycles after a sync load (retune, mute, swap) | accepted pushes flushed and counted, later pushes checked in the new timebase, every output bit equal | no command lost, duplicated or off its sample | `run-tx4_push_sync` |
+| flushed commands at a load, one command for sample `t_L + d` per load (`t_L` the old `t_out` of the load cycle) | every type counts once in `CNT_CMD_FLUSH` exactly for d >= 0, whether queued, staged, in flight or applied at its stage, in TX4, in both queues of TX4D and in OSC1, every read and output bit equal to the model | no command lost or duplicated | `run-tx4_cmd_flush`, `run-tx4d_cmd_flush`, `run-osc1_cmd_flush`, `seq_flush_sweep`, `seq_flush_sweep_p1`, `seq_band_b_flush_sweep` |
+| ingress counts around a load, 12-beat bursts whose heads are taken 1 to 12 cycles before the load, heads behind and ahead of the release grid, underflows cancelled by the load, beats taken just before a load and second loads in a flushed burst | every accepted sample released, late, discarded after a counted underflow or flushed exactly once, on both ports of TX4D too | every counter equal to the model | `run-tx4_load_ingress`, `run-tx4d_load_ingress`, `ing_load_underflow`, `ing_load_underflow_stall`, `ing_load_twice` |
+| preparation status read every four cycles, at each of the four phases in turn, to the end of a preparation, a valid bank and a refused one (cause 2), in every build | the first read with `PREP_BUSY` low shows `READY` or `PREP_ERROR` with the final `PREP_CAUSE` | the register rule | `run-tx4_prep_status`, `run-tx4d_prep_status`, `run-osc1_prep_status`, `reg_bank` |
 | ingress rules, resets and same-cycle rules at the top level | misaligned, late, stalled, overlapping and horizon bursts, a full sample memory with backpressure; resets during a preparation, with the memory full, a swap pending and a sync armed, with an APB read and a stream beat in the first cycle after each; a push to a full queue as the head leaves, `SYNC_ARM` and `TIME_LO` in the pulse and load cycles, `CLEAR_COUNTERS` and write-one-to-clear against a same-cycle event: every bit, read and counter equal | every bit | `run-tx4_ingress_rules`, `run-tx4_reset_states`, `run-tx4_meet_cycle` |
 | latency after a bank swap | 58.00, 58.04 and 58.00 samples after three swaps | fixed L_TX | `run-tx4_latency_swap` |
 | OSC1 starts on overload restart samples | a start, a restart of a running slot and a start with a swap on restart samples, every bit equal | every bit | `run-osc1_start_restart` |
@@ -418,7 +424,7 @@ and not routed, because alone it has more ports than its die has pin places.
 
 ## Known issues
 
-Each line is also in `dv/known_failures.txt` when it is a failing test.
+Each line is also in `dv/known_failures.txt` when it is a failing check.
 
 * The specification describes the three-block machine (section "Loop machine
   for wires" above), while the loop RTL of all three builds still runs the
@@ -576,6 +582,20 @@ Each line is also in `dv/known_failures.txt` when it is a failing test.
 * Mutant M31 in `hk_obs_power` changes only an internal settled flag that no
   port of `hk_obs` reads. It is killed by the bound checker's assertion that
   the power sum holds while that flag is up, not by a difference at the ports.
+* The netlist simulations (`make netlist-sim`, `make netlist-xreset`) last
+  ran on the `hk_tx4` and `hk_osc1` netlists of commit `93d44e9`. They do
+  not cover what changed in the RTL after it: the kept product copies and
+  the late decision term of the loop, the whole TX4D build (`netlist.mk`
+  takes only `hk_tx4` and `hk_osc1`, and no TX4D netlist has been
+  simulated), and the flush counts of `hk_seq`, `hk_ing` and `hk_reg` and the
+  preparation status of `hk_reg`. Those changes are covered by the RTL
+  tests alone.
+* The observation checker (`hk_obs_cic_sva`) checks the bound of the CIC
+  output on the decimated samples of a measurement. A measurement that a
+  `START` or a load abandons keeps only the samples whose last block was in
+  the decision register by then, and of those the samples that the CIC
+  normalizes at the new ratio are not checked, because the specification
+  does not say which decimated samples an abandoned measurement has.
 * The X check of the whole TX4 netlist takes 12.4 GB in Icarus, so it runs
   only on a machine with no other large run, and by default `make
   netlist-xreset` takes the loop core and the x-term section from the RTL
