@@ -353,7 +353,8 @@ The load restarts the whole data path. At the start of the load cycle:
   applied at its stage but whose sample had not reached the lane port is
   undone, and a pending bank swap is cancelled. Each accepted command whose
   sample had not reached the lane port counts once in ``CNT_CMD_FLUSH`` and
-  raises ``IRQ.SYNC_FLUSH``,
+  raises ``IRQ.SYNC_FLUSH``, except a swap already rejected at the command
+  stage,
 * the last accepted times used by write-time checks 3 and 4 are forgotten,
 * the sample memory is emptied and, if the last burst written is still open,
   its remaining beats are discarded as they arrive up to its TLAST. Each

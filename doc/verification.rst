@@ -908,7 +908,9 @@ Reset, sync and restart tests
 -----------------------------
 
 These tests close four gaps of the earlier list and cover the sync and
-overload rules that the repeated loads brought up. All eleven pass.
+overload rules that the repeated loads brought up, and the three tests of
+the command flush count at the end of the table sweep a load against one
+command of each type. All of them pass.
 ``tx4_sync_repeat`` and ``osc1_sync_repeat`` failed at first, because an
 overload flag in the two cycles before a load cycle was counted although the
 blocks it tests never reach the lane port. They pass since that flag is no
