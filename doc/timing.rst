@@ -2040,6 +2040,65 @@ block's worst setup path runs from ``paddr`` into a bank word, an input budget
 path, and its worst hold path from ``time_out`` into the registered read data
 at WC.
 
+Layouts after the flush count changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flush count of ``hk_seq`` now follows every command to the lane port,
+``hk_ing`` counts the beats that a load meets between an underflow's find and
+decide phases, and ``hk_reg`` holds ``PREP_BUSY`` through the engine's done
+cycle and no longer adds a flush term of ``hk_osc``. The units were laid out
+again with ``make pnr-<unit>`` and ``NUM_CORES=2``, up to five at a time on
+the shared machine. No run finished. The table gives the worst slack after
+the global route, from the flow's own report, and how far each run got.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - RTL commit
+     - cells after the global route
+     - setup WC, hold, ps
+     - where the run stopped
+   * - ``hk_seq``
+     - ``62a42d0``
+     - 31,843
+     - -45.8, +36.2
+     - detailed route, first optimization iteration, stopped by the
+       out-of-memory killer at 9.3 GB
+   * - ``hk_seq_b``
+     - ``62a42d0``
+     - 27,530
+     - +6.0, +22.6
+     - detailed route, first optimization iteration, stopped
+   * - ``hk_ing``
+     - ``1799999``
+     - 9,673
+     - -0.1, +20.3
+     - detailed route, first optimization iteration (2,108 violations left
+       after the first pass), stopped
+   * - ``hk_reg``
+     - ``041c42c``
+     - 15,426
+     - +76.1, +12.0
+     - detailed route, first optimization iteration (3,024 violations),
+       stopped
+   * - ``hk_osc``
+     - ``041c42c``
+     - 7,871
+     - +29.5, +8.2
+     - detailed route, first optimization iteration (1,529 violations),
+       stopped
+
+``hk_reg_tx4d`` was not run. The worst setup path of ``hk_seq`` is the in2out
+path from ``reg_ready`` through the swap term of the flush sum to
+``seq_flush_inc``. The three new terms of retunes, gains and dithers that
+have applied at their stage lengthen that sum, and the unit's two 500 ps
+port budgets leave 667 ps for it. In the build, ``reg_ready`` is
+``ready_q`` of ``hk_reg`` and ``seq_flush_inc`` ends at its counters and
+interrupt register. The worst path of ``hk_ing`` runs from ``time_ing``
+through the beat classification to ``s_axis_tready``, which the change did
+not touch. Both are figures before the detailed route and its repair.
+
 Submodules of hk_nco and hk_obs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

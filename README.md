@@ -422,6 +422,16 @@ builds were not laid out, because they are past what the flow routes in the
 memory of our machines. The slot core of OSC1 is placed in a one-lane closure
 and not routed, because alone it has more ports than its die has pin places.
 
+The flush counts and the preparation status changed four laid-out units:
+`hk_seq` (commit `62a42d0`, also as `hk_seq_b`), `hk_ing` (`1799999`), and
+`hk_reg` and `hk_osc` (`041c42c`, also `hk_reg_tx4d`). Their rows above are of
+the RTL before these changes, and no layout of the changed RTL has finished
+(`doc/timing.rst`, section "Layouts after the flush count changes"). The
+runs that reached the global route give, at WC: `hk_seq` -45.8 ps, on the
+in2out path from `reg_ready` through the flush sum to `seq_flush_inc`,
+`hk_seq_b` +6.0 ps, `hk_ing` -0.1 ps (from `time_ing` to `s_axis_tready`),
+`hk_reg` +76.1 ps and `hk_osc` +29.5 ps.
+
 ## Known issues
 
 Each line is also in `dv/known_failures.txt` when it is a failing check.
@@ -582,6 +592,14 @@ Each line is also in `dv/known_failures.txt` when it is a failing check.
 * Mutant M31 in `hk_obs_power` changes only an internal settled flag that no
   port of `hk_obs` reads. It is killed by the bound checker's assertion that
   the power sum holds while that flag is up, not by a difference at the ports.
+* No layout of the RTL with the flush count and preparation status changes
+  has finished, so `hk_seq`, `hk_seq_b`, `hk_ing`, `hk_reg`, `hk_reg_tx4d`
+  and `hk_osc` have no sign-off of their current RTL (section Layouts). After
+  the global route, the unit layout of `hk_seq` misses setup by 45.8 ps at
+  WC on the in2out path from `reg_ready` through the flush sum to
+  `seq_flush_inc`, which the two 500 ps port budgets of the unit leave
+  667 ps for. In the build both ends are registers of `hk_reg`. Selecting the
+  swap term after the add, as the push term already is, was not tried.
 * The netlist simulations (`make netlist-sim`, `make netlist-xreset`) last
   ran on the `hk_tx4` and `hk_osc1` netlists of commit `93d44e9`. They do
   not cover what changed in the RTL after it: the kept product copies and
