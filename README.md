@@ -305,11 +305,11 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | front-end arithmetic error | -120.4 dBFS in 20 MHz, largest spur -116.0 dBc. In the 24 MHz band of the tightest test point (inverse Chebyshev order 8) the error is 17.9 dB below the modulator's in-band noise, taken from its peak SNR in `run-snr_points` | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
 | OSC1 bank preparation time, three slot sets | 2,969 cycles at order 8 | at most 4,096 cycles | `run-eng1_slot_sets`, `run-eng1_slot_extremes`, `run-eng1_slot_errors` |
-| line and branch coverage of the RTL of the three builds, cover points of the checkers | over the 253 Verilator tests of the CI run of commit `b940dcd`, on instrumented images: 2,456 of 2,456 line points and 2,121 of 2,121 branch points (2,122 in the run of `f13a120`, on RTL that has changed since), with the points of 7 exclusions with reasons left out, and 21 of 21 cover points hit (the `hk_sum` clamp points among them). The instrumented images take about 60 % more CPU time to build at the top and 60 to 100 % more to simulate | 90 % of lines and of branches, every cover point | `make coverage` |
-| mutants | 51 rows, all run in CI. 46 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43, the `hk_lf_eng_slot` rows M44 to M46 and M48, the x-term and loop core rows M49 and M50, the rows M51 to M57 drawn on the lines that the TX4D work added to `hk_sum`, `hk_reg`, `hk_seq` and the engine, and M58 and M59 drawn on the late decision term (`hk_lf_late`), 3 proved equivalent with eqy, 2 waived with their reasons (M19, and M23, whose eqy proof no longer closes since `hk_seq` reads its type set from `SEQ_TYPES`). All 51 rows ran in the CI run of `b940dcd`. Rows that left the table: three that slang refuses, and M01, M16, M28, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
-| formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction), every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes, at one lane and at band B's type set: push outcomes, level, every command on its sample with its arguments or rejected, flush, and at band B's set every other code refused and never staged, proved without bound (k-induction, 4 steps) in 218 s, 228 s and 68 s of CPU time, every cover reached. All nine tasks pass in the CI run of commit `f13a120` | proofs at small sizes | `make formal` |
+| line and branch coverage of the RTL of the three builds, cover points of the checkers | over the 268 Verilator tests of the CI run of commit `d5837b7`, on instrumented images: 2,490 of 2,490 line points and 2,151 of 2,151 branch points, with the points of 7 exclusions with reasons left out, and 28 of 28 cover points hit (the `hk_sum` clamp points and the new points of the ingress, queue and observation checkers among them). The instrumented images take about 60 % more CPU time to build at the top and 60 to 100 % more to simulate | 90 % of lines and of branches, every cover point | `make coverage` |
+| mutants | 51 rows, all run in CI. 46 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43, the `hk_lf_eng_slot` rows M44 to M46 and M48, the x-term and loop core rows M49 and M50, the rows M51 to M57 drawn on the lines that the TX4D work added to `hk_sum`, `hk_reg`, `hk_seq` and the engine, and M58 and M59 drawn on the late decision term (`hk_lf_late`), 3 proved equivalent with eqy, 2 waived with their reasons (M19, and M23, whose eqy proof no longer closes since `hk_seq` reads its type set from `SEQ_TYPES`). All 51 rows ran in the CI run of `d5837b7`, where they follow their lines, which moved with the flush count changes. Rows that left the table: three that slang refuses, and M01, M16, M28, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
+| formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction), every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes, at one lane and at band B's type set: push outcomes, level, every command on its sample with its arguments or rejected, flush, and at band B's set every other code refused and never staged, with the flush count of every accepted command until its sample reaches the lane port, proved without bound (k-induction, 4 steps) in 344 s, 356 s and 124 s of CPU time in a run of the queue tasks alone, every cover reached. All nine tasks pass in the CI run of commit `d5837b7` | proofs at small sizes | `make formal` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
-| unit layouts on ASAP7 at 600 MHz (RTL commits in the layout table below) | worst setup slack at WC and worst hold slack at either corner: `hk_int` (21,113 cells) +136.8 and +24.1 ps, `hk_reg` (14,700 cells) +66.9 and +23.8 ps, `hk_ing` (9,004 cells, fresh run) +65.7 and +9.1 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +19.9 and +13.7 ps. `hk_seq` (30,718 cells) +12.4 and +34.0 ps in its second run, after the first missed setup by 76.0 ps on the push into the flush count. No DRC violation, global route overflow or unrouted net in any of them. The loop closure at one resonator routes globally with no overflow since its ports are timed from the clock tree, and is not detail-routed. The closure at four resonators is placed with -102.5 ps of setup slack after the clock tree and its repair | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_int`, `make pnr-hk_reg`, `make pnr-hk_ing`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_seq`, `make pnr-hk_loop_closure` |
+| unit layouts on ASAP7 at 600 MHz (RTL commits in the layout table below, of `hk_seq`, `hk_ing`, `hk_reg` and `hk_osc` before the flush count changes) | worst setup slack at WC and worst hold slack at either corner: `hk_int` (21,113 cells) +136.8 and +24.1 ps, `hk_reg` (14,700 cells) +66.9 and +23.8 ps, `hk_ing` (9,004 cells, fresh run) +65.7 and +9.1 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +19.9 and +13.7 ps. `hk_seq` (30,718 cells) +12.4 and +34.0 ps in its second run, after the first missed setup by 76.0 ps on the push into the flush count. No DRC violation, global route overflow or unrouted net in any of them. The loop closure at one resonator routes globally with no overflow since its ports are timed from the clock tree, and is not detail-routed. The closure at four resonators is placed with -102.5 ps of setup slack after the clock tree and its repair | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_int`, `make pnr-hk_reg`, `make pnr-hk_ing`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_seq`, `make pnr-hk_loop_closure` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
 | synthesized netlists against the model | `tx4_e2e_order2` on the whole `hk_tx4` netlist (976,399 cells, commit `93d44e9`): 44,076 checks, 0 errors. `osc1_tones_n1` on the whole `hk_osc1` netlist (664,135 cells, same commit): pass. From unknown flip-flops through reset, the whole `hk_tx4` and `hk_osc1` netlists in Icarus: every control output known in all 339 cycles, reset values, `ID` read and refused write | every bit, every control output known | `make netlist-sim`, `NETLIST_BUILD=osc1 make netlist-sim`, `NETLIST_RTL_PATH= make netlist-xreset`, `NETLIST_BUILD=osc1 NETLIST_RTL_PATH= make netlist-xreset` |
@@ -325,16 +325,24 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | dual-band SNR points on the loop RTL (Butterworth order 8 at 0.15 and 0.35, Chebyshev order 8 at 0.2 and 0.23, Butterworth order 4 at 0.05 and 0.45, bandwidth 0.01 each) | per band, SNR within -0.65 to +0.36 dB of the floating-point model at the peak-SNR level and 10 dB below (peak SNR 35.9 to 38.2 dB), in-band noise -0.7 to +0.8 dB from the linear prediction, recovery 0 samples after 17 overloads | 1 dB, 2 dB, 64 samples | `run-snr_dual_points`, `run-snr_dual_shape`, `run-snr_dual_recovery`, `make loop-snr` |
 | `hk_sum` and expansion engine layouts | `hk_sum` 978 cells, setup +115.0 ps at WC, hold +10.8 ps (WC) and +43.2 ps (BC). `hk_lf_engine` 37,780 cells, setup +346.8 ps at WC, hold +19.5 ps (BC). No DRC violation or unrouted net in either | no negative slack at either corner | `make pnr-hk_sum`, `make pnr-hk_lf_engine` |
 
-A fresh clone with an empty HOME ran all of `.ci/run` on commit `b940dcd`
-in 14 minutes 17 seconds on 8 cores, with 5,898 s of CPU time (user and
-system), while the one-lane closure layout shared the machine. Lint (with the
-Verible format check) and elab of the three builds and the formal proofs
-passed (9 of 9 tasks), `make test` ran 272 entries, 270 passed and the 2 known
-failures below failed as listed, `make coverage` passed (2,456 of 2,456 line
-points and 2,121 of 2,121 branch points, 21 of 21 cover points, 253 tests),
-and the mutants gave 46 killed, 3 proved equivalent and 2 waived. The build
-folder held 1.6 GB at the end and at most 2.4 GB in the samples taken every
-30 s. Commits after it change only documents and layout scripts outside CI.
+A fresh clone with an empty HOME ran all of `.ci/run` on commit `d5837b7`
+in 36 minutes 36 seconds on 8 cores and passed. For its first 24 minutes the
+machine also ran five unit layouts and other test runs, so the time is not a
+figure of CI alone. Lint (with the Verible format check) and elab of the three
+builds and the formal proofs passed (9 of 9 tasks), `make test` ran 289
+entries, 287 passed and the 2 tests with known failing checks read KNOWN,
+`make coverage` passed (2,490 of 2,490 line points and 2,151 of 2,151 branch
+points, 28 of 28 cover points, 268 tests), and the mutants gave 46 killed, 3
+proved equivalent and 2 waived, with all 51 rows run. The build folder held
+1.7 GB at the end. The commits after `d5837b7` change only
+`doc/interface.rst`, `doc/verification.rst`, `doc/timing.rst` and this README,
+which no CI phase reads.
+
+The CI run of commit `b940dcd` before the flush count changes took 14 minutes
+17 seconds on 8 cores, with 5,898 s of CPU time, and passed with 272 entries.
+Commits between it and the flush count changes changed the floating-point and
+release 1.0 models, the slot vectors and the model tests that `make test`
+runs, and no CI run was made of them alone.
 
 The CI run of an earlier submission (the tree of commit `828e3c1`) failed:
 the CI machine's disk filled during the mutants, so six mutant images did
