@@ -7,7 +7,7 @@ import subprocess
 import sys
 
 from id_list import read_id_list
-from run_tests import MAKE, ROOT, image_map
+from run_tests import KNOWN_FAILURES, MAKE, ROOT, image_map, read_known_failures
 
 # Comments of the points --coverage-line writes. Every point is a line point,
 # and the arms of a decision are also branch points.
@@ -157,7 +157,7 @@ def main():
 
     # Data of every Verilator test, running the tests whose data is missing or stale
     tests = [t for t in args.tests if not t.startswith("py:")]
-    xfail = read_id_list(ROOT / "dv" / "known_failures.txt")
+    xfail = read_known_failures(KNOWN_FAILURES)
     images = {test: image for test, (image, _) in image_map(tests).items()}
     # A rebuilt image makes the data of its other tests stale, so a second
     # pass runs those
