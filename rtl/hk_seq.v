@@ -736,7 +736,6 @@ module hk_seq (
         {{(HK_QLEVEL_W - 1) {1'b0}}, rt_after_q} +
         {{(HK_QLEVEL_W - 1) {1'b0}}, gain_tap_q} +
         {{(HK_QLEVEL_W - 1) {1'b0}}, gain_after_q} +
-        {{(HK_QLEVEL_W - 1) {1'b0}}, swap_check_q & reg_ready} +
         {{(HK_QLEVEL_W - 1) {1'b0}}, swap_fly_q} +
         {{(HK_QLEVEL_W - 1) {1'b0}}, swap_post_q} +
         {{(HK_QLEVEL_W - 1) {1'b0}}, mute_fly_q} +
@@ -749,12 +748,16 @@ module hk_seq (
     end
   end
 
-  // The push term comes from the APB decode of this cycle, so both counts are
-  // formed ahead of it and it only selects one. That keeps the path from
-  // paddr into the flush interrupt of hk_reg short.
+  // The push term comes from the APB decode of this cycle and the swap term
+  // from reg_ready, so the three possible counts are formed ahead of both and
+  // the two terms only select one. That keeps the paths from paddr and from
+  // reg_ready into the counters and flush interrupt of hk_reg short.
+  wire flush_swap = swap_check_q & reg_ready;
   wire [HK_QLEVEL_W-1:0] flush_held = seq_level + flush_other;
-  wire [HK_QLEVEL_W-1:0] flush_held_push = flush_held + {{(HK_QLEVEL_W - 1) {1'b0}}, 1'b1};
-  wire [HK_QLEVEL_W-1:0] flush_count = push_fast_accept ? flush_held_push : flush_held;
+  wire [HK_QLEVEL_W-1:0] flush_held_1 = flush_held + {{(HK_QLEVEL_W - 1) {1'b0}}, 1'b1};
+  wire [HK_QLEVEL_W-1:0] flush_held_2 = flush_held + {{(HK_QLEVEL_W - 2) {1'b0}}, 2'd2};
+  wire [HK_QLEVEL_W-1:0] flush_count = (push_fast_accept & flush_swap) ? flush_held_2 :
+      (push_fast_accept | flush_swap) ? flush_held_1 : flush_held;
 
   assign seq_flush_inc = time_restart ? flush_count : {HK_QLEVEL_W{1'b0}};
 
