@@ -1,9 +1,7 @@
 #!/usr/bin/env python3
 """Stimulus and expected values of the preparation status test of OSC1."""
 
-import argparse
 import pathlib
-import random
 import sys
 
 HERE = pathlib.Path(__file__).resolve().parent
@@ -83,30 +81,5 @@ def osc1_prep_status(rng):
     return o1.finish(sc, 600)
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("test")
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--out", default=".")
-    args = parser.parse_args()
-    rng = random.Random(args.seed)
-    scenario = globals()[args.test](rng)
-    out = pathlib.Path(args.out)
-    model = ot.Osc1Top(scenario).run()
-    model.write_files(out / "stim.txt", out / "apb.txt")
-    with open(out / "prep_runs.txt", "w") as handle:
-        for run in scenario.prep_runs:
-            handle.write("%d %d %d\n" % run)
-    for line in model.log:
-        print(line)
-    failed = o1.check_accesses(scenario)
-    print("overload restarts:", len(model.overloads))
-    for message in scenario.verify(scenario, model):
-        print(message)
-        failed = True
-    print("wrote", args.test, "with", scenario.cycles, "cycles")
-    return 1 if failed else 0
-
-
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(counts.main(globals(), lambda test: ot.Osc1Top))

@@ -10,6 +10,7 @@ HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "model"))
 sys.path.insert(0, str(HERE))
 
+import osc1_scenarios as o1  # noqa: E402
 import tx4_scenarios as tx4  # noqa: E402
 import tx4d_event_scenarios as ev  # noqa: E402
 from hkmodel import ingress as ing  # noqa: E402
@@ -492,32 +493,35 @@ def prep_checks(sc, model):
     return messages
 
 
-def main():
+def write_prep_runs(path, runs):
+    with open(path, "w") as handle:
+        for run in runs:
+            handle.write("%d %d %d\n" % run)
+
+
+def counted_model(test):
+    return CountedTop4D if test.startswith("tx4d_") else CountedTop
+
+
+def main(cases, model_for):
+    """Inputs and model log of one test, also for the OSC1 count script."""
     parser = argparse.ArgumentParser()
     parser.add_argument("test")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default=".")
     args = parser.parse_args()
     rng = random.Random(args.seed)
-    scenario = globals()[args.test](rng)
+    scenario = cases[args.test](rng)
     out = pathlib.Path(args.out)
-    model_class = CountedTop4D if args.test.startswith("tx4d_") else CountedTop
-    model = model_class(scenario).run()
+    model = model_for(args.test)(scenario).run()
     model.write_files(out / "stim.txt", out / "apb.txt")
     runs = getattr(scenario, "prep_runs", None)
     if runs is not None:
-        with open(out / "prep_runs.txt", "w") as handle:
-            for run in runs:
-                handle.write("%d %d %d\n" % run)
+        write_prep_runs(out / "prep_runs.txt", runs)
     for line in model.log:
         print(line)
-    failed = False
-    for access in scenario.accesses:
-        if access.error and not access.aborted:
-            print("unexpected PSLVERR: cycle %d %s %03x %08x %s" % (
-                access.cycle, "write" if access.write else "read", access.addr,
-                access.data, getattr(access, "reason", "")))
-            failed = True
+
+    failed = o1.check_accesses(scenario)
     print("overload restarts:", len(model.overloads))
     for message in getattr(scenario, "verify", lambda *_: [])(scenario, model):
         print(message)
@@ -527,4 +531,4 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(main(globals(), counted_model))
