@@ -3048,18 +3048,59 @@ state in which every flip-flop is unknown.
      - what it checks
    * - ``make netlist-sim``
      - Verilator
-     - ``tx4_e2e_order2`` on the netlist, the top-level testbench without the
-       bound checkers, every output bit against the model
+     - the tests of ``NETLIST_TESTS`` on one image of the netlist, the top-level
+       testbench without the bound checkers, every output bit against the model
    * - ``make netlist-xreset``
      - Icarus
      - ``s_axis_tready``, ``pready``, ``pslverr``, ``out_lane``,
-       ``out_marker`` and ``irq`` from unknown flip-flops through reset
+       ``out_marker`` and ``irq`` from unknown flip-flops through reset, and
+       ``s_axis_b_tready`` in TX4D
 
-Both read ``build/syn/hk_tx4/results/asap7/hk_tx4/base/1_2_yosys.v`` unless
-``NETLIST`` names another file, and they take the cells from ``$FLOW_HOME``.
-With ``NETLIST_BUILD=osc1`` they run on the netlist of ``make synth-osc1``
-instead, with ``osc1_tones_n1`` as the test and ``tb_hk_osc1_xreset`` as the
-X check, which checks the same outputs and rules.
+``NETLIST_BUILD`` picks the netlist, and with it the testbench and the tests
+that ``NETLIST_TESTS`` holds unless it is given:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``NETLIST_BUILD``
+     - netlist
+     - testbench
+     - default ``NETLIST_TESTS``
+     - X check
+   * - ``tx4`` (default)
+     - ``make synth``
+     - ``tb_hk_tx4``
+     - ``tx4_e2e_order2``, ``tx4_cmd_flush``, ``tx4_load_ingress``, ``tx4_prep_status``
+     - ``tb_hk_tx4_xreset``
+   * - ``osc1``
+     - ``make synth-osc1``
+     - ``tb_hk_osc1``
+     - ``osc1_tones_n1``, ``osc1_cmd_flush``, ``osc1_prep_status``
+     - ``tb_hk_osc1_xreset``
+   * - ``tx4d``
+     - ``make synth-tx4d``
+     - ``tb_hk_tx4`` with ``HK_TB_TX4D``
+     - ``tx4d_e2e_order8``, ``tx4d_cmd_flush``, ``tx4d_load_ingress``, ``tx4d_prep_status``
+     - ``tb_hk_tx4d_xreset``
+
+Both commands read ``build/syn/<top>/results/asap7/<top>/base/1_2_yosys.v``
+of their build unless ``NETLIST`` names another file, and they take the cells
+from ``$FLOW_HOME``. Every test runs in its own folder
+``build/netlist/<top>/<test>`` with the scenario script, seed and plusargs of
+its RTL test. The command prints PASS or FAIL for each test, and it fails when
+any test fails or does not run. The tests of a list share one image, so each
+must have the Verilator flags of its build, and a list that breaks this is
+refused before the image is built. For example ``tx4_two_instance`` cannot be
+listed, because of its ``HK_PAIR`` define. As in the RTL tests, a test with
+STATUS runs fails unless the image takes ``+prep_runs`` and the scenario has
+written the runs file.
+
+The X checks of the three builds follow the same rules. The TX4D one holds
+band B's stream port idle as well and checks ``s_axis_b_tready``, which must
+be low in reset (*Hakodate-DSM interface specification*, section "TX4D
+build", Sync, reset and flush). In TX4D the loop core and the x-term section
+are taken from the RTL by default, as in TX4.
+
 The sample memory is a black box in the netlist. Its model in
 ``dv/netlist/fakeregfile_128x64.v`` follows the pin list of the macro's Liberty
 and LEF files. It has one write port with a bit mask and one read port, and

@@ -25,6 +25,8 @@ $(1)_TOP    := tb_hk_tx4
 $(1)_SRC    := $$(if $(5),$$(TX4_PAIR_SRC),$$(TX4_TB_SRC))
 $(1)_PRE     = $$(call tx4_sva_check,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP),$(if $(5),2,1)) \
                && $$(PYTHON) $$(TX4_CASES) $(1) --seed $(2)
+$(1)_CASES  := $$(TX4_CASES)
+$(1)_SEED   := $(2)
 $(1)_ARGS   := +stim=stim.txt +apb=apb.txt $(3)
 $(1)_VFLAGS := $$(TX4_VFLAGS) $(4)
 endef
@@ -73,6 +75,8 @@ $(1)_TOP    := tb_hk_tx4
 $(1)_SRC    := $$(TX4_TB_SRC)
 $(1)_PRE     = $$(call tx4_sva_check,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP),1) \
                && $$(PYTHON) $$(TX4_OBS_CASES) $(1) --seed $(2)
+$(1)_CASES  := $$(TX4_OBS_CASES)
+$(1)_SEED   := $(2)
 $(1)_ARGS   := +stim=stim.txt +apb=apb.txt
 $(1)_VFLAGS := $$(TX4_VFLAGS)
 endef

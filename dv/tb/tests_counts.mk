@@ -15,6 +15,9 @@ $(1)_SRC    := $$($(3)_TB_SRC)
 $(1)_PRE     = $$(call tx4_sva_check,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP),1) \
                $(if $(4),&& $$(call prep_runs_hook,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP))) \
                && $$(PYTHON) $$(COUNT_CASES) $(1) --seed $(2)
+$(1)_CASES  := $$(COUNT_CASES)
+$(1)_SEED   := $(2)
+$(1)_PREP_RUNS := $(if $(4),prep_runs.txt)
 $(1)_ARGS   := +stim=stim.txt +apb=apb.txt $(if $(4),+prep_runs=prep_runs.txt)
 $(1)_VFLAGS := $$($(3)_VFLAGS)
 endef
@@ -32,6 +35,9 @@ $(1)_SRC    := $$(OSC1_TB_SRC)
 $(1)_PRE     = $$(call osc1_sva_check,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP)) \
                && $$(call prep_runs_hook,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP)) \
                && $$(PYTHON) $$(OSC1_COUNT_CASES) $(1) --seed $(2)
+$(1)_CASES  := $$(OSC1_COUNT_CASES)
+$(1)_SEED   := $(2)
+$(1)_PREP_RUNS := prep_runs.txt
 $(1)_ARGS   := +stim=stim.txt +apb=apb.txt +dump=lanes.txt +prep_runs=prep_runs.txt
 $(1)_VFLAGS := $$(OSC1_VFLAGS)
 endef

@@ -23,6 +23,8 @@ $(1)_TOP    := tb_hk_osc1
 $(1)_SRC    := $$(OSC1_TB_SRC)
 $(1)_PRE     = $$(call osc1_sva_check,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP)) \
                && $$(PYTHON) $$(OSC1_CASES) $(1) --seed $(2)
+$(1)_CASES  := $$(OSC1_CASES)
+$(1)_SEED   := $(2)
 $(1)_ARGS   := +stim=stim.txt +apb=apb.txt +dump=lanes.txt $(3)
 $(1)_VFLAGS := $$(OSC1_VFLAGS)
 endef
@@ -69,6 +71,8 @@ $(1)_SRC    := $$(OSC1_TB_SRC)
 $(1)_PRE     = $$(call osc1_sva_check,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP)) \
                && $$(call osc1_check_hook,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP)) \
                && $$(PYTHON) $$(OSC1_MEASURE) make $(1) --seed $(2)
+$(1)_CASES  := $$(OSC1_MEASURE) make
+$(1)_SEED   := $(2)
 $(1)_ARGS   := +stim=stim.txt +apb=apb.txt +dump=lanes.txt +check=./check.sh
 $(1)_VFLAGS := $$(OSC1_VFLAGS)
 endef
@@ -97,6 +101,8 @@ $(1)_TOP    := tb_hk_osc1
 $(1)_SRC    := $$(OSC1_TB_SRC)
 $(1)_PRE     = $$(call osc1_sva_check,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP)) \
                && $$(PYTHON) $$(OSC1_MEET_CASES) $(1) --seed $(2)
+$(1)_CASES  := $$(OSC1_MEET_CASES)
+$(1)_SEED   := $(2)
 $(1)_ARGS   := +stim=stim.txt +apb=apb.txt +dump=lanes.txt
 $(1)_VFLAGS := $$(OSC1_VFLAGS)
 endef

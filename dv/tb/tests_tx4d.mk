@@ -18,6 +18,8 @@ $(1)_TOP    := tb_hk_tx4
 $(1)_SRC    := $$(TX4D_TB_SRC)
 $(1)_PRE     = $$(call tx4_sva_check,$$(abspath $$(BUILD))/images/$$($(1)_IMAGE)/V$$($(1)_TOP),$(if $(5),2,1)) \
                && $$(PYTHON) $(if $(6),$(CURDIR)/dv/tests/cases/$(6),$$(TX4D_CASES)) $(1) --seed $(2)
+$(1)_CASES  := $(if $(6),$(CURDIR)/dv/tests/cases/$(6),$$(TX4D_CASES))
+$(1)_SEED   := $(2)
 $(1)_ARGS   := +stim=stim.txt +apb=apb.txt $(3)
 $(1)_VFLAGS := $$(TX4D_VFLAGS) $(4)
 endef
@@ -33,5 +35,7 @@ tx4_dual_bank_TOP    := tb_hk_tx4
 tx4_dual_bank_SRC    := $(TX4_TB_SRC)
 tx4_dual_bank_PRE     = $(call tx4_sva_check,$(abspath $(BUILD))/images/$(tx4_dual_bank_IMAGE)/V$(tx4_dual_bank_TOP),1) \
                         && $(PYTHON) $(TX4D_CASES) tx4_dual_bank --seed 45
+tx4_dual_bank_CASES  := $(TX4D_CASES)
+tx4_dual_bank_SEED   := 45
 tx4_dual_bank_ARGS   := +stim=stim.txt +apb=apb.txt
 tx4_dual_bank_VFLAGS := $(TX4_VFLAGS)
