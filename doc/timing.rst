@@ -2043,61 +2043,74 @@ at WC.
 Layouts after the flush count changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The flush count of ``hk_seq`` now follows every command to the lane port,
+The flush count of ``hk_seq`` follows every command to the lane port,
 ``hk_ing`` counts the beats that a load meets between an underflow's find and
 decide phases, and ``hk_reg`` holds ``PREP_BUSY`` through the engine's done
-cycle and no longer adds a flush term of ``hk_osc``. The units were laid out
-again with ``make pnr-<unit>`` and ``NUM_CORES=2``, up to five at a time on
-the shared machine. No run finished. The table gives the worst slack after
-the global route, from the flow's own report, and how far each run got.
+cycle and no longer adds a flush term of ``hk_osc``. The six laid-out units
+that these changes touch were laid out again with ``make pnr-<unit>`` and
+``NUM_CORES=2``, at most five at a time, and every layout passes. No ECO or
+metal change was used.
 
 .. list-table::
    :header-rows: 1
 
    * - design
-     - RTL commit
-     - cells after the global route
+     - commit of the run
+     - cells
      - setup WC, hold, ps
-     - where the run stopped
+     - DRC, unrouted
+     - note
    * - ``hk_seq``
-     - ``62a42d0``
-     - 31,843
-     - -45.8, +36.2
-     - detailed route, first optimization iteration, stopped by the
-       out-of-memory killer at 9.3 GB
+     - ``b24f672``
+     - 28,654
+     - +29.2, +32.8
+     - 0, 0
+     - second run, see below
    * - ``hk_seq_b``
-     - ``62a42d0``
-     - 27,530
-     - +6.0, +22.6
-     - detailed route, first optimization iteration, stopped
+     - ``b24f672``
+     - 27,008
+     - +48.5, +30.3
+     - 0, 0
+     -
    * - ``hk_ing``
-     - ``1799999``
+     - ``b105dec``
      - 9,673
-     - -0.1, +20.3
-     - detailed route, first optimization iteration (2,108 violations left
-       after the first pass), stopped
+     - +26.6, +10.6
+     - 0, 0
+     - detailed route resumed
    * - ``hk_reg``
-     - ``041c42c``
+     - ``b105dec``
      - 15,426
-     - +76.1, +12.0
-     - detailed route, first optimization iteration (3,024 violations),
-       stopped
+     - +91.3, +24.4
+     - 0, 0
+     - detailed route resumed
    * - ``hk_osc``
-     - ``041c42c``
+     - ``07a147c``
      - 7,871
-     - +29.5, +8.2
-     - detailed route, first optimization iteration (1,529 violations),
-       stopped
+     - +67.3, +16.1
+     - 0, 0
+     - detailed route resumed
+   * - ``hk_reg_tx4d``
+     - ``04f50e3``
+     - 19,964
+     - +95.0, +26.8
+     - 0, 0
+     -
 
-``hk_reg_tx4d`` was not run. The worst setup path of ``hk_seq`` is the in2out
-path from ``reg_ready`` through the swap term of the flush sum to
-``seq_flush_inc``. The three new terms of retunes, gains and dithers that
-have applied at their stage lengthen that sum, and the unit's two 500 ps
-port budgets leave 667 ps for it. In the build, ``reg_ready`` is
-``ready_q`` of ``hk_reg`` and ``seq_flush_inc`` ends at its counters and
-interrupt register. The worst path of ``hk_ing`` runs from ``time_ing``
-through the beat classification to ``s_axis_tready``, which the change did
-not touch. Both are figures before the detailed route and its repair.
+The RTL of ``hk_ing``, ``hk_reg``, ``hk_osc`` and ``hk_reg_tx4d`` is the
+same at every one of these commits. The first layouts of ``hk_ing``,
+``hk_reg`` and ``hk_osc`` were stopped in the detailed route to free the
+machine, and these three went on from their global route with ``RESUME=1``.
+
+The first layout of ``hk_seq``, on ``62a42d0``, missed setup by 45.8 ps at
+WC after the global route. Its worst path was the in2out path from
+``reg_ready`` through the swap term of the flush sum to ``seq_flush_inc``,
+which the unit's two 500 ps port budgets leave 667 ps for. The swap term now
+selects one of three sums formed ahead of it, as the push term of the APB
+decode already did. After the global route the unit then had +4.4 ps, and
++29.2 ps once routed and repaired. An eqy check at the default parameters
+shows the new ``hk_seq`` equal to the one before, with only the signals of
+the flush sum left unmatched.
 
 Submodules of hk_nco and hk_obs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

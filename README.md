@@ -309,7 +309,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | mutants | 51 rows, all run in CI. 46 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43, the `hk_lf_eng_slot` rows M44 to M46 and M48, the x-term and loop core rows M49 and M50, the rows M51 to M57 drawn on the lines that the TX4D work added to `hk_sum`, `hk_reg`, `hk_seq` and the engine, and M58 and M59 drawn on the late decision term (`hk_lf_late`), 3 proved equivalent with eqy, 2 waived with their reasons (M19, and M23, whose eqy proof no longer closes since `hk_seq` reads its type set from `SEQ_TYPES`). All 51 rows ran in the CI run of `d5837b7`, where they follow their lines, which moved with the flush count changes. Rows that left the table: three that slang refuses, and M01, M16, M28, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
 | formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction), every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes, at one lane and at band B's type set: push outcomes, level, every command on its sample with its arguments or rejected, flush, and at band B's set every other code refused and never staged, with the flush count of every accepted command until its sample reaches the lane port, proved without bound (k-induction, 4 steps) in 344 s, 356 s and 124 s of CPU time in a run of the queue tasks alone, every cover reached. All nine tasks pass in the CI run of commit `d5837b7` | proofs at small sizes | `make formal` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
-| unit layouts on ASAP7 at 600 MHz (RTL commits in the layout table below, of `hk_seq`, `hk_ing`, `hk_reg` and `hk_osc` before the flush count changes) | worst setup slack at WC and worst hold slack at either corner: `hk_int` (21,113 cells) +136.8 and +24.1 ps, `hk_reg` (14,700 cells) +66.9 and +23.8 ps, `hk_ing` (9,004 cells, fresh run) +65.7 and +9.1 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +19.9 and +13.7 ps. `hk_seq` (30,718 cells) +12.4 and +34.0 ps in its second run, after the first missed setup by 76.0 ps on the push into the flush count. No DRC violation, global route overflow or unrouted net in any of them. The loop closure at one resonator routes globally with no overflow since its ports are timed from the clock tree, and is not detail-routed. The closure at four resonators is placed with -102.5 ps of setup slack after the clock tree and its repair | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_int`, `make pnr-hk_reg`, `make pnr-hk_ing`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_seq`, `make pnr-hk_loop_closure` |
+| unit layouts on ASAP7 at 600 MHz (RTL commits in the layout table below) | worst setup slack at WC and worst hold slack at either corner: `hk_int` (21,113 cells) +136.8 and +24.1 ps, `hk_reg` (15,426 cells) +91.3 and +24.4 ps, `hk_ing` (9,673 cells) +26.6 and +10.6 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +67.3 and +16.1 ps. `hk_seq` (28,654 cells) +29.2 and +32.8 ps, after the first layout of the flush count changes missed setup by 45.8 ps after the global route on the path from `reg_ready` into the flush count. No DRC violation, global route overflow or unrouted net in any of them. The loop closure at one resonator routes globally with no overflow since its ports are timed from the clock tree, and is not detail-routed. The closure at four resonators is placed with -102.5 ps of setup slack after the clock tree and its repair | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_int`, `make pnr-hk_reg`, `make pnr-hk_ing`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_seq`, `make pnr-hk_loop_closure` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
 | synthesized netlists against the model | `tx4_e2e_order2` on the whole `hk_tx4` netlist (976,399 cells, commit `93d44e9`): 44,076 checks, 0 errors. `osc1_tones_n1` on the whole `hk_osc1` netlist (664,135 cells, same commit): pass. From unknown flip-flops through reset, the whole `hk_tx4` and `hk_osc1` netlists in Icarus: every control output known in all 339 cycles, reset values, `ID` read and refused write | every bit, every control output known | `make netlist-sim`, `NETLIST_BUILD=osc1 make netlist-sim`, `NETLIST_RTL_PATH= make netlist-xreset`, `NETLIST_BUILD=osc1 NETLIST_RTL_PATH= make netlist-xreset` |
@@ -396,15 +396,15 @@ slack, no DRC violation and no unrouted net.
 | design | size parameters | what it leaves out | cells | setup, hold | DRC, unrouted | result | RTL commit | make target |
 |---|---|---|---|---|---|---|---|---|
 | `hk_int` | as shipped, four lanes | nothing | 21,113 | +136.8, +24.1 | 0, 0 | pass | `4adac45` | `make pnr-hk_int` |
-| `hk_seq` | as shipped, four lanes, 32 entries | nothing | 30,718 | +12.4, +34.0 | 0, 0 | pass (the first run, on `2691674`, missed setup by 76.0 ps) | `93d44e9` | `make pnr-hk_seq` |
-| `hk_reg` | as shipped, TX4 map | nothing | 14,700 | +66.9, +23.8 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_reg` |
-| `hk_ing` | as shipped, 128-entry sample memory macro | nothing | 9,004 | +65.7, +9.1 | 0, 0 | pass | `2691674` | `make pnr-hk_ing` |
-| `hk_osc` | as shipped, three slots | nothing | 7,927 | +19.9, +13.7 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_osc` |
+| `hk_seq` | as shipped, four lanes, 32 entries | nothing | 28,654 | +29.2, +32.8 | 0, 0 | pass (the first run of the flush count changes, on `62a42d0`, missed setup by 45.8 ps after the global route) | `b24f672` | `make pnr-hk_seq` |
+| `hk_reg` | as shipped, TX4 map | nothing | 15,426 | +91.3, +24.4 | 0, 0 | pass | `b105dec` | `make pnr-hk_reg` |
+| `hk_ing` | as shipped, 128-entry sample memory macro | nothing | 9,673 | +26.6, +10.6 | 0, 0 | pass | `b105dec` | `make pnr-hk_ing` |
+| `hk_osc` | as shipped, three slots | nothing | 7,871 | +67.3, +16.1 | 0, 0 | pass | `07a147c` | `make pnr-hk_osc` |
 | `hk_time` | as shipped | nothing | 3,431 | +325.4, +8.2 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_time` |
 | `hk_out` | as shipped, four lanes | nothing | 238 | +545.1, +23.2 | 0, 0 | pass | `b7f53a1` | `make pnr-hk_out` |
 | `hk_sum` | as shipped, four lanes, TX4D | nothing | 978 | +115.0, +10.8 | 0, 0 | pass | `3612bfd` | `make pnr-hk_sum` |
-| `hk_seq_b` (band B's queue, `hk_seq` at `SEQ_TYPES` = `HK_CMD_TYPES_BAND_B`) | as shipped in TX4D, four lanes, 32 entries | nothing | 27,090 | +26.1, +34.0 | 0, 0 | pass | `367b344` | `make pnr-hk_seq_b` |
-| `hk_reg_tx4d` (`hk_reg` at `BUILD_TYPE` = `HK_BUILD_TX4D`, with `hk_reg_band`) | as shipped, TX4D map | nothing | 19,729 | +50.3, +26.4 | 0, 0 | pass | `367b344` | `make pnr-hk_reg_tx4d` |
+| `hk_seq_b` (band B's queue, `hk_seq` at `SEQ_TYPES` = `HK_CMD_TYPES_BAND_B`) | as shipped in TX4D, four lanes, 32 entries | nothing | 27,008 | +48.5, +30.3 | 0, 0 | pass | `b24f672` | `make pnr-hk_seq_b` |
+| `hk_reg_tx4d` (`hk_reg` at `BUILD_TYPE` = `HK_BUILD_TX4D`, with `hk_reg_band`) | as shipped, TX4D map | nothing | 19,964 | +95.0, +26.8 | 0, 0 | pass | `04f50e3` | `make pnr-hk_reg_tx4d` |
 | `hk_nco_mix` (one of the four lanes of `hk_nco`) | as shipped | the phase generator and the taps of `hk_nco` | 21,211 | +79.0, +26.4 | 0, 0 | pass | `efe5899` | `make pnr-hk_nco_mix` |
 | `hk_nco_phase` (phase generator of `hk_nco`) | as shipped | the mixers and the taps of `hk_nco` | 4,585 | +327.8, +9.2 | 0, 0 | pass | `efe5899` | `make pnr-hk_nco_phase` |
 | `hk_obs_power` (power accumulator of one `hk_obs` channel) | as shipped | the rest of the channel and the shared part | 7,523 | +337.8, +13.5 | 0, 0 | pass | `efe5899` | `make pnr-hk_obs_power` |
@@ -430,15 +430,14 @@ builds were not laid out, because they are past what the flow routes in the
 memory of our machines. The slot core of OSC1 is placed in a one-lane closure
 and not routed, because alone it has more ports than its die has pin places.
 
-The flush counts and the preparation status changed four laid-out units:
-`hk_seq` (commit `62a42d0`, also as `hk_seq_b`), `hk_ing` (`1799999`), and
-`hk_reg` and `hk_osc` (`041c42c`, also `hk_reg_tx4d`). Their rows above are of
-the RTL before these changes, and no layout of the changed RTL has finished
-(`doc/timing.rst`, section "Layouts after the flush count changes"). The
-runs that reached the global route give, at WC: `hk_seq` -45.8 ps, on the
-in2out path from `reg_ready` through the flush sum to `seq_flush_inc`,
-`hk_seq_b` +6.0 ps, `hk_ing` -0.1 ps (from `time_ing` to `s_axis_tready`),
-`hk_reg` +76.1 ps and `hk_osc` +29.5 ps.
+The flush counts and the preparation status changed `hk_seq`, `hk_ing`,
+`hk_reg` and `hk_osc`, and their rows above and those of `hk_seq_b` and
+`hk_reg_tx4d` are layouts of the changed RTL. The RTL of each of these units
+is the same at its row's commit as at `b24f672`. The first layout of the new
+`hk_seq` missed setup after the global route on the path from `reg_ready`
+into the flush count, and the swap term of that count is now selected after
+the add (`doc/timing.rst`, section "Layouts after the flush count changes").
+No ECO or metal change was used.
 
 ## Known issues
 
@@ -600,14 +599,6 @@ Each line is also in `dv/known_failures.txt` when it is a failing check.
 * Mutant M31 in `hk_obs_power` changes only an internal settled flag that no
   port of `hk_obs` reads. It is killed by the bound checker's assertion that
   the power sum holds while that flag is up, not by a difference at the ports.
-* No layout of the RTL with the flush count and preparation status changes
-  has finished, so `hk_seq`, `hk_seq_b`, `hk_ing`, `hk_reg`, `hk_reg_tx4d`
-  and `hk_osc` have no sign-off of their current RTL (section Layouts). After
-  the global route, the unit layout of `hk_seq` misses setup by 45.8 ps at
-  WC on the in2out path from `reg_ready` through the flush sum to
-  `seq_flush_inc`, which the two 500 ps port budgets of the unit leave
-  667 ps for. In the build both ends are registers of `hk_reg`. Selecting the
-  swap term after the add, as the push term already is, was not tried.
 * The netlist simulations (`make netlist-sim`, `make netlist-xreset`) last
   ran on the `hk_tx4` and `hk_osc1` netlists of commit `93d44e9`. They do
   not cover what changed in the RTL after it: the kept product copies and
