@@ -2040,6 +2040,9 @@ block's worst setup path runs from ``paddr`` into a bank word, an input budget
 path, and its worst hold path from ``time_out`` into the registered read data
 at WC.
 
+These figures are of the RTL before the flush count changes. Both units were
+laid out again after them (section "Layouts after the flush count changes").
+
 Layouts after the flush count changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
