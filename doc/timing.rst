@@ -3170,8 +3170,73 @@ the hierarchical ``hk_obs`` netlist (108,610 cells) passed ``obs_ratios``.
 Results
 ~~~~~~~
 
+The netlists of ``make synth``, ``make synth-osc1`` and ``make synth-tx4d``
+on commit ``b24f672`` were made with ``SYNTH_HIERARCHICAL=1`` and
+``NUM_CORES=2``. They hold the kept product copies, the late decision term
+and the flush count and preparation status changes. The X checks of these
+netlists ran with the default ``NETLIST_RTL_PATH``, so the loop core and the
+x-term section (TX4, TX4D) or the slot core (OSC1) come from the RTL. With
+``NETLIST_RTL_PATH`` empty the X check also ran on the whole ``hk_tx4`` and
+``hk_osc1`` netlists. The whole ``hk_tx4d`` netlist was not X-checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - design
+     - result
+     - time and memory
+   * - ``make netlist-sim``
+     - ``hk_tx4``, 987,943 cells and the macro
+     - 4 of 4 pass, 0 errors: ``tx4_e2e_order2`` 44,076 checks,
+       ``tx4_cmd_flush`` 157,389, ``tx4_load_ingress`` 82,836,
+       ``tx4_prep_status`` 154,121 with both STATUS runs
+     - build 28 min, 9.1 GB; runs 1.9 to 7.1 min, 0.1 GB
+   * - ``make netlist-xreset``
+     - ``hk_tx4``, ``u_core`` and ``u_xterm`` of ``hk_lf`` from the RTL
+       (633,149 cells left out)
+     - pass, 339 cycles checked, no unknown bit, reset values, ``ID`` read
+       and refused write
+     - compile 4.1 min, 4.8 GB; run 9.9 min, 1.8 GB
+   * - ``NETLIST_BUILD=osc1 make netlist-sim``
+     - ``hk_osc1``, 663,382 cells and the macro
+     - 3 of 3 pass, 0 errors: ``osc1_tones_n1`` 20,232 checks,
+       ``osc1_cmd_flush`` 71,921, ``osc1_prep_status`` 111,526
+     - build 48 min, 6.2 GB; runs 1.1 to 5.6 min
+   * - ``NETLIST_BUILD=osc1 make netlist-xreset``
+     - ``hk_osc1``, slot core from the RTL
+     - pass, 339 cycles checked, no unknown bit, reset values, ``ID`` read
+       and refused write
+     - compile 1.3 min, 4.3 GB; run 4.1 min, 1.6 GB
+   * - ``NETLIST_BUILD=tx4d make netlist-sim``
+     - ``hk_tx4d``, 1,130,564 cells and the macro
+     - 4 of 4 pass, 0 errors: ``tx4d_e2e_order8`` 74,930 checks,
+       ``tx4d_cmd_flush`` 221,053, ``tx4d_load_ingress`` 342,795,
+       ``tx4d_prep_status`` 211,885 with both STATUS runs
+     - build 37 min, 10.2 GB; runs 3.1 to 15.7 min, 0.1 GB
+   * - ``NETLIST_BUILD=tx4d make netlist-xreset``
+     - ``hk_tx4d``, ``u_core`` and ``u_xterm`` of ``hk_lf`` from the RTL
+       (634,061 cells left out)
+     - pass, 339 cycles checked, no unknown bit, reset values, ``ID`` read
+       and refused write
+     - compile 1.8 min, 6.6 GB; run 5.2 min, 2.5 GB
+   * - ``NETLIST_RTL_PATH= make netlist-xreset``
+     - whole ``hk_tx4`` netlist, 987,943 cells at the gate level
+     - pass, as above
+     - compile 3.0 min, 12.6 GB; run 8.1 min, 4.7 GB
+   * - ``NETLIST_BUILD=osc1 NETLIST_RTL_PATH= make netlist-xreset``
+     - whole ``hk_osc1`` netlist, 663,382 cells at the gate level
+     - pass, as above
+     - compile 2.4 min, 8.6 GB; run 5.3 min, 3.2 GB
+
+The builds shared the machine with each other and with a CI run, so their
+times are upper bounds.
+
+Earlier runs
+~~~~~~~~~~~~
+
 Both whole netlists of ``make synth`` and ``make synth-osc1`` on commit
-``93d44e9``, the commit of the timing figures, pass their short top-level
+``93d44e9``, the commit of the timing figures then, pass their short top-level
 test and the X check. The same four runs passed first on the netlists of
 commit ``2691674``, which differs only in the flush count of ``hk_seq``. A
 first Verilator build of the ``hk_tx4`` netlist of ``47de401`` was stopped at

@@ -208,7 +208,7 @@ come with the machine image, and the Python packages are listed in
 | `make timing-loop`, `make synth`, `make synth-osc1`, `make synth-tx4d` | OpenROAD flow synthesis and slow-corner timing of the loop slice, `hk_tx4`, `hk_osc1` and `hk_tx4d` (outside CI, see `doc/timing.rst`) |
 | `make timing-loop-closure`, `make pnr-hk_loop_closure`, `make pnr-hk_loop_closure_r4` | synthesis and timing of the four-lane loop closure at one resonator, its layout up to the global route, and the closure at four resonators placed up to the clock tree, each with stage reports of the loop path groups (outside CI, see `doc/timing.rst`, section "Layout") |
 | `make pnr`, `make pnr-hk_reg` (one target per unit) | OpenROAD flow layouts of the units on ASAP7 at 600 MHz, then a table of their cells, area, slack at both corners, DRC violations and unrouted nets, failing on any miss (outside CI, see `doc/timing.rst`) |
-| `make netlist-sim`, `make netlist-xreset` | the `hk_tx4` netlist of `make synth` with the ASAP7 cells (`NETLIST_BUILD=osc1`: the `hk_osc1` netlist of `make synth-osc1`): `tx4_e2e_order2` (`osc1_tones_n1`) against the model in Verilator, and the control outputs from unknown flip-flops through reset in Icarus (outside CI, see `doc/timing.rst`, section "Netlist simulation") |
+| `make netlist-sim`, `make netlist-xreset` | the `hk_tx4` netlist of `make synth` with the ASAP7 cells (`NETLIST_BUILD=osc1` or `tx4d`: the netlist of `make synth-osc1` or `make synth-tx4d`): the tests of `NETLIST_TESTS` against the model in Verilator, and the control outputs from unknown flip-flops through reset in Icarus (outside CI, see `doc/timing.rst`, section "Netlist simulation") |
 
 CI runs `bash .ci/run`, which installs the Python packages and starts
 `make lint`, `make elab`, `make mutants-ci` and `make formal` beside `make
@@ -305,14 +305,14 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | front-end arithmetic error | -120.4 dBFS in 20 MHz, largest spur -116.0 dBc. In the 24 MHz band of the tightest test point (inverse Chebyshev order 8) the error is 17.9 dB below the modulator's in-band noise, taken from its peak SNR in `run-snr_points` | 15 dB below the modulator's in-band noise | `py:dv/unit/nco/test_nco_table.py` in `make test` |
 | bank preparation time | 2,181 cycles at order 8 | at most 4,096 cycles | `run-eng_cset_seed3` and the other `eng_cset` tests |
 | OSC1 bank preparation time, three slot sets | 2,969 cycles at order 8 | at most 4,096 cycles | `run-eng1_slot_sets`, `run-eng1_slot_extremes`, `run-eng1_slot_errors` |
-| line and branch coverage of the RTL of the three builds, cover points of the checkers | over the 268 Verilator tests of the CI run of commit `d5837b7`, on instrumented images: 2,490 of 2,490 line points and 2,151 of 2,151 branch points, with the points of 7 exclusions with reasons left out, and 28 of 28 cover points hit (the `hk_sum` clamp points and the new points of the ingress, queue and observation checkers among them). The instrumented images take about 60 % more CPU time to build at the top and 60 to 100 % more to simulate | 90 % of lines and of branches, every cover point | `make coverage` |
-| mutants | 51 rows, all run in CI. 46 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43, the `hk_lf_eng_slot` rows M44 to M46 and M48, the x-term and loop core rows M49 and M50, the rows M51 to M57 drawn on the lines that the TX4D work added to `hk_sum`, `hk_reg`, `hk_seq` and the engine, and M58 and M59 drawn on the late decision term (`hk_lf_late`), 3 proved equivalent with eqy, 2 waived with their reasons (M19, and M23, whose eqy proof no longer closes since `hk_seq` reads its type set from `SEQ_TYPES`). All 51 rows ran in the CI run of `d5837b7`, where they follow their lines, which moved with the flush count changes. Rows that left the table: three that slang refuses, and M01, M16, M28, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
+| line and branch coverage of the RTL of the three builds, cover points of the checkers | over the 268 Verilator tests of the CI run of commit `23b68c5`, on instrumented images: 2,492 of 2,492 line points and 2,153 of 2,153 branch points, with the points of 7 exclusions with reasons left out, and 28 of 28 cover points hit (the `hk_sum` clamp points and the new points of the ingress, queue and observation checkers among them). The instrumented images take about 60 % more CPU time to build at the top and 60 to 100 % more to simulate | 90 % of lines and of branches, every cover point | `make coverage` |
+| mutants | 51 rows, all run in CI. 46 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43, the `hk_lf_eng_slot` rows M44 to M46 and M48, the x-term and loop core rows M49 and M50, the rows M51 to M57 drawn on the lines that the TX4D work added to `hk_sum`, `hk_reg`, `hk_seq` and the engine, and M58 and M59 drawn on the late decision term (`hk_lf_late`), 3 proved equivalent with eqy, 2 waived with their reasons (M19, and M23, whose eqy proof no longer closes since `hk_seq` reads its type set from `SEQ_TYPES`). All 51 rows ran in the CI run of `23b68c5`, where they follow their lines, which moved with the flush count changes. Rows that left the table: three that slang refuses, and M01, M16, M28, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
 | formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction), every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes, at one lane and at band B's type set: push outcomes, level, every command on its sample with its arguments or rejected, flush, and at band B's set every other code refused and never staged, with the flush count of every accepted command until its sample reaches the lane port, proved without bound (k-induction, 4 steps) in 344 s, 356 s and 124 s of CPU time in a run of the queue tasks alone, every cover reached. All nine tasks pass in the CI run of commit `d5837b7` | proofs at small sizes | `make formal` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | unit layouts on ASAP7 at 600 MHz (RTL commits in the layout table below) | worst setup slack at WC and worst hold slack at either corner: `hk_int` (21,113 cells) +136.8 and +24.1 ps, `hk_reg` (15,426 cells) +91.3 and +24.4 ps, `hk_ing` (9,673 cells) +26.6 and +10.6 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +67.3 and +16.1 ps. `hk_seq` (28,654 cells) +29.2 and +32.8 ps, after the first layout of the flush count changes missed setup by 45.8 ps after the global route on the path from `reg_ready` into the flush count. No DRC violation, global route overflow or unrouted net in any of them. The loop closure at one resonator routes globally with no overflow since its ports are timed from the clock tree, and is not detail-routed. The closure at four resonators is placed with -102.5 ps of setup slack after the clock tree and its repair | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_int`, `make pnr-hk_reg`, `make pnr-hk_ing`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_seq`, `make pnr-hk_loop_closure` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
 | loop timing slice (`hk_loop`), before placement | 714,961 cells. Worst setup slack at WC +134.5 ps (x-term section), every loop path +182.6 ps or more (stage B into the base register +193.9 ps), before the loop timing changes -1054.4 ps. Worst hold slack at BC +30.8 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=4 make timing-loop` |
-| synthesized netlists against the model | `tx4_e2e_order2` on the whole `hk_tx4` netlist (976,399 cells, commit `93d44e9`): 44,076 checks, 0 errors. `osc1_tones_n1` on the whole `hk_osc1` netlist (664,135 cells, same commit): pass. From unknown flip-flops through reset, the whole `hk_tx4` and `hk_osc1` netlists in Icarus: every control output known in all 339 cycles, reset values, `ID` read and refused write | every bit, every control output known | `make netlist-sim`, `NETLIST_BUILD=osc1 make netlist-sim`, `NETLIST_RTL_PATH= make netlist-xreset`, `NETLIST_BUILD=osc1 NETLIST_RTL_PATH= make netlist-xreset` |
+| synthesized netlists against the model | On commit `b24f672`: the whole `hk_tx4` netlist (987,943 cells) passes `tx4_e2e_order2`, `tx4_cmd_flush`, `tx4_load_ingress` and `tx4_prep_status` (438,422 checks, 0 errors), the whole `hk_osc1` netlist (663,382 cells) passes `osc1_tones_n1`, `osc1_cmd_flush` and `osc1_prep_status` (203,679 checks, 0 errors), and the whole `hk_tx4d` netlist (1,130,564 cells) passes `tx4d_e2e_order8`, `tx4d_cmd_flush`, `tx4d_load_ingress` and `tx4d_prep_status` (850,663 checks, 0 errors). From unknown flip-flops through reset in Icarus, all three builds with the loop core and x-term section (TX4, TX4D) or the slot core (OSC1) from the RTL, and the whole `hk_tx4` and `hk_osc1` netlists: every control output known in all 339 cycles, reset values, `ID` read and refused write | every bit, every control output known | `make netlist-sim`, `NETLIST_BUILD=osc1 make netlist-sim`, `NETLIST_BUILD=tx4d make netlist-sim`, `make netlist-xreset` with the same three builds, `NETLIST_RTL_PATH= make netlist-xreset` (also with `NETLIST_BUILD=osc1`) |
 | whole block (`hk_tx4`), before placement | With the kept product copies and the late decision term (RTL of commit `828e3c1`): 988,049 cells, 131,253 um2, worst setup slack at WC -0.9 ps reg2reg (the loop core, from a state decision copy through the late term and the adder that resolves the state into a product's resolved state copy), quantizer loop +387.7 ps, +257.8 ps in2reg, +392.0 ps reg2out, +249.2 ps in2out, hold at BC +2.4 ps, with the reset net left out (`doc/timing.rst`, section "Whole builds with the kept copies and the late decision term"). Before them: 976,399 cells, 129,992 um2 (RTL of commit `93d44e9`, restart clears at the point of use). With the unbuffered synchronized reset left out of timing, worst setup slack at WC +64.5 ps reg2reg (the NCO mixer), +285.2 ps in2reg, +339.6 ps reg2out and +244.2 ps in2out, the loop core +193.0 ps and the x-term section +111.3 ps. Worst hold slack at BC +2.4 ps. The first run, on commit `2691674`, missed by 45.5 ps from `paddr` through the push into the flush interrupt, which `hk_seq` now selects after its add. With the reset net, -335,033.4 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=3 make synth` (`NUM_CORES=2` for the run of `828e3c1`) |
 | OSC1 build (`hk_osc1`), before placement | On commit `828e3c1`, the same commit as the TX4 run above: 659,613 cells, 88,564 um2, worst setup slack at WC +72.0 ps reg2reg (the slot core's tree cycle), +153.0 ps in2reg, +662.1 ps reg2out, +164.4 ps in2out, hold at BC +30.8 ps, with the reset net left out. Before: 664,135 cells, 88,760 um2 (RTL of commit `93d44e9`, the same commit as TX4). With the reset net left out, worst setup slack at WC +94.4 ps reg2reg (the slot core's tree cycle), +220.8 ps in2reg, +644.3 ps reg2out and +168.6 ps in2out. Worst hold slack at BC +28.3 ps | no negative slack at 600 MHz | `SYNTH_HIERARCHICAL=1 NUM_CORES=2 make synth-osc1` |
 | TX4D latency of each band, before and after an underflow, late samples and a dropped burst on the other band, and after full-scale overload episodes | band A 57.88 to 58.00 samples, band B 57.88 to 57.99 samples over six windows; 57.84 to 58.00 after the overload episodes (correlation of the amplifier model's output with each band's input on its own port) | fixed L_TX of 58 samples in both bands | `run-tx4d_ingress_events`, `run-tx4d_overload_fullscale` |
@@ -325,18 +325,22 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | dual-band SNR points on the loop RTL (Butterworth order 8 at 0.15 and 0.35, Chebyshev order 8 at 0.2 and 0.23, Butterworth order 4 at 0.05 and 0.45, bandwidth 0.01 each) | per band, SNR within -0.65 to +0.36 dB of the floating-point model at the peak-SNR level and 10 dB below (peak SNR 35.9 to 38.2 dB), in-band noise -0.7 to +0.8 dB from the linear prediction, recovery 0 samples after 17 overloads | 1 dB, 2 dB, 64 samples | `run-snr_dual_points`, `run-snr_dual_shape`, `run-snr_dual_recovery`, `make loop-snr` |
 | `hk_sum` and expansion engine layouts | `hk_sum` 978 cells, setup +115.0 ps at WC, hold +10.8 ps (WC) and +43.2 ps (BC). `hk_lf_engine` 37,780 cells, setup +346.8 ps at WC, hold +19.5 ps (BC). No DRC violation or unrouted net in either | no negative slack at either corner | `make pnr-hk_sum`, `make pnr-hk_lf_engine` |
 
-A fresh clone with an empty HOME ran all of `.ci/run` on commit `d5837b7`
-in 36 minutes 36 seconds on 8 cores and passed. For its first 24 minutes the
-machine also ran five unit layouts and other test runs, so the time is not a
-figure of CI alone. Lint (with the Verible format check) and elab of the three
-builds and the formal proofs passed (9 of 9 tasks), `make test` ran 289
-entries, 287 passed and the 2 tests with known failing checks read KNOWN,
-`make coverage` passed (2,490 of 2,490 line points and 2,151 of 2,151 branch
-points, 28 of 28 cover points, 268 tests), and the mutants gave 46 killed, 3
-proved equivalent and 2 waived, with all 51 rows run. The build folder held
-1.7 GB at the end. The commits after `d5837b7` change only
-`doc/interface.rst`, `doc/verification.rst`, `doc/timing.rst` and this README,
-which no CI phase reads.
+A fresh clone with an empty HOME ran all of `.ci/run` on commit `23b68c5`
+in 42 minutes 57 seconds on 8 cores and passed. The machine also built the
+OSC1 and TX4D netlist images and ran netlist simulations at the same time, so
+the time is not a figure of CI alone. Lint (with the Verible format check) and
+elab of the three builds and the formal proofs passed (9 of 9 tasks), `make
+test` ran 289 entries, 287 passed and the 2 tests with known failing checks
+read KNOWN, `make coverage` passed (2,492 of 2,492 line points and 2,153 of
+2,153 branch points, 28 of 28 cover points, 268 tests), and the mutants gave
+46 killed, 3 proved equivalent and 2 waived, with all 51 rows run. The build
+folder held 1.7 GB at the end. Commit `23b68c5` holds every RTL change of the
+flush counts, the preparation status and the flush sum of `hk_seq`, and the
+later commits change only the README and `doc/timing.rst`, which no CI phase
+reads.
+
+The CI run of commit `d5837b7`, before the flush sum of `hk_seq` was
+rearranged, also passed, in 36 minutes 36 seconds.
 
 The CI run of commit `b940dcd` before the flush count changes took 14 minutes
 17 seconds on 8 cores, with 5,898 s of CPU time, and passed with 272 entries.
@@ -599,21 +603,18 @@ Each line is also in `dv/known_failures.txt` when it is a failing check.
 * Mutant M31 in `hk_obs_power` changes only an internal settled flag that no
   port of `hk_obs` reads. It is killed by the bound checker's assertion that
   the power sum holds while that flag is up, not by a difference at the ports.
-* The netlist simulations (`make netlist-sim`, `make netlist-xreset`) last
-  ran on the `hk_tx4` and `hk_osc1` netlists of commit `93d44e9`. They do
-  not cover what changed in the RTL after it: the kept product copies and
-  the late decision term of the loop, the whole TX4D build (`netlist.mk`
-  takes only `hk_tx4` and `hk_osc1`, and no TX4D netlist has been
-  simulated), and the flush counts of `hk_seq`, `hk_ing` and `hk_reg` and the
-  preparation status of `hk_reg`. Those changes are covered by the RTL
-  tests alone.
+* The netlist simulations of commit `b24f672` run four tests on TX4 and
+  TX4D and three on OSC1 (`doc/timing.rst`, section "Netlist simulation").
+  The whole `hk_tx4d` netlist has not been X-checked, because Icarus would
+  need more than the 12.6 GB that the whole `hk_tx4` netlist took. Its X
+  check takes the loop core and the x-term section from the RTL.
 * The observation checker (`hk_obs_cic_sva`) checks the bound of the CIC
   output on the decimated samples of a measurement. A measurement that a
   `START` or a load abandons keeps only the samples whose last block was in
   the decision register by then, and of those the samples that the CIC
   normalizes at the new ratio are not checked, because the specification
   does not say which decimated samples an abandoned measurement has.
-* The X check of the whole TX4 netlist takes 12.4 GB in Icarus, so it runs
+* The X check of the whole TX4 netlist takes 12.6 GB in Icarus, so it runs
   only on a machine with no other large run, and by default `make
   netlist-xreset` takes the loop core and the x-term section from the RTL
   (`doc/timing.rst`, section "Netlist simulation").
