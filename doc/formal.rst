@@ -225,8 +225,8 @@ Results
 
 Run times are wall-clock on the shared build machine under heavy load, and
 an earlier run of the same detector tasks took up to 64 s. The queue tasks
-were run alone after the flush count came to follow every command to the
-lane port, at a load average of 12 to 17 on 8 cores. The reference that
+were run alone on commit ``b24f672``, two at a time, while four unit layouts
+shared the 8 cores. The reference that
 this needs (the times of the commands past the queue) made them two to
 five times slower, and the queue covers most, since ``cover_lanes4`` took
 14 s of CPU time before. The CPU time
@@ -264,23 +264,23 @@ cycles.
    * - ``prove_lanes4`` (queue)
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 4 steps)
-     - 369 s (344 s CPU)
+     - 313 s (314 s CPU)
    * - ``prove_lanes1`` (queue)
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 4 steps)
-     - 379 s (356 s CPU)
+     - 303 s (303 s CPU)
    * - ``cover_lanes4`` (queue)
      - smtbmc yices
      - 11 of 11 covers reached by step 35
-     - 447 s (437 s CPU)
+     - 378 s (376 s CPU)
    * - ``prove_band_b`` (queue)
      - smtbmc bitwuzla
      - proved unbounded (k-induction, 4 steps)
-     - 126 s (124 s CPU)
+     - 116 s (117 s CPU)
    * - ``cover_band_b`` (queue)
      - smtbmc yices
      - 10 of 10 covers reached by step 24
-     - 437 s (429 s CPU)
+     - 358 s (356 s CPU)
 
 ABC PDR did not decide the detector proofs. We ran it on an earlier form of
 the four-lane task with the same eight assertions and stopped it after eight

@@ -307,7 +307,7 @@ measured it. The SNR, noise-shape and recovery tables per test point are in
 | OSC1 bank preparation time, three slot sets | 2,969 cycles at order 8 | at most 4,096 cycles | `run-eng1_slot_sets`, `run-eng1_slot_extremes`, `run-eng1_slot_errors` |
 | line and branch coverage of the RTL of the three builds, cover points of the checkers | over the 268 Verilator tests of the CI run of commit `23b68c5`, on instrumented images: 2,492 of 2,492 line points and 2,153 of 2,153 branch points, with the points of 7 exclusions with reasons left out, and 28 of 28 cover points hit (the `hk_sum` clamp points and the new points of the ingress, queue and observation checkers among them). The instrumented images take about 60 % more CPU time to build at the top and 60 to 100 % more to simulate | 90 % of lines and of branches, every cover point | `make coverage` |
 | mutants | 51 rows, all run in CI. 46 killed, among them the `hk_osc` rows M36 to M39, the `hk_lf_slot` rows M40 to M43, the `hk_lf_eng_slot` rows M44 to M46 and M48, the x-term and loop core rows M49 and M50, the rows M51 to M57 drawn on the lines that the TX4D work added to `hk_sum`, `hk_reg`, `hk_seq` and the engine, and M58 and M59 drawn on the late decision term (`hk_lf_late`), 3 proved equivalent with eqy, 2 waived with their reasons (M19, and M23, whose eqy proof no longer closes since `hk_seq` reads its type set from `SEQ_TYPES`). All 51 rows ran in the CI run of `23b68c5`, where they follow their lines, which moved with the flush count changes. Rows that left the table: three that slang refuses, and M01, M16, M28, M34 and M47 whose lines are gone | no survivor without a test, a proof or one of two waivers | `make mutants-ci` |
-| formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction), every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes, at one lane and at band B's type set: push outcomes, level, every command on its sample with its arguments or rejected, flush, and at band B's set every other code refused and never staged, with the flush count of every accepted command until its sample reaches the lane port, proved without bound (k-induction, 4 steps) in 344 s, 356 s and 124 s of CPU time in a run of the queue tasks alone, every cover reached. All nine tasks pass in the CI run of commit `d5837b7` | proofs at small sizes | `make formal` |
+| formal proofs (SymbiYosys) | overload detector: flag from the whole values for every carry-save split, restart lane and sample, masks and valid bits, at four lanes and one lane, proved without bound (k-induction), every cover reached. Command queue with a depth of 4 and a 10-bit time word, at four lanes, at one lane and at band B's type set: push outcomes, level, every command on its sample with its arguments or rejected, flush, and at band B's set every other code refused and never staged, with the flush count of every accepted command until its sample reaches the lane port, proved without bound (k-induction, 4 steps) in 314 s, 303 s and 117 s of CPU time in a run of the queue tasks alone on commit `b24f672`, every cover reached. All nine tasks pass in the CI run of commit `23b68c5` | proofs at small sizes | `make formal` |
 | `hk_reg` synthesis at the slow corner, read data registered | 10,891 cells, worst setup slack +149.5 ps (WC, from an APB input to the observation start), worst hold slack +40.8 ps (BC), before placement | no negative slack at 600 MHz | `syn/run_flow.sh hk_reg synth` |
 | unit layouts on ASAP7 at 600 MHz (RTL commits in the layout table below) | worst setup slack at WC and worst hold slack at either corner: `hk_int` (21,113 cells) +136.8 and +24.1 ps, `hk_reg` (15,426 cells) +91.3 and +24.4 ps, `hk_ing` (9,673 cells) +26.6 and +10.6 ps, `hk_time` +325.4 and +8.2 ps, `hk_out` +545.1 and +23.2 ps, `hk_osc` +67.3 and +16.1 ps. `hk_seq` (28,654 cells) +29.2 and +32.8 ps, after the first layout of the flush count changes missed setup by 45.8 ps after the global route on the path from `reg_ready` into the flush count. No DRC violation, global route overflow or unrouted net in any of them. The loop closure at one resonator routes globally with no overflow since its ports are timed from the clock tree, and is not detail-routed. The closure at four resonators is placed with -102.5 ps of setup slack after the clock tree and its repair | no negative slack at either corner, no DRC violation, no unrouted net | `make pnr-hk_int`, `make pnr-hk_reg`, `make pnr-hk_ing`, `make pnr-hk_time`, `make pnr-hk_out`, `make pnr-hk_osc`, `make pnr-hk_seq`, `make pnr-hk_loop_closure` |
 | `hk_obs` synthesis at the slow corner | 96,979 cells, worst setup slack +144.4 ps (WC, the squarer of the power accumulator), worst hold slack +30.8 ps (BC), before placement | no negative slack at 600 MHz | `NUM_CORES=2 syn/run_flow.sh hk_obs synth` with `rtl/hk_obs*.v` |
@@ -605,9 +605,6 @@ Each line is also in `dv/known_failures.txt` when it is a failing check.
   the power sum holds while that flag is up, not by a difference at the ports.
 * The netlist simulations of commit `b24f672` run four tests on TX4 and
   TX4D and three on OSC1 (`doc/timing.rst`, section "Netlist simulation").
-  The whole `hk_tx4d` netlist has not been X-checked, because Icarus would
-  need more than the 12.6 GB that the whole `hk_tx4` netlist took. Its X
-  check takes the loop core and the x-term section from the RTL.
 * The observation checker (`hk_obs_cic_sva`) checks the bound of the CIC
   output on the decimated samples of a measurement. A measurement that a
   `START` or a load abandons keeps only the samples whose last block was in
@@ -617,7 +614,9 @@ Each line is also in `dv/known_failures.txt` when it is a failing check.
 * The X check of the whole TX4 netlist takes 12.6 GB in Icarus, so it runs
   only on a machine with no other large run, and by default `make
   netlist-xreset` takes the loop core and the x-term section from the RTL
-  (`doc/timing.rst`, section "Netlist simulation").
+  (`doc/timing.rst`, section "Netlist simulation"). The whole `hk_tx4d`
+  netlist was not X-checked, only the one with these two sections from the
+  RTL. At the 12.7 KB per cell of the TX4 run it would need about 14.4 GB.
 * `make coverage` counts the statement blocks and the arms of `if`, `case`
   and `?:` in the RTL. A continuous assignment without `?:` has no point, and
   no toggle or expression coverage is collected, so its 100 % does not show
