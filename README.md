@@ -336,8 +336,7 @@ read KNOWN, `make coverage` passed (2,492 of 2,492 line points and 2,153 of
 46 killed, 3 proved equivalent and 2 waived, with all 51 rows run. The build
 folder held 1.7 GB at the end. Commit `23b68c5` holds every RTL change of the
 flush counts, the preparation status and the flush sum of `hk_seq`, and the
-later commits change only the README and `doc/timing.rst`, which no CI phase
-reads.
+later commits change only documents, which no CI phase reads.
 
 The CI run of commit `d5837b7`, before the flush sum of `hk_seq` was
 rearranged, also passed, in 36 minutes 36 seconds.
