@@ -226,16 +226,15 @@ Results
 Run times are wall-clock on the shared build machine under heavy load, and
 an earlier run of the same detector tasks took up to 64 s. The queue tasks
 were run alone on commit ``b24f672``, two at a time, while four unit layouts
-shared the 8 cores. The reference that
-this needs (the times of the commands past the queue) made them two to
-five times slower, and the queue covers most, since ``cover_lanes4`` took
-14 s of CPU time before. The CPU time
-that sby reports is given as well, because the wall-clock time grows with
-the load. An earlier run of all seven tasks in a fresh clone without
-``HOME``, at a load average of about 20 and before the last change to the
-assumption on command times, took 12 minutes. The queue covers run at four
-lanes only, because at one lane the lead of 128 samples alone takes 128
-cycles.
+shared the 8 cores. The reference that the flush count of every command
+until the lane port needs (the times of the commands past the queue) made
+them two to five times slower, and the queue covers most, since
+``cover_lanes4`` took 14 s of CPU time before. The CPU time that sby reports
+is given as well, because the wall-clock time grows with the load. An
+earlier run of all seven tasks in a fresh clone without ``HOME``, at a load
+average of about 20 and before the last change to the assumption on command
+times, took 12 minutes. The queue covers run at four lanes only, because at
+one lane the lead of 128 samples alone takes 128 cycles.
 
 .. list-table::
    :header-rows: 1

@@ -571,6 +571,10 @@ Each line is also in `dv/known_failures.txt` when it is a failing check.
   term, which moved the quantizer loop from +193.0 to +387.7 ps. A carry tree
   for the resolving adder was not tried. OSC1 meets by +72.0 ps on the same
   commit (its slot core's tree cycle), and neither build has been placed.
+  The whole builds of commit `b24f672`, whose RTL holds the flush count and
+  preparation status changes, were synthesized for the netlist simulations,
+  but their timing was not read, so no whole-build timing is on record for
+  the current RTL.
 * A sync load now clears only the registers whose contents outlive it, and
   no restart copy drives more than 446 loads in the generic netlist
   (`make restart-loads`, `doc/timing.rst`, section "Restart clears at the
@@ -602,8 +606,9 @@ Each line is also in `dv/known_failures.txt` when it is a failing check.
 * Mutant M31 in `hk_obs_power` changes only an internal settled flag that no
   port of `hk_obs` reads. It is killed by the bound checker's assertion that
   the power sum holds while that flag is up, not by a difference at the ports.
-* The netlist simulations of commit `b24f672` run four tests on TX4 and
-  TX4D and three on OSC1 (`doc/timing.rst`, section "Netlist simulation").
+* The netlist simulations of commit `b24f672` run only four tests on TX4
+  and TX4D and three on OSC1 (`doc/timing.rst`, section "Netlist
+  simulation"). Every other test runs on the RTL alone.
 * The observation checker (`hk_obs_cic_sva`) checks the bound of the CIC
   output on the decimated samples of a measurement. A measurement that a
   `START` or a load abandons keeps only the samples whose last block was in
