@@ -7,15 +7,22 @@ target=$2
 shift 2
 root=$(cd "$(dirname "$0")/.." && pwd)
 work="$root/build/syn/$design"
-mkdir -p "$work/tmp"
+mkdir -p "$work"
 
-export TMPDIR="$work/tmp"
+# Yosys' ABC hangs when TERM is unset or dumb and TMPDIR is 36 characters or
+# longer, so its temporary files go to a short folder of their own.
+tmp=$(mktemp -d /tmp/hk_syn.XXXXXX)
+trap 'rm -rf "$tmp"' EXIT
+export TMPDIR="$tmp"
 export HK_ROOT="$root"
 export DESIGN_NAME="$design"
 export HK_SRC_FILES="$*"
 export WORK_HOME="$work"
 export NUM_CORES="${NUM_CORES:-4}"
-flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk")
+# The flow's stages write files that its make rules do not name, so it runs
+# one step at a time. Flags of a calling make (-j, -k) are not passed on.
+flow=(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL
+  make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk")
 
 # Flow
 echo "$design: $target, log in build/syn/$design/flow_$target.log"

@@ -29,7 +29,7 @@ if [ "${RESUME:-0}" = 1 ]; then
 else
   rm -rf "$work"
 fi
-mkdir -p "$work/tmp"
+mkdir -p "$work"
 
 # Sources
 # Slang elaborates only the hierarchy under DESIGN_NAME, so a unit is read
@@ -42,7 +42,11 @@ while read -r line; do
   esac
 done <"$root/$filelist"
 
-export TMPDIR="$work/tmp"
+# Yosys' ABC hangs when TERM is unset or dumb and TMPDIR is 36 characters or
+# longer, so its temporary files go to a short folder of their own.
+tmp=$(mktemp -d /tmp/hk_pnr.XXXXXX)
+trap 'rm -rf "$tmp"' EXIT
+export TMPDIR="$tmp"
 export HK_ROOT="$root"
 export DESIGN_NAME="$design"
 export HK_LAYOUT_NAME="$name"
@@ -50,7 +54,10 @@ export VERILOG_TOP_PARAMS="${HK_TOP_PARAMS:-}"
 export HK_SRC_FILES="${sources[*]}"
 export WORK_HOME="$work"
 export NUM_CORES="${NUM_CORES:-2}"
-flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk")
+# The flow's stages write files that its make rules do not name, so it runs
+# one step at a time. Flags of a calling make (-j, -k) are not passed on.
+flow=(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL
+  make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk")
 
 # Layout, metrics and corner checks
 if [ "${RESUME:-0}" != 1 ]; then
