@@ -46,7 +46,7 @@ include dv/tb/tests_tx4d_events.mk
 include dv/tb/tests_counts.mk
 
 .PHONY: all lint elab test list-tests test-images clean mutants mutants-ci formal synth synth-osc1 synth-tx4d timing-loop restart-loads \
-        timing-loop-closure pnr pnr-report pnr-hk_loop_closure pnr-hk_loop_closure_r4 pnr-hk_slot_closure
+        timing-loop-closure pnr pnr-report
 
 all: lint test elab
 
@@ -180,73 +180,78 @@ synth-tx4d:
 timing-loop:
 	syn/run_flow.sh hk_loop_slice synth $(abspath $(LOOP_SRC))
 
-# The four-lane loop closure at one resonator (syn/hk_loop_closure.v). With
-# about 80,000 cells it is past what the detailed router fits in the memory of
-# our machines, so its layout stops after the global route, and
-# LOOP_CLOSURE_STAGE=finish with RESUME=1 goes on from there. It is not part
-# of make pnr.
+# The four-lane loop closure (syn/hk_loop_closure.v), synthesis and timing only
 LOOP_CLOSURE_F := syn/hk_loop_closure.f
 
 timing-loop-closure:
 	syn/run_flow.sh hk_loop_closure synth $(abspath $(shell grep -v '^#' $(LOOP_CLOSURE_F)))
 
-LOOP_CLOSURE_STAGE ?= grt
-
-# Both closure layouts keep the flow's snapshot of the clock tree before its
-# timing repair, and report the loop path groups at each placement stage
-# (syn/stage_report.tcl) in build/pnr/<name>/reports/.../hk_stage_*.txt.
-LOOP_STAGE_REPORTS := 3_place 4_1_pre_repair_hold_setup 4_1_cts
-
-pnr-hk_loop_closure:
-	CTS_SNAPSHOTS=1 HK_STAGE_REPORTS="$(LOOP_STAGE_REPORTS)" \
-	  syn/run_layout.sh hk_loop_closure $(LOOP_CLOSURE_F) $(LOOP_CLOSURE_STAGE)
-
-# The closure at the shipped resonator count, placed up to the clock tree and
-# not routed
-pnr-hk_loop_closure_r4:
-	CTS_SNAPSHOTS=1 HK_STAGE_REPORTS="$(LOOP_STAGE_REPORTS)" HK_TOP=hk_loop_closure \
-	  HK_TOP_PARAMS="RES 4" syn/run_layout.sh hk_loop_closure_r4 $(LOOP_CLOSURE_F) cts
-
-# The one-lane loop closure of OSC1 (syn/hk_slot_closure.v: slot core,
-# quantizer and overload detector) at the shipped resonator count, placed up
-# to the clock tree and not routed, with the same stage reports. The slot
-# core alone has more constant input bits than its die has pin places.
-SLOT_CLOSURE_F := syn/hk_slot_closure.f
-
-pnr-hk_slot_closure:
-	CTS_SNAPSHOTS=1 HK_STAGE_REPORTS="$(LOOP_STAGE_REPORTS)" \
-	  syn/run_layout.sh hk_slot_closure $(SLOT_CLOSURE_F) cts
-
 # Restart copy loads and synchronous clears of every unit, generic netlist
 restart-loads:
 	$(PYTHON) syn/restart_loads.py --build $(BUILD)/restart
 
-# Unit layouts on ASAP7 (outside CI). Each unit is read with the file list of
-# the build that holds it, two layouts at a time by default, largest first.
-# hk_nco and hk_obs are too large to lay out whole, so their submodules are
-# laid out one by one at the parameters they ship with. The loop is too large
-# either way.
-PNR_TX4_UNITS  := hk_seq hk_int hk_reg hk_ing hk_time hk_out hk_lf_engine
-PNR_TX4_PIECES := hk_obs_cic hk_nco_mix hk_obs_presum hk_obs_mix hk_obs_power hk_nco_phase
-PNR_OSC1_UNITS := hk_osc
-PNR_TX4D_UNITS := hk_sum hk_seq_b hk_reg_tx4d
-PNR_UNITS      := $(PNR_TX4_UNITS) $(PNR_TX4_PIECES) $(PNR_OSC1_UNITS) $(PNR_TX4D_UNITS)
+# Layouts on ASAP7 (outside CI). Each design is read with the file list of
+# the build that holds it, two layouts at a time by default. Units too large
+# to lay out whole go in pieces or at a reduced size, and every unit of the
+# three builds is in the list (doc/timing.rst, section "Layout"). A design
+# other than a shipped module at its defaults names its top module and
+# parameters below.
+PNR_TX4_UNITS  := hk_seq hk_int hk_reg hk_ing hk_time hk_out
+PNR_TX4_PIECES := hk_lf_cset_r1 hk_lf_engine hk_obs_cic hk_nco_mix hk_obs_presum hk_obs_mix \
+                  hk_obs_power hk_nco_phase
+PNR_OSC1_UNITS := hk_lf_eng_slot hk_obs_chan_osc1 hk_seq_osc1 hk_reg_osc1 hk_osc hk_time_osc1 \
+                  hk_out_osc1
+PNR_TX4D_UNITS := hk_seq_b hk_reg_tx4d hk_sum
+# The loop closures go last, because they are past what the detailed router
+# fits in 24 GB (see the README, Known issues)
+PNR_LOOP_UNITS := hk_loop_closure hk_loop_closure_r4 hk_slot_closure
+PNR_UNITS      := $(PNR_TX4_UNITS) $(PNR_TX4_PIECES) $(PNR_OSC1_UNITS) $(PNR_TX4D_UNITS) \
+                  $(PNR_LOOP_UNITS)
 PNR_JOBS       ?= 2
+# PNR_STAGE=cts (or another flow target) stops every layout early, for a study
+PNR_STAGE      ?= finish
 
-# Layouts of a shipped module at the parameters of one build: band B's queue
-# and the TX4D register block, with values read from the include files
-PNR_TOP_hk_seq_b       := hk_seq
-PNR_PARAMS_hk_seq_b    := SEQ_TYPES $(shell sed -n "s/^localparam .* HK_CMD_TYPES_BAND_B = \(.*\);/\1/p" rtl/include/hk_defs.vh)
-PNR_TOP_hk_reg_tx4d    := hk_reg
-PNR_PARAMS_hk_reg_tx4d := BUILD_TYPE $(shell sed -n "s/^localparam integer HK_BUILD_TX4D = \(.*\);/\1/p" rtl/include/hk_reg_map.vh)
+hk_param = $(shell sed -n "s/^localparam .* $(1) = \(.*\);/\1/p" rtl/include/$(2))
 
-pnr_filelist = $(if $(filter $(1),$(PNR_OSC1_UNITS)),$(OSC1_F),$(if $(filter $(1),$(PNR_TX4D_UNITS)),$(TX4D_F),$(TX4_F)))
+# Reduced sizes and the parameters of other builds
+PNR_TOP_hk_lf_cset_r1      := hk_lf_cset
+PNR_PARAMS_hk_lf_cset_r1   := RES 1
+PNR_TOP_hk_seq_osc1        := hk_seq
+PNR_PARAMS_hk_seq_osc1     := LANES 1
+PNR_TOP_hk_obs_chan_osc1   := hk_obs_chan
+PNR_PARAMS_hk_obs_chan_osc1 := LANES 1
+PNR_TOP_hk_reg_osc1        := hk_reg
+PNR_PARAMS_hk_reg_osc1     := BUILD_TYPE $(call hk_param,HK_BUILD_OSC1,hk_reg_map.vh)
+PNR_TOP_hk_time_osc1       := hk_time
+PNR_PARAMS_hk_time_osc1    := LANES 1
+PNR_TOP_hk_out_osc1        := hk_out
+PNR_PARAMS_hk_out_osc1     := LANES 1
+PNR_TOP_hk_seq_b           := hk_seq
+PNR_PARAMS_hk_seq_b        := SEQ_TYPES $(call hk_param,HK_CMD_TYPES_BAND_B,hk_defs.vh)
+PNR_TOP_hk_reg_tx4d        := hk_reg
+PNR_PARAMS_hk_reg_tx4d     := BUILD_TYPE $(call hk_param,HK_BUILD_TX4D,hk_reg_map.vh)
+PNR_TOP_hk_loop_closure_r4 := hk_loop_closure
+PNR_PARAMS_hk_loop_closure_r4 := RES 4
+
+# File lists
+PNR_OSC1_LIST  := $(PNR_OSC1_UNITS)
+PNR_TX4D_LIST  := $(PNR_TX4D_UNITS)
+PNR_FILES_hk_loop_closure    := $(LOOP_CLOSURE_F)
+PNR_FILES_hk_loop_closure_r4 := $(LOOP_CLOSURE_F)
+PNR_FILES_hk_slot_closure    := syn/hk_slot_closure.f
+pnr_filelist = $(or $(PNR_FILES_$(1)),$(if $(filter $(1),$(PNR_OSC1_LIST)),$(OSC1_F),$(if $(filter $(1),$(PNR_TX4D_LIST)),$(TX4D_F),$(TX4_F))))
+
+# The closures keep the flow's snapshot of the clock tree before its timing
+# repair, and report the loop path groups at each placement stage
+# (syn/stage_report.tcl) in build/pnr/<name>/reports/.../hk_stage_*.txt.
+LOOP_STAGE_REPORTS := 3_place 4_1_pre_repair_hold_setup 4_1_cts
+pnr_env = $(if $(filter $(1),$(PNR_LOOP_UNITS)),CTS_SNAPSHOTS=1 HK_STAGE_REPORTS="$(LOOP_STAGE_REPORTS)")
 
 .PHONY: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-layout-,$(PNR_UNITS))
 
 $(addprefix pnr-layout-,$(PNR_UNITS)): pnr-layout-%:
-	HK_TOP=$(or $(PNR_TOP_$*),$*) HK_TOP_PARAMS="$(PNR_PARAMS_$*)" \
-	  syn/run_layout.sh $* $(call pnr_filelist,$*)
+	$(call pnr_env,$*) HK_TOP=$(or $(PNR_TOP_$*),$*) HK_TOP_PARAMS="$(PNR_PARAMS_$*)" \
+	  syn/run_layout.sh $* $(call pnr_filelist,$*) $(PNR_STAGE)
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-layout-%
 	$(PYTHON) syn/layout_report.py $*

@@ -23,9 +23,12 @@ METRICS = {
 # Last line of the global router's congestion table
 OVERFLOW_LINE = re.compile(r"^Total\s+\d+\s+\d+\s+[0-9.]+%\s+(\d+)\s*/\s*(\d+)\s*/\s*(\d+)\s*$")
 
+# The loop closures measure their port budgets from the clock pin of a
+# harness register (-reference_pin)
 DELAY_LINE = re.compile(
     r"^set_(input|output)_delay\s+(-?[0-9.]+)\s+-clock\s+\[get_clocks\s+\{(\S+)\}\]"
-    r"((?:\s+-(?:min|max|add_delay|rise|fall))*)\s+\[get_ports\s+\{([^}]+)\}\]$"
+    r"((?:\s+-(?:min|max|add_delay|rise|fall|reference_pin\s+\[get_pins\s+\{[^}]+\}\]))*)"
+    r"\s+\[get_ports\s+\{([^}]+)\}\]$"
 )
 
 

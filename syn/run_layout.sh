@@ -66,6 +66,37 @@ if [ "${RESUME:-0}" != 1 ]; then
   echo "top $design ${HK_TOP_PARAMS:-}" >>"$work/commit.txt"
 fi
 echo "$name: layout of $design from $filelist to $stage, log in build/pnr/$name/flow.log"
+failed() {
+  tail -30 "$work/flow.log"
+  exit 1
+}
+
+# Stage reports, each in reports/asap7/NAME/base/hk_stage_<snapshot>.txt
+stage_reports() {
+  local reports="$work/reports/asap7/$name/base"
+  local snapshot
+  for snapshot in ${HK_STAGE_REPORTS:-}; do
+    export HK_STAGE=$snapshot
+    "${flow[@]}" run RUN_SCRIPT="$root/syn/stage_report.tcl" RUN_LOG_NAME_STEM="hk_stage_$snapshot" \
+      >"$reports/hk_stage_$snapshot.txt" 2>&1 ||
+      {
+        tail -30 "$reports/hk_stage_$snapshot.txt"
+        exit 1
+      }
+    grep -q '^stage report end' "$reports/hk_stage_$snapshot.txt" ||
+      {
+        echo "$name: stage report of $snapshot has no end line"
+        exit 1
+      }
+  done
+}
+
+# A layout with stage reports takes them after the clock tree, so that they
+# exist even when a later stage fails
+if [ -n "${HK_STAGE_REPORTS:-}" ] && [ "$stage" = finish ]; then
+  "${flow[@]}" cts >"$work/flow.log" 2>&1 || failed
+  stage_reports
+fi
 {
   if [ "$stage" = finish ]; then
     "${flow[@]}" finish &&
@@ -74,26 +105,8 @@ echo "$name: layout of $design from $filelist to $stage, log in build/pnr/$name/
   else
     "${flow[@]}" "$stage"
   fi
-} >"$work/flow.log" 2>&1 ||
-  {
-    tail -30 "$work/flow.log"
-    exit 1
-  }
-
-# Stage reports, each in reports/asap7/NAME/base/hk_stage_<snapshot>.txt
-reports="$work/reports/asap7/$name/base"
-for snapshot in ${HK_STAGE_REPORTS:-}; do
-  export HK_STAGE=$snapshot
-  "${flow[@]}" run RUN_SCRIPT="$root/syn/stage_report.tcl" RUN_LOG_NAME_STEM="hk_stage_$snapshot" \
-    >"$reports/hk_stage_$snapshot.txt" 2>&1 ||
-    {
-      tail -30 "$reports/hk_stage_$snapshot.txt"
-      exit 1
-    }
-  grep -q '^stage report end' "$reports/hk_stage_$snapshot.txt" ||
-    {
-      echo "$name: stage report of $snapshot has no end line"
-      exit 1
-    }
-done
+} >>"$work/flow.log" 2>&1 || failed
+if [ -z "${HK_STAGE_REPORTS:-}" ] || [ "$stage" != finish ]; then
+  stage_reports
+fi
 echo "$name: done"
