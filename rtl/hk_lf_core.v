@@ -707,11 +707,18 @@ module hk_lf_core (
 
   // Stage A
   // The resolved state is registered inside the products, one copy each,
-  // and the trees read it for the two cycles that follow.
+  // and the trees read it for the two cycles that follow. We resolve it with
+  // our own prefix adder, because synthesis mapped the upper carries of a
+  // plain + as a ripple on the worst path of TX4.
   generate
     for (i = 0; i < STATES; i = i + 1) begin : resolve
-      assign lf_state[i*HK_S_W+:HK_S_W] = lf_state_sum[i*HK_S_W+:HK_S_W] +
-          lf_state_carry[i*HK_S_W+:HK_S_W];
+      hk_lf_cpa #(
+          .W(HK_S_W)
+      ) u_cpa (
+          .cpa_a  (lf_state_sum[i*HK_S_W+:HK_S_W]),
+          .cpa_b  (lf_state_carry[i*HK_S_W+:HK_S_W]),
+          .cpa_sum(lf_state[i*HK_S_W+:HK_S_W])
+      );
     end
   endgenerate
 

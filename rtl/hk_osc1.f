@@ -9,6 +9,7 @@ rtl/hk_int_poly.v
 rtl/hk_lf.v
 rtl/hk_lf_core.v
 rtl/hk_lf_late.v
+rtl/hk_lf_cpa.v
 rtl/hk_lf_csa.v
 rtl/hk_lf_cset.v
 rtl/hk_lf_eng_bank.v

@@ -5,6 +5,7 @@ rtl/hk_copy_en.v
 rtl/hk_lf_seg.v
 rtl/hk_lf_core.v
 rtl/hk_lf_late.v
+rtl/hk_lf_cpa.v
 rtl/hk_lf_tree.v
 rtl/hk_lf_prod.v
 rtl/hk_lf_csa.v
