@@ -37,6 +37,7 @@ rtl/hk_lf_tree.v
 rtl/hk_lf_xterm.v
 rtl/hk_loop.v
 rtl/hk_nco.v
+rtl/hk_nco_tap.v
 rtl/hk_nco_mix.v
 rtl/hk_nco_phase.v
 rtl/hk_nco_table.v

@@ -4,13 +4,8 @@ module hk_nco_sva #(
 ) (
     clk,
     rst_n,
-    rt_valid_q,
-    gain_valid_q,
-    time_restart,
     time_restart_early,
     restart_copy,
-    word_pending_valid,
-    gain_pending_valid,
     nco_x
 );
   `include "hk_defs.vh"
@@ -18,34 +13,13 @@ module hk_nco_sva #(
 
   input logic clk;
   input logic rst_n;
-  input logic rt_valid_q;
-  input logic gain_valid_q;
-  input logic time_restart;
   input logic time_restart_early;
   input logic [RESTART_COPIES-1:0] restart_copy;
-  input logic word_pending_valid;
-  input logic gain_pending_valid;
   input logic [HK_LANES*HK_X_W-1:0] nco_x;
-
-  // Commands of one type are at least 16 cycles apart, so one copy is enough
-  a_one_retune_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rt_valid_q && !time_restart |=> !rt_valid_q [* 15]);
-  a_one_gain_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gain_valid_q && !time_restart |=> !gain_valid_q [* 15]);
-
-  // The lane-port copy is committed before the next command can arrive
-  a_retune_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rt_valid_q ##1 !time_restart [* HK_NCO_PORT_DELAY] |-> !word_pending_valid);
-  a_gain_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gain_valid_q ##1 !time_restart [* HK_NCO_PORT_DELAY] |-> !gain_pending_valid);
 
   // A load clears the whole pipeline
   a_restart_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) time_restart |=> (nco_x == '0) [* 7]);
+  assert property (@(posedge clk) disable iff (!rst_n) restart_copy[0] |=> (nco_x == '0) [* 7]);
 
   // Restart copies
   assert property (@(posedge clk) disable iff (!rst_n) restart_copy == {RESTART_COPIES{$past(

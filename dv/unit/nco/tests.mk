@@ -1,5 +1,6 @@
-NCO_SRC := rtl/hk_copy_reg.v rtl/hk_nco.v rtl/hk_nco_phase.v rtl/hk_nco_mix.v rtl/hk_nco_table.v \
-           dv/checkers/hk_nco_sva.sv dv/checkers/hk_nco_bind.sv dv/unit/hk_tb_vectors.sv \
+NCO_SRC := rtl/hk_copy_reg.v rtl/hk_nco.v rtl/hk_nco_tap.v rtl/hk_nco_phase.v rtl/hk_nco_mix.v \
+           rtl/hk_nco_table.v dv/checkers/hk_nco_sva.sv dv/checkers/hk_nco_bind.sv \
+           dv/checkers/hk_nco_tap_sva.sv dv/checkers/hk_nco_tap_bind.sv dv/unit/hk_tb_vectors.sv \
            dv/unit/nco/hk_tb_nco_slice.sv dv/unit/nco/tb_hk_nco.sv
 NCO_GEN := python3 $(CURDIR)/dv/unit/nco/gen_nco_vectors.py
 
@@ -32,9 +33,10 @@ PY_TESTS += py:dv/unit/nco/test_nco_table.py
 TESTS += fe_chain
 fe_chain_TOP  := tb_hk_fe
 fe_chain_SRC  := rtl/hk_copy_reg.v rtl/hk_int.v rtl/hk_int_hb1.v rtl/hk_int_hb2.v rtl/hk_int_poly.v \
-                 rtl/hk_nco.v rtl/hk_nco_phase.v rtl/hk_nco_mix.v rtl/hk_nco_table.v \
+                 rtl/hk_nco.v rtl/hk_nco_tap.v rtl/hk_nco_phase.v rtl/hk_nco_mix.v rtl/hk_nco_table.v \
                  dv/checkers/hk_int_sva.sv dv/checkers/hk_int_bind.sv \
                  dv/checkers/hk_nco_sva.sv dv/checkers/hk_nco_bind.sv \
+                 dv/checkers/hk_nco_tap_sva.sv dv/checkers/hk_nco_tap_bind.sv \
                  dv/unit/hk_tb_vectors.sv dv/unit/int/hk_tb_int_slice.sv \
                  dv/unit/nco/hk_tb_nco_slice.sv dv/unit/nco/tb_hk_fe.sv
 fe_chain_ARGS := +vectors=vectors.hex
