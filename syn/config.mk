@@ -47,6 +47,15 @@ ifeq ($(DESIGN_NAME),hk_loop_closure)
 export SDC_FILE             = $(HK_ROOT)/syn/constraint_closure.sdc
 export HK_REF_REGISTER      = time_phase_q*
 endif
+# Every loop path crosses the core of a closure, so its wires shrink with the
+# core. The closures are placed at a higher utilization and density, which
+# took the four-lane closure at four resonators from -102.5 ps to -32.9 ps of
+# setup slack after the clock tree.
+ifneq ($(filter hk_loop_closure hk_slot_closure,$(DESIGN_NAME)),)
+export CORE_UTILIZATION     = 60
+export PLACE_DENSITY        = 0.70
+endif
+
 ifeq ($(DESIGN_NAME),hk_slot_closure)
 export SDC_FILE             = $(HK_ROOT)/syn/constraint_closure.sdc
 export HK_REF_REGISTER      = time_restart_early_q*
