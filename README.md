@@ -505,8 +505,12 @@ Each line is also in `dv/known_failures.txt` when it is a failing check.
   constants and the states make every run follow the floating-point loop's
   decisions, at about twice the bits of the loop trees, and other roundings of
   the constants do not help. The word formats stay as they are, and the miss
-  stands. The same bank is within 0.21 dB at -20 dBFS, and every other level
-  is within 0.78 dB.
+  stands. On the test's four phases the same bank is within 0.21 dB at
+  -20 dBFS, and every other level is within 0.78 dB. On other tone phases
+  Target 3 is missed at two more levels (same section): at -20 dBFS, 7 of 32
+  four-phase sets of this bank are more than 1 dB from the floating-point
+  loop, and the inverse-Chebyshev bank of order 8 loses 0.63 dB on average at
+  -24 dBFS, so some of its four-phase sets fall beyond 1 dB.
 * `snr_shape`: without dither, the Chebyshev and elliptic banks of order 4
   have up to 3.1 dB less in-band noise than the linear prediction, and the
   floating-point model shows the same. Their quantization error is not white
@@ -518,11 +522,14 @@ Each line is also in `dv/known_failures.txt` when it is a failing check.
 * The inverse-Chebyshev test point (0.4, 0.01, 80 dB) is unstable at order 6,
   as *Time-interleaved variable bandpass sigma-delta modulators*, Table 8
   reports, and preparation in the release 1.0 machine refuses its bank (cause 6, `SG` = 1.17 `THR`). At
-  order 4 the 29-bit base word gives the bank a threshold of 16,
-  and it runs without overload from -40 to -2 dBFS (peak SNR 53.3 dB at
-  -10 dBFS in the floating-point model), with the miss above at its peak. At
-  order 8 the point is stable at every tone phase up to -14 dBFS, where the
-  same table reports instability for two and four paths.
+  order 4 the 29-bit base word gives the bank a threshold of 16. Its
+  floating-point loop runs without overload from -40 to -2 dBFS on the test's
+  four phases (peak SNR 53.3 dB at -10 dBFS), with the miss above at its
+  peak, while the fixed-point loop can restart on overload at -20 dBFS on a
+  steady tone (4 restarts in about 33 million samples at that level). At
+  order 8 the floating-point loop restarts in 4 of 64 runs at -14 dBFS
+  (*Loop coefficient design*, section "Wider words and other roundings"),
+  where the same table reports instability for two and four paths.
 * The loop misses 600 MHz with wires. The four-lane closure at the shipped
   four resonators (`make pnr-hk_loop_closure_r4`, `doc/timing.rst`, section
   "Loop closure at four resonators, placed") was placed with its clock tree
