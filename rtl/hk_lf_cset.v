@@ -1,7 +1,7 @@
 // Constant sets in flops, written one word per cycle by the expansion engine.
 // With four lanes there are two sets, one per bank. With one lane each bank has
-// three slot sets (set 3b + s is slot s of bank set b), and the one-lane engine
-// fills the three of the inactive bank from its slot words.
+// three slot sets in hk_lf_cset_slot (set 3b + s is slot s of bank set b), and
+// the one-lane engine fills the three of the inactive bank from its slot words.
 module hk_lf_cset (
     clk,
     rst_n,
@@ -192,229 +192,55 @@ module hk_lf_cset (
           .eng_mask      (eng_mask)
       );
 
-      // Word selects of the write port
-      wire write_f;
-      wire write_r;
-      wire write_g;
-      wire write_h;
-      wire write_l;
-      wire write_z;
-      wire [HK_K_W-1:0] write_word;
-
-      assign write_f = eng_wr_en && eng_wr_family == HK_ENG_SFAM_F;
-      assign write_r = eng_wr_en && eng_wr_family == HK_ENG_SFAM_R;
-      assign write_g = eng_wr_en && eng_wr_family == HK_ENG_SFAM_G;
-      assign write_h = eng_wr_en && eng_wr_family == HK_ENG_SFAM_H;
-      assign write_l = eng_wr_en && eng_wr_family == HK_ENG_SFAM_L;
-      assign write_z = eng_wr_en && eng_wr_family == HK_ENG_SFAM_Z;
-      assign write_word = eng_wr_data[HK_K_W-1:0];
+      // Slot sets
+      wire [HK_OSC_SETS*STATES-1:0] set_mask;
 
       for (set = 0; set < HK_OSC_SETS; set = set + 1) begin : g_set
-        localparam integer BANK = set / HK_OSC_SLOTS;
         localparam integer SLOT = set % HK_OSC_SLOTS;
 
-        wire set_clear;
-        wire set_write;
-
-        assign set_clear = eng_clear && prep_set_q == BANK[0];
-        assign set_write = prep_set_q == BANK[0] && eng_slot == SLOT[HK_OSC_SLOT_W-1:0];
-
-        // F[i][l] of the loop rows at COLS i + l. The engine writes the
-        // oscillator columns at 8 and 9, and the oscillator block goes to u_fo.
-        hk_lf_eng_words #(
-            .WORDS    (F_WORDS),
-            .STRIDE   (COLS),
-            .COL_SPLIT(STATES),
-            .COL_JUMP (HK_STATES - STATES)
-        ) u_f (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && write_f),
-            .words_row(eng_wr_row),
-            .words_col(eng_wr_col),
-            .words_data(write_word),
-            .words_q(cset_f[set*F_WORDS*HK_K_W+:F_WORDS*HK_K_W])
+        hk_lf_cset_slot #(
+            .RES (RES),
+            .BANK(set / HK_OSC_SLOTS),
+            .SLOT(SLOT)
+        ) u_set (
+            .clk          (clk),
+            .rst_n        (rst_n),
+            .prep_set     (prep_set_q),
+            .osc_prep_ic1 (osc_prep_ic1[SLOT*HK_OSC_IC_W+:HK_OSC_IC_W]),
+            .osc_prep_ic2 (osc_prep_ic2[SLOT*HK_OSC_IC_W+:HK_OSC_IC_W]),
+            .eng_clear    (eng_clear),
+            .eng_slot     (eng_slot),
+            .eng_wr_en    (eng_wr_en),
+            .eng_wr_family(eng_wr_family),
+            .eng_wr_row   (eng_wr_row),
+            .eng_wr_col   (eng_wr_col),
+            .eng_wr_data  (eng_wr_data),
+            .eng_thr_en   (eng_thr_en),
+            .eng_thr      (eng_thr),
+            .eng_final    (eng_final),
+            .eng_mask     (eng_mask[STATES-1:0]),
+            .cset_f       (cset_f[set*F_WORDS*HK_K_W+:F_WORDS*HK_K_W]),
+            .cset_r       (cset_r[set*R_WORDS*HK_K_W+:R_WORDS*HK_K_W]),
+            .cset_g       (cset_g[set*G_WORDS*HK_K_W+:G_WORDS*HK_K_W]),
+            .cset_h       (cset_h[set*H_WORDS*HK_K_W+:H_WORDS*HK_K_W]),
+            .cset_fo      (cset_fo[set*4*HK_OSC_W+:4*HK_OSC_W]),
+            .cset_go      (cset_go[set*4*HK_OSC_W+:4*HK_OSC_W]),
+            .cset_l       (cset_l[set*STATES*HK_K_W+:STATES*HK_K_W]),
+            .cset_lo      (cset_lo[set*2*HK_OSC_W+:2*HK_OSC_W]),
+            .cset_z       (cset_z[set*2*HK_K_W+:2*HK_K_W]),
+            .cset_ic      (cset_ic[set*2*HK_OSC_IC_W+:2*HK_OSC_IC_W]),
+            .cset_thr     (cset_thr[set*HK_S_W+:HK_S_W]),
+            .cset_mask    (set_mask[set*STATES+:STATES])
         );
-
-        hk_lf_eng_words #(
-            .WORDS(4),
-            .WIDTH(HK_OSC_W),
-            .STRIDE(2),
-            .ROW_BASE(8),
-            .COL_BASE(8)
-        ) u_fo (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && write_f),
-            .words_row(eng_wr_row),
-            .words_col(eng_wr_col),
-            .words_data(eng_wr_data),
-            .words_q(cset_fo[set*4*HK_OSC_W+:4*HK_OSC_W])
-        );
-
-        hk_lf_eng_words #(
-            .WORDS(4),
-            .WIDTH(HK_OSC_W),
-            .STRIDE(2),
-            .COL_MAJOR(1),
-            .ROW_BASE(8)
-        ) u_go (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && write_g),
-            .words_row(eng_wr_row),
-            .words_col(eng_wr_col),
-            .words_data(eng_wr_data),
-            .words_q(cset_go[set*4*HK_OSC_W+:4*HK_OSC_W])
-        );
-
-        // R_k[l] at COLS k + l
-        hk_lf_eng_words #(
-            .WORDS    (R_WORDS),
-            .STRIDE   (COLS),
-            .COL_SPLIT(STATES),
-            .COL_JUMP (HK_STATES - STATES)
-        ) u_r (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && write_r),
-            .words_row(eng_wr_row),
-            .words_col(eng_wr_col),
-            .words_data(write_word),
-            .words_q(cset_r[set*R_WORDS*HK_K_W+:R_WORDS*HK_K_W])
-        );
-
-        // G_j[i] at 2 STATES v + STATES j + i, the column holding {v, j}
-        hk_lf_eng_words #(
-            .WORDS(G_WORDS),
-            .STRIDE(STATES),
-            .COL_MAJOR(1)
-        ) u_g (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && write_g),
-            .words_row(eng_wr_row),
-            .words_col(eng_wr_col),
-            .words_data(write_word),
-            .words_q(cset_g[set*G_WORDS*HK_K_W+:G_WORDS*HK_K_W])
-        );
-
-        // h_t at 3v + t
-        hk_lf_eng_words #(
-            .WORDS (H_WORDS),
-            .STRIDE(3)
-        ) u_h (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && write_h),
-            .words_row(eng_wr_row),
-            .words_col(eng_wr_col),
-            .words_data(write_word),
-            .words_q(cset_h[set*H_WORDS*HK_K_W+:H_WORDS*HK_K_W])
-        );
-
-        // L[i] and Z_t
-        hk_lf_eng_words #(
-            .WORDS(STATES),
-            .COL_MAJOR(1),
-            .ROW_MATCH(0)
-        ) u_l (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && write_l),
-            .words_row(eng_wr_row),
-            .words_col(eng_wr_col),
-            .words_data(write_word),
-            .words_q(cset_l[set*STATES*HK_K_W+:STATES*HK_K_W])
-        );
-
-        hk_lf_eng_words #(
-            .WORDS(2),
-            .WIDTH(HK_OSC_W),
-            .COL_MAJOR(1),
-            .COL_BASE(8),
-            .ROW_MATCH(0)
-        ) u_lo (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && write_l),
-            .words_row(eng_wr_row),
-            .words_col(eng_wr_col),
-            .words_data(eng_wr_data),
-            .words_q(cset_lo[set*2*HK_OSC_W+:2*HK_OSC_W])
-        );
-
-        hk_lf_eng_words #(
-            .WORDS(2),
-            .COL_MAJOR(1),
-            .ROW_MATCH(0)
-        ) u_z (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && write_z),
-            .words_row(eng_wr_row),
-            .words_col(eng_wr_col),
-            .words_data(write_word),
-            .words_q(cset_z[set*2*HK_K_W+:2*HK_K_W])
-        );
-
-        // Initial conditions as written, taken when preparation starts
-        reg [2*HK_OSC_IC_W-1:0] ic_q;
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            ic_q <= {(2 * HK_OSC_IC_W) {1'b0}};
-          end else if (set_clear) begin
-            ic_q <= {
-              osc_prep_ic2[SLOT*HK_OSC_IC_W+:HK_OSC_IC_W],
-              osc_prep_ic1[SLOT*HK_OSC_IC_W+:HK_OSC_IC_W]
-            };
-          end
-        end
-
-        assign cset_ic[set*2*HK_OSC_IC_W+:2*HK_OSC_IC_W] = ic_q;
-
-        // Threshold of the slot
-        reg [HK_S_W-1:0] thr_q;
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            thr_q <= HK_ENG_THR_RESET;
-          end else if (set_write && eng_thr_en) begin
-            thr_q <= eng_thr;
-          end
-        end
-
-        assign cset_thr[set*HK_S_W+:HK_S_W] = thr_q;
       end
 
-      // State mask per bank set
-      for (set = 0; set < 2; set = set + 1) begin : g_mask
-        reg [STATES-1:0] mask_q;
+      // The first set of each bank holds the bank's state mask
+      assign cset_mask = {set_mask[HK_OSC_SLOTS*STATES+:STATES], set_mask[0+:STATES]};
 
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            mask_q <= {STATES{1'b0}};
-          end else if (eng_final && prep_set_q == set) begin
-            mask_q <= eng_mask[STATES-1:0];
-          end
-        end
-
-        assign cset_mask[set*STATES+:STATES] = mask_q;
-      end
-
-      // The engine's mask above the kept states is zero after the order cap
+      // The engine's mask above the kept states is zero after the order cap,
+      // and the other sets give a zero mask
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused = &{1'b0, eng_mask};
+      wire unused = &{1'b0, eng_mask, set_mask};
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_block
       // Engine index fields, row above column, eight columns
