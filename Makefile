@@ -199,15 +199,14 @@ restart-loads:
 PNR_TX4_UNITS  := hk_seq hk_int hk_reg hk_ing hk_time hk_out
 PNR_TX4_PIECES := hk_lf_cset_r1 hk_lf_engine hk_obs_cic hk_nco_mix hk_obs_presum hk_obs_mix \
                   hk_obs_power hk_nco_phase hk_nco_tap
-PNR_OSC1_UNITS := hk_lf_eng_slot hk_obs_chan_osc1 hk_seq_osc1 hk_reg_osc1 hk_osc hk_time_osc1 \
-                  hk_out_osc1
+PNR_OSC1_UNITS := hk_lf_eng_slot hk_lf_cset_slot hk_obs_chan_osc1 hk_seq_osc1 hk_reg_osc1 hk_osc \
+                  hk_time_osc1 hk_out_osc1
 PNR_TX4D_UNITS := hk_seq_b hk_reg_tx4d hk_sum
-# The x-term section, the OSC1 constant sets and the loop closures go last,
-# because they are past what the detailed router fits in 24 GB (see the
-# README, Known issues). The x-term section and the OSC1 sets are read at
-# one resonator, the smallest size the RTL has.
+# The x-term section and the loop closures go last, because they are past
+# what the detailed router fits in 24 GB (see the README, Known issues). The
+# x-term section is read at one resonator, the smallest size the RTL has.
 PNR_LOOP_UNITS := hk_loop_closure hk_loop_closure_r4 hk_slot_closure
-PNR_LARGE      := hk_lf_xterm_r1 hk_lf_cset_osc1_r1 $(PNR_LOOP_UNITS)
+PNR_LARGE      := hk_lf_xterm_r1 $(PNR_LOOP_UNITS)
 PNR_UNITS      := $(PNR_TX4_UNITS) $(PNR_TX4_PIECES) $(PNR_OSC1_UNITS) $(PNR_TX4D_UNITS) \
                   $(PNR_LARGE)
 PNR_JOBS       ?= 2
@@ -221,8 +220,6 @@ PNR_TOP_hk_lf_cset_r1      := hk_lf_cset
 PNR_PARAMS_hk_lf_cset_r1   := RES 1
 PNR_TOP_hk_lf_xterm_r1     := hk_lf_xterm
 PNR_PARAMS_hk_lf_xterm_r1  := RES 1
-PNR_TOP_hk_lf_cset_osc1_r1 := hk_lf_cset
-PNR_PARAMS_hk_lf_cset_osc1_r1 := LANES 1 RES 1
 PNR_TOP_hk_seq_osc1        := hk_seq
 PNR_PARAMS_hk_seq_osc1     := LANES 1
 PNR_TOP_hk_obs_chan_osc1   := hk_obs_chan
@@ -241,7 +238,7 @@ PNR_TOP_hk_loop_closure_r4 := hk_loop_closure
 PNR_PARAMS_hk_loop_closure_r4 := RES 4
 
 # File lists
-PNR_OSC1_LIST  := $(PNR_OSC1_UNITS) hk_lf_cset_osc1_r1
+PNR_OSC1_LIST  := $(PNR_OSC1_UNITS)
 PNR_TX4D_LIST  := $(PNR_TX4D_UNITS)
 PNR_FILES_hk_loop_closure    := $(LOOP_CLOSURE_F)
 PNR_FILES_hk_loop_closure_r4 := $(LOOP_CLOSURE_F)
