@@ -41,6 +41,12 @@ ifeq ($(DESIGN_NAME),hk_ing)
 export HOLD_SLACK_MARGIN    = 20
 endif
 
+# The slot set piece of OSC1 has 4,402 ports, more than the pin places on the
+# edge of a die at 40 % utilization, so its die is made larger.
+ifeq ($(DESIGN_NAME),hk_lf_cset_slot)
+export CORE_UTILIZATION     = 25
+endif
+
 # The loop closures measure their port budgets from an input register of
 # their harness on the clock tree (constraint_closure.sdc)
 ifeq ($(DESIGN_NAME),hk_loop_closure)
