@@ -36,6 +36,10 @@ rtl/hk_lf_slot_sel.v
 rtl/hk_lf_slot_tree.v
 rtl/hk_lf_tree.v
 rtl/hk_lf_xterm.v
+rtl/hk_lf_xselect.v
+rtl/hk_lf_xproduct.v
+rtl/hk_lf_xsum.v
+rtl/hk_lf_xout.v
 rtl/hk_loop.v
 rtl/hk_nco.v
 rtl/hk_nco_tap.v

@@ -1,8 +1,10 @@
 # Band sum of hk_tx4d, sourced by timing.tcl: from the NCO output registers of
 # both bands through the add and clamp into the first register of the x-term
 # section. Synthesis flattens hk_sum into hk_core, so the path is found by its
-# ends.
-set sum_ends [get_pins -quiet u_core/u_loop.u_lf.g_four.u_xterm/x_d6*/D]
+# ends. x_d6 sits in the operand module of the section, which a hierarchical
+# synthesis may keep or flatten, so both joins are tried.
+set xterm u_core/u_loop.u_lf.g_four.u_xterm
+set sum_ends [get_pins -quiet [list $xterm/u_select/x_d6*/D $xterm/u_select.x_d6*/D]]
 if {[llength $sum_ends] == 0} {
   puts "error: no x_d6 register of the x-term section in the netlist"
   exit 1

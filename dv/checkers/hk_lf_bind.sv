@@ -6,7 +6,7 @@ bind hk_lf hk_lf_sva #(
 
 // Restart copies of the loop sections
 bind hk_lf_core hk_restart_sva #(.COPIES(RESTART_COPIES)) u_restart_sva (.*);
-bind hk_lf_xterm hk_restart_sva u_restart_sva (
+bind hk_lf_xout hk_restart_sva u_restart_sva (
     .clk               (clk),
     .rst_n             (rst_n),
     .time_restart_early(time_restart_early),

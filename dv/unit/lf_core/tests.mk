@@ -1,6 +1,7 @@
 # Loop core unit tests: hk_lf and hk_stab against the loop model
-LF_CORE_RTL := rtl/hk_copy_reg.v rtl/hk_copy_en.v rtl/hk_lf.v rtl/hk_lf_seg.v rtl/hk_lf_xterm.v rtl/hk_lf_core.v rtl/hk_lf_late.v rtl/hk_lf_cpa.v \
-               rtl/hk_lf_tree.v rtl/hk_lf_prod.v rtl/hk_lf_csa.v rtl/hk_stab.v rtl/hk_qz_sign.v \
+LF_CORE_RTL := rtl/hk_copy_reg.v rtl/hk_copy_en.v rtl/hk_lf.v rtl/hk_lf_seg.v rtl/hk_lf_xterm.v rtl/hk_lf_xselect.v \
+               rtl/hk_lf_xproduct.v rtl/hk_lf_xsum.v rtl/hk_lf_xout.v rtl/hk_lf_core.v rtl/hk_lf_late.v \
+               rtl/hk_lf_cpa.v rtl/hk_lf_tree.v rtl/hk_lf_prod.v rtl/hk_lf_csa.v rtl/hk_stab.v rtl/hk_qz_sign.v \
                dv/unit/lf_core/hk_lf_cset_stub.sv
 LF_CORE_SVA := dv/checkers/hk_lf_sva.sv dv/checkers/hk_lf_bind.sv dv/checkers/hk_restart_sva.sv \
                dv/checkers/hk_lf_core_sva.sv dv/checkers/hk_lf_core_bind.sv \

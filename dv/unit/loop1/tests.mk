@@ -1,6 +1,7 @@
 # One-lane slot loop: hk_loop with LANES = 1 against the OSC1 model
 LOOP1_RTL := rtl/hk_copy_reg.v rtl/hk_copy_en.v rtl/hk_loop.v rtl/hk_lf.v $(sort $(wildcard rtl/hk_lf_slot*.v)) rtl/hk_lf_csa.v \
-             rtl/hk_lf_seg.v rtl/hk_lf_xterm.v rtl/hk_lf_core.v rtl/hk_lf_late.v rtl/hk_lf_cpa.v rtl/hk_lf_tree.v \
+             rtl/hk_lf_seg.v rtl/hk_lf_xterm.v rtl/hk_lf_xselect.v rtl/hk_lf_xproduct.v rtl/hk_lf_xsum.v \
+             rtl/hk_lf_xout.v rtl/hk_lf_core.v rtl/hk_lf_late.v rtl/hk_lf_cpa.v rtl/hk_lf_tree.v \
              rtl/hk_lf_prod.v rtl/hk_qz.v rtl/hk_qz_sign.v rtl/hk_qz_dither.v rtl/hk_stab.v
 LOOP1_SVA := $(wildcard dv/checkers/hk_lf_slot_sva.sv dv/checkers/hk_lf_slot_bind.sv \
                         dv/checkers/hk_qz_sva.sv dv/checkers/hk_qz_bind.sv \
