@@ -197,16 +197,16 @@ restart-loads:
 # other than a shipped module at its defaults names its top module and
 # parameters below.
 PNR_TX4_UNITS  := hk_seq hk_int hk_reg hk_ing hk_time hk_out
-PNR_TX4_PIECES := hk_lf_cset_r1 hk_lf_engine hk_obs_cic hk_nco_mix hk_obs_presum hk_obs_mix \
-                  hk_obs_power hk_nco_phase hk_nco_tap
+PNR_TX4_PIECES := hk_lf_cset_r1 hk_lf_engine hk_lf_xselect hk_lf_xproduct hk_lf_xproduct_g \
+                  hk_lf_xsum hk_lf_xsum_g hk_lf_xout hk_obs_cic hk_nco_mix hk_obs_presum \
+                  hk_obs_mix hk_obs_power hk_nco_phase hk_nco_tap
 PNR_OSC1_UNITS := hk_lf_eng_slot hk_lf_cset_slot hk_obs_chan_osc1 hk_seq_osc1 hk_reg_osc1 hk_osc \
                   hk_time_osc1 hk_out_osc1
 PNR_TX4D_UNITS := hk_seq_b hk_reg_tx4d hk_sum
-# The x-term section and the loop closures go last, because they are past
-# what the detailed router fits in 24 GB (see the README, Known issues). The
-# x-term section is read at one resonator, the smallest size the RTL has.
+# The loop closures go last, because they are past what the detailed router
+# fits in 24 GB (see the README, Known issues).
 PNR_LOOP_UNITS := hk_loop_closure hk_loop_closure_r4 hk_slot_closure
-PNR_LARGE      := hk_lf_xterm_r1 $(PNR_LOOP_UNITS)
+PNR_LARGE      := $(PNR_LOOP_UNITS)
 PNR_UNITS      := $(PNR_TX4_UNITS) $(PNR_TX4_PIECES) $(PNR_OSC1_UNITS) $(PNR_TX4D_UNITS) \
                   $(PNR_LARGE)
 PNR_JOBS       ?= 2
@@ -214,12 +214,16 @@ PNR_JOBS       ?= 2
 PNR_STAGE      ?= finish
 
 hk_param = $(shell sed -n "s/^localparam .* $(1) = \(.*\);/\1/p" rtl/include/$(2))
+# Width of the x-term section's G products and sums
+LF_PROD_W = $(shell echo $$(( $(call hk_param,HK_X_W,hk_defs.vh) + $(call hk_param,HK_K_W,hk_defs.vh) )))
 
 # Reduced sizes and the parameters of other builds
 PNR_TOP_hk_lf_cset_r1      := hk_lf_cset
 PNR_PARAMS_hk_lf_cset_r1   := RES 1
-PNR_TOP_hk_lf_xterm_r1     := hk_lf_xterm
-PNR_PARAMS_hk_lf_xterm_r1  := RES 1
+PNR_TOP_hk_lf_xproduct_g   := hk_lf_xproduct
+PNR_PARAMS_hk_lf_xproduct_g := W $(LF_PROD_W)
+PNR_TOP_hk_lf_xsum_g       := hk_lf_xsum
+PNR_PARAMS_hk_lf_xsum_g    := W $(LF_PROD_W)
 PNR_TOP_hk_seq_osc1        := hk_seq
 PNR_PARAMS_hk_seq_osc1     := LANES 1
 PNR_TOP_hk_obs_chan_osc1   := hk_obs_chan
