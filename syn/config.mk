@@ -47,6 +47,17 @@ ifeq ($(DESIGN_NAME),hk_lf_cset_slot)
 export CORE_UTILIZATION     = 25
 endif
 
+# The operand and output pieces of the x-term section have more ports than the
+# pin places of M4 and M5 on their die, so their pins also take M6 and M7, and
+# the operand piece, with about 6,400 ports, gets a larger die as well.
+ifneq ($(filter hk_lf_xselect hk_lf_xout,$(DESIGN_NAME)),)
+export IO_PLACER_H          = M4 M6
+export IO_PLACER_V          = M5 M7
+endif
+ifeq ($(DESIGN_NAME),hk_lf_xselect)
+export CORE_UTILIZATION     = 20
+endif
+
 # The loop closures measure their port budgets from an input register of
 # their harness on the clock tree (constraint_closure.sdc)
 ifeq ($(DESIGN_NAME),hk_loop_closure)
