@@ -271,8 +271,23 @@ module hk_seq (
   wire push_keep = push_accept & ~time_restart;
 
   // A slow push never meets a restart, so the flush count takes the fast one only.
-  wire push_fast_accept = push_fast & ~check_bad & ~pre_late_q & ~pre_order_q & ~check_spacing &
-                          ~check_full;
+  // Its type checks are formed from registers, and reg_cmd_type only selects
+  // one of them, which keeps the path from the write data to seq_flush_inc short.
+  reg [HK_SEQ_TYPES-1:0] fast_type_pass;
+  reg fast_check_pass;
+
+  always @(*) begin
+    fast_check_pass = 1'b0;
+    for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
+      fast_type_pass[type_index] = SEQ_TYPES[type_index] & ~pre_spacing_q[type_index] &
+          ~((type_index == TYPE_DITHER) & (check_dith_level > DITH_LEVEL_MAX));
+      if (reg_cmd_type == type_index[HK_CMD_TYPE_W-1:0]) begin
+        fast_check_pass = fast_type_pass[type_index];
+      end
+    end
+  end
+
+  wire push_fast_accept = push_fast & fast_check_pass & ~pre_late_q & ~pre_order_q & ~check_full;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
