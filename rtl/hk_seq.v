@@ -280,7 +280,7 @@ module hk_seq (
     fast_check_pass = 1'b0;
     for (type_index = 0; type_index < HK_SEQ_TYPES; type_index = type_index + 1) begin
       fast_type_pass[type_index] = SEQ_TYPES[type_index] & ~pre_spacing_q[type_index] &
-          ~((type_index == TYPE_DITHER) & (check_dith_level > DITH_LEVEL_MAX));
+          ~((type_index[HK_CMD_TYPE_W-1:0] == TYPE_DITHER) & (check_dith_level > DITH_LEVEL_MAX));
       if (reg_cmd_type == type_index[HK_CMD_TYPE_W-1:0]) begin
         fast_check_pass = fast_type_pass[type_index];
       end
