@@ -1,7 +1,9 @@
 // Constant sets in flops, written one word per cycle by the expansion engine.
-// With four lanes there are two sets, one per bank. With one lane each bank has
-// three slot sets in hk_lf_cset_slot (set 3b + s is slot s of bank set b), and
-// the one-lane engine fills the three of the inactive bank from its slot words.
+// With four lanes there are two sets, one per bank, each in hk_lf_cset_bank.
+// With one lane each bank has three slot sets in hk_lf_cset_slot (set 3b + s
+// is slot s of bank set b), and the one-lane engine fills the three of the
+// inactive bank from its slot words. The bank register and the order cap of a
+// reduced loop sit in hk_lf_cset_ctl, so this module holds only instances.
 module hk_lf_cset (
     clk,
     rst_n,
@@ -101,50 +103,38 @@ module hk_lf_cset (
   output wire [SETS*HK_S_W-1:0] cset_thr;
   output wire [2*STATES-1:0] cset_mask;
 
-  // Target bank set, held for the whole preparation
-  reg prep_set_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prep_set_q <= 1'b0;
-    end else if (reg_prep_start && !lf_prep_busy) begin
-      prep_set_q <= reg_prep_set;
-    end
-  end
-
-  // A reduced loop runs its first RES resonators on the full-size engine.
-  // The order code is capped at RES - 1 and the words above are zero, so
-  // the engine never writes a column that is not kept.
-  localparam integer ORDER_LAST = RES - 1;
-  localparam [HK_ENG_CFG_ORDER_W-1:0] ORDER_MAX = ORDER_LAST[HK_ENG_CFG_ORDER_W-1:0];
-  localparam integer BANK_W = RES * HK_CSD_W;
-  localparam integer FULL_W = HK_RES * HK_CSD_W;
-
+  // Bank register and engine inputs. The register's net keeps its name here,
+  // because the bound checker reads prep_set_q.
+  wire prep_set_q;
   wire [31:0] eng_cfg;
-  wire [FULL_W-1:0] eng_d;
-  wire [FULL_W-1:0] eng_a;
-  wire [FULL_W-1:0] eng_b;
+  wire [HK_RES*HK_CSD_W-1:0] eng_d;
+  wire [HK_RES*HK_CSD_W-1:0] eng_a;
+  wire [HK_RES*HK_CSD_W-1:0] eng_b;
   /* verilator lint_off UNUSEDSIGNAL */
   // The slot engine has no band bits
   wire [HK_RES-1:0] eng_band;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  generate
-    if (RES < HK_RES) begin : g_pad
-      wire [HK_ENG_CFG_ORDER_W-1:0] order = reg_prep_cfg[HK_ENG_CFG_ORDER_W-1:0];
-      assign eng_cfg = {reg_prep_cfg[31:HK_ENG_CFG_ORDER_W], order > ORDER_MAX ? ORDER_MAX : order};
-      assign eng_d = {{(FULL_W - BANK_W) {1'b0}}, reg_prep_d};
-      assign eng_a = {{(FULL_W - BANK_W) {1'b0}}, reg_prep_a};
-      assign eng_b = {{(FULL_W - BANK_W) {1'b0}}, reg_prep_b};
-      assign eng_band = {{(HK_RES - RES) {1'b0}}, reg_prep_band[RES-1:0]};
-    end else begin : g_full
-      assign eng_cfg = reg_prep_cfg;
-      assign eng_d = reg_prep_d;
-      assign eng_a = reg_prep_a;
-      assign eng_b = reg_prep_b;
-      assign eng_band = reg_prep_band;
-    end
-  endgenerate
+  hk_lf_cset_ctl #(
+      .RES(RES)
+  ) u_ctl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reg_prep_start(reg_prep_start),
+      .reg_prep_set  (reg_prep_set),
+      .reg_prep_cfg  (reg_prep_cfg),
+      .reg_prep_d    (reg_prep_d),
+      .reg_prep_band (reg_prep_band),
+      .reg_prep_a    (reg_prep_a),
+      .reg_prep_b    (reg_prep_b),
+      .lf_prep_busy  (lf_prep_busy),
+      .prep_set      (prep_set_q),
+      .eng_cfg       (eng_cfg),
+      .eng_d         (eng_d),
+      .eng_band      (eng_band),
+      .eng_a         (eng_a),
+      .eng_b         (eng_b)
+  );
 
   genvar set;
 
@@ -160,7 +150,10 @@ module hk_lf_cset (
       wire eng_thr_en;
       wire [HK_S_W-1:0] eng_thr;
       wire eng_final;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The engine's mask above the kept states is zero after the order cap
       wire [HK_STATES-1:0] eng_mask;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       hk_lf_eng_slot u_engine (
           .clk           (clk),
@@ -193,7 +186,10 @@ module hk_lf_cset (
       );
 
       // Slot sets
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Only the first set of a bank gives a mask
       wire [HK_OSC_SETS*STATES-1:0] set_mask;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       for (set = 0; set < HK_OSC_SETS; set = set + 1) begin : g_set
         localparam integer SLOT = set % HK_OSC_SLOTS;
@@ -236,16 +232,7 @@ module hk_lf_cset (
 
       // The first set of each bank holds the bank's state mask
       assign cset_mask = {set_mask[HK_OSC_SLOTS*STATES+:STATES], set_mask[0+:STATES]};
-
-      // The engine's mask above the kept states is zero after the order cap,
-      // and the other sets give a zero mask
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire unused = &{1'b0, eng_mask, set_mask};
-      /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_block
-      // Engine index fields, row above column, eight columns
-      localparam integer INDEX_HALF_W = HK_ENG_INDEX_W / 2;
-
       wire eng_clear;
       wire eng_wr_en;
       wire [HK_ENG_FAM_W-1:0] eng_wr_family;
@@ -253,7 +240,10 @@ module hk_lf_cset (
       wire [HK_K_W-1:0] eng_wr_data;
       wire eng_final;
       wire [HK_S_W-1:0] eng_thr;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The engine's mask above the kept states is zero after the order cap
       wire [HK_STATES-1:0] eng_mask;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       hk_lf_engine u_engine (
           .clk           (clk),
@@ -280,101 +270,33 @@ module hk_lf_cset (
           .eng_mask      (eng_mask)
       );
 
-      wire [INDEX_HALF_W-1:0] wr_row = eng_wr_index[HK_ENG_INDEX_W-1:INDEX_HALF_W];
-      wire [INDEX_HALF_W-1:0] wr_col = eng_wr_index[INDEX_HALF_W-1:0];
-
-      // Words of the families F, R, G and H, each set row by row
+      // Bank sets
       for (set = 0; set < 2; set = set + 1) begin : g_set
-        wire set_clear;
-        wire set_write;
-
-        assign set_clear = eng_clear && prep_set_q == set;
-        assign set_write = eng_wr_en && prep_set_q == set;
-
-        hk_lf_eng_words #(
-            .WORDS  (F_WORDS),
-            .FIELD_W(INDEX_HALF_W),
-            .STRIDE (STATES)
-        ) u_f (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && eng_wr_family == HK_ENG_FAM_F),
-            .words_row(wr_row),
-            .words_col(wr_col),
-            .words_data(eng_wr_data),
-            .words_q(cset_f[set*F_WORDS*HK_K_W+:F_WORDS*HK_K_W])
+        hk_lf_cset_bank #(
+            .RES(RES),
+            .SET(set)
+        ) u_set (
+            .clk          (clk),
+            .rst_n        (rst_n),
+            .prep_set     (prep_set_q),
+            .eng_clear    (eng_clear),
+            .eng_wr_en    (eng_wr_en),
+            .eng_wr_family(eng_wr_family),
+            .eng_wr_index (eng_wr_index),
+            .eng_wr_data  (eng_wr_data),
+            .eng_final    (eng_final),
+            .eng_thr      (eng_thr),
+            .eng_mask     (eng_mask[STATES-1:0]),
+            .cset_f       (cset_f[set*F_WORDS*HK_K_W+:F_WORDS*HK_K_W]),
+            .cset_r       (cset_r[set*R_WORDS*HK_K_W+:R_WORDS*HK_K_W]),
+            .cset_g       (cset_g[set*G_WORDS*HK_K_W+:G_WORDS*HK_K_W]),
+            .cset_h       (cset_h[set*H_WORDS*HK_K_W+:H_WORDS*HK_K_W]),
+            .cset_thr     (cset_thr[set*HK_S_W+:HK_S_W]),
+            .cset_mask    (cset_mask[set*STATES+:STATES])
         );
-
-        hk_lf_eng_words #(
-            .WORDS  (R_WORDS),
-            .FIELD_W(INDEX_HALF_W),
-            .STRIDE (STATES)
-        ) u_r (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && eng_wr_family == HK_ENG_FAM_R),
-            .words_row(wr_row),
-            .words_col(wr_col),
-            .words_data(eng_wr_data),
-            .words_q(cset_r[set*R_WORDS*HK_K_W+:R_WORDS*HK_K_W])
-        );
-
-        hk_lf_eng_words #(
-            .WORDS  (G_WORDS),
-            .FIELD_W(INDEX_HALF_W),
-            .STRIDE (STATES)
-        ) u_g (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && eng_wr_family == HK_ENG_FAM_G),
-            .words_row(wr_row),
-            .words_col(wr_col),
-            .words_data(eng_wr_data),
-            .words_q(cset_g[set*G_WORDS*HK_K_W+:G_WORDS*HK_K_W])
-        );
-
-        hk_lf_eng_words #(
-            .WORDS(HK_HTAPS),
-            .FIELD_W(HK_ENG_INDEX_W),
-            .COL_MAJOR(1),
-            .ROW_MATCH(0)
-        ) u_h (
-            .clk(clk),
-            .rst_n(rst_n),
-            .words_clear(set_clear),
-            .words_write(set_write && eng_wr_family == HK_ENG_FAM_H),
-            .words_row({HK_ENG_INDEX_W{1'b0}}),
-            .words_col(eng_wr_index),
-            .words_data(eng_wr_data),
-            .words_q(cset_h[set*HK_HTAPS*HK_K_W+:HK_HTAPS*HK_K_W])
-        );
-
-        // Threshold and state mask
-        reg [HK_S_W-1:0] thr_q;
-        reg [STATES-1:0] mask_q;
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            thr_q  <= HK_ENG_THR_RESET;
-            mask_q <= {STATES{1'b0}};
-          end else if (eng_final && prep_set_q == set) begin
-            thr_q  <= eng_thr;
-            mask_q <= eng_mask[STATES-1:0];
-          end
-        end
-
-        assign cset_thr[set*HK_S_W+:HK_S_W]  = thr_q;
-        assign cset_mask[set*STATES+:STATES] = mask_q;
       end
 
-      // The engine's mask above the kept states is zero after the order cap
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire unused = &{1'b0, eng_mask};
-      /* verilator lint_on UNUSEDSIGNAL */
-
+      // One-lane buses
       assign cset_fo = {FO_W{1'b0}};
       assign cset_go = {FO_W{1'b0}};
       assign cset_l  = {L_W{1'b0}};

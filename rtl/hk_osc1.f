@@ -12,6 +12,8 @@ rtl/hk_lf_late.v
 rtl/hk_lf_cpa.v
 rtl/hk_lf_csa.v
 rtl/hk_lf_cset.v
+rtl/hk_lf_cset_bank.v
+rtl/hk_lf_cset_ctl.v
 rtl/hk_lf_cset_slot.v
 rtl/hk_lf_eng_bank.v
 rtl/hk_lf_eng_cause.v

@@ -1,5 +1,6 @@
-ENG_RTL := rtl/hk_lf_cset.v rtl/hk_lf_cset_slot.v rtl/hk_lf_engine.v rtl/hk_lf_eng_slot.v \
-           rtl/hk_lf_eng_rows.v rtl/hk_lf_eng_bank.v rtl/hk_lf_eng_terms.v rtl/hk_lf_eng_words.v \
+ENG_RTL := rtl/hk_lf_cset.v rtl/hk_lf_cset_bank.v rtl/hk_lf_cset_ctl.v rtl/hk_lf_cset_slot.v \
+           rtl/hk_lf_engine.v rtl/hk_lf_eng_slot.v rtl/hk_lf_eng_rows.v rtl/hk_lf_eng_bank.v \
+           rtl/hk_lf_eng_terms.v rtl/hk_lf_eng_words.v \
            rtl/hk_lf_eng_slot_ctl.v rtl/hk_lf_eng_slot_next.v rtl/hk_lf_eng_slot_osc.v \
            rtl/hk_lf_eng_sum.v rtl/hk_lf_eng_csa.v rtl/hk_lf_eng_thr.v \
            rtl/hk_lf_eng_cause.v rtl/hk_lf_eng_ctl.v

@@ -54,11 +54,11 @@ lf_core_r1_PRE    := $(LF_CORE_GEN) --seed 5 --cycles 2000 --bank1 o8 --amp 1.0 
 TESTS += lf_core_prep
 lf_core_prep_TOP    := tb_hk_lf
 lf_core_prep_SRC    := $(filter-out dv/unit/lf_core/hk_lf_cset_stub.sv,$(LF_CORE_SRC)) \
-                       rtl/hk_lf_cset.v rtl/hk_lf_cset_slot.v rtl/hk_lf_engine.v rtl/hk_lf_eng_slot.v \
-                       rtl/hk_lf_eng_rows.v rtl/hk_lf_eng_csa.v rtl/hk_lf_eng_sum.v rtl/hk_lf_eng_thr.v \
-                       rtl/hk_lf_eng_cause.v rtl/hk_lf_eng_bank.v rtl/hk_lf_eng_terms.v \
-                       rtl/hk_lf_eng_slot_ctl.v rtl/hk_lf_eng_slot_next.v rtl/hk_lf_eng_slot_osc.v \
-                       rtl/hk_lf_eng_words.v rtl/hk_lf_eng_ctl.v
+                       rtl/hk_lf_cset.v rtl/hk_lf_cset_bank.v rtl/hk_lf_cset_ctl.v rtl/hk_lf_cset_slot.v \
+                       rtl/hk_lf_engine.v rtl/hk_lf_eng_slot.v rtl/hk_lf_eng_rows.v rtl/hk_lf_eng_csa.v \
+                       rtl/hk_lf_eng_sum.v rtl/hk_lf_eng_thr.v rtl/hk_lf_eng_cause.v rtl/hk_lf_eng_bank.v \
+                       rtl/hk_lf_eng_terms.v rtl/hk_lf_eng_slot_ctl.v rtl/hk_lf_eng_slot_next.v \
+                       rtl/hk_lf_eng_slot_osc.v rtl/hk_lf_eng_words.v rtl/hk_lf_eng_ctl.v
 lf_core_prep_ARGS   := +vectors=vectors.txt
 lf_core_prep_VFLAGS := $(LF_CORE_FLAGS) +define+LF_REAL_CSET
 lf_core_prep_PRE    := $(LF_CORE_GEN) --seed 6 --cycles 5200 --prep o6 --freq 0.4 --amp 1.2 \

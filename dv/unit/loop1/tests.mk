@@ -43,7 +43,8 @@ $(eval $(call LOOP1_TEST,random_slots_2,random_slots,22))
 
 # Bank set 1 prepared by hk_lf_cset and its expansion engine from the bank image and slot words
 LOOP1_PREP_SRC := $(filter-out dv/unit/lf_core/hk_lf_cset_stub.sv,$(LOOP1_SRC)) rtl/hk_lf_cset.v \
-                  rtl/hk_lf_cset_slot.v $(sort $(wildcard rtl/hk_lf_eng*.v))
+                  rtl/hk_lf_cset_bank.v rtl/hk_lf_cset_ctl.v rtl/hk_lf_cset_slot.v \
+                  $(sort $(wildcard rtl/hk_lf_eng*.v))
 
 define LOOP1_PREP_TEST
 TESTS += loop1_$(1)
