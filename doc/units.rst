@@ -553,7 +553,11 @@ one ``hk_lf_eng_words`` per set. Its parameters place word i at a row and
 column of the write port, and a family addressed by column alone (L, Z and the
 four-lane H) leaves the row out of the compare. The four-lane F, R and G words
 take the row from the high half of the engine index and the column from the
-low half.
+low half. The words of a four-lane bank set, with its threshold and state
+mask, are held in ``hk_lf_cset_bank`` and those of a one-lane slot set in
+``hk_lf_cset_slot``. The bank register ``prep_set_q`` and the order cap of a
+reduced loop are in ``hk_lf_cset_ctl``, so ``hk_lf_cset`` contains only these
+instances and the engine.
 
 hk_loop
 -------
