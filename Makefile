@@ -197,7 +197,7 @@ restart-loads:
 # other than a shipped module at its defaults names its top module and
 # parameters below.
 PNR_TX4_UNITS  := hk_seq hk_int hk_reg hk_ing hk_time hk_out
-PNR_TX4_PIECES := hk_lf_cset_r1 hk_lf_engine hk_lf_xselect hk_lf_xproduct hk_lf_xproduct_g \
+PNR_TX4_PIECES := hk_lf_cset_bank hk_lf_cset_ctl hk_lf_engine hk_lf_xselect hk_lf_xproduct hk_lf_xproduct_g \
                   hk_lf_xsum hk_lf_xsum_g hk_lf_xout hk_obs_cic hk_nco_mix hk_obs_presum \
                   hk_obs_mix hk_obs_power hk_nco_phase hk_nco_tap
 PNR_OSC1_UNITS := hk_lf_eng_slot hk_lf_cset_slot hk_obs_chan_osc1 hk_seq_osc1 hk_reg_osc1 hk_osc \
@@ -218,8 +218,6 @@ hk_param = $(shell sed -n "s/^localparam .* $(1) = \(.*\);/\1/p" rtl/include/$(2
 LF_PROD_W = $(shell echo $$(( $(call hk_param,HK_X_W,hk_defs.vh) + $(call hk_param,HK_K_W,hk_defs.vh) )))
 
 # Reduced sizes and the parameters of other builds
-PNR_TOP_hk_lf_cset_r1      := hk_lf_cset
-PNR_PARAMS_hk_lf_cset_r1   := RES 1
 PNR_TOP_hk_lf_xproduct_g   := hk_lf_xproduct
 PNR_PARAMS_hk_lf_xproduct_g := W $(LF_PROD_W)
 PNR_TOP_hk_lf_xsum_g       := hk_lf_xsum

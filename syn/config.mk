@@ -58,6 +58,14 @@ ifeq ($(DESIGN_NAME),hk_lf_xselect)
 export CORE_UTILIZATION     = 20
 endif
 
+# A four-lane bank set drives about 5,000 output ports, so its pins take M4 to
+# M7 as well, on a die at 30 % utilization.
+ifeq ($(DESIGN_NAME),hk_lf_cset_bank)
+export IO_PLACER_H          = M4 M6
+export IO_PLACER_V          = M5 M7
+export CORE_UTILIZATION     = 30
+endif
+
 # The loop closures measure their port budgets from an input register of
 # their harness on the clock tree (constraint_closure.sdc)
 ifeq ($(DESIGN_NAME),hk_loop_closure)
