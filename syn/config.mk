@@ -30,6 +30,13 @@ export ADDITIONAL_LIBS      = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO     = 2 2
 export GDS_ALLOW_EMPTY      = fake.*
 
+# Timing repair after the clock tree and the global route may insert buffers up
+# to the instance count of the design, in place of the flow's 20 %
+# (repair_buffers.tcl).
+export HK_MAX_BUFFER_PERCENT = 100
+export PRE_CTS_TCL          = $(HK_ROOT)/syn/repair_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(HK_ROOT)/syn/repair_buffers.tcl
+
 # Floorplan
 export CORE_UTILIZATION     = 40
 export PLACE_DENSITY        = 0.55
@@ -64,6 +71,13 @@ ifeq ($(DESIGN_NAME),hk_lf_cset_bank)
 export IO_PLACER_H          = M4 M6
 export IO_PLACER_V          = M5 M7
 export CORE_UTILIZATION     = 30
+endif
+# The bank control piece has 654 ports around a few hundred cells, so it gets
+# the same pin layers on a die at 15 % utilization.
+ifeq ($(DESIGN_NAME),hk_lf_cset_ctl)
+export IO_PLACER_H          = M4 M6
+export IO_PLACER_V          = M5 M7
+export CORE_UTILIZATION     = 15
 endif
 
 # The loop closures measure their port budgets from an input register of
